@@ -1,0 +1,529 @@
+// Shared definitions of the endpoint: configuration, cell layout, timing constants and the
+// request and response structs passed between units.
+package lbs_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned nodes;          // N, a power of two from 4 to 32
+    int unsigned classes;        // 1 or 8
+    int unsigned voq_cells;      // VOQ cell buffer, a power of two, two banks
+    int unsigned max_frame;      // largest frame length T in slots, a multiple of N
+    int unsigned egress_chunks;  // egress buffer in 128-byte chunks, a multiple of 6 banks
+    int unsigned max_packet;     // largest packet in bytes
+    bit          secded;         // SECDED on buffer and pointer RAMs
+    bit          packing;        // several packets per cell
+  } lbs_cfg_t;
+
+  localparam lbs_cfg_t LBS_CFG_DEFAULT = '{
+      nodes: 32,
+      classes: 8,
+      voq_cells: 16384,
+      max_frame: 1024,
+      egress_chunks: 6144,
+      max_packet: 9216,
+      secded: 1'b1,
+      packing: 1'b1
+  };
+
+  localparam lbs_cfg_t LBS_CFG_MIN = '{
+      nodes: 32,
+      classes: 1,
+      voq_cells: 16384,
+      max_frame: 1024,
+      egress_chunks: 6144,
+      max_packet: 9216,
+      secded: 1'b0,
+      packing: 1'b0
+  };
+
+  localparam lbs_cfg_t LBS_CFG_PNR = '{
+      nodes: 8,
+      classes: 8,
+      voq_cells: 1024,
+      max_frame: 1024,
+      egress_chunks: 768,
+      max_packet: 9216,
+      secded: 1'b1,
+      packing: 1'b1
+  };
+
+  localparam lbs_cfg_t LBS_CFG_N4 = '{
+      nodes: 4,
+      classes: 8,
+      voq_cells: 512,
+      max_frame: 64,
+      egress_chunks: 768,
+      max_packet: 2048,
+      secded: 1'b1,
+      packing: 1'b1
+  };
+
+  localparam lbs_cfg_t LBS_CFG_N4_MIN = '{
+      nodes: 4,
+      classes: 1,
+      voq_cells: 512,
+      max_frame: 64,
+      egress_chunks: 768,
+      max_packet: 2048,
+      secded: 1'b0,
+      packing: 1'b0
+  };
+
+  localparam lbs_cfg_t LBS_CFG_N8 = '{
+      nodes: 8,
+      classes: 8,
+      voq_cells: 1024,
+      max_frame: 128,
+      egress_chunks: 1536,
+      max_packet: 2048,
+      secded: 1'b1,
+      packing: 1'b1
+  };
+
+  // ---------------------------------------------------------------------------------------------
+  // Fixed widths
+  // ---------------------------------------------------------------------------------------------
+
+  // Struct fields are sized for the largest build. Units size their arrays from CFG and leave
+  // the upper bits of node, queue and pointer fields at zero.
+  localparam int unsigned LBS_MAX_NODES = 32;
+  localparam int unsigned LBS_MAX_CLASSES = 8;
+  localparam int unsigned LBS_NODE_W = 5;
+  localparam int unsigned LBS_CLASS_W = 3;
+  localparam int unsigned LBS_QUEUE_W = LBS_NODE_W + LBS_CLASS_W;
+  localparam int unsigned LBS_PTR_W = 16;
+  localparam int unsigned LBS_CHUNK_PTR_W = 16;
+
+  localparam int unsigned LBS_BEAT_BYTES = 128;
+  localparam int unsigned LBS_BEAT_W = 8 * LBS_BEAT_BYTES;
+  localparam int unsigned LBS_KEEP_W = LBS_BEAT_BYTES;
+  localparam int unsigned LBS_TUSER_IN_W = LBS_NODE_W + LBS_CLASS_W;
+  localparam int unsigned LBS_TUSER_OUT_W = LBS_NODE_W + LBS_CLASS_W + 1;
+
+  localparam int unsigned LBS_CELL_BYTES = 256;
+  localparam int unsigned LBS_HDR_BYTES = 16;
+  localparam int unsigned LBS_PAYLOAD_BYTES = LBS_CELL_BYTES - LBS_HDR_BYTES;
+  localparam int unsigned LBS_CELL_W = 8 * LBS_CELL_BYTES;
+  localparam int unsigned LBS_HDR_W = 8 * LBS_HDR_BYTES;
+  localparam int unsigned LBS_PAYLOAD_W = 8 * LBS_PAYLOAD_BYTES;
+  localparam int unsigned LBS_MAX_ENDS = 4;
+  localparam int unsigned LBS_BYTE_IDX_W = 8;
+  localparam logic [LBS_BYTE_IDX_W-1:0] LBS_NO_END = 8'hff;
+
+  localparam int unsigned LBS_SLOT_W = 48;
+  localparam int unsigned LBS_FRAME_W = 32;
+  localparam int unsigned LBS_POS_W = 10;
+  localparam int unsigned LBS_FLEN_W = 11;
+  localparam int unsigned LBS_EPOCH_W = 4;
+  localparam int unsigned LBS_MSLOT_W = 12;
+  localparam int unsigned LBS_SEQ_W = 12;
+  localparam int unsigned LBS_ENDS_W = 6;
+  localparam int unsigned LBS_LAMBDA_W = 4;
+  localparam int unsigned LBS_PKT_LEN_W = 14;
+  localparam int unsigned LBS_CELL_CNT_W = 17;
+  localparam int unsigned LBS_THRESH_W = 16;
+  localparam int unsigned LBS_QUANTUM_W = 8;
+  localparam int unsigned LBS_TIMEOUT_W = 16;
+
+  localparam int unsigned LBS_APB_ADDR_W = 16;
+  localparam int unsigned LBS_APB_DATA_W = 32;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pipeline constants
+  // ---------------------------------------------------------------------------------------------
+
+  // Slots from VOQ append to eligibility, from the dequeue decision to the earliest launch, and
+  // from receipt to the earliest second-stage transmit at the intermediate; slots of output
+  // checks until the cell is accepted by reassembly.
+  localparam int unsigned LBS_E_SLOTS = 2;
+  localparam int unsigned LBS_L_SLOTS = 6;
+  localparam int unsigned LBS_M_SLOTS = 1;
+  localparam int unsigned LBS_R_SLOTS = 2;
+
+  // Fixed latencies in cycles
+  localparam int unsigned LBS_APPEND_LAT = 2;  // enqueue handshake to queue_nonempty
+  localparam int unsigned LBS_DEQ_LAT = 2;  // dequeue request to response
+  localparam int unsigned LBS_CBUF_RD_LAT = 3;  // cell-buffer read request to response
+  localparam int unsigned LBS_RX_LAT = 2;  // cell on the receive port to the checked outputs
+
+  // ---------------------------------------------------------------------------------------------
+  // Helper functions
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic int unsigned node_bits(lbs_cfg_t cfg);
+    return $clog2(cfg.nodes);
+  endfunction
+
+  function automatic int unsigned class_bits(lbs_cfg_t cfg);
+    return (cfg.classes > 1) ? $clog2(cfg.classes) : 1;
+  endfunction
+
+  function automatic int unsigned num_queues(lbs_cfg_t cfg);
+    return cfg.nodes * cfg.classes;
+  endfunction
+
+  function automatic int unsigned cell_ptr_bits(lbs_cfg_t cfg);
+    return $clog2(cfg.voq_cells);
+  endfunction
+
+  // Check bits of an extended Hamming code over data_w bits
+  function automatic int unsigned secded_check_bits(int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_w + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  // Queue index of a destination and class
+  function automatic logic [LBS_QUEUE_W-1:0] queue_of(logic [LBS_NODE_W-1:0] dst,
+                                                      logic [LBS_CLASS_W-1:0] cls);
+    return {dst, cls};
+  endfunction
+
+  // H = L + N - 1 + lambda + M, the smallest delivery offset
+  function automatic logic [LBS_MSLOT_W-1:0] offset_h(lbs_cfg_t cfg,
+                                                      logic [LBS_LAMBDA_W-1:0] lambda);
+    return LBS_MSLOT_W'(LBS_L_SLOTS + cfg.nodes - 1 + LBS_M_SLOTS) + LBS_MSLOT_W'(lambda);
+  endfunction
+
+  // D(k) = H + ((k - H) mod N), delivery offset of output k
+  function automatic logic [LBS_MSLOT_W-1:0] offset_d(
+      lbs_cfg_t cfg, logic [LBS_LAMBDA_W-1:0] lambda, logic [LBS_NODE_W-1:0] k);
+    logic [LBS_MSLOT_W-1:0] h;
+    logic [LBS_MSLOT_W-1:0] diff;
+    h = offset_h(cfg, lambda);
+    diff = (LBS_MSLOT_W'(k) - h) & LBS_MSLOT_W'(cfg.nodes - 1);
+    return h + diff;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cell header, bits [127:0] of the cell word; payload byte b at bits [128 + 8b +: 8]
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [31:0]                                 crc;          // [127:96]
+    logic [LBS_MAX_ENDS-1:0][LBS_BYTE_IDX_W-1:0] end_off;      // [95:64], end_off[0] at [71:64]
+    logic                                        aborted;      // [63]
+    logic                                        starts_pkt;   // [62]
+    logic [LBS_BYTE_IDX_W-1:0]                   valid_bytes;  // [61:54]
+    logic                                        fence_bit;    // [53]
+    logic [LBS_NODE_W-1:0]                       fence_peer;   // [52:48]
+    logic [LBS_ENDS_W-1:0]                       ends;         // [47:42]
+    logic [LBS_SEQ_W-1:0]                        seq;          // [41:30]
+    logic [LBS_MSLOT_W-1:0]                      mslot;        // [29:18]
+    logic [LBS_EPOCH_W-1:0]                      epoch;        // [17:14]
+    logic [LBS_CLASS_W-1:0]                      cls;          // [13:11]
+    logic [LBS_NODE_W-1:0]                       dst;          // [10:6]
+    logic [LBS_NODE_W-1:0]                       src;          // [5:1]
+    logic                                        is_data;      // [0]
+  } lbs_hdr_t;
+
+  typedef struct packed {
+    logic [LBS_PAYLOAD_W-1:0] payload;
+    lbs_hdr_t                 hdr;
+  } lbs_cell_t;
+
+  // Boundary descriptor kept with a cell in the VOQ buffer
+  typedef struct packed {
+    logic [LBS_MAX_ENDS-1:0][LBS_BYTE_IDX_W-1:0] end_off;
+    logic [2:0]                                  nends;
+    logic                                        aborted;
+    logic                                        starts_pkt;
+    logic [LBS_BYTE_IDX_W-1:0]                   valid_bytes;
+  } lbs_desc_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Node and peer states, status cells
+  // ---------------------------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    LBS_NODE_UNLOCKED   = 2'd0,
+    LBS_NODE_SYNCING    = 2'd1,
+    LBS_NODE_IN_SERVICE = 2'd2
+  } lbs_node_state_e;
+
+  typedef enum logic [1:0] {
+    LBS_PEER_DOWN    = 2'd0,
+    LBS_PEER_JOINING = 2'd1,
+    LBS_PEER_UP      = 2'd2
+  } lbs_peer_state_e;
+
+  // Status-cell payload, in the low bits of the payload field; the rest of the payload is zero
+  typedef struct packed {
+    logic [LBS_MAX_NODES-1:0] fence_vec;     // peers this node holds down
+    logic [LBS_FRAME_W-1:0]   rejoin_frame;  // frame at which this node becomes up everywhere
+    logic                     rejoin_valid;
+    logic                     reset_flag;    // datapath reset since this node was last in service
+    lbs_node_state_e          node_state;
+    logic [LBS_SLOT_W-1:0]    epoch_slot;    // first slot of the epoch in force
+    logic [LBS_EPOCH_W-1:0]   prev_epoch;
+    logic [LBS_FLEN_W-1:0]    switch_len;
+    logic [LBS_EPOCH_W-1:0]   switch_epoch;
+    logic [LBS_FRAME_W-1:0]   switch_frame;
+    logic                     switch_armed;
+    logic [LBS_EPOCH_W-1:0]   epoch;
+    logic [LBS_FLEN_W-1:0]    frame_len;
+    logic [LBS_POS_W-1:0]     pos;           // frame position of this cell's slot
+    logic [LBS_FRAME_W-1:0]   frame;         // frame number of this cell's slot
+    logic [LBS_SLOT_W-1:0]    slot;          // transmit slot of this cell
+  } lbs_status_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Time base, from lbs_slot_timer to every unit. Describes the current cycle in transmit slots.
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    lbs_node_state_e        node_state;
+    logic                   locked;        // marker phase known
+    logic                   tx_enable;     // syncing or in service: status cells may be sent
+    logic                   input_enable;  // input role active, from a frame boundary on
+    logic                   odd;           // second cycle of the slot
+    logic                   frame_start;   // slot is position 0 of its frame
+    logic [LBS_SLOT_W-1:0]  slot;          // transmit slot
+    logic [LBS_SLOT_W-1:0]  rx_slot;       // receive slot, slot - lambda
+    logic [LBS_FRAME_W-1:0] frame;
+    logic [LBS_POS_W-1:0]   pos;
+    logic [LBS_FLEN_W-1:0]  frame_len;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic [LBS_EPOCH_W-1:0] prev_epoch;
+    logic [LBS_SLOT_W-1:0]  epoch_slot;    // first slot of the epoch in force
+    logic                   switch_armed;
+    logic [LBS_FRAME_W-1:0] switch_frame;
+    logic [LBS_EPOCH_W-1:0] switch_epoch;
+    logic [LBS_FLEN_W-1:0]  switch_len;
+    logic                   reset_flag;
+    logic                   rejoin_valid;
+    logic [LBS_FRAME_W-1:0] rejoin_frame;
+  } lbs_time_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration and commands from lbs_csr
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic enable;  // node may join the fabric
+    logic [LBS_NODE_W-1:0] node_id;
+    logic [LBS_LAMBDA_W-1:0] lambda;  // fabric latency in slots
+    logic master_start;  // pulse, timing-master cold start
+    logic [LBS_FLEN_W-1:0] cold_frame_len;
+    logic [LBS_EPOCH_W-1:0] cold_epoch;
+    logic switch_armed;
+    logic [LBS_FRAME_W-1:0] switch_frame;
+    logic [LBS_EPOCH_W-1:0] switch_epoch;
+    logic [LBS_FLEN_W-1:0] switch_len;
+    logic [1:0] tbl_ready;  // per table
+    logic [1:0][LBS_EPOCH_W-1:0] tbl_epoch;  // per table
+    logic [LBS_MAX_CLASSES-1:0][LBS_THRESH_W-1:0] class_thresh;  // cells per queue
+    logic [LBS_THRESH_W-1:0] reserve_cells;
+    logic [LBS_TIMEOUT_W-1:0] flush_timeout;  // cycles, 0 disables
+    logic [LBS_PKT_LEN_W-1:0] max_pkt_bytes;
+    logic [LBS_MAX_CLASSES-1:0] class_strict;
+    logic [LBS_MAX_CLASSES-1:0][LBS_QUANTUM_W-1:0] class_quantum;  // cells per DRR round
+    logic voq_flush;  // pulse
+    logic [LBS_NODE_W-1:0] voq_flush_dst;
+    logic [LBS_MAX_NODES-1:0] fence_clear;  // pulses
+    logic [LBS_MAX_NODES-1:0] fence_set;  // pulses
+  } lbs_ctrl_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [LBS_NODE_W-1:0] out;
+  } lbs_tbl_entry_t;
+
+  typedef struct packed {
+    logic                 table_sel;
+    logic [LBS_POS_W-1:0] addr;
+    lbs_tbl_entry_t       entry;
+  } lbs_tbl_wr_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Input side
+  // ---------------------------------------------------------------------------------------------
+
+  // lbs_pack to lbs_voq, valid/ready
+  typedef struct packed {
+    logic [LBS_QUEUE_W-1:0]   qid;
+    lbs_desc_t                desc;
+    logic [LBS_PAYLOAD_W-1:0] payload;
+  } lbs_enq_req_t;
+
+  // lbs_sched_tbl to lbs_slot_sel, one per match slot
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0]  mslot;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic                   valid;  // entry valid and not masked
+    logic [LBS_NODE_W-1:0]  out;
+  } lbs_match_t;
+
+  // lbs_slot_sel to lbs_voq, at most one per slot, to a queue shown non-empty
+  typedef struct packed {logic [LBS_QUEUE_W-1:0] qid;} lbs_deq_req_t;
+
+  // lbs_voq to lbs_slot_sel, LBS_DEQ_LAT cycles after the request
+  typedef struct packed {
+    logic                 ok;     // low when the queue was emptied by a flush or error
+    logic [LBS_PTR_W-1:0] ptr;
+    logic [2:0]           nends;
+  } lbs_deq_rsp_t;
+
+  // lbs_slot_sel to lbs_fab_tx, one per served match slot, by the end of slot mslot + 1
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0]  mslot;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic [LBS_NODE_W-1:0]  dst;
+    logic [LBS_CLASS_W-1:0] cls;
+    logic [LBS_PTR_W-1:0]   ptr;
+    logic [2:0]             nends;
+  } lbs_launch_t;
+
+  // lbs_fab_tx to lbs_voq, at most one per slot
+  typedef struct packed {
+    logic                 read;  // read the cell
+    logic                 free;  // return the pointer to its free list afterwards
+    logic [LBS_PTR_W-1:0] ptr;
+  } lbs_cbuf_req_t;
+
+  // lbs_voq to lbs_fab_tx, LBS_CBUF_RD_LAT cycles after a read request
+  typedef struct packed {
+    logic                     ded;      // uncorrectable error in the cell
+    lbs_desc_t                desc;
+    logic [LBS_PAYLOAD_W-1:0] payload;
+  } lbs_cbuf_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fabric side
+  // ---------------------------------------------------------------------------------------------
+
+  // lbs_fab_rx to lbs_mid: a checked first-stage data cell, LBS_RX_LAT cycles after the port
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0] mslot;  // full match slot
+    logic [LBS_NODE_W-1:0] dst;
+    logic [LBS_CELL_W-1:0] word;   // unchanged, CRC included
+  } lbs_mid_wr_t;
+
+  // lbs_mid to lbs_fab_tx: the second-stage cell for the current transmit slot, presented in
+  // its even cycle and driven on the port in its odd cycle
+  typedef struct packed {logic [LBS_CELL_W-1:0] word;} lbs_mid_rd_t;
+
+  // lbs_fab_rx to lbs_reasm: a checked second-stage data cell
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0]    mslot;
+    logic [LBS_NODE_W-1:0]    src;
+    logic [LBS_CLASS_W-1:0]   cls;
+    logic [LBS_SEQ_W-1:0]     seq;
+    logic [LBS_ENDS_W-1:0]    ends;
+    lbs_desc_t                desc;
+    logic [LBS_PAYLOAD_W-1:0] payload;
+  } lbs_out_cell_t;
+
+  // lbs_fab_rx to lbs_slot_timer: a good cell of any kind
+  typedef struct packed {
+    logic                   odd;        // arrived in the second-stage cycle
+    logic                   is_status;
+    logic [LBS_NODE_W-1:0]  src;
+    logic [LBS_MSLOT_W-1:0] mslot;
+    lbs_status_t            status;     // meaningful for status cells
+  } lbs_rx_good_t;
+
+  // lbs_fab_rx to lbs_reasm: purge every context of one source
+  typedef struct packed {logic [LBS_NODE_W-1:0] src;} lbs_purge_t;
+
+  // lbs_reasm to lbs_egress: one chunk of at most 128 bytes of one packet, starting at byte 0
+  typedef struct packed {
+    logic [LBS_QUEUE_W-1:0] ctx;     // {source, class}
+    logic                   first;
+    logic                   last;
+    logic                   purge;   // discard the context's partial packet; no data
+    logic                   err;     // uncorrectable error in this chunk's data
+    logic [7:0]             nbytes;  // 1 to 128
+    logic [LBS_BEAT_W-1:0]  data;
+  } lbs_chunk_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Events to lbs_csr, each field a count for this cycle
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic pkt_accepted;
+    logic drop_thresh;
+    logic drop_reserve;
+    logic oversize;
+    logic malformed;
+    logic cell_flushed;
+    logic cell_closed;
+  } lbs_pack_ev_t;
+
+  typedef struct packed {
+    logic                      cbuf_sec;
+    logic                      cbuf_ded;
+    logic                      link_sec;
+    logic                      link_ded;
+    logic                      free_sec;
+    logic                      free_ded;
+    logic [LBS_CELL_CNT_W-1:0] leaked;
+    logic [LBS_CELL_CNT_W-1:0] flushed;
+  } lbs_voq_ev_t;
+
+  typedef struct packed {
+    logic table_miss;
+    logic epoch_switch;
+    logic write_refused;
+  } lbs_sched_ev_t;
+
+  typedef struct packed {
+    logic data_sent;
+    logic mid_sent;
+    logic status_sent;
+    logic fenced_drop;
+    logic cbuf_ded_drop;
+  } lbs_tx_ev_t;
+
+  typedef struct packed {
+    logic crc_err_s1;
+    logic crc_err_s2;
+    logic stamp_err;
+    logic epoch_err;
+    logic dst_err;
+    logic peer_down;
+    logic peer_up;
+    logic misalign;
+    logic data_s1;
+    logic data_s2;
+  } lbs_rx_ev_t;
+
+  typedef struct packed {
+    logic conflict;
+    logic sec;
+    logic ded;
+    logic fenced_drop;
+    logic stale_drop;
+  } lbs_mid_ev_t;
+
+  typedef struct packed {
+    logic drift;
+    logic lock_lost;
+    logic relocked;
+    logic in_service;
+  } lbs_timer_ev_t;
+
+  typedef struct packed {
+    logic                  gap;
+    logic [LBS_SEQ_W-1:0]  lost_cells;
+    logic [LBS_ENDS_W-1:0] lost_pkts;
+    logic [2:0]            aborted;
+    logic [2:0]            pkt_done;
+    logic                  ctx_sec;
+    logic                  ctx_ded;
+    logic                  purged;
+  } lbs_reasm_ev_t;
+
+  typedef struct packed {
+    logic [2:0] overflow_drop;
+    logic       sec;
+    logic       ded;
+    logic       pkt_sent;
+  } lbs_egress_ev_t;
+
+endpackage
