@@ -1,0 +1,5 @@
+-f rtl/lbs_common.f
+rtl/lbs_slot_timer_step.sv
+rtl/lbs_sched_tbl.sv
+rtl/lbs_slot_sel.sv
+dv/unit/tb_lbs_sched.sv

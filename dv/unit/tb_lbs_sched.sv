@@ -1,0 +1,957 @@
+// Testbench of the schedule table and the slot selector, with a behavioral VOQ
+
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+module tb_lbs_sched;
+  import lbs_pkg::*;
+
+  localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
+  localparam int N = CFG.nodes;
+  localparam int C = CFG.classes;
+  localparam int QUEUES = N * C;
+  localparam int DEPTH = CFG.max_frame;
+  localparam int DEQ_LAT = 2;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // A switch must start at least H + N slots after the previous one (L = 6, M = 1, lambda = 1)
+  localparam int SWITCH_MIN_SLOTS = (6 + N - 1 + 1 + 1) + N;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  lbs_time_t                           slot_time;
+  lbs_ctrl_t                           ctrl;
+  lbs_peer_state_e                     peer_state     [LBS_MAX_NODES];
+  logic            [LBS_MAX_NODES-1:0] fence_view     [LBS_MAX_NODES];
+  logic                                tbl_wr_valid;
+  lbs_tbl_wr_t                         tbl_wr;
+  logic                                match_valid;
+  lbs_match_t                          match;
+  logic                                active_table;
+  logic                                active_valid;
+  lbs_sched_ev_t                       ev;
+  logic            [       QUEUES-1:0] queue_nonempty;
+  logic                                deq_valid;
+  lbs_deq_req_t                        deq;
+  logic                                deq_rsp_valid;
+  lbs_deq_rsp_t                        deq_rsp;
+  logic                                launch_valid;
+  lbs_launch_t                         launch;
+
+  lbs_sched_tbl #(
+      .CFG(CFG)
+  ) u_tbl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_time   (slot_time),
+      .ctrl        (ctrl),
+      .peer_state  (peer_state),
+      .fence_view  (fence_view),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr      (tbl_wr),
+      .match_valid (match_valid),
+      .match       (match),
+      .active_table(active_table),
+      .active_valid(active_valid),
+      .ev          (ev)
+  );
+
+  lbs_slot_sel #(
+      .CFG(CFG)
+  ) u_sel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .match_valid   (match_valid),
+      .match         (match),
+      .queue_nonempty(queue_nonempty),
+      .deq_valid     (deq_valid),
+      .deq           (deq),
+      .deq_rsp_valid (deq_rsp_valid),
+      .deq_rsp       (deq_rsp),
+      .launch_valid  (launch_valid),
+      .launch        (launch)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    lbs_peer_state_e peer[N];
+    logic [N-1:0]    fence[N];
+  } masks_t;
+
+  typedef struct {
+    bit     valid;
+    longint mslot;
+    int     epoch;
+    int     out;
+    int     cls;
+    longint ptr;
+    int     nends;
+  } serve_t;
+
+  int errors = 0;
+  longint reset_done = -1;
+  bit reset_request = 1'b1;  // applied at the start of the next cycle
+  string test_name;
+  int node;
+  longint cycle;
+
+  // Timeline, the time of every slot, with jumps where the node relearns its timing
+  lbs_time_t timeline[longint];
+  lbs_time_t jump_to[longint];  // by target slot
+  longint jump_origin[longint];  // by target slot: the last slot before the jump
+
+  // Per-slot records of what the DUT saw
+  masks_t masks_at[longint];  // by cycle
+  masks_t masks_now;
+  lbs_ctrl_t ctrl_next;
+  bit wr_pending;
+  int wr_table;
+  int wr_addr;
+  int wr_out;
+
+  // Table images and the model's table choice
+  int table_image[2][DEPTH];  // output, or -1 for no entry
+  bit pick_valid[longint];  // by first slot of a frame
+  int pick_table[longint];
+  bit sel_valid;
+  int sel_table;
+
+  // Queue model
+  longint enq_count[QUEUES];
+  longint enq_pipe[3][QUEUES];
+  bit backlogged[QUEUES];
+  longint next_ptr;
+  serve_t rsp_pipe[DEQ_LAT];
+  bit rsp_ok_pipe[DEQ_LAT];
+
+  // Selector model
+  int cur_class[N];
+  int credit[N];
+  serve_t want_deq[longint];  // by cycle
+  serve_t want_launch[longint];  // by cycle
+
+  // Counts
+  int want_miss, got_miss;
+  int want_switch, got_switch;
+  int want_refused, got_refused;
+  int served_frame  [longint][N];  // by match-slot frame and output
+  int matches_valid;
+  int matches_epoch [16];
+  int dequeues;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic int mod(longint a, int b);
+    return int'(((a % b) + b) % b);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Time model, from the specification's rules
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic lbs_time_t next_slot_time(lbs_time_t cur);
+    lbs_time_t nxt = cur;
+    nxt.slot = cur.slot + 1;
+    nxt.rx_slot = cur.rx_slot + 1;
+    if (32'(cur.pos) + 1 == 32'(cur.frame_len)) begin
+      nxt.pos   = '0;
+      nxt.frame = cur.frame + 1;
+      if (cur.switch_armed && nxt.frame == cur.switch_frame &&
+          nxt.slot - cur.epoch_slot < SWITCH_MIN_SLOTS) begin
+        nxt.switch_armed = 1'b0;
+      end else if (cur.switch_armed && nxt.frame == cur.switch_frame) begin
+        nxt.prev_epoch = cur.epoch;
+        nxt.epoch = cur.switch_epoch;
+        nxt.frame_len = cur.switch_len;
+        nxt.epoch_slot = nxt.slot;
+        nxt.switch_armed = 1'b0;
+      end
+      if (cur.rejoin_valid && nxt.frame == cur.rejoin_frame) begin
+        nxt.input_enable = 1'b1;
+        nxt.rejoin_valid = 1'b0;
+      end
+    end else begin
+      nxt.pos = cur.pos + 1;
+    end
+    nxt.frame_start = nxt.pos == 0;
+    return nxt;
+  endfunction
+
+  function automatic lbs_time_t time_of(longint slot);
+    if (!timeline.exists(slot)) begin
+      if (jump_to.exists(slot)) timeline[slot] = jump_to[slot];
+      else timeline[slot] = next_slot_time(time_of(slot - 1));
+    end
+    return timeline[slot];
+  endfunction
+
+  function automatic longint frame_first_slot(longint slot);
+    return slot - longint'(time_of(slot).pos);
+  endfunction
+
+  function automatic bit in_service(longint slot);
+    return time_of(slot).node_state == LBS_NODE_IN_SERVICE;
+  endfunction
+
+  function automatic bit is_origin(longint slot);
+    foreach (jump_origin[x]) if (jump_origin[x] == slot) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint jump_target(longint slot);
+    foreach (jump_origin[x]) if (jump_origin[x] == slot) return x;
+    return slot + 1;
+  endfunction
+
+  // The match shown in slot x was looked up in slot x-2 for slot x+1; it is only checked in full
+  // when those slots follow each other in time.
+  function automatic bit near_jump(longint slot);
+    return is_origin(slot) || jump_to.exists(slot) || jump_to.exists(slot - 1);
+  endfunction
+
+  function automatic void drop_after(longint slot);
+    longint keys[$];
+    foreach (timeline[x]) if (x > slot) keys.push_back(x);
+    foreach (keys[i]) timeline.delete(keys[i]);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Match model
+  // ---------------------------------------------------------------------------------------------
+
+  // Table picked for a frame: the ready table whose epoch is in force, table 0 first. The pick
+  // is made in the odd cycle three slots before the frame's first slot.
+  function automatic void pick_for(longint first, int epoch);
+    bit hit0 = ctrl.tbl_ready[0] && (ctrl.tbl_epoch[0] == epoch);
+    bit hit1 = ctrl.tbl_ready[1] && (ctrl.tbl_epoch[1] == epoch);
+    pick_valid[first] = hit0 || hit1;
+    pick_table[first] = hit0 ? 0 : 1;
+  endfunction
+
+  // The input role is on from the first slot of the rejoin frame. Whether the node stays in
+  // service through slot t cannot be known when t is matched, so slot t-1 decides.
+  function automatic bit input_role(longint t);
+    lbs_time_t prior = time_of(t - 1);
+    lbs_time_t here = next_slot_time(prior);
+    return prior.input_enable || (prior.rejoin_valid && here.frame == prior.rejoin_frame);
+  endfunction
+
+  function automatic bit up_at(int k, masks_t m);
+    return (k == node) || (m.peer[k] == LBS_PEER_UP);
+  endfunction
+
+  function automatic serve_t expected_match(longint t);
+    serve_t    r;
+    lbs_time_t tt = time_of(t);
+    longint    first = frame_first_slot(t);
+    masks_t    m = masks_at[2*(t-2)+1];
+    int        j = mod(-t, N);
+    int        k;
+    r.valid = 0;
+    r.mslot = t;
+    r.epoch = tt.epoch;
+    r.out   = -1;
+    if (!pick_valid.exists(first)) return r;
+    if (!pick_valid[first]) return r;
+    if (!(input_role(t) && in_service(t - 1) && in_service(t - 3))) return r;
+    if (tt.pos >= DEPTH) return r;
+    k = table_image[pick_table[first]][tt.pos];
+    r.out = k;
+    if (k < 0) return r;
+    if (!up_at(k, m) || !up_at(j, m) || m.fence[j][k]) return r;
+    r.valid = 1;
+    return r;
+  endfunction
+
+  // Strict priority over deficit round robin, as the specification states it
+  function automatic serve_t choose_class(serve_t m, logic [QUEUES-1:0] ne, lbs_ctrl_t cc);
+    serve_t r = m;
+    int k = m.out;
+    int strict_best = -1;
+    bit any_weighted = 0;
+    r.valid = 0;
+    if (!m.valid) return r;
+    for (int c = 0; c < C; c++) begin
+      if (ne[k*C+c] && (C == 1 || cc.class_strict[c])) strict_best = c;
+    end
+    if (C == 1) begin
+      if (ne[k*C]) begin
+        r.valid = 1;
+        r.cls   = 0;
+      end
+      return r;
+    end
+    if (strict_best >= 0) begin
+      r.valid = 1;
+      r.cls   = strict_best;
+      return r;
+    end
+    for (int c = 0; c < C; c++) begin
+      if (ne[k*C+c] && !cc.class_strict[c] && cc.class_quantum[c] != 0) any_weighted = 1;
+    end
+    if (!any_weighted) return r;
+    r.valid = 1;
+    if (ne[k*C+cur_class[k]] && !cc.class_strict[cur_class[k]] &&
+        cc.class_quantum[cur_class[k]] != 0 && credit[k] > 0) begin
+      r.cls = cur_class[k];
+      credit[k]--;
+      return r;
+    end
+    for (int step = 1; step <= C; step++) begin
+      int c = (cur_class[k] + step) % C;
+      if (ne[k*C+c] && !cc.class_strict[c] && cc.class_quantum[c] != 0) begin
+        cur_class[k] = c;
+        credit[k] = cc.class_quantum[c] - 1;
+        r.cls = c;
+        return r;
+      end
+    end
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue model
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void enqueue(int q, int count);
+    enq_pipe[0][q] += count;
+  endfunction
+
+  function automatic logic [QUEUES-1:0] nonempty_now();
+    logic [QUEUES-1:0] v;
+    for (int q = 0; q < QUEUES; q++) v[q] = backlogged[q] || (enq_count[q] > 0);
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic table_write(int tbl, int addr, int out);
+    wr_pending = 1;
+    wr_table = tbl;
+    wr_addr = addr;
+    wr_out = out;
+  endtask
+
+  task automatic step();
+    longint                 slot;
+    bit                     odd;
+    lbs_time_t              tt;
+    serve_t                 m;
+    logic      [QUEUES-1:0] ne;
+    bit                     pick_now;
+    @(negedge clk);
+    slot          = cycle >> 1;
+    odd           = cycle[0];
+    tt            = time_of(slot);
+
+    // Inputs of this cycle
+    rst_n         = !reset_request;
+    slot_time     = tt;
+    slot_time.odd = odd;
+    ctrl          = ctrl_next;
+    tbl_wr_valid  = wr_pending;
+    tbl_wr        = '0;
+    if (wr_pending) begin
+      tbl_wr.table_sel   = wr_table[0];
+      tbl_wr.addr        = LBS_POS_W'(wr_addr);
+      tbl_wr.entry.valid = wr_out >= 0;
+      tbl_wr.entry.out   = (wr_out >= 0) ? LBS_NODE_W'(wr_out) : '0;
+    end
+    masks_at[cycle] = masks_now;
+
+    // A switch seen in the timeline counts if the node was in service when it was looked up
+    if (!odd && rst_n && !jump_to.exists(
+            slot
+        ) && timeline.exists(
+            slot - 1
+        ) && time_of(
+            slot - 1
+        ).epoch_slot != tt.epoch_slot && in_service(
+            slot - 3
+        ))
+      want_switch++;
+    for (int k = 0; k < LBS_MAX_NODES; k++) begin
+      peer_state[k] = (k < N) ? masks_now.peer[k] : LBS_PEER_DOWN;
+      fence_view[k] = '0;
+      if (k < N) fence_view[k][N-1:0] = masks_now.fence[k];
+    end
+
+    // Queue state: enqueues of two cycles ago, dequeues of earlier cycles
+    for (int q = 0; q < QUEUES; q++) begin
+      enq_count[q] += enq_pipe[2][q];
+      enq_pipe[2][q] = enq_pipe[1][q];
+      enq_pipe[1][q] = enq_pipe[0][q];
+      enq_pipe[0][q] = 0;
+    end
+    ne = nonempty_now();
+    queue_nonempty = ne;
+
+    // Dequeue response
+    deq_rsp_valid = rsp_pipe[DEQ_LAT-1].valid;
+    deq_rsp = '0;
+    if (rsp_pipe[DEQ_LAT-1].valid) begin
+      deq_rsp.ok = rsp_ok_pipe[DEQ_LAT-1];
+      deq_rsp.ptr = LBS_PTR_W'(rsp_pipe[DEQ_LAT-1].ptr);
+      deq_rsp.nends = 3'(rsp_pipe[DEQ_LAT-1].nends);
+      if (rsp_ok_pipe[DEQ_LAT-1]) want_launch[cycle+1] = rsp_pipe[DEQ_LAT-1];
+    end
+
+    // Model: the table pick three slots ahead of a frame start, a table write against the table
+    // in use, and the class choice in cycle 2t-1
+    pick_now = 0;
+    if (odd && rst_n) begin
+      lbs_time_t ahead = next_slot_time(next_slot_time(next_slot_time(tt)));
+      if (ahead.frame_start) begin
+        pick_now = 1;
+        pick_for(ahead.slot, ahead.epoch);
+        if ($test$plusargs("debug"))
+          $display(
+              "pick slot %0d epoch %0d ready %b ep %h -> %0d %0d",
+              ahead.slot,
+              ahead.epoch,
+              ctrl.tbl_ready,
+              ctrl.tbl_epoch,
+              pick_valid[ahead.slot],
+              pick_table[ahead.slot]
+          );
+        if (in_service(slot)) begin
+          if (!pick_valid[ahead.slot]) want_miss++;
+        end
+      end
+    end
+    if (wr_pending) begin
+      bit refused = (sel_valid && sel_table == wr_table) || (pick_now && pick_valid[ahead_slot(
+          tt
+      )] && pick_table[ahead_slot(
+          tt
+      )] == wr_table);
+      if (refused) want_refused++;
+      else if (wr_addr < DEPTH) table_image[wr_table][wr_addr] = wr_out;
+      if ($test$plusargs("debug"))
+        $display(
+            "slot %0d odd %0d write t%0d a%0d o%0d refused %0d",
+            slot,
+            odd,
+            wr_table,
+            wr_addr,
+            wr_out,
+            refused
+        );
+      wr_pending = 0;
+    end
+    if (pick_now) begin
+      sel_valid = pick_valid[ahead_slot(tt)];
+      if (sel_valid) sel_table = pick_table[ahead_slot(tt)];
+    end
+    if (odd && rst_n && !near_jump(slot)) begin
+      m = expected_match(slot + 1);
+      want_deq[cycle+1] = choose_class(m, ne, ctrl);
+    end
+
+    #1;
+    check_outputs(slot, odd);
+
+    // Responses of this cycle's dequeue
+    for (int i = DEQ_LAT - 1; i > 0; i--) begin
+      rsp_pipe[i] = rsp_pipe[i-1];
+      rsp_ok_pipe[i] = rsp_ok_pipe[i-1];
+    end
+    rsp_pipe[0].valid = 1'b0;
+    rsp_ok_pipe[0] = 1'b0;
+    if (deq_valid) begin
+      int q = int'(deq.qid[LBS_CLASS_W+:LBS_NODE_W]) * C + int'(deq.qid[LBS_CLASS_W-1:0]);
+      rsp_pipe[0] = want_deq.exists(cycle) ? want_deq[cycle] : '{default: 0};
+      rsp_pipe[0].valid = 1'b1;
+      rsp_pipe[0].ptr = next_ptr;
+      next_ptr++;
+      rsp_pipe[0].nends = $urandom_range(4);
+      rsp_ok_pipe[0] = backlogged[q] || enq_count[q] > 0;
+      if (!backlogged[q] && enq_count[q] > 0) enq_count[q]--;
+    end
+    want_deq.delete(cycle);
+
+    got_miss += ev.table_miss;
+    got_switch += ev.epoch_switch;
+    got_refused += ev.write_refused;
+    cycle++;
+    if (odd && is_origin(slot)) cycle = 2 * jump_target(slot);
+  endtask
+
+  function automatic longint ahead_slot(lbs_time_t tt);
+    return longint'(tt.slot) + 3;
+  endfunction
+
+  task automatic check_outputs(longint slot, bit odd);
+    serve_t m;
+    serve_t d;
+
+    // Match of slot t = slot + 1 in the even cycle of slot t - 1
+    if (odd) begin
+      if (match_valid) fail($sformatf("slot %0d: match in an odd cycle", slot));
+    end else if (!match_valid) begin
+      if (cycle >= reset_done + 6 && reset_done >= 0) fail($sformatf("slot %0d: no match", slot));
+    end else if (near_jump(slot)) begin
+      if (match.valid) fail($sformatf("slot %0d: valid match across a jump", slot));
+    end else begin
+      m = expected_match(slot + 1);
+      if (match.mslot !== LBS_SLOT_W'(slot + 1)) begin
+        fail($sformatf("slot %0d: match slot %0d", slot, match.mslot));
+      end else if (match.valid !== m.valid) begin
+        fail($sformatf(
+             "match slot %0d: valid %0b, expected %0b (out %0d)",
+             slot + 1,
+             match.valid,
+             m.valid,
+             m.out
+             ));
+      end else if (m.valid && (match.out !== LBS_NODE_W'(m.out) ||
+                               match.epoch !== LBS_EPOCH_W'(m.epoch))) begin
+        fail($sformatf(
+             "match slot %0d: out %0d epoch %0d, expected %0d %0d",
+             slot + 1,
+             match.out,
+             match.epoch,
+             m.out,
+             m.epoch
+             ));
+      end
+      if (match.valid) begin
+        matches_valid++;
+        matches_epoch[match.epoch]++;
+      end
+    end
+
+    // Dequeue in cycle 2t
+    d = want_deq.exists(cycle) ? want_deq[cycle] : '{default: 0};
+    if (deq_valid !== d.valid) begin
+      fail($sformatf(
+           "cycle %0d slot %0d: dequeue %0b, expected %0b", cycle, slot, deq_valid, d.valid));
+    end else if (d.valid && (deq.qid !== queue_of(LBS_NODE_W'(d.out), LBS_CLASS_W'(d.cls)))) begin
+      fail($sformatf(
+           "match slot %0d: dequeue queue %0d/%0d, expected %0d/%0d",
+           d.mslot,
+           deq.qid[LBS_CLASS_W+:LBS_NODE_W],
+           deq.qid[LBS_CLASS_W-1:0],
+           d.out,
+           d.cls
+           ));
+    end
+    if (deq_valid && d.valid) begin
+      longint frame = longint'(time_of(d.mslot).frame);
+      dequeues++;
+      served_frame[frame][d.out] += 1;
+    end
+
+    // Launch in cycle 2t + 3
+    d = want_launch.exists(cycle) ? want_launch[cycle] : '{default: 0};
+    if (launch_valid !== d.valid) begin
+      fail($sformatf("cycle %0d: launch %0b, expected %0b", cycle, launch_valid, d.valid));
+    end else if (d.valid && (launch.mslot !== LBS_SLOT_W'(d.mslot) ||
+                             launch.dst !== LBS_NODE_W'(d.out) ||
+                             launch.cls !== LBS_CLASS_W'(d.cls) ||
+                             launch.epoch !== LBS_EPOCH_W'(d.epoch) ||
+                             launch.ptr !== LBS_PTR_W'(d.ptr) || launch.nends !== 3'(d.nends))) begin
+      fail($sformatf("cycle %0d: launch of match slot %0d wrong", cycle, d.mslot));
+    end
+    want_launch.delete(cycle);
+  endtask
+
+  task automatic run_slots(int count);
+    longint stop = (cycle >> 1) + count;
+    while ((cycle >> 1) < stop) step();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Set-up helpers
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic do_reset();
+    if (cycle[0]) step();
+    reset_request = 1'b1;
+    reset_done = -1;
+    want_deq.delete();
+    want_launch.delete();
+    for (int i = 0; i < DEQ_LAT; i++) begin
+      rsp_pipe[i] = '{default: 0};
+      rsp_ok_pipe[i] = 0;
+    end
+    repeat (4) step();
+    reset_request = 1'b0;
+    reset_done = cycle;
+    pick_valid.delete();
+    pick_table.delete();
+    sel_valid = 0;
+    sel_table = 0;
+    for (int k = 0; k < N; k++) begin
+      cur_class[k] = 0;
+      credit[k] = 0;
+    end
+    want_deq.delete();
+    want_launch.delete();
+  endtask
+
+  // Time of a node in service from slot s on, frame 0 at slot 0
+  function automatic lbs_time_t cold_time(longint s, int frame_len, int epoch);
+    lbs_time_t t0 = '0;
+    t0.node_state = LBS_NODE_IN_SERVICE;
+    t0.locked = 1'b1;
+    t0.tx_enable = 1'b1;
+    t0.input_enable = 1'b1;
+    t0.slot = LBS_SLOT_W'(s);
+    t0.rx_slot = LBS_SLOT_W'(s - 1);
+    t0.frame = LBS_FRAME_W'(s / frame_len);
+    t0.pos = LBS_POS_W'(s % frame_len);
+    t0.frame_start = (s % frame_len) == 0;
+    t0.frame_len = LBS_FLEN_W'(frame_len);
+    t0.epoch = LBS_EPOCH_W'(epoch);
+    t0.prev_epoch = LBS_EPOCH_W'(epoch);
+    return t0;
+  endfunction
+
+  task automatic start(int frame_len, int epoch, longint first_slot);
+    for (int c = 0; c < LBS_MAX_CLASSES; c++) ctrl_next.class_quantum[c] = LBS_QUANTUM_W'(1);
+    timeline.delete();
+    cycle = 2 * first_slot;
+    timeline[first_slot] = cold_time(first_slot, frame_len, epoch);
+    for (int n = 0; n < N; n++) begin
+      masks_now.peer[n]  = LBS_PEER_UP;
+      masks_now.fence[n] = '0;
+    end
+    do_reset();
+  endtask
+
+  // Program a switch in the timeline from slot s on
+  function automatic void arm_switch(longint s, int frame, int epoch, int frame_len);
+    lbs_time_t t0 = time_of(s);
+    t0.switch_armed = 1'b1;
+    t0.switch_frame = LBS_FRAME_W'(frame);
+    t0.switch_epoch = LBS_EPOCH_W'(epoch);
+    t0.switch_len   = LBS_FLEN_W'(frame_len);
+    drop_after(s);
+    timeline[s] = t0;
+  endfunction
+
+  task automatic load_table(int tbl, int epoch, int entries[]);
+    for (int a = 0; a < entries.size(); a++) begin
+      table_write(tbl, a, entries[a]);
+      step();
+    end
+    ctrl_next.tbl_epoch[tbl] = LBS_EPOCH_W'(epoch);
+    ctrl_next.tbl_ready[tbl] = 1'b1;
+  endtask
+
+  function automatic void random_entries(ref int entries[], input int len, input int fill);
+    entries = new[len];
+    foreach (entries[a]) entries[a] = ($urandom_range(99) < fill) ? $urandom_range(N - 1) : -1;
+  endfunction
+
+  function automatic void random_classes();
+    for (int c = 0; c < LBS_MAX_CLASSES; c++) begin
+      ctrl_next.class_strict[c]  = ($urandom_range(3) == 0);
+      ctrl_next.class_quantum[c] = LBS_QUANTUM_W'($urandom_range(4));
+    end
+  endfunction
+
+  function automatic void random_masks();
+    for (int n = 0; n < N; n++) begin
+      int r = $urandom_range(9);
+      masks_now.peer[n] = (r == 0) ? LBS_PEER_DOWN : (r == 1) ? LBS_PEER_JOINING : LBS_PEER_UP;
+      for (int k = 0; k < N; k++) masks_now.fence[n][k] = ($urandom_range(15) == 0);
+    end
+  endfunction
+
+  function automatic void random_enqueues(int rate);
+    for (int q = 0; q < QUEUES; q++) if ($urandom_range(99) < rate) enqueue(q, 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+
+  // Loading, entries and masks: both tables, random entries, random masks and queues
+  task automatic test_load();
+    int e0[];
+    int e1[];
+    int frame_len = 2 * N;
+    start(frame_len, 3, 40 * frame_len + 5);
+    random_classes();
+    random_entries(e0, frame_len, 80);
+    load_table(0, 3, e0);
+    random_entries(e1, DEPTH, 70);
+    load_table(1, 4, e1);
+    for (int r = 0; r < 200; r++) begin
+      if (r % 8 == 0) random_masks();
+      random_enqueues(20);
+      step();
+      step();
+    end
+    // Both tables qualify and table 0 is used; then table 0 is withdrawn and table 1 takes over
+    ctrl_next.tbl_epoch[1] = 3;
+    run_slots(3 * frame_len);
+    ctrl_next.tbl_ready[0] = 1'b0;
+    run_slots(3 * frame_len);
+    if (sel_table != 1) fail("table 1 did not take over");
+    // Writes to the active table are refused, to the other taken
+    for (int a = 0; a < 4; a++) begin
+      table_write(sel_table, a, (a + 1) % N);
+      step();
+      step();
+    end
+    for (int a = 0; a < 4; a++) begin
+      table_write(1 - sel_table, a, a % N);
+      step();
+      step();
+    end
+    run_slots(6 * frame_len);
+    if (want_refused == 0) fail("no refused write");
+  endtask
+
+  // Epoch switch at a programmed frame, a missing table, and a node relearning its timing
+  // after the switch frame (the table is found by its epoch, never by the switch)
+  task automatic test_switch();
+    int        e0 [];
+    int        e1 [];
+    int        e2 [];
+    longint    s;
+    lbs_time_t t0;
+    int        f;
+    start(N, 5, 20 * N + 1);
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    random_entries(e0, N, 100);
+    load_table(0, 5, e0);
+    random_entries(e1, 3 * N, 100);
+    load_table(1, 6, e1);
+    run_slots(3 * N);
+
+    // Switch to epoch 6 and frame length 3N
+    s = cycle >> 1;
+    f = time_of(s).frame + 3;
+    arm_switch(s, f, 6, 3 * N);
+    run_slots(12 * N);
+    if (time_of(cycle >> 1).epoch != 6) fail("switch did not happen");
+
+    // Switch to epoch 7 with no table: misses until table 0 is loaded with epoch 7. A switch
+    // armed for the frame after it comes too soon and is skipped.
+    s = cycle >> 1;
+    f = time_of(s).frame + 2;
+    arm_switch(s, f, 7, 2 * N);
+    while (time_of(cycle >> 1).frame != f) step();
+    arm_switch((cycle >> 1) + 1, f + 1, 10, N);
+    run_slots(10 * N);
+    if (time_of(cycle >> 1).epoch != 7) fail("switch to epoch 7 not made, or the next not skipped");
+    ctrl_next.tbl_ready[0] = 1'b0;
+    step();
+    random_entries(e2, 2 * N, 100);
+    load_table(0, 7, e2);
+    run_slots(8 * N);
+
+    // Relearn: a switch to epoch 8 at frame f is pending, the node loses its timing before f and
+    // comes back after it, loading epoch 8 from a status cell. Table 1 gets epoch 8 meanwhile.
+    s = cycle >> 1;
+    f = time_of(s).frame + 3;
+    arm_switch(s, f, 8, 2 * N);
+    ctrl_next.tbl_ready[1] = 1'b0;
+    step();
+    random_entries(e1, 2 * N, 100);
+    load_table(1, 8, e1);
+    s = (cycle >> 1) + 2;
+    lose_timing(s);
+    relearn(s + 2 * N, 5 * N, f + 1, 8, 2 * N, f + 2);
+    run_slots(14 * N);
+    if (time_of(cycle >> 1).epoch != 8) fail("relearn did not happen");
+
+    // Relearn into an epoch no table has: misses every frame
+    s  = (cycle >> 1) + 2;
+    t0 = time_of(s);
+    lose_timing(s);
+    relearn(s + 2 * N, 3 * N, int'(t0.frame) + 3, 9, 2 * N, int'(t0.frame) + 4);
+    run_slots(16 * N);
+    if (want_switch < 2 || want_miss < 4) fail("switch or miss not exercised");
+    if (matches_epoch[6] == 0 || matches_epoch[7] == 0 || matches_epoch[8] == 0)
+      fail("an epoch was never matched");
+    if (matches_epoch[9] != 0) fail("epoch 9 has no table but was matched");
+  endtask
+
+  // The node goes unlocked from slot s on
+  function automatic void lose_timing(longint s);
+    lbs_time_t t0 = time_of(s);
+    t0.node_state   = LBS_NODE_UNLOCKED;
+    t0.input_enable = 1'b0;
+    t0.rejoin_valid = 1'b0;
+    drop_after(s - 1);
+    timeline[s] = t0;
+  endfunction
+
+  // After slot 'origin' time jumps ahead by 'gap' slots: the node has relearned its timing and is
+  // in service at position 1 of frame 'frame' under 'epoch', and rejoins at frame 'rejoin'.
+  function automatic void relearn(longint origin, int gap, int frame, int epoch, int frame_len,
+                                  int rejoin);
+    lbs_time_t t0 = '0;
+    longint    target = origin + gap;
+    t0.node_state = LBS_NODE_IN_SERVICE;
+    t0.locked = 1'b1;
+    t0.tx_enable = 1'b1;
+    t0.slot = LBS_SLOT_W'(target);
+    t0.rx_slot = LBS_SLOT_W'(target - 1);
+    t0.frame = LBS_FRAME_W'(frame);
+    t0.pos = 1;
+    t0.frame_len = LBS_FLEN_W'(frame_len);
+    t0.epoch = LBS_EPOCH_W'(epoch);
+    t0.prev_epoch = LBS_EPOCH_W'(epoch - 1);
+    t0.epoch_slot = LBS_SLOT_W'(target - 1 - frame_len);
+    t0.rejoin_valid = 1'b1;
+    t0.rejoin_frame = LBS_FRAME_W'(rejoin);
+    jump_to[target] = t0;
+    jump_origin[target] = origin;
+  endfunction
+
+  // Class selection against the model, with flushed queues answering ok = 0
+  task automatic test_classes();
+    int e0[];
+    start(4 * N, 1, 100 * N);
+    random_classes();
+    random_entries(e0, 4 * N, 90);
+    load_table(1, 1, e0);
+    for (int r = 0; r < 1500; r++) begin
+      if (r % 200 == 0) random_classes();
+      random_enqueues(6);
+      step();
+      if ($urandom_range(30) == 0) begin
+        int q = $urandom_range(QUEUES - 1);
+        enq_count[q] = 0;
+      end
+      step();
+    end
+    run_slots(8);
+  endtask
+
+  // Service per frame of continuously backlogged pairs, N = 4 and T = 8 at node 0
+  task automatic test_psi();
+    int sched[] = '{0, 1, 1, 2, 3, 3, -1, 3};
+    int psi[] = '{1, 2, 1, 3};
+    longint first_frame;
+    longint last_frame;
+    if (N != 4) $fatal(1, "psi test is written for N = 4");
+    start(8, 2, 64);
+    for (int c = 0; c < LBS_MAX_CLASSES; c++) begin
+      ctrl_next.class_strict[c]  = (c == 7);
+      ctrl_next.class_quantum[c] = LBS_QUANTUM_W'(1 + c % 3);
+    end
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    load_table(0, 2, sched);
+    first_frame = time_of(cycle >> 1).frame + 2;
+    run_slots(8 * 40);
+    last_frame = time_of(cycle >> 1).frame - 2;
+    for (longint f = first_frame; f <= last_frame; f++) begin
+      for (int k = 0; k < N; k++) begin
+        if (served_frame[f][k] != psi[k]) begin
+          fail($sformatf(
+               "frame %0d output %0d: %0d cells, psi %0d", f, k, served_frame[f][k], psi[k]));
+        end
+      end
+    end
+  endtask
+
+  // Datapath resets in mid-traffic, each followed by a table write in its first cycle; a later
+  // switch puts the written table in use
+  task automatic test_reset();
+    int     e0[];
+    int     e1[];
+    longint s;
+    start(2 * N, 2, 30 * N + 3);
+    random_classes();
+    random_entries(e0, 2 * N, 90);
+    load_table(0, 2, e0);
+    random_entries(e1, 2 * N, 90);
+    load_table(1, 3, e1);
+    for (int round = 0; round < 4; round++) begin
+      int length = 40 + $urandom_range(40);
+      for (int r = 0; r < length; r++) begin
+        random_enqueues(15);
+        step();
+      end
+      do_reset();
+      table_write(1, $urandom_range(2 * N - 1), $urandom_range(N - 1));
+      for (int r = 0; r < 60; r++) begin
+        random_enqueues(15);
+        step();
+      end
+    end
+    s = cycle >> 1;
+    arm_switch(s + 1, time_of(s).frame + 3, 3, 2 * N);
+    for (int r = 0; r < 20 * N; r++) begin
+      random_enqueues(15);
+      step();
+    end
+    if (matches_epoch[2] == 0 || matches_epoch[3] == 0) fail("an epoch was never matched");
+  endtask
+
+  initial begin
+    #(10 * WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "load";
+    if (!$value$plusargs("node=%d", node)) node = 0;
+    ctrl_next = '0;
+    ctrl = '0;
+    ctrl_next.enable = 1'b1;
+    ctrl_next.node_id = LBS_NODE_W'(node);
+    ctrl_next.lambda = 1;
+    tbl_wr_valid = 1'b0;
+    tbl_wr = '0;
+    slot_time = '0;
+    sel_valid = 0;
+    sel_table = 0;
+    next_ptr = 1;
+    for (int q = 0; q < QUEUES; q++) begin
+      enq_count[q]   = 0;
+      enq_pipe[0][q] = 0;
+      enq_pipe[1][q] = 0;
+      backlogged[q]  = 0;
+    end
+    for (int i = 0; i < DEQ_LAT; i++) begin
+      rsp_pipe[i] = '{default: 0};
+      rsp_ok_pipe[i] = 0;
+    end
+    foreach (table_image[b, a]) table_image[b][a] = -1;
+
+    case (test_name)
+      "load": test_load();
+      "switch": test_switch();
+      "classes": test_classes();
+      "psi": test_psi();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    if (got_miss != want_miss)
+      fail($sformatf("table misses %0d, expected %0d", got_miss, want_miss));
+    if (got_switch != want_switch)
+      fail($sformatf("epoch switches %0d, expected %0d", got_switch, want_switch));
+    if (got_refused != want_refused)
+      fail($sformatf("refused writes %0d, expected %0d", got_refused, want_refused));
+    if (matches_valid == 0 || dequeues == 0) fail("nothing matched or dequeued");
+    $display("%s: %0d matches, %0d dequeues, %0d misses, %0d switches, %0d refused", test_name,
+             matches_valid, dequeues, got_miss, got_switch, got_refused);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
