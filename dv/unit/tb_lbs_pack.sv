@@ -1,0 +1,839 @@
+// Unit testbench of the packer. Cells are checked against per-queue byte streams built from
+// the accepted beats by the packing rules, so the flush point is checked by its bounds.
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+module tb_lbs_pack;
+  import lbs_pkg::*;
+
+  localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
+  localparam int Q = num_queues(CFG);
+  localparam int CELL = LBS_PAYLOAD_BYTES;
+  localparam int BEAT = LBS_BEAT_BYTES;
+  localparam bit PACKING = CFG.packing;
+  localparam int LATENCY = 4;  // accept to enq when nothing stalls
+  localparam longint WATCHDOG = 600000;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n;
+  lbs_ctrl_t ctrl;
+  logic [LBS_BEAT_W-1:0] tdata;
+  logic [LBS_KEEP_W-1:0] tkeep;
+  logic tlast;
+  logic [LBS_TUSER_IN_W-1:0] tuser;
+  logic tvalid;
+  logic tready;
+  logic [Q-1:0] queue_over;
+  logic free_low;
+  logic enq_valid;
+  logic enq_ready;
+  lbs_enq_req_t enq;
+  lbs_pack_ev_t ev;
+
+  always #1 clk = ~clk;
+
+  lbs_pack #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .s_axis_tdata (tdata),
+      .s_axis_tkeep (tkeep),
+      .s_axis_tlast (tlast),
+      .s_axis_tuser (tuser),
+      .s_axis_tvalid(tvalid),
+      .s_axis_tready(tready),
+      .queue_over   (queue_over),
+      .free_low     (free_low),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq          (enq),
+      .ev           (ev)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Test knobs
+  // ---------------------------------------------------------------------------------------------
+
+  string test_name;
+  int gap_pct = 0;  // chance of an idle cycle before a beat
+  int bp_pct = 0;  // chance of enq_ready low
+  int over_mode = 0;  // 0 off, 1 toggling queue_over and free_low
+  int over_pct = 0;
+  bit check_bound = 1'b0;  // flush bound holds: VOQ always ready, no oversize
+  bit check_rate = 1'b0;  // tready must stay high
+  bit check_latency = 1'b0;  // VOQ always ready and no beat closes two cells
+  bit in_drain = 1'b0;
+  int errors = 0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    bit idle;
+    int idle_cycles;
+    logic [LBS_BEAT_W-1:0] data;
+    logic [LBS_KEEP_W-1:0] keep;
+    bit last;
+    logic [LBS_TUSER_IN_W-1:0] user;
+  } drv_t;
+
+  drv_t drv_q[$];
+  int idle_left = 0;
+
+  function automatic logic [LBS_KEEP_W-1:0] keep_of(int n);
+    logic [LBS_KEEP_W-1:0] k;
+    k = '0;
+    for (int i = 0; i < n; i++) k[i] = 1'b1;
+    return k;
+  endfunction
+
+  function automatic logic [LBS_BEAT_W-1:0] random_beat();
+    logic [LBS_BEAT_W-1:0] d;
+    for (int i = 0; i < LBS_BEAT_W / 32; i++) d[32*i+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic int queue_of_user(logic [LBS_TUSER_IN_W-1:0] user);
+    int dst;
+    int cls;
+    dst = int'(user[4:0]);
+    cls = int'(user[7:5]);
+    return (CFG.classes > 1) ? dst * CFG.classes + cls : dst;
+  endfunction
+
+  // Bad kinds: 1 hole in the keep, 2 keep all zero, 3 short keep on a beat that is not last,
+  // 4 destination outside the fabric
+  function automatic void gen_packet(int dst, int cls, int len, int bad_kind = 0);
+    int nb;
+    int bad_beat;
+    nb = (len + BEAT - 1) / BEAT;
+    if (bad_kind == 3 && nb == 1) begin
+      nb  = 2;
+      len = len + BEAT;
+    end
+    bad_beat = (bad_kind == 3) ? $urandom_range(nb - 2) : $urandom_range(nb - 1);
+    for (int b = 0; b < nb; b++) begin
+      drv_t d;
+      int   n;
+      n = (b == nb - 1) ? len - BEAT * (nb - 1) : BEAT;
+      d.idle = 1'b0;
+      d.idle_cycles = 0;
+      d.data = random_beat();
+      d.keep = keep_of(n);
+      d.last = (b == nb - 1);
+      d.user = {3'(cls), 5'(dst)};
+      if (b == bad_beat) begin
+        case (bad_kind)
+          1: begin
+            if (n == 1) d.keep = 128'h2;
+            else d.keep[$urandom_range(n-2)] = 1'b0;
+          end
+          2: d.keep = '0;
+          3: d.keep = keep_of($urandom_range(BEAT - 1, 1));
+          default: ;
+        endcase
+      end
+      if (bad_kind == 4) d.user = {3'(cls), 5'($urandom_range(31, CFG.nodes))};
+      drv_q.push_back(d);
+    end
+  endfunction
+
+  function automatic void gen_idle(int cycles);
+    drv_t d;
+    d = '{idle: 1'b1, idle_cycles: cycles, data: '0, keep: '0, last: 1'b0, user: '0};
+    drv_q.push_back(d);
+  endfunction
+
+  function automatic int rand_len(int lo, int hi);
+    return $urandom_range(hi, lo);
+  endfunction
+
+  // Ingress driver
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tvalid <= 1'b0;
+      tdata  <= '0;
+      tkeep  <= '0;
+      tlast  <= 1'b0;
+      tuser  <= '0;
+    end else begin
+      bit need;
+      need = !tvalid || tready;
+      if (tvalid && tready) void'(drv_q.pop_front());
+      if (need) begin
+        tvalid <= 1'b0;
+        if (idle_left > 0) begin
+          idle_left--;
+        end else if (drv_q.size() > 0 && drv_q[0].idle) begin
+          idle_left = drv_q[0].idle_cycles - 1;
+          void'(drv_q.pop_front());
+        end else if (drv_q.size() > 0 && $urandom_range(99) >= gap_pct) begin
+          tvalid <= 1'b1;
+          tdata  <= drv_q[0].data;
+          tkeep  <= drv_q[0].keep;
+          tlast  <= drv_q[0].last;
+          tuser  <= drv_q[0].user;
+        end
+      end
+    end
+  end
+
+  // VOQ side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_ready  <= 1'b0;
+      queue_over <= '0;
+      free_low   <= 1'b0;
+    end else begin
+      enq_ready <= in_drain || ($urandom_range(99) >= bp_pct);
+      if (over_mode == 1) begin
+        for (int q = 0; q < Q; q++) begin
+          if ($urandom_range(99) < 5) queue_over[q] <= ($urandom_range(99) < over_pct);
+        end
+        if ($urandom_range(99) < 3) free_low <= ($urandom_range(99) < over_pct);
+      end else begin
+        queue_over <= '0;
+        free_low   <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    logic [7:0] data;
+    bit start;
+    bit endp;
+    bit aborted;
+    longint acc;
+  } sbyte_t;
+
+  sbyte_t stream[Q][$];
+  longint last_beat_acc[Q];
+  longint cyc = 0;
+
+  // Packet in progress
+  bit m_busy;
+  bit m_pass;
+  int m_q;
+  int m_len;
+  int m_limit;
+
+  // Accepted beat waiting for the admission inputs of the next cycle
+  bit acc_valid;
+  drv_t acc_beat;
+  longint acc_cycle;
+
+  // Expected and observed counts
+  int exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize, exp_flushed, exp_cells;
+  int got_accepted, got_thresh, got_reserve, got_malformed, got_oversize, got_flushed, got_closed;
+
+  // Cell statistics
+  longint cells_full, cells_four, cells_abort, cells_flush, cells_end;
+  longint stat_cells, stat_bytes;
+  longint flush_lat_min, flush_lat_max;
+  int race_join, race_flush;
+  int race_timeout;
+  longint stall_cycles;
+
+  function automatic int limit_now();
+    int l;
+    l = int'(ctrl.max_pkt_bytes);
+    if (l == 0 || l > int'(CFG.max_packet)) l = int'(CFG.max_packet);
+    return l;
+  endfunction
+
+  function automatic void model_reset();
+    for (int q = 0; q < Q; q++) begin
+      stream[q].delete();
+      last_beat_acc[q] = 0;
+    end
+    m_busy = 0;
+    m_pass = 0;
+    acc_valid = 0;
+    {exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize, exp_flushed} = '0;
+    exp_cells = 0;
+    {got_accepted, got_thresh, got_reserve, got_malformed, got_oversize, got_flushed} = '0;
+    got_closed = 0;
+  endfunction
+
+  function automatic void model_beat(drv_t b, longint acc, logic [Q-1:0] over, logic low);
+    int n;
+    bit contig;
+    bit bad;
+    bit first;
+    n = 0;
+    while (n < BEAT && b.keep[n]) n++;
+    contig = (n > 0);
+    for (int i = n; i < BEAT; i++) if (b.keep[i]) contig = 0;
+    bad   = !contig || (!b.last && n != BEAT);
+    first = !m_busy;
+
+    if (first) begin
+      int dst;
+      dst = int'(b.user[4:0]);
+      m_q = queue_of_user(b.user);
+      m_len = 0;
+      m_limit = limit_now();
+      m_pass = 0;
+      if (bad || dst >= int'(CFG.nodes)) exp_malformed++;
+      else if (over[m_q]) exp_thresh++;
+      else if (low) exp_reserve++;
+      else begin
+        exp_accepted++;
+        m_pass = 1;
+      end
+    end
+
+    if (m_pass) begin
+      int take;
+      bit endp;
+      bit ab;
+      if (!first && bad) begin
+        take = 1;
+        endp = 1;
+        ab   = 1;
+        exp_oversize++;
+      end else if (m_len + n > m_limit) begin
+        take = m_limit - m_len + 1;
+        endp = 1;
+        ab   = 1;
+        exp_oversize++;
+      end else begin
+        take = n;
+        endp = b.last;
+        ab   = 0;
+      end
+      for (int i = 0; i < take; i++) begin
+        sbyte_t s;
+        s.data = b.data[8*i+:8];
+        s.start = first && (i == 0);
+        s.endp = endp && (i == take - 1);
+        s.aborted = ab;
+        s.acc = acc;
+        stream[m_q].push_back(s);
+      end
+      last_beat_acc[m_q] = acc;
+      m_len += take;
+      if (endp) m_pass = 0;
+    end
+    m_busy = !b.last;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cyc, msg);
+  endfunction
+
+  function automatic void check_cell(lbs_enq_req_t c);
+    int q;
+    int vb;
+    int k;
+    int ends[$];
+    bit last_abort;
+    bit forced;
+    // The VOQ numbers queues {destination, class}
+    q = (CFG.classes > 1) ? int'(c.qid) : int'(c.qid >> 3);
+    if (CFG.classes == 1 && c.qid[2:0] != 3'd0) fail($sformatf("qid %0d has a class", c.qid));
+    vb = int'(c.desc.valid_bytes);
+    exp_cells++;
+    if (q >= Q) begin
+      fail($sformatf("cell for queue %0d out of range", q));
+      return;
+    end
+    if (vb < 1 || vb > CELL) begin
+      fail($sformatf("queue %0d: valid bytes %0d", q, vb));
+      return;
+    end
+    if (stream[q].size() < vb) begin
+      fail($sformatf("queue %0d: cell of %0d bytes, only %0d expected", q, vb, stream[q].size()));
+      return;
+    end
+
+    for (int i = 0; i < vb; i++) begin
+      if (c.payload[8*i+:8] !== stream[q][i].data) begin
+        fail(
+            $sformatf(
+            "queue %0d: byte %0d is %02x, expected %02x", q, i, c.payload[8*i+:8], stream[q][i].data
+            ));
+        break;
+      end
+    end
+    for (int i = vb; i < CELL; i++) begin
+      if (c.payload[8*i+:8] !== 8'h00) begin
+        fail($sformatf("queue %0d: unused byte %0d not zero", q, i));
+        break;
+      end
+    end
+    if (c.desc.starts_pkt !== stream[q][0].start) begin
+      fail($sformatf(
+           "queue %0d: starts_pkt %0b, expected %0b", q, c.desc.starts_pkt, stream[q][0].start));
+    end
+
+    last_abort = 0;
+    for (int i = 0; i < vb; i++) begin
+      if (stream[q][i].endp) begin
+        ends.push_back(i);
+        last_abort = stream[q][i].aborted;
+        if (stream[q][i].aborted && i != vb - 1) begin
+          fail($sformatf("queue %0d: bytes packed after an aborted end", q));
+        end
+      end
+    end
+    k = ends.size();
+    if (k > LBS_MAX_ENDS) fail($sformatf("queue %0d: %0d ends in one cell", q, k));
+    if (int'(c.desc.nends) != k)
+      fail($sformatf("queue %0d: nends %0d, expected %0d", q, c.desc.nends, k));
+    for (int j = 0; j < LBS_MAX_ENDS; j++) begin
+      logic [7:0] e;
+      e = (j < k) ? 8'(ends[j]) : LBS_NO_END;
+      if (c.desc.end_off[j] !== e) begin
+        fail($sformatf("queue %0d: end_off[%0d] %0d, expected %0d", q, j, c.desc.end_off[j], e));
+      end
+    end
+    if (c.desc.aborted !== (k > 0 && last_abort)) begin
+      fail($sformatf("queue %0d: aborted %0b", q, c.desc.aborted));
+    end
+    if (k == LBS_MAX_ENDS && ends[k-1] != vb - 1) begin
+      fail($sformatf("queue %0d: bytes packed after the fourth end", q));
+    end
+
+    // Close rule
+    forced = 1;
+    if (vb < CELL) begin
+      if (!stream[q][vb-1].endp) begin
+        fail($sformatf("queue %0d: partial cell of %0d bytes not at a packet end", q, vb));
+      end
+      forced = !PACKING || k == LBS_MAX_ENDS || last_abort;
+    end
+    if (!PACKING && k > 1) fail($sformatf("queue %0d: two packets in one cell", q));
+    if (vb == CELL) cells_full++;
+    else if (last_abort) cells_abort++;
+    else if (!PACKING) cells_end++;
+    else if (k == LBS_MAX_ENDS) cells_four++;
+    else cells_flush++;
+
+    if (!forced) begin
+      longint age;
+      exp_flushed++;
+      age = cyc - stream[q][0].acc;
+      if (ctrl.flush_timeout == 0) begin
+        fail($sformatf("queue %0d: partial cell closed with the timeout disabled", q));
+      end else if (age < longint'(ctrl.flush_timeout) + 7) begin
+        fail($sformatf(
+             "queue %0d: flushed %0d cycles after opening, timeout %0d", q, age, ctrl.flush_timeout
+             ));
+      end
+      if (!in_drain) begin
+        if (age < flush_lat_min) flush_lat_min = age;
+        if (age > flush_lat_max) flush_lat_max = age;
+      end
+    end
+
+    // Flush race bookkeeping
+    for (int i = 0; i < vb; i++) begin
+      if (stream[q][i].start && i > 0 &&
+          stream[q][i].acc >= stream[q][0].acc + longint'(race_timeout)) begin
+        race_join++;
+        break;
+      end
+    end
+
+    // A cell closed by a beat reaches the VOQ a fixed time after that beat
+    if (forced && check_latency && cyc != stream[q][vb-1].acc + LATENCY) begin
+      fail($sformatf(
+           "queue %0d: cell closed by the beat of cycle %0d enqueued in cycle %0d",
+           q,
+           stream[q][vb-1].acc,
+           cyc
+           ));
+    end
+
+    if (!in_drain) begin
+      stat_cells++;
+      stat_bytes += vb;
+    end
+    repeat (vb) void'(stream[q].pop_front());
+    if (!forced && stream[q].size() > 0) race_flush++;
+  endfunction
+
+  // Monitor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      cyc++;
+      if (acc_valid) begin
+        model_beat(acc_beat, acc_cycle, queue_over, free_low);
+        acc_valid = 0;
+      end
+      if (tvalid && tready) begin
+        acc_valid = 1;
+        acc_beat  = '{idle: 0, idle_cycles: 0, data: tdata, keep: tkeep, last: tlast, user: tuser};
+        acc_cycle = cyc;
+      end
+      if (enq_valid && enq_ready) check_cell(enq);
+      if (enq_valid && !enq_ready) stall_cycles++;
+
+      got_accepted += ev.pkt_accepted;
+      got_thresh += ev.drop_thresh;
+      got_reserve += ev.drop_reserve;
+      got_malformed += ev.malformed;
+      got_oversize += ev.oversize;
+      got_flushed += ev.cell_flushed;
+      got_closed += ev.cell_closed;
+
+      if (check_rate && tvalid && !tready) fail("tready low with the VOQ ready");
+      if (check_bound && ctrl.flush_timeout != 0) begin
+        for (int q = 0; q < Q; q++) begin
+          if (stream[q].size() > 0 && !(m_busy && m_q == q)) begin
+            longint lim;
+            lim = stream[q][0].acc + longint'(ctrl.flush_timeout) + Q + 6;
+            if (last_beat_acc[q] + Q + 7 > lim) lim = last_beat_acc[q] + Q + 7;
+            if (cyc > lim) begin
+              fail($sformatf(
+                   "queue %0d: partial cell opened in cycle %0d not flushed by %0d",
+                   q,
+                   stream[q][0].acc,
+                   lim
+                   ));
+              stream[q][0].acc = cyc;
+            end
+          end
+        end
+      end
+      if (cyc > WATCHDOG) $fatal(1, "watchdog: test %s still running", test_name);
+    end
+  end
+
+  // Reset holds tready low
+  always @(negedge clk) begin
+    if (!rst_n && tready) fail("tready high in reset");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_queue(int below);
+    while (drv_q.size() >= below) @(posedge clk);
+  endtask
+
+  task automatic wait_ingress_idle();
+    while (drv_q.size() > 0 || tvalid || idle_left > 0) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic int streams_left();
+    int n;
+    n = 0;
+    for (int q = 0; q < Q; q++) n += stream[q].size();
+    return n;
+  endfunction
+
+  // Close every open cell and check the account
+  task automatic drain_and_check();
+    int waited;
+    wait_ingress_idle();
+    wait_cycles(16);
+    in_drain = 1'b1;
+    check_rate = 1'b0;
+    check_bound = 1'b0;
+    check_latency = 1'b0;
+    if (PACKING) ctrl.flush_timeout = 16'd1;
+    waited = 0;
+    while (streams_left() > 0 && waited < 8 * Q + 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(16);
+    for (int q = 0; q < Q; q++) begin
+      if (stream[q].size() > 0)
+        fail($sformatf("queue %0d: %0d bytes never sent", q, stream[q].size()));
+    end
+    if (m_busy) fail("a packet was left unfinished by the test");
+    if (got_accepted != exp_accepted)
+      fail($sformatf("pkt_accepted %0d, expected %0d", got_accepted, exp_accepted));
+    if (got_thresh != exp_thresh)
+      fail($sformatf("drop_thresh %0d, expected %0d", got_thresh, exp_thresh));
+    if (got_reserve != exp_reserve)
+      fail($sformatf("drop_reserve %0d, expected %0d", got_reserve, exp_reserve));
+    if (got_malformed != exp_malformed)
+      fail($sformatf("malformed %0d, expected %0d", got_malformed, exp_malformed));
+    if (got_oversize != exp_oversize)
+      fail($sformatf("oversize %0d, expected %0d", got_oversize, exp_oversize));
+    if (got_flushed != exp_flushed)
+      fail($sformatf("cell_flushed %0d, expected %0d", got_flushed, exp_flushed));
+    if (got_closed != exp_cells)
+      fail($sformatf("cell_closed %0d, cells seen %0d", got_closed, exp_cells));
+    $display("cells: %0d full, %0d four ends, %0d aborted, %0d flushed, %0d packet end",
+             cells_full, cells_four, cells_abort, cells_flush, cells_end);
+    $display("packets: %0d accepted, %0d over threshold, %0d reserve, %0d malformed, %0d oversize",
+             exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize);
+    if (flush_lat_max > 0) begin
+      $display("flush latency from opening: %0d to %0d cycles (timeout %0d, %0d queues)",
+               flush_lat_min, flush_lat_max, race_timeout, Q);
+    end
+  endtask
+
+  // Random traffic over the given queues
+  task automatic traffic(int npkts, int lo, int hi, int bad_pct = 0, int qlo = 0, int qhi = Q - 1);
+    for (int i = 0; i < npkts; i++) begin
+      int q;
+      int dst;
+      int cls;
+      int bad;
+      q   = $urandom_range(qhi, qlo);
+      dst = (CFG.classes > 1) ? q / CFG.classes : q;
+      cls = (CFG.classes > 1) ? q % CFG.classes : $urandom_range(7);
+      bad = 0;
+      if (bad_pct > 0 && $urandom_range(99) < bad_pct) begin
+        bad = $urandom_range((CFG.nodes < 32) ? 4 : 3, 1);
+      end
+      gen_packet(dst, cls, rand_len(lo, hi), bad);
+      if (drv_q.size() > 64) wait_queue(32);
+    end
+  endtask
+
+  function automatic void gen_to_queue(int q, int len);
+    int dst;
+    int cls;
+    dst = (CFG.classes > 1) ? q / CFG.classes : q;
+    cls = (CFG.classes > 1) ? q % CFG.classes : 0;
+    gen_packet(dst, cls, len);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic test_random();
+    ctrl.flush_timeout = 16'd300;
+    race_timeout = 300;
+    gap_pct = 20;
+    bp_pct = 30;
+    traffic(PACKING ? 1500 : 1200, 1, int'(CFG.max_packet));
+    traffic(400, 1, 200);
+  endtask
+
+  task automatic test_b2b();
+    int q;
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'd0;
+    check_rate = 1'b1;
+    for (int r = 0; r < 6; r++) begin
+      q = $urandom_range(Q - 1);
+      for (int i = 0; i < 150; i++) begin
+        gen_to_queue(q, (i % 3 == 0) ? rand_len(1, 40) : rand_len(1, 700));
+      end
+      wait_queue(32);
+    end
+  endtask
+
+  task automatic test_one_beat_runs();
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'd0;
+    check_rate = 1'b1;
+    for (int i = 0; i < 4000; i++) begin
+      gen_to_queue($urandom_range(Q - 1), rand_len(1, BEAT));
+      if (drv_q.size() > 64) wait_queue(32);
+    end
+  endtask
+
+  // A packet starts on a queue around the moment its open cell times out
+  task automatic test_flush_race();
+    int t0;
+    t0 = 64;
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'(t0);
+    race_timeout = t0;
+    check_bound = 1'b1;
+    for (int r = 0; r < 300; r++) begin
+      int q;
+      int first_len;
+      q = $urandom_range(Q - 1);
+      first_len = rand_len(1, 200);
+      gen_to_queue(q, first_len);
+      gen_idle(t0 + $urandom_range(Q + 8));
+      // Half the time a one-beat packet that completes the expired cell and spills
+      if ($urandom_range(1) == 0 && first_len > CELL - BEAT) begin
+        gen_to_queue(q, rand_len(CELL - first_len + 1, BEAT));
+      end else begin
+        gen_to_queue(q, rand_len(1, 400));
+      end
+      gen_idle($urandom_range(2 * Q + 80, Q + 40));
+      wait_queue(8);
+    end
+    wait_ingress_idle();
+    $display("flush race: %0d late packets joined an expired cell, %0d flushes raced a new packet",
+             race_join, race_flush);
+    if (race_join == 0 || race_flush == 0) fail("flush race not exercised both ways");
+  endtask
+
+  // One-beat packets every cycle while other cells go stale
+  task automatic test_flush_starve();
+    int t0;
+    t0 = 100;
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'(t0);
+    race_timeout = t0;
+    check_bound = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      int stale;
+      stale = $urandom_range(Q - 1);
+      gen_to_queue(stale, rand_len(1, 100));
+      for (int i = 0; i < t0 + 4 * Q; i++) begin
+        int q;
+        do q = $urandom_range(Q - 1); while (q == stale);
+        gen_to_queue(q, rand_len(1, BEAT));
+        if (drv_q.size() > 64) wait_queue(32);
+      end
+    end
+  endtask
+
+  task automatic test_tail_drop();
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'd200;
+    race_timeout = 200;
+    over_mode = 1;
+    over_pct = 30;
+    gap_pct = 10;
+    traffic(1500, 1, 1000);
+    wait_ingress_idle();
+    over_mode = 0;
+    if (exp_thresh == 0 || exp_reserve == 0) fail("both drop causes not exercised");
+  endtask
+
+  task automatic test_oversize();
+    int limits[] = '{1, 100, 127, 128, 129, 239, 240, 241, 256, 300, 480, 1000};
+    ctrl.flush_timeout = 16'd200;
+    race_timeout = 200;
+    bp_pct = 20;
+    foreach (limits[i]) begin
+      int l;
+      l = limits[i];
+      wait_ingress_idle();
+      wait_cycles(8);
+      ctrl.max_pkt_bytes = 14'(l);
+      for (int p = 0; p < 60; p++) begin
+        int len;
+        case ($urandom_range(
+            5
+        ))
+          0: len = l;
+          1: len = l + 1;
+          2: len = ((l + BEAT - 1) / BEAT) * BEAT;
+          default: len = rand_len(1, 2 * l + 2 * BEAT);
+        endcase
+        if (len > int'(CFG.max_packet)) len = int'(CFG.max_packet);
+        gen_to_queue($urandom_range(Q - 1), len);
+      end
+    end
+    wait_ingress_idle();
+    if (exp_oversize == 0) fail("no oversize packet");
+  endtask
+
+  task automatic test_malformed();
+    ctrl.flush_timeout = 16'd200;
+    race_timeout = 200;
+    gap_pct = 10;
+    bp_pct = 20;
+    traffic(1200, 1, 700, 25);
+    wait_ingress_idle();
+    if (exp_malformed == 0) fail("no malformed packet");
+  endtask
+
+  task automatic test_efficiency();
+    real eff;
+    check_latency = 1'b1;
+    ctrl.flush_timeout = 16'd1024;
+    race_timeout = 1024;
+    traffic(3000, 64, 1518);
+    wait_ingress_idle();
+    eff = (stat_cells == 0) ? 0.0 : real'(stat_bytes) / real'(stat_cells * CELL);
+    $display("packing efficiency: %0.4f over %0d cells (%0d payload bytes), target 0.95", eff,
+             stat_cells, stat_bytes);
+    if (eff < 0.95) fail($sformatf("packing efficiency %0.4f below 0.95", eff));
+  endtask
+
+  task automatic test_reset();
+    ctrl.flush_timeout = 16'd300;
+    race_timeout = 300;
+    gap_pct = 10;
+    bp_pct = 20;
+    for (int r = 0; r < 3; r++) begin
+      traffic(150, 1, 1500);
+      wait_cycles($urandom_range(200, 20));
+      // Reset in mid-traffic; the beats of the cut packet are not offered again
+      rst_n = 1'b0;
+      drv_q.delete();
+      idle_left = 0;
+      wait_cycles(3);
+      @(negedge clk);
+      rst_n = 1'b1;
+      // Offer a beat in the first cycle after reset
+      gen_to_queue($urandom_range(Q - 1), rand_len(1, 300));
+    end
+    traffic(300, 1, 1500);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    ctrl = '0;
+    rst_n = 1'b0;
+    flush_lat_min = 64'h7fffffff;
+    flush_lat_max = 0;
+    {cells_full, cells_four, cells_abort, cells_flush, cells_end} = '0;
+    {stat_cells, stat_bytes, stall_cycles} = '0;
+    {race_join, race_flush, race_timeout} = '0;
+    model_reset();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    $display("test %s, %0d queues, packing %0b", test_name, Q, PACKING);
+    apply_reset();
+    wait_cycles(2);
+
+    case (test_name)
+      "random": test_random();
+      "b2b": test_b2b();
+      "one_beat_runs": test_one_beat_runs();
+      "flush_race": test_flush_race();
+      "flush_starve": test_flush_starve();
+      "tail_drop": test_tail_drop();
+      "oversize": test_oversize();
+      "malformed": test_malformed();
+      "efficiency": test_efficiency();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    drain_and_check();
+    $display("%0d cycles, %0d with the VOQ stalling", cyc, stall_cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// Host ingress packer. Packets from the AXI4-Stream port are admitted or dropped whole at
+// their first beat, cut at the length limit, and packed back to back into the 240-byte
+// payloads of their queue ({destination, class}); closed cells go to the VOQ one per cycle.
+// The pipeline runs register, packet checks, queue state with rotation, and merge, so a cell
+// closed by the beat accepted in cycle c is offered to the VOQ in cycle c + 4 when nothing
+// stalls.
+module lbs_pack
+  import lbs_pkg::*;
+  import lbs_pack_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
+    parameter type enq_req_t = lbs_enq_req_t
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  lbs_ctrl_t                          ctrl,
+    input  logic         [     LBS_BEAT_W-1:0] s_axis_tdata,
+    input  logic         [     LBS_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                               s_axis_tlast,
+    input  logic         [ LBS_TUSER_IN_W-1:0] s_axis_tuser,
+    input  logic                               s_axis_tvalid,
+    output logic                               s_axis_tready,
+    input  logic         [num_queues(CFG)-1:0] queue_over,
+    input  logic                               free_low,
+    output logic                               enq_valid,
+    input  logic                               enq_ready,
+    output enq_req_t                           enq,
+    output lbs_pack_ev_t                       ev
+);
+
+  localparam int unsigned Queues = num_queues(CFG);
+  localparam int unsigned QueueW = $clog2(Queues);
+  localparam int unsigned ClassShift = (CFG.classes > 1) ? LBS_CLASS_W : 0;
+  localparam int unsigned KeepIdxW = $clog2(LBS_KEEP_W);
+  localparam logic [LBS_PKT_LEN_W-1:0] BuildLimit = LBS_PKT_LEN_W'(CFG.max_packet);
+
+  // Index of the one set bit
+  function automatic logic [KeepIdxW-1:0] onehot_index(logic [LBS_KEEP_W-1:0] onehot);
+    logic [KeepIdxW-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < LBS_KEEP_W; i++) begin
+      if (onehot[i]) idx = idx | KeepIdxW'(i);
+    end
+    return idx;
+  endfunction
+
+  // Only the flush timeout and the length limit are used here
+  logic unused_ctrl;
+  assign unused_ctrl = ^ctrl;
+
+  logic advance;
+  logic ready_en;
+  logic flush_req;
+  logic [LBS_QUEUE_W-1:0] flush_qid;
+  logic accept;
+
+  // ---------------------------------------------------------------------------------------------
+  // Ingress register
+  // ---------------------------------------------------------------------------------------------
+
+  // A flush takes the cycle in which tready is held low for it
+  logic in_beat;
+  logic in_flush;
+  logic [LBS_QUEUE_W-1:0] in_flush_qid;
+  logic [LBS_BEAT_W-1:0] in_data;
+  logic [LBS_KEEP_W-1:0] in_keep;
+  logic in_last;
+  logic [LBS_TUSER_IN_W-1:0] in_user;
+
+  assign s_axis_tready = ready_en && advance && !flush_req;
+  assign accept = s_axis_tvalid && s_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_en <= 1'b0;
+      in_beat <= 1'b0;
+      in_flush <= 1'b0;
+      in_flush_qid <= '0;
+    end else begin
+      ready_en <= 1'b1;
+      if (advance) begin
+        in_beat <= accept;
+        in_flush <= flush_req;
+        in_flush_qid <= flush_qid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      in_data <= s_axis_tdata;
+      in_keep <= s_axis_tkeep;
+      in_last <= s_axis_tlast;
+      in_user <= s_axis_tuser;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Packet checks
+  // ---------------------------------------------------------------------------------------------
+
+  // Packet state
+  logic pkt_busy;
+  logic pkt_pass;
+  logic [LBS_QUEUE_W-1:0] pkt_qid;
+  logic [LBS_PKT_LEN_W-1:0] pkt_len;
+  logic [LBS_PKT_LEN_W-1:0] pkt_limit;
+
+  // Keep decode
+  logic keep_contig;
+  logic keep_full;
+  logic keep_bad;
+  logic [KeepIdxW-1:0] keep_top;
+  logic [PACK_NBYTES_W-1:0] keep_bytes;
+
+  // Admission
+  logic [LBS_NODE_W-1:0] user_dst;
+  logic [LBS_CLASS_W-1:0] user_cls;
+  logic [LBS_QUEUE_W-1:0] user_qid;
+  logic dst_bad;
+  logic first;
+  logic drop_malformed;
+  logic drop_thresh;
+  logic drop_reserve;
+  logic admit;
+  logic pass;
+
+  // Length
+  logic [LBS_PKT_LEN_W-1:0] len_before;
+  logic [LBS_PKT_LEN_W-1:0] limit_cfg;
+  logic [LBS_PKT_LEN_W-1:0] limit;
+  logic [LBS_PKT_LEN_W:0] len_sum;
+  logic cut_broken;
+  logic cut_oversize;
+
+  pack_op_e op_kind;
+  logic [LBS_QUEUE_W-1:0] op_qid;
+  pack_beat_t op_beat;
+  logic [LBS_BEAT_W-1:0] op_data;
+  pack_beat_t beat_next;
+
+  assign keep_contig = in_keep[0] && (&(in_keep[LBS_KEEP_W-2:0] | ~in_keep[LBS_KEEP_W-1:1]));
+  assign keep_full = &in_keep;
+  assign keep_bad = !keep_contig || (!in_last && !keep_full);
+  assign keep_top = onehot_index(in_keep & ~(in_keep >> 1));
+  assign keep_bytes = PACK_NBYTES_W'(keep_top) + 1'b1;
+
+  assign user_dst = in_user[LBS_NODE_W-1:0];
+  assign user_cls = (CFG.classes > 1) ? in_user[LBS_TUSER_IN_W-1-:LBS_CLASS_W] : '0;
+  assign user_qid = (LBS_QUEUE_W'(user_dst) << ClassShift) | LBS_QUEUE_W'(user_cls);
+  assign dst_bad = (int'(user_dst) >= int'(CFG.nodes));
+
+  assign first = !pkt_busy;
+  assign drop_malformed = keep_bad || dst_bad;
+  assign drop_thresh = !drop_malformed && queue_over[user_qid[QueueW-1:0]];
+  assign drop_reserve = !drop_malformed && !drop_thresh && free_low;
+  assign admit = !drop_malformed && !drop_thresh && !drop_reserve;
+  assign pass = first ? admit : pkt_pass;
+
+  // A limit of zero or above the build's maximum means the build's maximum
+  assign limit_cfg = (ctrl.max_pkt_bytes == '0 || ctrl.max_pkt_bytes > BuildLimit) ?
+      BuildLimit : ctrl.max_pkt_bytes;
+  assign limit = first ? limit_cfg : pkt_limit;
+  assign len_before = first ? '0 : pkt_len;
+  assign len_sum = (LBS_PKT_LEN_W + 1)'(len_before) + (LBS_PKT_LEN_W + 1)'(keep_bytes);
+
+  // An accepted packet that breaks a rule later is ended at the breaking byte, flagged aborted:
+  // byte 0 of a beat with a bad keep, or the first byte past the limit. The output discards
+  // the packet, so the value of that byte does not matter.
+  assign cut_broken = !first && pkt_pass && keep_bad;
+  assign cut_oversize = pass && !cut_broken && (len_sum > (LBS_PKT_LEN_W + 1)'(limit));
+
+  always_comb begin
+    beat_next.first = first;
+    beat_next.last = in_last || cut_broken || cut_oversize;
+    beat_next.abort_end = cut_broken || cut_oversize;
+    if (cut_broken) beat_next.nbytes = PACK_NBYTES_W'(1);
+    else if (cut_oversize) beat_next.nbytes = PACK_NBYTES_W'(limit - len_before) + 1'b1;
+    else beat_next.nbytes = keep_bytes;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_busy <= 1'b0;
+      pkt_pass <= 1'b0;
+      pkt_qid <= '0;
+      pkt_len <= '0;
+      pkt_limit <= '0;
+      op_kind <= PACK_OP_NONE;
+      op_qid <= '0;
+      op_beat <= '0;
+    end else if (advance) begin
+      if (in_beat) begin
+        pkt_busy  <= !in_last;
+        pkt_pass  <= pass && !cut_broken && !cut_oversize;
+        pkt_len   <= LBS_PKT_LEN_W'(len_sum);
+        pkt_limit <= limit;
+        if (first) pkt_qid <= user_qid;
+      end
+      if (in_flush) begin
+        op_kind <= PACK_OP_FLUSH;
+        op_qid  <= in_flush_qid;
+      end else if (in_beat && pass) begin
+        op_kind <= PACK_OP_BEAT;
+        op_qid  <= first ? user_qid : pkt_qid;
+      end else begin
+        op_kind <= PACK_OP_NONE;
+      end
+      op_beat <= beat_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) op_data <= in_data;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue state and datapath
+  // ---------------------------------------------------------------------------------------------
+
+  pack_ctl_t ctl;
+  logic [LBS_BEAT_W-1:0] ctl_rot;
+  logic [LBS_PAYLOAD_BYTES-1:0] ctl_cell_mask;
+  logic [LBS_BEAT_BYTES-1:0] ctl_spill_mask;
+  logic read_valid;
+  logic [LBS_QUEUE_W-1:0] read_qid;
+  logic [1:0] skip_valid;
+  logic [1:0][LBS_QUEUE_W-1:0] skip_qid;
+  logic enq_flushed;
+
+  // The scanner leaves alone the queues of the packet being checked and of the next beat
+  assign skip_valid = {in_beat, pkt_busy};
+  assign skip_qid   = {user_qid, pkt_qid};
+
+  lbs_pack_ctl #(
+      .CFG(CFG)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .flush_timeout (ctrl.flush_timeout),
+      .op_kind       (op_kind),
+      .op_qid        (op_qid),
+      .op_beat       (op_beat),
+      .op_data       (op_data),
+      .skip_valid    (skip_valid),
+      .skip_qid      (skip_qid),
+      .flush_req     (flush_req),
+      .flush_qid     (flush_qid),
+      .ctl           (ctl),
+      .read_valid    (read_valid),
+      .read_qid      (read_qid),
+      .ctl_rot       (ctl_rot),
+      .ctl_cell_mask (ctl_cell_mask),
+      .ctl_spill_mask(ctl_spill_mask)
+  );
+
+  lbs_pack_data #(
+      .CFG      (CFG),
+      .enq_req_t(enq_req_t)
+  ) u_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl           (ctl),
+      .read_valid    (read_valid),
+      .read_qid      (read_qid),
+      .ctl_rot       (ctl_rot),
+      .ctl_cell_mask (ctl_cell_mask),
+      .ctl_spill_mask(ctl_spill_mask),
+      .advance       (advance),
+      .enq_valid     (enq_valid),
+      .enq_ready     (enq_ready),
+      .enq           (enq),
+      .enq_flushed   (enq_flushed)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev <= '0;
+    end else begin
+      ev.pkt_accepted <= advance && in_beat && first && admit;
+      ev.drop_thresh <= advance && in_beat && first && drop_thresh;
+      ev.drop_reserve <= advance && in_beat && first && drop_reserve;
+      ev.malformed <= advance && in_beat && first && drop_malformed;
+      ev.oversize <= advance && in_beat && (cut_oversize || cut_broken);
+      ev.cell_closed <= enq_valid && enq_ready;
+      ev.cell_flushed <= enq_valid && enq_ready && enq_flushed;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !(in_beat && in_flush));
+  assert property (@(posedge clk) disable iff (!rst_n) !ready_en |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_busy && pkt_pass |-> pkt_len <= pkt_limit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+`endif
+
+endmodule

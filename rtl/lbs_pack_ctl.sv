@@ -1,0 +1,311 @@
+// Queue-state stage of the packer. It holds the fill, end count and opening time of every
+// queue's open cell in flops and turns each beat or flush into a control decision for the
+// merge stage, one per cycle, with the beat rotated to its byte offset. A scanner walks the
+// queues one per cycle and asks for a reserved ingress cycle to flush a cell older than the
+// flush timeout.
+module lbs_pack_ctl
+  import lbs_pkg::*;
+  import lbs_pack_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                advance,
+    input  logic       [    LBS_TIMEOUT_W-1:0]                  flush_timeout,
+    input  pack_op_e                                            op_kind,
+    input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
+    input  pack_beat_t                                          op_beat,
+    input  logic       [       LBS_BEAT_W-1:0]                  op_data,
+    input  logic       [                  1:0]                  skip_valid,
+    input  logic       [                  1:0][LBS_QUEUE_W-1:0] skip_qid,
+    output logic                                                flush_req,
+    output logic       [      LBS_QUEUE_W-1:0]                  flush_qid,
+    output logic                                                read_valid,
+    output logic       [      LBS_QUEUE_W-1:0]                  read_qid,
+    output pack_ctl_t                                           ctl,
+    output logic       [       LBS_BEAT_W-1:0]                  ctl_rot,
+    output logic       [LBS_PAYLOAD_BYTES-1:0]                  ctl_cell_mask,
+    output logic       [   LBS_BEAT_BYTES-1:0]                  ctl_spill_mask
+);
+
+  localparam bit Packing = CFG.packing;
+  localparam int unsigned Queues = num_queues(CFG);
+  localparam int unsigned QueueW = $clog2(Queues);
+  localparam int unsigned StampW = LBS_TIMEOUT_W + 1;
+  localparam logic [PACK_POS_W-1:0] CellBytes = PACK_POS_W'(LBS_PAYLOAD_BYTES);
+  localparam int unsigned RotW = $clog2(LBS_BEAT_BYTES);
+
+  // Rotate a beat left by whole bytes, one mux level per bit of the amount
+  function automatic logic [LBS_BEAT_W-1:0] rotate_bytes(logic [LBS_BEAT_W-1:0] data,
+                                                         logic [RotW-1:0] amount);
+    logic [LBS_BEAT_W-1:0] x;
+    x = data;
+    for (int s = 0; s < RotW; s++) begin
+      if (amount[s]) x = (x << (8 * (1 << s))) | (x >> (LBS_BEAT_W - 8 * (1 << s)));
+    end
+    return x;
+  endfunction
+
+  // Queue state of the op
+  logic [QueueW-1:0] op_q;
+  logic [PACK_FILL_W-1:0] fill;
+  logic [PACK_END_IDX_W-1:0] nends;
+  logic expired;
+  logic op_beat_valid;
+  logic op_flush_valid;
+
+  // Packet streaming through the working register
+  logic busy;
+  logic [QueueW-1:0] busy_q;
+  logic work_live;
+  logic [QueueW-1:0] work_q;
+
+  // Beat arithmetic
+  logic [PACK_POS_W-1:0] end_pos;
+  logic [PACK_SPILL_W-1:0] spill_bytes;
+  logic full;
+  logic spill;
+  logic end_here;
+  logic end_spill;
+  logic [2:0] ends_here;
+  logic close_early;
+  logic complete;
+  logic spill_close;
+  logic [PACK_FILL_W-1:0] fill_next;
+  logic [PACK_END_IDX_W-1:0] nends_next;
+  logic open_new;
+  logic state_write;
+  pack_base_e base;
+  pack_ctl_t ctl_next;
+
+  assign op_q = op_qid[QueueW-1:0];
+
+  if (QueueW < LBS_QUEUE_W) begin : g_qid_pad
+    logic unused_qid;
+    assign unused_qid = ^op_qid[LBS_QUEUE_W-1:QueueW];
+  end
+  assign op_beat_valid = (op_kind == PACK_OP_BEAT);
+
+  assign end_pos = PACK_POS_W'(fill) + PACK_POS_W'(op_beat.nbytes);
+  assign full = (end_pos >= CellBytes);
+  assign spill = (end_pos > CellBytes);
+  assign spill_bytes = PACK_SPILL_W'(end_pos - CellBytes);
+  assign end_here = op_beat.last && !spill;
+  assign end_spill = op_beat.last && spill;
+  assign ends_here = 3'(nends) + 3'(end_here);
+  assign close_early = end_here && (ends_here == 3'(LBS_MAX_ENDS) || op_beat.abort_end || !Packing);
+  assign complete = full || close_early;
+  assign spill_close = end_spill && (op_beat.abort_end || !Packing);
+
+  always_comb begin
+    if (!op_beat_valid) begin
+      fill_next  = '0;
+      nends_next = '0;
+    end else if (!full) begin
+      fill_next  = close_early ? '0 : PACK_FILL_W'(end_pos);
+      nends_next = close_early ? '0 : PACK_END_IDX_W'(ends_here);
+    end else if (spill && !spill_close) begin
+      fill_next  = PACK_FILL_W'(spill_bytes);
+      nends_next = PACK_END_IDX_W'(end_spill);
+    end else begin
+      fill_next  = '0;
+      nends_next = '0;
+    end
+  end
+
+  assign open_new = op_beat_valid && (((fill == '0) && !complete) || (spill && !spill_close));
+
+  // The open cell is in the working register when the last beat op left it there
+  always_comb begin
+    if (fill == '0) base = PACK_BASE_ZERO;
+    else if (work_live && work_q == op_q) base = PACK_BASE_WORK;
+    else base = PACK_BASE_RAM;
+  end
+
+  // A flush is checked again here because the scanner looked at the queue three cycles ago
+  assign op_flush_valid = Packing && (op_kind == PACK_OP_FLUSH) && (fill != '0) && expired &&
+      !(busy && busy_q == op_q) && (flush_timeout != '0);
+
+  assign state_write = advance && (op_beat_valid || op_flush_valid);
+
+  // Decision to the datapath
+  always_comb begin
+    ctl_next = '0;
+    ctl_next.qid = LBS_QUEUE_W'(op_q);
+    ctl_next.base = base;
+    ctl_next.starts_pkt = op_beat.first;
+    ctl_next.fill = fill;
+    ctl_next.end_pos = end_pos;
+    if (op_beat_valid) begin
+      ctl_next.kind = PACK_OP_BEAT;
+      ctl_next.complete = complete;
+      ctl_next.spill = spill;
+      ctl_next.spill_close = spill_close;
+      ctl_next.writeback = Packing && op_beat.last && (fill_next != '0);
+      ctl_next.end_here = end_here;
+      ctl_next.end_idx = nends;
+      ctl_next.end_spill = end_spill;
+      ctl_next.abort_end = op_beat.abort_end;
+      ctl_next.close_bytes = full ? LBS_BYTE_IDX_W'(LBS_PAYLOAD_BYTES) : LBS_BYTE_IDX_W'(end_pos);
+      ctl_next.close_ends = ends_here;
+    end else if (op_flush_valid) begin
+      ctl_next.kind = PACK_OP_FLUSH;
+      ctl_next.close_bytes = fill;
+      ctl_next.close_ends = 3'(nends);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl <= '0;
+      busy <= 1'b0;
+      busy_q <= '0;
+      work_live <= 1'b0;
+      work_q <= '0;
+    end else if (advance) begin
+      ctl <= ctl_next;
+      if (op_beat_valid) begin
+        busy <= !op_beat.last;
+        busy_q <= op_q;
+        work_live <= (fill_next != '0);
+        work_q <= op_q;
+      end else if (op_flush_valid && work_q == op_q) begin
+        work_live <= 1'b0;
+      end
+    end
+  end
+
+  // Beat placement: byte i of the beat goes to cell byte fill + i, or to byte fill + i - 240 of
+  // the next cell, and both are byte (fill + i) mod 128 of the rotated beat.
+  logic [LBS_PAYLOAD_BYTES-1:0] cell_mask;
+  logic [LBS_BEAT_BYTES-1:0] spill_mask;
+
+  always_comb begin
+    for (int p = 0; p < LBS_PAYLOAD_BYTES; p++) begin
+      cell_mask[p] = (PACK_POS_W'(p) >= PACK_POS_W'(fill)) && (PACK_POS_W'(p) < end_pos);
+    end
+    for (int p = 0; p < LBS_BEAT_BYTES; p++) begin
+      spill_mask[p] = (PACK_POS_W'(p + LBS_PAYLOAD_BYTES) < end_pos);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      ctl_rot <= rotate_bytes(op_data, fill[RotW-1:0]);
+      ctl_cell_mask <= cell_mask;
+      ctl_spill_mask <= spill_mask;
+    end
+  end
+
+  // The open cell is read for a packet's first beat and for a flush, and the merge stage
+  // decides from the base whether it uses the data.
+  assign read_valid = (op_kind == PACK_OP_FLUSH) || (op_beat_valid && op_beat.first);
+  assign read_qid   = op_qid;
+
+  if (Packing) begin : g_queues
+    logic [Queues-1:0][PACK_FILL_W-1:0] fill_q;
+    logic [Queues-1:0][PACK_END_IDX_W-1:0] nends_q;
+    logic [Queues-1:0][StampW-1:0] stamp_q;
+    logic [Queues-1:0] expired_q;
+    logic [StampW-1:0] now;
+
+    // Scanner
+    logic [QueueW-1:0] scan_q;
+    logic [StampW-1:0] scan_age;
+    logic scan_old;
+    logic scan_cand;
+    logic scan_skip;
+    logic scan_issue;
+
+    assign fill = fill_q[op_q];
+    assign nends = nends_q[op_q];
+    assign expired = expired_q[op_q];
+
+    // A cell counts as old when its age reaches the timeout, or 2^16 cycles whatever the
+    // timeout, so that the mark is set before the stamp difference wraps.
+    assign scan_age = now - stamp_q[scan_q];
+    assign scan_old = (fill_q[scan_q] != '0) &&
+        (scan_age[StampW-1] || (flush_timeout != '0 && scan_age >= StampW'(flush_timeout)));
+    assign scan_cand = (flush_timeout != '0) && (fill_q[scan_q] != '0) &&
+        (expired_q[scan_q] || scan_old);
+    assign scan_skip = (skip_valid[0] && skip_qid[0][QueueW-1:0] == scan_q) ||
+        (skip_valid[1] && skip_qid[1][QueueW-1:0] == scan_q) ||
+        (op_beat_valid && op_q == scan_q) || (busy && busy_q == scan_q);
+    assign scan_issue = scan_cand && !scan_skip && (!flush_req || advance);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q <= '0;
+        nends_q <= '0;
+        expired_q <= '0;
+        now <= '0;
+        scan_q <= '0;
+        flush_req <= 1'b0;
+        flush_qid <= '0;
+      end else begin
+        now <= now + 1'b1;
+        scan_q <= scan_q + 1'b1;
+
+        if (scan_issue) begin
+          flush_req <= 1'b1;
+          flush_qid <= LBS_QUEUE_W'(scan_q);
+        end else if (advance) begin
+          flush_req <= 1'b0;
+        end
+
+        // Queue-state writes go after the scanner mark so that a new cell clears it
+        if (scan_old) expired_q[scan_q] <= 1'b1;
+        if (state_write) begin
+          fill_q[op_q]  <= fill_next;
+          nends_q[op_q] <= nends_next;
+          if (open_new) expired_q[op_q] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (state_write && open_new) stamp_q[op_q] <= now;
+    end
+
+  end else begin : g_single
+    // Every packet starts a new cell, so only the streaming packet has a fill
+    logic [PACK_FILL_W-1:0] fill_cur;
+
+    assign fill = op_beat.first ? '0 : fill_cur;
+    assign nends = '0;
+    assign expired = 1'b0;
+    assign flush_req = 1'b0;
+    assign flush_qid = '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) fill_cur <= '0;
+      else if (advance && op_beat_valid) fill_cur <= fill_next;
+    end
+
+    logic unused_single;
+    assign unused_single = ^{skip_valid, skip_qid, flush_timeout, open_new, state_write, nends_next};
+  end
+
+`ifndef SYNTHESIS
+  // A streaming packet keeps its cell in the working register
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid && !op_beat.first |-> base != PACK_BASE_RAM);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid && !op_beat.first |-> busy && busy_q == op_q);
+  assert property (@(posedge clk) disable iff (!rst_n) op_beat_valid && op_beat.first |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid |-> op_beat.nbytes != '0 && op_beat.nbytes <= PACK_NBYTES_W'(LBS_BEAT_BYTES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid || op_flush_valid |-> fill < PACK_FILL_W'(LBS_PAYLOAD_BYTES));
+  // An open cell never holds a fourth end or an aborted end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_write && fill_next != '0 |-> !(op_beat_valid && op_beat.abort_end && !spill));
+  assert property (@(posedge clk) disable iff (!rst_n) flush_req && !advance |=> flush_req);
+  if (!Packing) begin : g_single_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        op_beat_valid && op_beat.last |-> fill_next == '0);
+  end
+`endif
+
+endmodule

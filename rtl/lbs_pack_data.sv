@@ -1,0 +1,274 @@
+// Merge stage of the packer. The rotated beat is merged into the open cell taken from zero,
+// the working register or the partial-cell RAM, and a closed cell is registered toward the
+// VOQ. Bytes that run past the cell end start the next cell of the same queue in the working
+// register, and an open cell goes back to the RAM at its packet's last beat.
+module lbs_pack_data
+  import lbs_pkg::*;
+  import lbs_pack_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
+    parameter type enq_req_t = lbs_enq_req_t
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              read_valid,
+    input  logic      [      LBS_QUEUE_W-1:0] read_qid,
+    input  pack_ctl_t                         ctl,
+    input  logic      [       LBS_BEAT_W-1:0] ctl_rot,
+    input  logic      [LBS_PAYLOAD_BYTES-1:0] ctl_cell_mask,
+    input  logic      [   LBS_BEAT_BYTES-1:0] ctl_spill_mask,
+    output logic                              advance,
+    output logic                              enq_valid,
+    input  logic                              enq_ready,
+    output enq_req_t                          enq,
+    output logic                              enq_flushed
+);
+
+  localparam bit Packing = CFG.packing;
+  localparam int unsigned Queues = num_queues(CFG);
+  localparam int unsigned QueueW = $clog2(Queues);
+  localparam int unsigned CellBytes = LBS_PAYLOAD_BYTES;
+  localparam int unsigned BeatBytes = LBS_BEAT_BYTES;
+  localparam int unsigned OpenW = $bits(pack_open_desc_t) + LBS_PAYLOAD_W;
+  localparam logic [LBS_BYTE_IDX_W-1:0] NoEnd = LBS_NO_END;
+
+  typedef logic [LBS_PAYLOAD_W-1:0] payload_t;
+
+  // Queues are numbered densely inside the packer; the VOQ takes {destination, class}, with
+  // class 0 in a one-class build.
+  function automatic logic [LBS_QUEUE_W-1:0] voq_qid(logic [LBS_QUEUE_W-1:0] qid);
+    return (CFG.classes > 1) ? qid : (qid << LBS_CLASS_W);
+  endfunction
+
+  // The merge works on the registered decision of the queue-state stage
+  pack_ctl_t dat;
+  logic [LBS_BEAT_W-1:0] dat_rot;
+  logic [CellBytes-1:0] dat_cell_mask;
+  logic [BeatBytes-1:0] dat_spill_mask;
+  logic stall_hold;
+
+  assign dat = ctl;
+  assign dat_rot = ctl_rot;
+  assign dat_cell_mask = ctl_cell_mask;
+  assign dat_spill_mask = ctl_spill_mask;
+
+  // ---------------------------------------------------------------------------------------------
+  // Partial-cell RAM
+  // ---------------------------------------------------------------------------------------------
+
+  logic ram_we;
+  logic [OpenW-1:0] ram_wdata;
+  logic [OpenW-1:0] ram_rdata;
+  payload_t work_data;
+  pack_open_desc_t work_desc;
+  payload_t work_data_next;
+  pack_open_desc_t work_desc_next;
+
+  assign ram_we = advance && (dat.kind == PACK_OP_BEAT) && dat.writeback;
+  assign ram_wdata = {work_desc_next, work_data_next};
+  assign stall_hold = !advance;
+
+  // The offset is used by the rotation stage only
+  logic unused_fill;
+  assign unused_fill = ^dat.fill;
+
+  if (Packing) begin : g_ram
+    logic ram_re;
+    logic [QueueW-1:0] ram_raddr;
+
+    // While stalled the op in the merge stage reads its queue again, so that the read data
+    // still belongs to it when the stall ends. No write happens during a stall.
+    assign ram_re = stall_hold ? (dat.kind != PACK_OP_NONE && dat.base == PACK_BASE_RAM) :
+        read_valid;
+    assign ram_raddr = stall_hold ? dat.qid[QueueW-1:0] : read_qid[QueueW-1:0];
+
+    lbs_ram_1r1w #(
+        .DEPTH(Queues),
+        .WIDTH(OpenW)
+    ) u_ram (
+        .clk  (clk),
+        .re   (ram_re),
+        .raddr(ram_raddr),
+        .rdata(ram_rdata),
+        .we   (ram_we),
+        .waddr(dat.qid[QueueW-1:0]),
+        .wdata(ram_wdata)
+    );
+  end else begin : g_no_ram
+    assign ram_rdata = '0;
+    logic unused_ram;
+    assign unused_ram = ^{ram_we, ram_wdata, stall_hold, read_valid, read_qid};
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Merge
+  // ---------------------------------------------------------------------------------------------
+
+  payload_t base_data;
+  pack_open_desc_t base_desc;
+  payload_t merged;
+  payload_t spill_data;
+  pack_open_desc_t merged_desc;
+  lbs_desc_t close_desc;
+  lbs_desc_t flush_desc;
+  lbs_desc_t spill_desc;
+  logic [LBS_BYTE_IDX_W-1:0] end_val;
+  logic [LBS_BYTE_IDX_W-1:0] spill_end_val;
+  logic emit;
+
+  always_comb begin
+    unique case (dat.base)
+      PACK_BASE_WORK: begin
+        base_data = work_data;
+        base_desc = work_desc;
+      end
+      PACK_BASE_RAM: begin
+        {base_desc, base_data} = ram_rdata;
+      end
+      default: begin
+        base_data = '0;
+        base_desc.starts_pkt = dat.starts_pkt;
+        base_desc.end_off = {PACK_OPEN_ENDS{NoEnd}};
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int p = 0; p < CellBytes; p++) begin
+      merged[8*p+:8] = dat_cell_mask[p] ? dat_rot[8*(p%BeatBytes)+:8] : base_data[8*p+:8];
+    end
+    // Cell byte p of the next cell is byte p + 240 of the shifted beat
+    spill_data = '0;
+    for (int p = 0; p < BeatBytes; p++) begin
+      spill_data[8*p+:8] = dat_spill_mask[p] ? dat_rot[8*((p+CellBytes)%BeatBytes)+:8] : 8'h00;
+    end
+  end
+
+  assign end_val = LBS_BYTE_IDX_W'(dat.end_pos - 1'b1);
+  assign spill_end_val = LBS_BYTE_IDX_W'(dat.end_pos - PACK_POS_W'(CellBytes + 1));
+
+  always_comb begin
+    merged_desc = base_desc;
+    for (int i = 0; i < PACK_OPEN_ENDS; i++) begin
+      if (dat.end_here && dat.end_idx == PACK_END_IDX_W'(i)) merged_desc.end_off[i] = end_val;
+    end
+
+    close_desc = '0;
+    close_desc.valid_bytes = dat.close_bytes;
+    close_desc.starts_pkt = base_desc.starts_pkt;
+    close_desc.aborted = dat.abort_end && dat.end_here;
+    close_desc.nends = dat.close_ends;
+    for (int i = 0; i < LBS_MAX_ENDS; i++) begin
+      close_desc.end_off[i] = (i < PACK_OPEN_ENDS) ? merged_desc.end_off[i] : NoEnd;
+    end
+    if (dat.end_here && dat.end_idx == PACK_END_IDX_W'(LBS_MAX_ENDS - 1)) begin
+      close_desc.end_off[LBS_MAX_ENDS-1] = end_val;
+    end
+
+    flush_desc = close_desc;
+    flush_desc.aborted = 1'b0;
+    for (int i = 0; i < LBS_MAX_ENDS; i++) begin
+      flush_desc.end_off[i] = (i < PACK_OPEN_ENDS) ? base_desc.end_off[i] : NoEnd;
+    end
+
+    spill_desc = '0;
+    spill_desc.valid_bytes = LBS_BYTE_IDX_W'(dat.end_pos - PACK_POS_W'(CellBytes));
+    spill_desc.nends = 3'd1;
+    spill_desc.aborted = dat.abort_end;
+    spill_desc.end_off = {LBS_MAX_ENDS{NoEnd}};
+    spill_desc.end_off[0] = spill_end_val;
+  end
+
+  // Next content of the working register
+  always_comb begin
+    work_data_next = merged;
+    work_desc_next = merged_desc;
+    if (dat.spill) begin
+      work_data_next = spill_data;
+      work_desc_next.starts_pkt = 1'b0;
+      work_desc_next.end_off = {PACK_OPEN_ENDS{NoEnd}};
+      if (dat.end_spill) work_desc_next.end_off[0] = spill_end_val;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && dat.kind == PACK_OP_BEAT) begin
+      work_data <= work_data_next;
+      work_desc <= work_desc_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------------------------
+
+  // A beat whose spilled bytes close at once leaves a second cell in the working register.
+  // It goes out in the next free output cycle while the pipeline stands still.
+  logic pending;
+  lbs_desc_t pending_desc;
+  logic [LBS_QUEUE_W-1:0] pending_qid;
+
+  assign emit = (dat.kind == PACK_OP_FLUSH) || (dat.kind == PACK_OP_BEAT && dat.complete);
+  assign advance = !(enq_valid && !enq_ready) && !pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_valid <= 1'b0;
+      enq_flushed <= 1'b0;
+      pending <= 1'b0;
+    end else if (pending) begin
+      if (!enq_valid || enq_ready) begin
+        enq_valid <= 1'b1;
+        enq_flushed <= 1'b0;
+        pending <= 1'b0;
+      end
+    end else if (advance) begin
+      enq_valid <= emit;
+      enq_flushed <= (dat.kind == PACK_OP_FLUSH);
+      pending <= (dat.kind == PACK_OP_BEAT) && dat.spill_close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending) begin
+      if (!enq_valid || enq_ready) begin
+        enq.qid <= voq_qid(pending_qid);
+        enq.desc <= pending_desc;
+        enq.payload <= work_data;
+      end
+    end else if (advance) begin
+      enq.qid <= voq_qid(dat.qid);
+      if (dat.kind == PACK_OP_FLUSH) begin
+        enq.desc <= flush_desc;
+        enq.payload <= base_data;
+      end else begin
+        enq.desc <= close_desc;
+        enq.payload <= merged;
+      end
+      pending_desc <= spill_desc;
+      pending_qid  <= dat.qid;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> enq.desc.valid_bytes != '0 &&
+      enq.desc.valid_bytes <= LBS_BYTE_IDX_W'(LBS_PAYLOAD_BYTES) &&
+      enq.desc.nends <= 3'(LBS_MAX_ENDS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> 32'(enq.qid >> LBS_CLASS_W) < CFG.nodes &&
+      32'(enq.qid[LBS_CLASS_W-1:0]) < CFG.classes);
+  // The working register is the base only for the queue it holds, never over a pending cell
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending |-> dat.kind == PACK_OP_NONE || dat.base != PACK_BASE_WORK);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending && !(enq_valid && !enq_ready) |=> !pending && enq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat.kind == PACK_OP_BEAT && dat.spill_close |-> dat.complete);
+`endif
+
+endmodule
