@@ -1,0 +1,197 @@
+Architecture
+============
+
+Cuttyhunk-LBS is the endpoint of a load-balanced cell fabric. Up to 32 nodes are joined by a passive
+core that cycles through a fixed sequence of permutations, and every node carries one endpoint. The
+core cannot be configured per packet, so all the intelligence sits in the endpoints. Each endpoint
+plays three roles at once: it is an input with virtual output queues, an intermediate that holds
+cells on their way between two hops, and an output that rebuilds packets for the host.
+
+The design follows "The Interleaved Matching Switch Architecture" (Lin and Keslassy). The fabric
+emulates an input-queued crossbar that is driven by a frame schedule, with every cell reaching its
+output a fixed time after the crossbar would have delivered it. Because of that fixed offset, cells
+of one flow arrive in order and no output ever resequences. The exact numbers, bit positions and
+rules are in the interface specification. This page explains how the parts fit.
+
+Block diagram
+-------------
+
+::
+
+                    host ingress (AXI4-Stream)                    APB4      irq
+                               |                                    |        ^
+                               v                                    v        |
+   +----------+   cells   +---------+  dequeue  +--------------+  +------------+
+   | lbs_pack |---------->| lbs_voq |<----------| lbs_slot_sel |  |  lbs_csr   |
+   +----------+           +---------+           +--------------+  +------------+
+                            |     ^                ^       |        |  tables,
+                 cell reads |     | frees   match  |       |        |  config,
+                            v     |                |       |        |  counters
+                    +-------------------+   +---------------+       |
+                    |    lbs_fab_tx     |   | lbs_sched_tbl |<------+
+                    | launch table, CRC |   +---------------+
+                    +-------------------+           ^ masks
+                       ^          |                 |
+          second stage |          +----> fabric transmit (2,048 bits, valid, marker)
+                       |
+                  +---------+
+                  | lbs_mid |
+                  +---------+
+                       ^ first stage
+                       |
+                    +-------------------+   good cells, status   +----------------+
+   fabric receive ->|    lbs_fab_rx     |----------------------->| lbs_slot_timer |--> time base
+                    | checks, liveness  |                        +----------------+    to all units
+                    +-------------------+
+                       | second stage
+                       v
+                  +-----------+  chunks  +------------+
+                  | lbs_reasm |--------->| lbs_egress |--> host egress (AXI4-Stream)
+                  +-----------+          +------------+
+
+Every unit runs on the one clock. The register file and the schedule tables form a second reset
+domain, so that a node can reset its datapath without losing its configuration.
+
+Slots and the cyclic core
+-------------------------
+
+Time on the fabric is divided into slots of two clock cycles. In slot *s* the core connects node *i*
+to node (*i* + *s*) mod *N*, so over one round of *N* slots every node talks to every other node
+once, and once to itself. The two cycles of a slot carry two cells on the same connection. The even
+cycle carries a first-stage cell (input to intermediate) and the odd cycle a second-stage cell
+(intermediate to output). This is the combined mesh of Section II-B of the paper, run at twice the
+line rate so that both stages fit in one link.
+
+Slot numbers are global and the fabric delays every cell by the same λ slots. A node therefore
+numbers its transmit slots λ ahead of its receive slots, and a cell carries the same slot number at
+both ends. We count budgets in these slot numbers and add λ per hop where absolute time matters.
+Frames are *T* slots long, always a whole number of rounds, and frame numbers are global too.
+
+The interleaved matching
+------------------------
+
+Software computes a frame schedule from the rate matrix by edge-colouring, as in Section V-A of the
+paper. Each frame position *t* holds one matching of inputs to outputs, and each node loads its own
+row, which for every position names the output that the node may serve.
+
+All cells of match slot *t* pass through one intermediate, j(*t*) = (−*t*) mod *N*. The paper uses
+j(*t*) = *t* over uniform meshes. On a cyclic core that choice would make the arrival time at an
+output depend on *t*, and cells of one round could overtake each other. With j(*t*) = −*t* the
+intermediate reaches output *k* in slot *t* + D(*k*), where the offset D(*k*) depends only on *k*.
+Cells matched in successive slots therefore leave the intermediates in successive slots, in match
+order, and the output sees exactly the departures of the shadow crossbar, shifted by a constant.
+
+The price is on the input side. Input *i* reaches intermediate j(*t*) only in slots congruent to
+−*t* − *i*, so it launches the cells of one round in an order that differs from their match order.
+It keeps up to 2N dequeued cell pointers (never the cells) in a launch table until their launch slot
+comes round. The intermediate holds each cell for at most about one round, in a store of one entry
+per output and round parity, and sends it in its drain slot.
+
+The delay bound of the paper's Section V-B becomes the requirement's T + 2N − 1 slots plus a
+pipeline allowance. A cell waits at most *T* − 1 slots for its match slot when its flow keeps to its
+rate over every window of *T* slots (Section VI-B of the paper states the arrivals this way), and
+its transit from match to output is then fixed.
+
+How a cell flows
+----------------
+
+A packet enters on the host AXI4-Stream port with its destination and class in ``tuser``. The packer
+(lbs_pack) appends it to the open cell of its queue, one queue per destination and class, packing
+packets back to back and recording where each one ends. A cell is closed when it is full, when it
+holds four packet ends, or when it has been open longer than the flush timeout. The admission
+decision is made once per packet at its first beat, so an admitted packet is never cut.
+
+Closed cells go into the shared cell buffer (lbs_voq), which keeps a linked list per queue. In every
+slot the schedule table (lbs_sched_tbl) names the output this node owns in the coming match slot,
+with fenced peers masked out. The selector (lbs_slot_sel) picks a class for that output, strict
+priority first and deficit round robin after that, and dequeues the head cell. The transmitter
+(lbs_fab_tx) gives the cell its per-flow sequence number, parks the pointer in the launch table,
+reads the cell when its launch slot comes near, adds the header and CRC-32, and sends it in the even
+cycle.
+
+At the intermediate, the receiver (lbs_fab_rx) checks the CRC, the slot stamp and the epoch and
+hands the cell to lbs_mid. A cell whose drain slot is the very next one is cut through without being
+stored. The intermediate forwards the cell unchanged, so the CRC covers the whole path.
+
+At the output, lbs_fab_rx checks the second-stage cell again and passes it to the reassembly unit
+(lbs_reasm). There is one context per source and class, which checks the sequence number, cuts the
+payload at the recorded packet ends and sends 128-byte chunks to lbs_egress. The egress buffer keeps
+whole packets and releases each one to the host port once its last chunk is in.
+
+When a node has nothing to send on a connection it sends a status cell. Status cells carry the
+sender's full timing, its pending epoch switch and its fence vector. They keep peers informed and
+let a node that lost its timing relearn everything from a single good cell.
+
+Buffering and rates
+-------------------
+
+The host port moves one 128-byte beat per cycle, about 435 Gb/s. The fabric port moves one 256-byte
+cell per cycle in each direction (870 Gb/s), which is one first-stage and one second-stage cell per
+slot. Only 240 of the 256 bytes are payload, so the fabric carries 408 Gb/s of payload per
+direction. Ingress can therefore outrun the fabric, and the VOQ thresholds absorb the difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Buffer
+     - Size at full build
+     - Ports and rate
+   * - Cell buffer (lbs_voq)
+     - 16,384 cells in two banks
+     - one cell read per slot, one write per cycle into a bank that is not being read
+   * - Link RAM (lbs_voq)
+     - one next pointer per cell
+     - one read and one write per cycle
+   * - Open cells (lbs_pack)
+     - one per queue
+     - one read and one write per cycle
+   * - Schedule tables
+     - two tables of 1,024 entries
+     - loaded over APB, one lookup per slot
+   * - Intermediate store (lbs_mid)
+     - 2N cells
+     - one write and one read per slot
+   * - Reassembly contexts
+     - one per source and class
+     - one read-modify-write per slot, with a bypass
+   * - Egress buffer
+     - 6,144 chunks of 128 bytes
+     - up to six chunk writes per slot, one read per cycle
+
+Every buffer and pointer RAM carries SECDED in the default build. The egress buffer is sized for a
+host stall of 4,096 cycles at full guaranteed load. Host egress carries at most one packet per beat,
+so a long run of small packets toward one output overflows it by design, and the overflow drops
+whole packets.
+
+Epochs
+------
+
+A schedule belongs to an epoch. Software loads the idle table, tags it with its epoch number and
+marks it ready, then programs a switch frame, the new epoch and the new frame length. Every node
+moves to the new epoch at the first slot of that frame, and each frame is matched wholly under one
+epoch. A node whose table for the new epoch is missing still follows the epoch and frame count, so
+its intermediate and output roles carry on, while its input role matches nothing until a suitable
+table is loaded.
+
+Errors and recovery
+-------------------
+
+Every cell is checked for CRC, slot stamp, destination and epoch, and every RAM read is checked by
+SECDED. A cell that fails is dropped and counted, never repaired. Because sequence numbers are given
+out in match order, any cell lost between the VOQ and the output shows up as a sequence gap. The
+reassembly context then drops the packet it was building, counts the cells and packets lost, and
+resumes at the next packet start.
+
+Peers watch each other through the traffic itself, because every slot carries a data or status cell
+toward every live peer. A peer that sends nothing good for 2N slots is fenced. No cell goes toward
+it, the schedule entries that use it as output or intermediate are masked, and its queued cells wait
+in the VOQs until software loads a degraded schedule. Each header also carries two entries of the
+sender's fence vector, so that a link failing in one direction is noticed by nodes that cannot see
+it themselves.
+
+A node that loses its slot alignment stops transmitting at once, relocks to the marker and learns
+the slot phase from the next good cell. It then announces itself with syncing status cells, takes
+its timing from the first status cell of a node in service, and rejoins at a frame boundary that it
+announces in advance, so that every peer brings it up in the same frame. Loss and relock together
+are short enough that peers never fence a node for a brief slip.
