@@ -1,0 +1,497 @@
+// Fabric monitor: decodes every transmitted word and checks the interleaved-matching timing
+
+class lbs_tb_flight;
+  lbs_tb_word_t word;
+  longint launch_slot;
+  longint match_slot;
+  longint launch_cycle;
+  lbs_tb_cell item;
+endclass
+
+class lbs_tb_fabric_monitor;
+  int unsigned nodes;
+  lbs_tb_timebase timebase;
+  lbs_tb_schedule schedule;
+  lbs_tb_model model;
+
+  // Faults under test make cells vanish or arrive damaged; the loss is then counted, not failed
+  bit allow_loss = 0;
+  bit check_schedule = 1;
+
+  // Set once every node is up everywhere: each slot then carries a data or status cell on every
+  // link, both cycles
+  bit links_full = 0;
+
+  logic [1:0] node_state[];
+  bit node_reported[];
+  bit rejoin_pending[];
+  lbs_tb_flight flights[longint];
+  int deliver_seq[int];
+  longint launched_by_input[longint];
+  longint launched_by_output[longint];
+  longint served[longint];
+  longint slot_now = 0;
+
+  longint words_by[];
+  longint launched_by[];
+  longint forwarded_by[];
+  longint held_at[];
+  longint delivered_to[];
+  longint first_stage_cells = 0;
+  longint second_stage_cells = 0;
+  longint status_cells = 0;
+  longint lost_cells = 0;
+  longint seq_gaps = 0;
+  longint payload_bytes = 0;
+  longint fabric_words = 0;
+
+  // Delay of every delivered cell, from its VOQ append to its acceptance at the output
+  longint delay_max = 0;
+  longint delay_max_conforming = 0;
+  longint delay_sum = 0;
+  longint delay_count = 0;
+  longint delay_over_target = 0;
+  longint transit_max = 0;
+  longint cut_through = 0;
+  longint target_cycles = 0;
+  string delay_note = "";
+
+  function new(int unsigned nodes, lbs_tb_timebase timebase, lbs_tb_schedule schedule,
+               lbs_tb_model model);
+    this.nodes = nodes;
+    this.timebase = timebase;
+    this.schedule = schedule;
+    this.model = model;
+    node_state = new[nodes];
+    node_reported = new[nodes];
+    rejoin_pending = new[nodes];
+    launched_by = new[nodes];
+    words_by = new[nodes];
+    forwarded_by = new[nodes];
+    held_at = new[nodes];
+    delivered_to = new[nodes];
+    foreach (node_state[i]) begin
+      node_state[i] = LBS_TB_UNLOCKED;
+      node_reported[i] = 0;
+      rejoin_pending[i] = 1;
+      launched_by[i] = 0;
+      words_by[i] = 0;
+      forwarded_by[i] = 0;
+      held_at[i] = 0;
+      delivered_to[i] = 0;
+    end
+  endfunction
+
+  function bit all_in_service();
+    foreach (node_state[i]) if (node_state[i] != LBS_TB_IN_SERVICE) return 0;
+    return timebase.known && timebase.frame_known;
+  endfunction
+
+  // Every node in service and past its rejoin frame, so every input role is enabled
+  function bit all_rejoined();
+    if (!all_in_service()) return 0;
+    foreach (rejoin_pending[i]) if (rejoin_pending[i]) return 0;
+    return 1;
+  endfunction
+
+  static function longint flight_key(int unsigned src, int unsigned dst, int unsigned cls,
+                                     int unsigned seq);
+    return (longint'(lbs_tb_model::key(src, dst, cls)) << 12) | seq;
+  endfunction
+
+  // Called once per cycle and node with the node's transmit port in the cycle that just ended
+  function void sample_tx(longint cycle, int unsigned node, logic valid, logic sos,
+                          lbs_tb_word_t word);
+    lbs_tb_hdr_t hdr;
+    int unsigned link_dst;
+    bit odd;
+    odd = cycle[0];
+    if (odd && sos === 1'b1) begin
+      lbs_tb_log::fail("tx_sos", $sformatf("node %0d: fab_tx_sos high in odd cycle %0d", node, cycle
+                       ));
+    end
+    if (valid !== 1'b1) begin
+      if (links_full) begin
+        lbs_tb_log::fail("tx_gap", $sformatf(
+                         "node %0d sent nothing in cycle %0d toward an up peer", node, cycle));
+      end
+      return;
+    end
+    fabric_words++;
+    words_by[node]++;
+    link_dst = int'((longint'(node) + cycle / 2) % nodes);
+    if (sos !== !odd) begin
+      lbs_tb_log::fail(
+          "tx_sos", $sformatf(
+          "node %0d: fab_tx_sos %b in %s cycle %0d", node, sos, odd ? "odd" : "even", cycle));
+    end
+    if ($isunknown(word)) begin
+      lbs_tb_log::fail("tx_x", $sformatf(
+                       "node %0d: unknown bits in a valid word, cycle %0d", node, cycle));
+      return;
+    end
+    hdr = lbs_tb_header(word);
+    if (hdr.crc != lbs_tb_crc::of_cell(word)) begin
+      lbs_tb_log::fail("tx_crc", $sformatf(
+                       "node %0d: CRC %h, expected %h, cycle %0d",
+                       node,
+                       hdr.crc,
+                       lbs_tb_crc::of_cell(
+                           word
+                       ),
+                       cycle
+                       ));
+      return;
+    end
+    if (!hdr.is_data) status_cell(cycle, node, link_dst, hdr, word);
+    else if (!timebase.known) begin
+      lbs_tb_log::fail("data_early", $sformatf("node %0d: data cell before any status cell", node));
+    end else if (!odd) begin
+      launched_by[node]++;
+      held_at[link_dst]++;
+      first_stage(cycle, node, link_dst, hdr, word);
+    end else begin
+      forwarded_by[node]++;
+      delivered_to[link_dst]++;
+      second_stage(cycle, node, link_dst, hdr, word);
+    end
+  endfunction
+
+  function void status_cell(longint cycle, int unsigned node, int unsigned link_dst,
+                            lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+    lbs_tb_status_t status;
+    status = lbs_tb_status(word);
+    status_cells++;
+    // A syncing node knows its slot only modulo N, or not at all as a cold-start master, so the
+    // link it names is checked once it is in service
+    if (hdr.src != node || (status.node_state == LBS_TB_IN_SERVICE && hdr.dst != link_dst)) begin
+      lbs_tb_log::fail("status_header", $sformatf(
+                       "node %0d sent a status cell from %0d to %0d on its link to %0d",
+                       node,
+                       hdr.src,
+                       hdr.dst,
+                       link_dst
+                       ));
+    end
+    if (hdr.cls != 0 || hdr.seq != 0 || hdr.ends != 0 || hdr.valid_bytes != 0 ||
+        hdr.starts_pkt || hdr.aborted || hdr.end_off != '1 || !lbs_tb_status_tail_clear(
+            word
+        )) begin
+      lbs_tb_log::fail("status_fields", $sformatf(
+                       "node %0d: status cell with data fields set, header %h", node, word[127:0]));
+    end
+    if (!node_reported[node] || node_state[node] != status.node_state) begin
+      $display("cycle %0d: node %0d reports state %0d in its status cells", cycle, node,
+               status.node_state);
+    end
+    if (status.node_state == LBS_TB_UNLOCKED) begin
+      lbs_tb_log::fail("tx_unlocked", $sformatf(
+                       "node %0d sent a status cell saying unlocked in cycle %0d; an unlocked node sends nothing",
+                       node,
+                       cycle
+                       ));
+    end
+    node_state[node] = status.node_state;
+    node_reported[node] = 1;
+    rejoin_pending[node] = status.rejoin_valid;
+    if (status.node_state != LBS_TB_IN_SERVICE) return;
+
+    if (!timebase.known) begin
+      timebase.slot_offset = longint'(status.slot) - cycle / 2;
+      timebase.known = 1;
+    end
+    if (!timebase.frame_known) begin
+      timebase.epoch_slot = longint'(status.epoch_slot);
+      timebase.frame_len = status.frame_len;
+      timebase.epoch = status.epoch;
+      timebase.frame_known = 1;
+    end
+    if (hdr.mslot != 12'(status.slot) || hdr.epoch != status.epoch ||
+        hdr.fence_peer != 4'((status.slot / nodes) % (nodes / 2)) ||
+        (!allow_loss && (hdr.fence_bit != 0 || status.fence_vec != 0))) begin
+      lbs_tb_log::fail("status_stamp", $sformatf(
+                       "node %0d: status cell of slot %0d has mslot %0d, epoch %0d, fence report %0d:%b",
+                       node,
+                       status.slot,
+                       hdr.mslot,
+                       hdr.epoch,
+                       hdr.fence_peer,
+                       hdr.fence_bit
+                       ));
+    end
+    if (longint'(status.slot) != timebase.slot_of_cycle(cycle)) begin
+      lbs_tb_log::fail("status_slot", $sformatf(
+                       "node %0d stamps slot %0d in fabric cycle %0d, other nodes say %0d",
+                       node,
+                       status.slot,
+                       cycle,
+                       timebase.slot_of_cycle(
+                           cycle
+                       )
+                       ));
+      return;
+    end
+    if ((longint'(node) + longint'(status.slot)) % nodes != link_dst) begin
+      lbs_tb_log::fail("status_link", $sformatf(
+                       "node %0d in slot %0d is connected to %0d, not %0d",
+                       node,
+                       status.slot,
+                       link_dst,
+                       (node + status.slot) % nodes
+                       ));
+    end
+    if (status.frame_len == timebase.frame_len && status.epoch == timebase.epoch &&
+        (status.pos != timebase.pos_of(
+            status.slot
+        ) || longint'(status.frame) != timebase.frame_of(
+            status.slot
+        ))) begin
+      lbs_tb_log::fail("status_frame", $sformatf(
+                       "node %0d: slot %0d is frame %0d position %0d, expected %0d and %0d",
+                       node,
+                       status.slot,
+                       status.frame,
+                       status.pos,
+                       timebase.frame_of(
+                           status.slot
+                       ),
+                       timebase.pos_of(
+                           status.slot
+                       )
+                       ));
+    end
+  endfunction
+
+  function void first_stage(longint cycle, int unsigned node, int unsigned link_dst,
+                            lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+    longint s1;
+    longint t;
+    int fkey;
+    lbs_tb_flight flight;
+    string what;
+    s1 = timebase.slot_of_cycle(cycle);
+    t = lbs_tb_unwrap(hdr.mslot, LBS_MSLOT_W, s1 - LBS_L_SLOTS - (nodes - 1) / 2);
+    what = $sformatf(
+        "first-stage cell %0d->%0d class %0d seq %0d, match slot %0d, launched slot %0d",
+        hdr.src,
+        hdr.dst,
+        hdr.cls,
+        hdr.seq,
+        t,
+        s1
+    );
+    first_stage_cells++;
+
+    // Launch rule
+    if (hdr.src != node) lbs_tb_log::fail("s1_src", $sformatf("%s by node %0d", what, node));
+    if (link_dst != timebase.intermediate(t)) begin
+      lbs_tb_log::fail(
+          "s1_intermediate", $sformatf(
+          "%s went to %0d, intermediate is %0d", what, link_dst, timebase.intermediate(t)));
+    end
+    if (s1 < t + LBS_L_SLOTS || s1 > t + LBS_L_SLOTS + nodes - 1 || lbs_tb_mod(
+            s1 + t + node, nodes
+        ) != 0) begin
+      lbs_tb_log::fail("s1_slot", what);
+    end
+    // Fence report: pair floor(s / N) mod (N / 2), clear while nothing is fenced
+    if (hdr.fence_peer != 4'(lbs_tb_mod(s1 / nodes, nodes / 2))) begin
+      lbs_tb_log::fail("s1_fence_report", $sformatf("%s reports pair %0d", what, hdr.fence_peer));
+    end
+    if (hdr.fence_bit != 0 && !allow_loss) begin
+      lbs_tb_log::fail("s1_fence_report", $sformatf("%s reports a peer down", what));
+    end
+    if (hdr.valid_bytes == 0 || hdr.valid_bytes > LBS_PAYLOAD_BYTES) begin
+      lbs_tb_log::fail("s1_header", $sformatf("%s has %0d valid bytes", what, hdr.valid_bytes));
+    end
+    if (hdr.dst >= nodes || hdr.cls >= model.classes) begin
+      lbs_tb_log::fail("s1_header", what);
+      return;
+    end
+    if (hdr.epoch != timebase.epoch) begin
+      lbs_tb_log::fail("s1_epoch", $sformatf(
+                       "%s carries epoch %0d, expected %0d", what, hdr.epoch, timebase.epoch));
+    end
+
+    // The schedule and the matching rule
+    if (check_schedule) begin
+      int unsigned pos;
+      pos = timebase.pos_of(t);
+      if (!schedule.valid(node, pos) || schedule.out(node, pos) != hdr.dst) begin
+        lbs_tb_log::fail("s1_schedule", $sformatf(
+                         "%s: position %0d holds %h", what, pos, schedule.entry[node][pos]));
+      end
+    end
+    if (launched_by_input.exists(t * 64 + node)) begin
+      lbs_tb_log::fail("s1_twice", $sformatf("%s: input already launched for this match slot", what
+                       ));
+    end
+    if (launched_by_output.exists(t * 64 + hdr.dst)) begin
+      lbs_tb_log::fail("s1_conflict", $sformatf("%s: output already matched in this slot", what));
+    end
+    launched_by_input[t*64+node] = s1;
+    launched_by_output[t*64+hdr.dst] = s1;
+    served[(longint'(node*32+hdr.dst)<<32)|timebase.frame_of(t)]++;
+
+    // Cells of one round leave an input out of match order, so the sequence number is checked
+    // against the model here and for order at the output
+    if (flights.exists(flight_key(hdr.src, hdr.dst, hdr.cls, hdr.seq))) begin
+      lbs_tb_log::fail("s1_seq", $sformatf("%s: another cell with this number is in flight", what));
+    end
+
+    flight = new();
+    flight.word = word;
+    flight.launch_slot = s1;
+    flight.match_slot = t;
+    flight.launch_cycle = cycle;
+    flight.item = model.observe_launch(node, hdr, t, word);
+    flights[flight_key(hdr.src, hdr.dst, hdr.cls, hdr.seq)] = flight;
+  endfunction
+
+  function void second_stage(longint cycle, int unsigned node, int unsigned link_dst,
+                             lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+    longint s2;
+    longint t;
+    longint key;
+    int fkey;
+    lbs_tb_flight flight;
+    string what;
+    s2 = timebase.slot_of_cycle(cycle);
+    t = lbs_tb_unwrap(hdr.mslot, LBS_MSLOT_W, s2 - timebase.offset_d(hdr.dst));
+    what = $sformatf(
+        "second-stage cell %0d->%0d class %0d seq %0d, match slot %0d, sent slot %0d by %0d",
+        hdr.src,
+        hdr.dst,
+        hdr.cls,
+        hdr.seq,
+        t,
+        s2,
+        node
+    );
+    second_stage_cells++;
+    if (hdr.dst != link_dst) begin
+      lbs_tb_log::fail("s2_link", $sformatf("%s went to %0d", what, link_dst));
+    end
+    if (node != timebase.intermediate(t)) begin
+      lbs_tb_log::fail("s2_intermediate", $sformatf(
+                       "%s: intermediate should be %0d", what, timebase.intermediate(t)));
+    end
+    if (s2 != t + timebase.offset_d(hdr.dst)) begin
+      lbs_tb_log::fail("s2_slot", $sformatf(
+                       "%s: expected slot %0d", what, t + timebase.offset_d(hdr.dst)));
+    end
+
+    key = flight_key(hdr.src, hdr.dst, hdr.cls, hdr.seq);
+    if (!flights.exists(key)) begin
+      lbs_tb_log::fail("s2_unknown", $sformatf("%s was never launched", what));
+      return;
+    end
+    flight = flights[key];
+    flights.delete(key);
+    if (flight.word != word) begin
+      lbs_tb_log::fail("s2_changed", $sformatf("%s differs from the word launched", what));
+    end
+    if (flight.match_slot != t) begin
+      lbs_tb_log::fail("s2_match_slot", $sformatf(
+                       "%s was launched for match slot %0d", what, flight.match_slot));
+    end
+    if (s2 - flight.launch_slot > 2 * nodes - 2 + timebase.lambda + LBS_M_SLOTS) begin
+      lbs_tb_log::fail("s2_transit", $sformatf(
+                       "%s: %0d slots after its launch in slot %0d",
+                       what,
+                       s2 - flight.launch_slot,
+                       flight.launch_slot
+                       ));
+    end
+    if (s2 - flight.launch_slot > transit_max) transit_max = s2 - flight.launch_slot;
+    if (s2 - flight.launch_slot == timebase.lambda + LBS_M_SLOTS) cut_through++;
+
+    // Per-flow order at the output
+    fkey = lbs_tb_model::key(hdr.src, hdr.dst, hdr.cls);
+    if (deliver_seq.exists(fkey) && hdr.seq != LBS_SEQ_W'(deliver_seq[fkey] + 1)) begin
+      seq_gaps++;
+      if (!allow_loss) begin
+        lbs_tb_log::fail("s2_seq", $sformatf("%s follows seq %0d", what, deliver_seq[fkey]));
+      end
+    end
+    deliver_seq[fkey] = hdr.seq;
+    payload_bytes += hdr.valid_bytes;
+
+    // Delay from the VOQ append to the acceptance by the output
+    if (flight.item != null && flight.item.timing_known) begin
+      longint delay;
+      delay = cycle + 2 * timebase.lambda + 2 * LBS_R_SLOTS - flight.item.append_cycle;
+      delay_sum += delay;
+      delay_count++;
+      if (delay > delay_max) delay_max = delay;
+      if (flight.item.conforming) begin
+        if (delay > delay_max_conforming) delay_max_conforming = delay;
+        if (target_cycles != 0 && delay > target_cycles) begin
+          delay_over_target++;
+          lbs_tb_log::fail("delay_target", $sformatf(
+                           "%s: %0d cycles from VOQ append, target %0d", what, delay, target_cycles
+                           ));
+        end
+      end
+    end
+  endfunction
+
+  // Once per slot: cells past their delivery slot are lost
+  function void end_of_slot(longint slot);
+    longint lost[$];
+    slot_now = slot;
+    foreach (flights[key]) begin
+      lbs_tb_flight flight;
+      lbs_tb_hdr_t  hdr;
+      flight = flights[key];
+      hdr = lbs_tb_header(flight.word);
+      if (flight.match_slot + timebase.offset_d(hdr.dst) + 1 < slot) lost.push_back(key);
+    end
+    foreach (lost[n]) begin
+      lbs_tb_hdr_t hdr;
+      hdr = lbs_tb_header(flights[lost[n]].word);
+      lost_cells++;
+      if (!allow_loss) begin
+        lbs_tb_log::fail("lost_cell", $sformatf(
+                         "cell %0d->%0d class %0d seq %0d of match slot %0d never reached its output",
+                         hdr.src,
+                         hdr.dst,
+                         hdr.cls,
+                         hdr.seq,
+                         flights[lost[n]].match_slot
+                         ));
+      end
+      flights.delete(lost[n]);
+    end
+    if (slot % 256 == 0) begin
+      longint old[$];
+      foreach (launched_by_input[key]) if (key / 64 < slot - 4 * nodes - 64) old.push_back(key);
+      foreach (old[n]) launched_by_input.delete(old[n]);
+      old.delete();
+      foreach (launched_by_output[key]) if (key / 64 < slot - 4 * nodes - 64) old.push_back(key);
+      foreach (old[n]) launched_by_output.delete(old[n]);
+    end
+  endfunction
+
+  function longint served_in_frame(int unsigned src, int unsigned dst, longint frame);
+    longint key;
+    key = (longint'(src * 32 + dst) << 32) | frame;
+    return served.exists(key) ? served[key] : 0;
+  endfunction
+
+  function void report();
+    $display(
+        "fabric: %0d first-stage, %0d second-stage (%0d cut through), %0d status cells, %0d lost, %0d gaps",
+        first_stage_cells, second_stage_cells, cut_through, status_cells, lost_cells, seq_gaps);
+    if (delay_count != 0 && target_cycles != 0) begin
+      $display(
+          "delay: %0d cells, mean %0d cycles, worst %0d cycles (%0d within Psi), target %0d cycles, longest transit %0d slots",
+          delay_count, delay_sum / delay_count, delay_max, delay_max_conforming, target_cycles,
+          transit_max);
+    end else if (delay_count != 0) begin
+      $display(
+          "delay with %s, not held to the target: %0d cells, mean %0d cycles, worst %0d cycles, longest transit %0d slots",
+          delay_note, delay_count, delay_sum / delay_count, delay_max, transit_max);
+    end
+  endfunction
+endclass

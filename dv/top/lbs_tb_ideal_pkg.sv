@@ -1,0 +1,312 @@
+// Behavioral endpoint written from the timing rules, used only to check the testbench itself
+`timescale 1ps / 1ps
+package lbs_tb_ideal_pkg;
+  import lbs_pkg::*;
+  import lbs_tb_pkg::*;
+
+  class lbs_tb_ideal_cell;
+    byte unsigned data[$];
+    int unsigned dst;
+    int unsigned cls;
+    bit starts;
+    int unsigned ends[$];
+    longint append_slot;
+  endclass
+
+  class lbs_tb_ideal_core;
+    int unsigned node;
+    int unsigned nodes;
+    int unsigned classes;
+    int unsigned frame_len;
+    int unsigned lambda = 1;
+    longint base;
+    int unsigned pack_latency = 0;
+    bit packing = 1;
+    bit [5:0] table_row[];
+
+    // Planted faults for the checker self-tests
+    int unsigned late_every = 0;
+    int unsigned skip_seq_every = 0;
+    longint cells_sent = 0;
+
+    // Input side, with every append for a stand-in of the enqueue handshake
+    bit record_appends = 0;
+    longint appends[$];
+    int append_queues[$];
+    lbs_tb_ideal_cell open[int];
+    lbs_tb_ideal_cell voq[int][$];
+    int unsigned seq[int];
+    int unsigned end_count[int];
+    lbs_tb_word_t launch[longint];
+    bit [7:0] strict = '0;
+    int unsigned quantum[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int unsigned current[int];
+    int unsigned remaining[int];
+
+    // Intermediate and output sides
+    lbs_tb_word_t mid[longint];
+    byte unsigned partial[int][$];
+    bit in_packet[int];
+    lbs_tb_packet egress[$];
+    longint conflicts = 0;
+
+    // Ingress packet being received
+    int unsigned rx_dst;
+    int unsigned rx_cls;
+    bit rx_busy = 0;
+
+    function new(int unsigned node, int unsigned nodes, int unsigned classes,
+                 int unsigned frame_len, longint base);
+      this.node = node;
+      this.nodes = nodes;
+      this.classes = classes;
+      this.frame_len = frame_len;
+      this.base = base;
+      table_row = new[frame_len];
+    endfunction
+
+    function longint slot_of(longint cycle);
+      return cycle / 2 + base;
+    endfunction
+
+    function longint offset_h();
+      return LBS_L_SLOTS + nodes - 1 + lambda + LBS_M_SLOTS;
+    endfunction
+
+    function longint offset_d(int unsigned k);
+      return offset_h() + lbs_tb_mod(longint'(k) - offset_h(), nodes);
+    endfunction
+
+    function lbs_tb_ideal_cell open_cell(int q);
+      if (!open.exists(q) || open[q] == null) begin
+        open[q] = new();
+        open[q].dst = q >> 3;
+        open[q].cls = q & 7;
+        open[q].starts = 0;
+      end
+      return open[q];
+    endfunction
+
+    // Closes every open cell at once, standing in for the flush timeout at the end of a test
+    function void flush(longint cycle);
+      foreach (open[q]) if (open[q] != null && open[q].data.size() != 0) close_cell(q, cycle);
+    endfunction
+
+    function void close_cell(int q, longint append_cycle);
+      if (record_appends) begin
+        appends.push_back(append_cycle);
+        append_queues.push_back(q);
+      end
+      open[q].append_slot = slot_of(append_cycle);
+      voq[q].push_back(open[q]);
+      open[q] = null;
+    endfunction
+
+    // One accepted ingress beat
+    function void beat(longint cycle, logic [1023:0] data, logic [127:0] keep, logic last,
+                       logic [7:0] user);
+      int q;
+      longint append;
+      bit closed;
+      if (!rx_busy) begin
+        rx_dst = user[4:0];
+        rx_cls = user[7:5];
+      end
+      q = int'(rx_dst * 8 + rx_cls);
+      append = cycle + pack_latency;
+      closed = 0;
+      for (int b = 0; b < LBS_BEAT_BYTES; b++) begin
+        lbs_tb_ideal_cell cell_open;
+        if (!keep[b]) continue;
+        cell_open = open_cell(q);
+        if (cell_open.data.size() == 0 && !rx_busy && b == 0) cell_open.starts = 1;
+        cell_open.data.push_back(data[8*b+:8]);
+        if (last && (b == LBS_BEAT_BYTES - 1 || !keep[b+1])) begin
+          cell_open.ends.push_back(cell_open.data.size() - 1);
+        end
+        if (cell_open.data.size() == LBS_PAYLOAD_BYTES || cell_open.ends.size() == LBS_MAX_ENDS ||
+            (!packing && cell_open.ends.size() != 0)) begin
+          close_cell(q, closed ? append + 1 : append);
+          closed = 1;
+        end
+      end
+      rx_busy = !last;
+    endfunction
+
+    function bit eligible(int q, longint t);
+      return voq.exists(q) && voq[q].size() != 0 && voq[q][0].append_slot <= t - LBS_E_SLOTS;
+    endfunction
+
+    // Match slot t: the scheduled output, then a class, strict before weighted
+    function void match(longint t);
+      int unsigned pos;
+      int unsigned k;
+      int chosen;
+      bit [7:0] weighted;
+      pos = lbs_tb_mod(t - base, frame_len);
+      if (!table_row[pos][5]) return;
+      k = table_row[pos][4:0];
+      if (!current.exists(k)) begin
+        current[k]   = 0;
+        remaining[k] = 0;
+      end
+      chosen   = -1;
+      weighted = '0;
+      for (int c = 0; c < int'(classes); c++) begin
+        if (!eligible(int'(k * 8 + c), t)) continue;
+        if (strict[c]) chosen = c;
+        else if (quantum[c] != 0) weighted[c] = 1;
+      end
+      if (chosen < 0 && weighted != 0) begin
+        if (weighted[current[k]] && remaining[k] > 0) begin
+          remaining[k]--;
+          chosen = current[k];
+        end else begin
+          for (int step = 1; step <= 8 && chosen < 0; step++) begin
+            int c;
+            c = (current[k] + step) % 8;
+            if (weighted[c]) begin
+              current[k] = c;
+              remaining[k] = quantum[c] - 1;
+              chosen = c;
+            end
+          end
+        end
+      end
+      if (chosen >= 0) dequeue(t, k, chosen);
+    endfunction
+
+    function void dequeue(longint t, int unsigned k, int unsigned c);
+      lbs_tb_ideal_cell cell_out;
+      lbs_tb_hdr_t hdr;
+      lbs_tb_word_t word;
+      int q;
+      int flow;
+      longint s1;
+      q = int'(k * 8 + c);
+      flow = int'(k * 8 + c);
+      cell_out = voq[q].pop_front();
+      if (!seq.exists(flow)) begin
+        seq[flow] = 0;
+        end_count[flow] = 0;
+      end
+      if (skip_seq_every != 0 && cells_sent % skip_seq_every == skip_seq_every - 1) seq[flow]++;
+      hdr = '0;
+      hdr.is_data = 1;
+      hdr.src = LBS_NODE_W'(node);
+      hdr.dst = LBS_NODE_W'(k);
+      hdr.cls = LBS_CLASS_W'(c);
+      hdr.epoch = '0;
+      hdr.mslot = LBS_MSLOT_W'(t);
+      hdr.seq = LBS_SEQ_W'(seq[flow]);
+      hdr.ends = LBS_ENDS_W'(end_count[flow]);
+      hdr.valid_bytes = LBS_BYTE_IDX_W'(cell_out.data.size());
+      hdr.starts_pkt = cell_out.starts;
+      for (int e = 0; e < LBS_MAX_ENDS; e++) begin
+        hdr.end_off[e] = e < cell_out.ends.size() ? LBS_BYTE_IDX_W'(cell_out.ends[e]) : LBS_NO_END;
+      end
+      seq[flow]++;
+      end_count[flow] += cell_out.ends.size();
+      word = '0;
+      word[LBS_HDR_W-1:0] = hdr;
+      foreach (cell_out.data[b]) word[LBS_HDR_W+8*b+:8] = cell_out.data[b];
+      word = lbs_tb_crc::seal(word);
+      s1   = t + LBS_L_SLOTS;
+      while (lbs_tb_mod(s1 + t + node, nodes) != 0) s1++;
+      hdr = lbs_tb_header(word);
+      hdr.fence_peer = 4'(lbs_tb_mod(s1 / nodes, nodes / 2));
+      word[127:0] = hdr;
+      word = lbs_tb_crc::seal(word);
+      launch[s1] = word;
+      cells_sent++;
+    endfunction
+
+    function lbs_tb_word_t status_word(longint cycle);
+      lbs_tb_hdr_t hdr;
+      lbs_tb_status_t status;
+      lbs_tb_word_t word;
+      longint slot;
+      slot = slot_of(cycle);
+      hdr = '0;
+      hdr.src = LBS_NODE_W'(node);
+      hdr.dst = LBS_NODE_W'(lbs_tb_mod(node + slot, nodes));
+      hdr.mslot = 12'(slot);
+      hdr.fence_peer = 4'(lbs_tb_mod(slot / nodes, nodes / 2));
+      hdr.end_off = '1;
+      status = '0;
+      status.node_state = LBS_TB_IN_SERVICE;
+      status.slot = LBS_SLOT_W'(slot);
+      status.frame = LBS_FRAME_W'((slot - base) / frame_len);
+      status.pos = LBS_POS_W'(lbs_tb_mod(slot - base, frame_len));
+      status.frame_len = LBS_FLEN_W'(frame_len);
+      status.epoch_slot = LBS_SLOT_W'(base);
+      word = '0;
+      word[LBS_HDR_W-1:0] = hdr;
+      word[LBS_HDR_W+:LBS_TB_STATUS_BITS] = status;
+      return lbs_tb_crc::seal(word);
+    endfunction
+
+    // Word for the transmit port in the given cycle
+    function lbs_tb_word_t tx_word(longint cycle);
+      longint slot;
+      slot = slot_of(cycle);
+      if (cycle % 2 == 0) begin
+        if (launch.exists(slot)) begin
+          lbs_tb_word_t word;
+          word = launch[slot];
+          launch.delete(slot);
+          return word;
+        end
+      end else if (mid.exists(slot)) begin
+        lbs_tb_word_t word;
+        word = mid[slot];
+        mid.delete(slot);
+        return word;
+      end
+      return status_word(cycle);
+    endfunction
+
+    // Word seen on the receive port in the given cycle
+    function void rx_word(longint cycle, lbs_tb_word_t word);
+      lbs_tb_hdr_t hdr;
+      longint rx_slot;
+      hdr = lbs_tb_header(word);
+      if (!hdr.is_data || hdr.crc != lbs_tb_crc::of_cell(word)) return;
+      rx_slot = slot_of(cycle) - lambda;
+      if (cycle % 2 == 0) begin
+        longint t;
+        longint s2;
+        t  = lbs_tb_unwrap(hdr.mslot, LBS_MSLOT_W, rx_slot - LBS_L_SLOTS - (nodes - 1) / 2);
+        s2 = t + offset_d(hdr.dst);
+        if (late_every != 0 && cells_sent % late_every == late_every - 1) s2++;
+        if (mid.exists(s2)) conflicts++;
+        else mid[s2] = word;
+      end else begin
+        output_cell(hdr, word);
+      end
+    endfunction
+
+    // Reassembly from the packet starts and ends in the header
+    function void output_cell(lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+      int context_id;
+      int e;
+      context_id = int'(hdr.src * 8 + hdr.cls);
+      if (!in_packet.exists(context_id)) in_packet[context_id] = 0;
+      e = 0;
+      for (int b = 0; b < hdr.valid_bytes; b++) begin
+        partial[context_id].push_back(lbs_tb_payload_byte(word, b));
+        if (e < LBS_MAX_ENDS && hdr.end_off[e] == b) begin
+          lbs_tb_packet packet;
+          packet = new();
+          packet.src = hdr.src;
+          packet.dst = node;
+          packet.cls = hdr.cls;
+          packet.data = partial[context_id];
+          partial[context_id].delete();
+          egress.push_back(packet);
+          e++;
+        end
+      end
+    endfunction
+  endclass
+endpackage

@@ -1,0 +1,569 @@
+// Reference model: cell formation from the accepted host bytes and the shadow input-queued
+// crossbar that predicts every cell's match slot
+
+// Node slot numbering against the fabric's cycle count, learned from status cells
+class lbs_tb_timebase;
+  int unsigned nodes;
+  int unsigned lambda = 1;
+  bit known = 0;
+  longint slot_offset = 0;
+  bit frame_known = 0;
+  longint epoch_slot = 0;
+  int unsigned frame_len = 0;
+  int unsigned epoch = 0;
+
+  function new(int unsigned nodes);
+    this.nodes = nodes;
+  endfunction
+
+  function longint slot_of_cycle(longint cycle);
+    return cycle / 2 + slot_offset;
+  endfunction
+
+  function longint cycle_of_slot(longint slot);
+    return 2 * (slot - slot_offset);
+  endfunction
+
+  function int unsigned pos_of(longint slot);
+    return lbs_tb_mod(slot - epoch_slot, frame_len);
+  endfunction
+
+  function longint frame_of(longint slot);
+    longint diff;
+    diff = slot - epoch_slot;
+    return diff >= 0 ? diff / frame_len : -((-diff + frame_len - 1) / frame_len);
+  endfunction
+
+  function int unsigned intermediate(longint match_slot);
+    return lbs_tb_mod(-match_slot, nodes);
+  endfunction
+
+  function longint offset_h();
+    return LBS_L_SLOTS + nodes - 1 + lambda + LBS_M_SLOTS;
+  endfunction
+
+  function longint offset_d(int unsigned k);
+    return offset_h() + lbs_tb_mod(longint'(k) - offset_h(), nodes);
+  endfunction
+endclass
+
+// One frame schedule: entry of node i at frame position p, bit 5 valid and bits 4:0 output
+class lbs_tb_schedule;
+  int unsigned nodes;
+  int unsigned frame_len;
+  bit [5:0] entry[][];
+  int unsigned psi[][];
+
+  function new(int unsigned nodes, int unsigned frame_len);
+    this.nodes = nodes;
+    this.frame_len = frame_len;
+    entry = new[nodes];
+    psi = new[nodes];
+    foreach (entry[i]) begin
+      entry[i] = new[frame_len];
+      psi[i]   = new[nodes];
+    end
+  endfunction
+
+  function bit valid(int unsigned node, int unsigned pos);
+    return entry[node][pos][5];
+  endfunction
+
+  function int unsigned out(int unsigned node, int unsigned pos);
+    return entry[node][pos][4:0];
+  endfunction
+
+  // The tables must cover Psi, or the test would measure against the wrong rates
+  function void check_against_psi();
+    foreach (psi[i, k]) begin
+      int unsigned count;
+      count = 0;
+      for (int p = 0; p < frame_len; p++) if (valid(i, p) && out(i, p) == k) count++;
+      if (count != psi[i][k]) begin
+        lbs_tb_log::fail("schedule_psi", $sformatf(
+                         "(%0d,%0d) has %0d positions, Psi is %0d", i, k, count, psi[i][k]));
+      end
+    end
+  endfunction
+endclass
+
+// A cell as the model forms it
+class lbs_tb_cell;
+  int unsigned src;
+  int unsigned dst;
+  int unsigned cls;
+  longint index;
+  longint start;
+  int unsigned length;
+  longint append_cycle;
+  longint append_slot;
+  bit timing_known = 1;
+  bit append_seen = 0;
+  longint close_cycle;
+  bit conforming = 1;
+  bit aligned_conforming = 1;
+  longint match_slot = -1;
+endclass
+
+// Bytes accepted for one queue of one input, and the cells cut from them
+class lbs_tb_stream;
+  byte unsigned bytes[$];
+  longint base = 0;
+  longint total = 0;
+  longint open_start = 0;
+  longint cells = 0;
+  longint starts[$];
+  longint ends[$];
+  longint ends_trimmed = 0;
+  int unsigned open_ends = 0;
+  lbs_tb_cell waiting[$];
+  longint probe_cycles[$];
+  lbs_tb_cell launched[$];
+
+  function byte unsigned at(longint offset);
+    return bytes[offset-base];
+  endfunction
+
+  // Forget bytes that every cell still expected lies past
+  function void trim();
+    longint offset;
+    offset = open_start;
+    if (waiting.size() != 0) offset = waiting[0].start;
+    foreach (launched[n]) if (launched[n].start < offset) offset = launched[n].start;
+    while (base < offset && bytes.size() != 0) begin
+      void'(bytes.pop_front());
+      base++;
+    end
+    while (starts.size() != 0 && starts[0] < offset) void'(starts.pop_front());
+    while (ends.size() != 0 && ends[0] < offset) begin
+      void'(ends.pop_front());
+      ends_trimmed++;
+    end
+  endfunction
+endclass
+
+class lbs_tb_model;
+  int unsigned nodes;
+  int unsigned classes;
+  bit packing = 1;
+  int unsigned pack_latency = 0;
+  lbs_tb_timebase timebase;
+  lbs_tb_schedule schedule;
+
+  // Exact prediction needs every append time; a test with drops or flushes clears it
+  bit exact = 1;
+  bit check_payload = 1;
+  bit end_off_last_byte = 1;
+
+  // Class selection
+  bit [7:0] strict_classes = 8'h00;
+  int unsigned quantum[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+  int unsigned current_class[int];
+  int unsigned credit[int];
+
+  lbs_tb_stream streams[int];
+  longint history[int][$];
+
+  // Appends seen on the packer-to-buffer handshake; without probes they are taken as the closing
+  // beat plus pack_latency
+  bit observe_appends = 0;
+  int trace_node = -1;
+  int unsigned append_lag_limit = 4;
+  longint append_lag_max = 0;
+  longint appends_late = 0;
+  longint lag_histogram[longint];
+  longint nonconforming = 0;
+  bit backlogged_pair[int];
+  longint next_match[];
+  longint input_start[];
+  longint cells_formed = 0;
+  longint cells_of[];
+  longint flushed_of[];
+  longint cells_matched = 0;
+  longint cells_launched = 0;
+
+  function new(int unsigned nodes, int unsigned classes, lbs_tb_timebase timebase,
+               lbs_tb_schedule schedule);
+    this.nodes = nodes;
+    this.classes = classes;
+    this.timebase = timebase;
+    this.schedule = schedule;
+    next_match = new[nodes];
+    input_start = new[nodes];
+    cells_of = new[nodes];
+    flushed_of = new[nodes];
+    foreach (next_match[i]) begin
+      next_match[i]  = -1;
+      input_start[i] = 0;
+    end
+  endfunction
+
+  static function int key(int unsigned src, int unsigned dst, int unsigned cls);
+    return int'((src << 8) | (dst << 3) | cls);
+  endfunction
+
+  function lbs_tb_stream stream(int unsigned src, int unsigned dst, int unsigned cls);
+    int k;
+    k = key(src, dst, cls);
+    if (!streams.exists(k)) streams[k] = new();
+    return streams[k];
+  endfunction
+
+  function void form_cell(lbs_tb_stream s, int unsigned src, int unsigned dst, int unsigned cls,
+                          longint length, longint cycle);
+    lbs_tb_cell item;
+    item = new();
+    item.src = src;
+    item.dst = dst;
+    item.cls = cls;
+    item.index = s.cells++;
+    item.start = s.open_start;
+    item.length = int'(length);
+    item.close_cycle = cycle - pack_latency;
+    item.timing_known = exact;
+    s.open_start += length;
+    s.waiting.push_back(item);
+    cells_formed++;
+    cells_of[src]++;
+    if (!observe_appends) set_append(item, cycle);
+    else if (s.probe_cycles.size() != 0) set_append(item, s.probe_cycles.pop_front());
+  endfunction
+
+  function void set_append(lbs_tb_cell item, longint cycle);
+    longint lag;
+    item.append_cycle = cycle;
+    item.append_slot  = timebase.slot_of_cycle(cycle);
+    item.append_seen  = 1;
+    classify(item);
+    if (!item.timing_known) return;
+    lag = cycle - item.close_cycle;
+    if (lag > append_lag_max) append_lag_max = lag;
+    if (observe_appends && lag < 0) begin
+      lbs_tb_log::fail("append_early", $sformatf(
+                       "cell %0d of %0d->%0d class %0d appended in cycle %0d, before its last byte in %0d",
+                       item.index,
+                       item.src,
+                       item.dst,
+                       item.cls,
+                       cycle,
+                       item.close_cycle
+                       ));
+    end
+    if (lag > append_lag_limit) appends_late++;
+    if (lag_histogram.exists(lag)) lag_histogram[lag]++;
+    else lag_histogram[lag] = 1;
+  endfunction
+
+  // Enqueue handshake of node src for queue (dst, cls)
+  function void observed_append(int unsigned src, int unsigned dst, int unsigned cls,
+                                longint cycle);
+    lbs_tb_stream s;
+    s = stream(src, dst, cls);
+    foreach (s.waiting[n]) begin
+      if (!s.waiting[n].append_seen) begin
+        set_append(s.waiting[n], cycle);
+        return;
+      end
+    end
+    s.probe_cycles.push_back(cycle);
+  endfunction
+
+  // Arrivals against Psi, over every window of T slots and over aligned frames
+  function void classify(lbs_tb_cell item);
+    int pair;
+    int unsigned limit;
+    int sliding;
+    int aligned;
+    pair  = int'(item.src * 32 + item.dst);
+    limit = schedule.psi[item.src][item.dst];
+    history[pair].push_back(item.append_slot);
+    while (history[pair][0] <= item.append_slot - schedule.frame_len)
+    void'(history[pair].pop_front());
+    sliding = history[pair].size();
+    aligned = 0;
+    for (int n = 0; n < history[pair].size(); n++) begin
+      if (timebase.frame_of(history[pair][n]) == timebase.frame_of(item.append_slot)) aligned++;
+    end
+    item.conforming = sliding <= limit && !backlogged_pair.exists(pair);
+    item.aligned_conforming = aligned <= limit;
+    if (!item.conforming) nonconforming++;
+  endfunction
+
+  // Where the packer closes cells: full, at the fourth packet end, or at every packet end when
+  // packing is left out. Returns the packet byte indices that close a cell.
+  static function void cut_points(bit packing, int unsigned length, ref int unsigned fill,
+                                  ref int unsigned ends, ref int unsigned points[$]);
+    points.delete();
+    for (int unsigned b = 0; b < length; b++) begin
+      bit last;
+      last = (b == length - 1);
+      fill++;
+      if (last) ends++;
+      if (fill == LBS_PAYLOAD_BYTES || (last && (ends == LBS_MAX_ENDS || !packing))) begin
+        points.push_back(b);
+        fill = 0;
+        ends = 0;
+      end
+    end
+  endfunction
+
+  // One accepted ingress beat of input src
+  function void ingress_beat(int unsigned src, int unsigned dst, int unsigned cls,
+                             logic [1023:0] data, int unsigned count, bit first, bit last,
+                             longint cycle);
+    lbs_tb_stream s;
+    longint append;
+    s = stream(src, dst, cls);
+    if (first) s.starts.push_back(s.total);
+
+    // A beat closes at most one cell in the packer; a second one waits a cycle
+    append = cycle + pack_latency;
+    for (int b = 0; b < int'(count); b++) begin
+      bit packet_end;
+      s.bytes.push_back(data[8*b+:8]);
+      s.total++;
+      packet_end = last && b == int'(count) - 1;
+      if (packet_end) begin
+        s.ends.push_back(s.total - 1);
+        s.open_ends++;
+      end
+      if (s.total - s.open_start == LBS_PAYLOAD_BYTES ||
+          (packet_end && (s.open_ends == LBS_MAX_ENDS || !packing))) begin
+        form_cell(s, src, dst, cls, s.total - s.open_start, append);
+        s.open_ends = 0;
+        append++;
+      end
+    end
+  endfunction
+
+  // Cells still in the packer, closed by a flush, take their time from what the fabric shows
+  function void close_open_cells();
+    foreach (streams[k]) begin
+      lbs_tb_stream s;
+      s = streams[k];
+      if (s.total > s.open_start) begin
+        lbs_tb_cell item;
+        item = new();
+        item.src = k >> 8;
+        item.dst = (k >> 3) & 31;
+        item.cls = k & 7;
+        item.index = s.cells++;
+        item.start = s.open_start;
+        item.length = int'(s.total - s.open_start);
+        item.timing_known = 0;
+        s.open_start = s.total;
+        s.open_ends = 0;
+        s.waiting.push_back(item);
+        cells_formed++;
+        cells_of[item.src]++;
+        flushed_of[item.src]++;
+      end
+    end
+  endfunction
+
+  function bit eligible(lbs_tb_stream s, longint match_slot);
+    if (s.waiting.size() == 0) return 0;
+    if (!s.waiting[0].timing_known || !s.waiting[0].append_seen) return 0;
+    return s.waiting[0].append_slot <= match_slot - LBS_E_SLOTS;
+  endfunction
+
+  // Strict classes first, the highest eligible one; then deficit round robin in cells over the
+  // weighted classes, keeping a current class and its remaining credit per output
+  function int pick_class(int unsigned src, int unsigned dst, longint match_slot);
+    int pair;
+    bit [7:0] weighted;
+    pair = int'(src * 32 + dst);
+    if (classes == 1) return eligible(stream(src, dst, 0), match_slot) ? 0 : -1;
+    for (int c = int'(classes) - 1; c >= 0; c--) begin
+      if (strict_classes[c] && eligible(stream(src, dst, c), match_slot)) return c;
+    end
+    weighted = '0;
+    for (int c = 0; c < int'(classes); c++) begin
+      weighted[c] = !strict_classes[c] && quantum[c] != 0 &&
+          eligible(stream(src, dst, c), match_slot);
+    end
+    if (weighted == 0) return -1;
+    if (!current_class.exists(pair)) begin
+      current_class[pair] = 0;
+      credit[pair] = 0;
+    end
+    if (weighted[current_class[pair]] && credit[pair] > 0) begin
+      credit[pair]--;
+      return current_class[pair];
+    end
+    for (int step = 1; step <= 8; step++) begin
+      int c;
+      c = (current_class[pair] + step) % 8;
+      if (weighted[c]) begin
+        current_class[pair] = c;
+        credit[pair] = quantum[c] - 1;
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Shadow crossbar decisions for every match slot up to now
+  function void advance(longint now_slot);
+    if (!exact || !timebase.known || !timebase.frame_known) return;
+    for (int i = 0; i < int'(nodes); i++) begin
+      if (next_match[i] < 0) next_match[i] = now_slot;
+      while (next_match[i] <= now_slot) begin
+        longint t;
+        int unsigned pos;
+        t = next_match[i]++;
+        if (t < input_start[i]) continue;
+        pos = timebase.pos_of(t);
+        if (schedule.valid(i, pos)) begin
+          int unsigned k;
+          int c;
+          k = schedule.out(i, pos);
+          c = pick_class(i, k, t);
+          if (c >= 0) begin
+            lbs_tb_stream s;
+            lbs_tb_cell   item;
+            s = stream(i, k, c);
+            item = s.waiting.pop_front();
+            item.match_slot = t;
+            s.launched.push_back(item);
+            cells_matched++;
+            if (i == trace_node) begin
+              $display("trace: model matches cell %0d of %0d->%0d class %0d in slot %0d, %0d left",
+                       item.index, i, k, c, t, s.waiting.size());
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // A first-stage data cell seen on the fabric; returns the model's cell for it. An input
+  // launches the cells of one round out of match order, so the cell is found by its match slot.
+  function lbs_tb_cell observe_launch(int unsigned src, lbs_tb_hdr_t hdr, longint match_slot,
+                                      lbs_tb_word_t word);
+    lbs_tb_stream s;
+    lbs_tb_cell item;
+    int found;
+    string flow;
+    s = stream(src, hdr.dst, hdr.cls);
+    flow = $sformatf("%0d->%0d class %0d", src, hdr.dst, hdr.cls);
+    cells_launched++;
+    if (!exact) return null;
+    found = -1;
+    foreach (s.launched[n]) if (s.launched[n].match_slot == match_slot) found = n;
+    if (found >= 0) begin
+      item = s.launched[found];
+      s.launched.delete(found);
+    end else if (s.waiting.size() != 0 && !s.waiting[0].timing_known) begin
+      // Flushed at the end of the test, so its append time is not predicted
+      item = s.waiting.pop_front();
+      item.match_slot = match_slot;
+    end else if (s.launched.size() != 0) begin
+      item = s.launched.pop_front();
+      lbs_tb_log::fail("match_slot", $sformatf(
+                       "cell %0d of %s launched for match slot %0d, the model matched it in %0d",
+                       item.index,
+                       flow,
+                       match_slot,
+                       item.match_slot
+                       ));
+    end else begin
+      lbs_tb_log::fail(
+          "unexpected_cell", $sformatf(
+          "%s launched a cell for match slot %0d, the model has no cell for it", flow, match_slot));
+      return null;
+    end
+    if (hdr.seq != LBS_SEQ_W'(item.index)) begin
+      lbs_tb_log::fail("cell_seq", $sformatf(
+                       "cell %0d of %s carries sequence number %0d", item.index, flow, hdr.seq));
+    end
+    if (check_payload) check_cell_bytes(s, item, hdr, word);
+    s.trim();
+    return item;
+  endfunction
+
+  // Payload bytes, packet starts and ends of a cell against the accepted bytes
+  function void check_cell_bytes(lbs_tb_stream s, lbs_tb_cell item, lbs_tb_hdr_t hdr,
+                                 lbs_tb_word_t word);
+    string where;
+    longint ends_seen[$];
+    longint ends_before;
+    bit starts;
+    where = $sformatf("cell %0d of %0d->%0d class %0d", item.index, item.src, item.dst, item.cls);
+    if (hdr.valid_bytes != item.length) begin
+      lbs_tb_log::fail("cell_length", $sformatf(
+                       "%s: %0d valid bytes, expected %0d", where, hdr.valid_bytes, item.length));
+      return;
+    end
+    for (int b = 0; b < int'(item.length); b++) begin
+      byte unsigned seen;
+      seen = lbs_tb_payload_byte(word, b);
+      if (seen != s.at(item.start + b)) begin
+        lbs_tb_log::fail(
+            "cell_bytes", $sformatf(
+            "%s: payload byte %0d is %h, expected %h", where, b, seen, s.at(item.start + b)));
+        break;
+      end
+    end
+    starts = 0;
+    foreach (s.starts[n]) if (s.starts[n] == item.start) starts = 1;
+    if (hdr.starts_pkt != starts) begin
+      lbs_tb_log::fail("cell_start_flag", $sformatf("%s: starts_pkt %0b", where, hdr.starts_pkt));
+    end
+    ends_before = s.ends_trimmed;
+    foreach (s.ends[n]) begin
+      if (s.ends[n] < item.start) ends_before++;
+      else if (s.ends[n] < item.start + item.length) ends_seen.push_back(s.ends[n] - item.start);
+    end
+    for (int e = 0; e < LBS_MAX_ENDS; e++) begin
+      int unsigned expected;
+      expected = 8'hff;
+      if (e < ends_seen.size()) expected = end_off_last_byte ? ends_seen[e] : ends_seen[e] + 1;
+      if (hdr.end_off[e] != expected) begin
+        lbs_tb_log::fail(
+            "cell_end_offsets", $sformatf(
+            "%s: end offset %0d is %0d, expected %0d", where, e, hdr.end_off[e], expected));
+      end
+    end
+    if (hdr.ends != 6'(ends_before)) begin
+      lbs_tb_log::fail("cell_end_count", $sformatf(
+                       "%s: end count %0d, expected %0d", where, hdr.ends, ends_before % 64));
+    end
+    if (hdr.aborted) lbs_tb_log::fail("cell_aborted", $sformatf("%s: aborted flag set", where));
+  endfunction
+
+  // Cells matched by the model that the fabric has not launched in time
+  function void check_launch_deadlines(longint now_slot);
+    foreach (streams[k]) begin
+      lbs_tb_stream s;
+      s = streams[k];
+      while (s.launched.size() != 0 &&
+             s.launched[0].match_slot + LBS_L_SLOTS + nodes + 1 < now_slot) begin
+        lbs_tb_cell item;
+        item = s.launched.pop_front();
+        lbs_tb_log::fail("missing_launch", $sformatf(
+                         "cell %0d of %0d->%0d class %0d, matched in slot %0d, never launched",
+                         item.index,
+                         item.src,
+                         item.dst,
+                         item.cls,
+                         item.match_slot
+                         ));
+      end
+    end
+  endfunction
+
+  function longint cells_waiting();
+    longint count;
+    count = 0;
+    foreach (streams[k]) count += streams[k].waiting.size() + streams[k].launched.size();
+    return count;
+  endfunction
+
+  function longint bytes_unpacked();
+    longint count;
+    count = 0;
+    foreach (streams[k]) count += streams[k].total - streams[k].open_start;
+    return count;
+  endfunction
+endclass

@@ -1,0 +1,221 @@
+// Frame-limited random arrivals for one input: Bernoulli cell arrivals at rate psi / T per
+// output, turned into packets of random length, with at most psi cells appended in any T
+// consecutive slots (or in any aligned frame, for the aligned variant)
+
+class lbs_tb_traffic;
+  int unsigned node;
+  int unsigned nodes;
+  lbs_tb_axis_driver driver;
+  virtual lbs_tb_clock_if clock;
+  lbs_tb_rand rng;
+  lbs_tb_timebase timebase;
+  lbs_tb_schedule schedule;
+  int unsigned pack_latency = 0;
+  bit packing = 1;
+
+  bit enabled = 0;
+  bit aligned = 0;
+  int unsigned boost_percent = 100;
+  int unsigned min_length = 64;
+  int unsigned max_length = 1518;
+  int unsigned class_set[$];
+  bit backlogged[];
+  int unsigned backlog_limit = 16;
+  lbs_tb_model model;
+
+  longint credit[];
+  int unsigned next_length[];
+  int unsigned next_class[];
+  int unsigned open_fill[int];
+  int unsigned open_ends[int];
+  longint history[][$];
+  longint last_slot = -1;
+  longint packets_sent = 0;
+  longint cells_sent = 0;
+  longint bytes_sent = 0;
+
+  function new(int unsigned node, int unsigned nodes, lbs_tb_axis_driver driver,
+               virtual lbs_tb_clock_if clock, lbs_tb_timebase timebase, lbs_tb_schedule schedule,
+               longint unsigned seed);
+    this.node = node;
+    this.nodes = nodes;
+    this.driver = driver;
+    this.clock = clock;
+    this.timebase = timebase;
+    this.schedule = schedule;
+    rng = new(seed);
+    credit = new[nodes];
+    next_length = new[nodes];
+    next_class = new[nodes];
+    history = new[nodes];
+    backlogged = new[nodes];
+    class_set.push_back(0);
+    foreach (credit[k]) begin
+      credit[k] = 0;
+      backlogged[k] = 0;
+    end
+  endfunction
+
+  function int unsigned longest(int unsigned dst);
+    longint cap;
+    cap = longint'(schedule.psi[node][dst]) * LBS_PAYLOAD_BYTES;
+    if (backlogged[dst] || cap > max_length) cap = max_length;
+    return int'(cap);
+  endfunction
+
+  function void choose_next(int unsigned dst);
+    int unsigned high;
+    high = longest(dst);
+    next_length[dst] = high < min_length ? 0 : rng.range(min_length, high);
+    next_class[dst] = class_set[rng.below(class_set.size())];
+  endfunction
+
+  // Append slots of the cells a packet closes, given the cycle of each of its beats
+  function void completions(int unsigned dst, int unsigned cls, int unsigned length,
+                            longint beat_cycle[$], ref longint slots[$]);
+    int unsigned fill_now;
+    int unsigned ends_now;
+    int unsigned points[$];
+    longint previous;
+    fill_now = open_fill.exists(dst * 8 + cls) ? open_fill[dst*8+cls] : 0;
+    ends_now = open_ends.exists(dst * 8 + cls) ? open_ends[dst*8+cls] : 0;
+    lbs_tb_model::cut_points(packing, length, fill_now, ends_now, points);
+    previous = -1;
+    slots.delete();
+    foreach (points[n]) begin
+      longint cycle;
+      cycle = beat_cycle[points[n]/LBS_BEAT_BYTES] + pack_latency;
+      if (cycle <= previous) cycle = previous + 1;
+      previous = cycle;
+      slots.push_back(timebase.slot_of_cycle(cycle));
+    end
+  endfunction
+
+  function bit fits(int unsigned dst, longint slots[$]);
+    longint all[$];
+    int unsigned limit;
+    limit = schedule.psi[node][dst];
+    all   = history[dst];
+    foreach (slots[n]) begin
+      int count;
+      all.push_back(slots[n]);
+      count = 0;
+      foreach (all[m]) begin
+        if (aligned ? timebase.frame_of(
+                all[m]
+            ) == timebase.frame_of(
+                slots[n]
+            ) : all[m] > slots[n] - schedule.frame_len)
+          count++;
+      end
+      if (count > limit) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void record(int unsigned dst, int unsigned cls, int unsigned length, longint slots[$]);
+    int unsigned fill_now;
+    int unsigned ends_now;
+    int unsigned points[$];
+    foreach (slots[n]) history[dst].push_back(slots[n]);
+    fill_now = open_fill.exists(dst * 8 + cls) ? open_fill[dst*8+cls] : 0;
+    ends_now = open_ends.exists(dst * 8 + cls) ? open_ends[dst*8+cls] : 0;
+    lbs_tb_model::cut_points(packing, length, fill_now, ends_now, points);
+    open_fill[dst*8+cls] = fill_now;
+    open_ends[dst*8+cls] = ends_now;
+    cells_sent += slots.size();
+  endfunction
+
+  function void arrivals(longint slot);
+    if (last_slot < 0) last_slot = slot - 1;
+    while (last_slot < slot) begin
+      last_slot++;
+      for (int unsigned k = 0; k < nodes; k++) begin
+        int unsigned rate;
+        if (!enabled || schedule.psi[node][k] == 0) continue;
+        rate = schedule.psi[node][k] * boost_percent * 10_000 / schedule.frame_len;
+        if (rng.ppm(rate)) credit[k] += LBS_PAYLOAD_BYTES;
+        // Keep no more than a frame's worth of unused credit, so that a quiet spell is not
+        // followed by a burst
+        if (credit[k] > longint'(schedule.psi[node][k]) * LBS_PAYLOAD_BYTES) begin
+          credit[k] = longint'(schedule.psi[node][k]) * LBS_PAYLOAD_BYTES;
+        end
+      end
+      foreach (history[k]) begin
+        while (history[k].size() != 0 && history[k][0] <= last_slot - 2 * schedule.frame_len) begin
+          void'(history[k].pop_front());
+        end
+      end
+    end
+  endfunction
+
+  function longint backlog_of(int unsigned dst);
+    longint count;
+    count = 0;
+    for (int c = 0; c < 8; c++) begin
+      int k;
+      k = lbs_tb_model::key(node, dst, c);
+      if (model != null && model.streams.exists(k)) begin
+        count += model.streams[k].waiting.size();
+      end
+    end
+    return count;
+  endfunction
+
+  // Picks a packet that keeps every window within Psi if sent now
+  function lbs_tb_packet pick(longint cycle);
+    int unsigned start;
+    start = rng.below(nodes);
+    for (int n = 0; n < int'(nodes); n++) begin
+      int unsigned k;
+      longint beat_cycle[$];
+      longint slots[$];
+      k = (start + n) % nodes;
+      if (next_length[k] == 0) choose_next(k);
+      if (next_length[k] == 0) continue;
+      if (backlogged[k]) begin
+        if (backlog_of(k) >= backlog_limit) continue;
+      end else if (credit[k] < next_length[k]) continue;
+      for (int b = 0; b < int'((next_length[k] + LBS_BEAT_BYTES - 1) / LBS_BEAT_BYTES); b++) begin
+        beat_cycle.push_back(cycle + 1 + b);
+      end
+      completions(k, next_class[k], next_length[k], beat_cycle, slots);
+      if (!backlogged[k] && !fits(k, slots)) continue;
+      begin
+        lbs_tb_packet packet;
+        packet = new();
+        packet.src = node;
+        packet.dst = k;
+        packet.cls = next_class[k];
+        packet.fill_random(rng, next_length[k]);
+        if (!backlogged[k]) credit[k] -= next_length[k];
+        next_length[k] = 0;
+        return packet;
+      end
+    end
+    return null;
+  endfunction
+
+  task run();
+    driver.idle();
+    forever begin
+      @(posedge clock.clk);
+      forever begin
+        lbs_tb_packet packet;
+        longint slots[$];
+        longint cycle;
+        cycle = clock.cycle;
+        if (!timebase.known || !timebase.frame_known) break;
+        arrivals(timebase.slot_of_cycle(cycle));
+        if (!enabled) break;
+        packet = pick(cycle);
+        if (packet == null) break;
+        driver.send(packet);
+        completions(packet.dst, packet.cls, packet.data.size(), packet.beat_cycle, slots);
+        record(packet.dst, packet.cls, packet.data.size(), slots);
+        packets_sent++;
+        bytes_sent += packet.data.size();
+      end
+    end
+  endtask
+endclass

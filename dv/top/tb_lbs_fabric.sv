@@ -1,0 +1,685 @@
+// Nodes joined by the behavioral cyclic fabric, checked against the shadow crossbar
+`timescale 1ps / 1ps
+
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+// The same testbench runs on behavioral nodes as tb_lbs_harness
+`ifndef LBS_TB_MODULE
+`define LBS_TB_MODULE tb_lbs_fabric
+`endif
+
+module `LBS_TB_MODULE;
+  import lbs_pkg::*;
+  import lbs_tb_pkg::*;
+
+  localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
+  localparam int unsigned N = CFG.nodes;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic preset_n;
+  always #1175 clk = !clk;
+
+  // Fabric side of every node
+  logic [LBS_CELL_W-1:0] tx_data              [N];
+  logic                  tx_valid             [N];
+  logic                  tx_sos               [N];
+  logic [LBS_CELL_W-1:0] rx_data              [N];
+  logic                  rx_valid             [N];
+  logic                  rx_sos               [N];
+  logic                  node_rst_n           [N];
+  logic [          63:0] cycle_count;
+  logic                  irq                  [N];
+  logic                  flush_request = 1'b0;
+
+  lbs_tb_clock_if clock_if (.clk(clk));
+  assign clock_if.cycle = cycle_count;
+
+  virtual lbs_tb_axis_if #(LBS_TUSER_IN_W) ingress_vif[N];
+  virtual lbs_tb_axis_if #(LBS_TUSER_OUT_W) egress_vif[N];
+  virtual lbs_tb_apb_if apb_vif[N];
+
+  lbs_tb_fabric #(
+      .NODES (N),
+      .WORD_W(LBS_CELL_W)
+  ) fabric (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_data(tx_data),
+      .tx_valid(tx_valid),
+      .tx_sos(tx_sos),
+      .rx_data(rx_data),
+      .rx_valid(rx_valid),
+      .rx_sos(rx_sos),
+      .node_rst_n(node_rst_n),
+      .cycle_count(cycle_count)
+  );
+
+  for (genvar i = 0; i < N; i++) begin : gen_node
+    lbs_tb_axis_if #(LBS_TUSER_IN_W) ingress_if (.clk(clk));
+    lbs_tb_axis_if #(LBS_TUSER_OUT_W) egress_if (.clk(clk));
+    lbs_tb_apb_if apb_if (.clk(clk));
+
+    initial begin
+      ingress_vif[i] = ingress_if;
+      egress_vif[i] = egress_if;
+      apb_vif[i] = apb_if;
+    end
+
+`ifdef LBS_TB_IDEAL_NODES
+    initial begin
+      wait (objects_ready);
+      node.core.frame_len = schedule.frame_len;
+      node.core.strict = strict_classes;
+      node.core.quantum = quantum;
+      node.core.table_row = new[schedule.frame_len];
+      for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
+    end
+
+    lbs_tb_ideal_node #(
+        .CFG (CFG),
+        .NODE(i)
+    ) node (
+        .fabric_cycle(cycle_count),
+        .flush_request(flush_request),
+        .clk(clk),
+        .rst_n(node_rst_n[i]),
+        .preset_n(preset_n),
+        .s_axis_tdata(ingress_if.tdata),
+        .s_axis_tkeep(ingress_if.tkeep),
+        .s_axis_tlast(ingress_if.tlast),
+        .s_axis_tuser(ingress_if.tuser),
+        .s_axis_tvalid(ingress_if.tvalid),
+        .s_axis_tready(ingress_if.tready),
+        .m_axis_tdata(egress_if.tdata),
+        .m_axis_tkeep(egress_if.tkeep),
+        .m_axis_tlast(egress_if.tlast),
+        .m_axis_tuser(egress_if.tuser),
+        .m_axis_tvalid(egress_if.tvalid),
+        .m_axis_tready(egress_if.tready),
+        .fab_tx_data(tx_data[i]),
+        .fab_tx_valid(tx_valid[i]),
+        .fab_tx_sos(tx_sos[i]),
+        .fab_rx_data(rx_data[i]),
+        .fab_rx_valid(rx_valid[i]),
+        .fab_rx_sos(rx_sos[i]),
+        .paddr(apb_if.paddr),
+        .psel(apb_if.psel),
+        .penable(apb_if.penable),
+        .pwrite(apb_if.pwrite),
+        .pwdata(apb_if.pwdata),
+        .pstrb(apb_if.pstrb),
+        .pprot(apb_if.pprot),
+        .prdata(apb_if.prdata),
+        .pready(apb_if.pready),
+        .pslverr(apb_if.pslverr),
+        .irq(irq[i])
+    );
+`else
+    lbs_top #(
+        .CFG(CFG)
+    ) node (
+        .clk(clk),
+        .rst_n(node_rst_n[i]),
+        .preset_n(preset_n),
+        .s_axis_tdata(ingress_if.tdata),
+        .s_axis_tkeep(ingress_if.tkeep),
+        .s_axis_tlast(ingress_if.tlast),
+        .s_axis_tuser(ingress_if.tuser),
+        .s_axis_tvalid(ingress_if.tvalid),
+        .s_axis_tready(ingress_if.tready),
+        .m_axis_tdata(egress_if.tdata),
+        .m_axis_tkeep(egress_if.tkeep),
+        .m_axis_tlast(egress_if.tlast),
+        .m_axis_tuser(egress_if.tuser),
+        .m_axis_tvalid(egress_if.tvalid),
+        .m_axis_tready(egress_if.tready),
+        .fab_tx_data(tx_data[i]),
+        .fab_tx_valid(tx_valid[i]),
+        .fab_tx_sos(tx_sos[i]),
+        .fab_rx_data(rx_data[i]),
+        .fab_rx_valid(rx_valid[i]),
+        .fab_rx_sos(rx_sos[i]),
+        .paddr(apb_if.paddr),
+        .psel(apb_if.psel),
+        .penable(apb_if.penable),
+        .pwrite(apb_if.pwrite),
+        .pwdata(apb_if.pwdata),
+        .pstrb(apb_if.pstrb),
+        .pprot(apb_if.pprot),
+        .prdata(apb_if.prdata),
+        .pready(apb_if.pready),
+        .pslverr(apb_if.pslverr),
+        .irq(irq[i])
+    );
+`endif
+  end
+
+  // Test settings
+  string pattern = "uniform";
+  int unsigned frame_len = 16;
+  int unsigned traffic_cycles = 20_000;
+  int unsigned ready_percent = 100;
+  int unsigned stall_every = 0;
+  int unsigned stall_length = 0;
+  int unsigned pack_latency = 0;
+  int unsigned boost = 100;
+  bit [7:0] strict_classes = 8'h00;
+  int unsigned quantum[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+  string expected_kinds[$];
+  int backlog_src = -1;
+  int backlog_dst = -1;
+  bit aligned = 0;
+  bit all_classes = 0;
+  int unsigned fault_corrupt = 0;
+  int unsigned queue_threshold = 16'hffff;
+  bit lossy = 0;
+  int unsigned bringup_limit = 20_000;
+  bit expect_cut_through = 0;
+  longint traffic_stop_slot = 0;
+
+  // Counter totals over all nodes that a fault test expects, -1 for any amount
+  longint expected_totals[int];
+  int unsigned max_length = 1518;
+
+  // Testbench objects
+  string test_name;
+  lbs_tb_timebase timebase;
+  lbs_tb_schedule schedule;
+  lbs_tb_model model;
+  lbs_tb_fabric_monitor fabmon;
+  lbs_tb_scoreboard scoreboard;
+  lbs_tb_axis_monitor ingress_mon[N];
+  lbs_tb_axis_monitor egress_mon[N];
+  lbs_tb_axis_driver driver[N];
+  lbs_tb_axis_sink sink[N];
+  lbs_tb_traffic traffic[N];
+  lbs_tb_apb_driver apb[N];
+  bit objects_ready = 0;
+
+`ifndef LBS_TB_IDEAL_NODES
+  // The append of a cell is its enqueue handshake into the cell buffer
+  bind lbs_voq lbs_tb_append_probe append_probe (
+      .clk(clk),
+      .enq_valid(enq_valid),
+      .enq_ready(enq_ready),
+      .enq(enq)
+  );
+`endif
+
+  // Port trace of one node over a window of cycles, for reading a failure
+  int trace_node = -1;
+  longint trace_from = 0;
+  longint trace_to = 0;
+  initial begin
+    void'($value$plusargs("trace_node=%d", trace_node));
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  function automatic void trace_cycle(longint cycle);
+    int n;
+    n = trace_node;
+    if (ingress_vif[n].tvalid && ingress_vif[n].tready) begin
+      int unsigned count;
+      count = $countones(ingress_vif[n].tkeep);
+      $display("trace %0d: ingress beat, tuser %h, %0d bytes, last %0b", cycle,
+               ingress_vif[n].tuser, count, ingress_vif[n].tlast);
+    end else if (ingress_vif[n].tvalid) begin
+      $display("trace %0d: ingress beat waiting, tready low", cycle);
+    end
+    if (tx_valid[n] && tx_data[n][0]) begin
+      lbs_tb_hdr_t hdr;
+      hdr = lbs_tb_header(tx_data[n]);
+      $display("trace %0d: sends %s data cell %0d->%0d class %0d seq %0d mslot %0d, %0d bytes",
+               cycle, cycle % 2 ? "second-stage" : "first-stage", hdr.src, hdr.dst, hdr.cls,
+               hdr.seq, hdr.mslot, hdr.valid_bytes);
+    end
+    if (rx_valid[n] && rx_data[n][0]) begin
+      lbs_tb_hdr_t hdr;
+      hdr = lbs_tb_header(rx_data[n]);
+      $display("trace %0d: receives %s data cell %0d->%0d class %0d seq %0d mslot %0d", cycle,
+               cycle % 2 ? "second-stage" : "first-stage", hdr.src, hdr.dst, hdr.cls, hdr.seq,
+               hdr.mslot);
+    end
+  endfunction
+
+  // Per-cycle sampling, in one place so that the order is fixed. Appends reported by the probes
+  // in this cycle may be taken up in the next one; they carry their own cycle.
+  always @(posedge clk) begin
+    if (objects_ready && rst_n) begin
+      longint cycle;
+      cycle = longint'(cycle_count);
+      for (int i = 0; i < N; i++) begin
+        ingress_mon[i].sample(cycle, ingress_vif[i].tvalid, ingress_vif[i].tready,
+                              ingress_vif[i].tdata, ingress_vif[i].tkeep, ingress_vif[i].tlast, {
+                              1'b0, ingress_vif[i].tuser});
+        while (ingress_mon[i].done.size() != 0)
+        scoreboard.accepted(ingress_mon[i].done.pop_front());
+        egress_mon[i].sample(cycle, egress_vif[i].tvalid, egress_vif[i].tready, egress_vif[i].tdata,
+                             egress_vif[i].tkeep, egress_vif[i].tlast, egress_vif[i].tuser);
+        while (egress_mon[i].done.size() != 0) scoreboard.delivered(egress_mon[i].done.pop_front());
+      end
+      if (trace_node >= 0 && cycle >= trace_from && cycle <= trace_to) trace_cycle(cycle);
+      while (lbs_tb_append_log::pending.size() != 0) begin
+        lbs_tb_append_log::append_t entry;
+        entry = lbs_tb_append_log::pending.pop_front();
+        if (entry.node == trace_node && entry.cycle >= trace_from && entry.cycle <= trace_to) begin
+          $display("trace %0d: append to queue %0d->%0d class %0d", entry.cycle, entry.node,
+                   entry.qid >> 3, entry.qid & 7);
+        end
+        model.observed_append(entry.node, entry.qid >> 3, entry.qid & 7, entry.cycle);
+      end
+      for (int i = 0; i < N; i++) fabmon.sample_tx(cycle, i, tx_valid[i], tx_sos[i], tx_data[i]);
+      if (timebase.known) begin
+        longint slot;
+        slot = timebase.slot_of_cycle(cycle);
+        model.advance(slot);
+        if (cycle % 2 == 1) begin
+          fabmon.end_of_slot(slot);
+          model.check_launch_deadlines(slot);
+        end
+      end
+    end
+  end
+
+  // Test files sit in dv/tests/cases of the repository; tests run a few folders below it
+  function automatic string case_file(string name);
+    string candidates[$];
+    string dir;
+    if ($value$plusargs("cases=%s", dir)) candidates.push_back({dir, "/"});
+    candidates.push_back("dv/tests/cases/");
+    candidates.push_back("../../../dv/tests/cases/");
+    foreach (candidates[n]) begin
+      int fd;
+      fd = $fopen({candidates[n], name}, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        return {candidates[n], name};
+      end
+    end
+    $fatal(1, "test file %s not found", name);
+    return "";
+  endfunction
+
+  task automatic load_schedule(string pattern, int unsigned frame_len);
+    bit [5:0] rows[N*1024];
+    bit [11:0] psi_words[N*N];
+    string stem;
+    stem = $sformatf("n%0d_t%0d_%s", N, frame_len, pattern);
+    $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * frame_len - 1);
+    $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
+    schedule = new(N, frame_len);
+    for (int i = 0; i < N; i++) begin
+      for (int p = 0; p < frame_len; p++) schedule.entry[i][p] = rows[i*frame_len+p];
+      for (int k = 0; k < N; k++) schedule.psi[i][k] = psi_words[i*N+k];
+    end
+    schedule.check_against_psi();
+  endtask
+
+  // Watchdog
+  // Bring-up, traffic and the drain limit, with room to spare
+  longint unsigned watchdog_cycles;
+  initial begin
+    int unsigned planned;
+    if (!$value$plusargs("cycles=%d", planned)) planned = 20_000;
+    watchdog_cycles = planned + 100_000;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, watchdog_cycles);
+  end
+
+  task automatic wait_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Input roles start at each node's rejoin frame, and peers come up there too
+  task automatic wait_rejoined(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!fabmon.all_rejoined()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "nodes not past their rejoin frames after %0d cycles", limit);
+    end
+    wait_cycles(2 * schedule.frame_len + 8);
+  endtask
+
+  task automatic wait_in_service(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!fabmon.all_in_service()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        foreach (tx_valid[i]) begin
+          $display("node %0d: state %0d in its last status cell, %0d valid words sent", i,
+                   fabmon.node_state[i], fabmon.words_by[i]);
+        end
+        report_node_status();
+        $fatal(1, "nodes not in service after %0d cycles", limit);
+      end
+    end
+  endtask
+
+`ifdef LBS_TB_IDEAL_NODES
+  task automatic configure_nodes();
+  endtask
+
+  task automatic close_partial_cells();
+    @(posedge clk);
+    flush_request <= 1'b1;
+    @(posedge clk);
+    flush_request <= 1'b0;
+  endtask
+
+  task automatic conservation();
+    $display("conservation: the stand-in nodes keep no counters");
+  endtask
+
+  task automatic report_node_status();
+  endtask
+
+  task automatic after_bringup();
+  endtask
+`else
+  `include "tb_lbs_fabric_regs.svh"
+`endif
+
+  // Stops the traffic and waits until every accepted packet has left or the limit passes
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    foreach (traffic[i]) traffic[i].enabled = 0;
+    wait_cycles(4);
+    waited = 0;
+    while (1) begin
+      bit busy;
+      busy = 0;
+      foreach (driver[i]) if (driver[i].busy) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      waited++;
+      if (waited == limit) begin
+        foreach (driver[i]) begin
+          if (driver[i].busy) begin
+            lbs_tb_log::fail("ingress_stuck", $sformatf(
+                             "node %0d: s_axis_tready held low for %0d cycles, last beat taken in cycle %0d",
+                             i,
+                             limit,
+                             ingress_mon[i].last_beat_cycle
+                             ));
+          end
+        end
+        report_node_status();
+        $fatal(1, "ingress never drained");
+      end
+    end
+    wait_cycles(8);
+
+    // Full cells first, so that the flushed cells do not disturb the model's predictions
+    waited = 0;
+    while (model.exact && model.cells_waiting() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    model.close_open_cells();
+    close_partial_cells();
+    while ((scoreboard.outstanding() != 0 || fabmon.flights.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(8 * N);
+    if (scoreboard.outstanding() != 0 || model.cells_waiting() != 0) begin
+      lbs_tb_log::fail("drain", $sformatf(
+                       "%0d packets and %0d cells still outstanding %0d cycles after the traffic stopped",
+                       scoreboard.outstanding(),
+                       model.cells_waiting(),
+                       waited
+                       ));
+    end
+  endtask
+
+  function automatic void split_kinds(string text);
+    string word;
+    word = "";
+    for (int n = 0; n < text.len(); n++) begin
+      if (text[n] == ",") begin
+        if (word.len() != 0) expected_kinds.push_back(word);
+        word = "";
+      end else word = {word, text.substr(n, n)};
+    end
+    if (word.len() != 0) expected_kinds.push_back(word);
+  endfunction
+
+  // A planted fault passes when every listed check caught it; other checks it trips are listed
+  function automatic void check_expected_kinds();
+    foreach (expected_kinds[n]) begin
+      if (lbs_tb_log::count(expected_kinds[n]) == 0) begin
+        $error("planted fault not caught: no '%s' failure", expected_kinds[n]);
+        lbs_tb_log::errors = -1;
+        return;
+      end
+    end
+    $display("every planted fault was caught: %p", expected_kinds);
+    lbs_tb_log::errors = 0;
+  endfunction
+
+  initial begin
+    longint unsigned seed;
+    string kinds;
+
+    rst_n = 1'b0;
+    preset_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
+    void'($value$plusargs("pattern=%s", pattern));
+    void'($value$plusargs("frame=%d", frame_len));
+    void'($value$plusargs("cycles=%d", traffic_cycles));
+    void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("stall_every=%d", stall_every));
+    void'($value$plusargs("stall_length=%d", stall_length));
+    void'($value$plusargs("pack_lat=%d", pack_latency));
+    void'($value$plusargs("corrupt=%d", fault_corrupt));
+    void'($value$plusargs("boost=%d", boost));
+    void'($value$plusargs("bringup=%d", bringup_limit));
+    void'($value$plusargs("expect_cut_through=%d", expect_cut_through));
+    void'($value$plusargs("strict=%h", strict_classes));
+    if ($value$plusargs("quanta=%s", kinds)) begin
+      // Eight decimal digits, one quantum per class
+      for (int c = 0; c < 8 && c < kinds.len(); c++) quantum[c] = kinds[c] - "0";
+    end
+    if ($value$plusargs("expect=%s", kinds)) begin
+      split_kinds(kinds);
+      lbs_tb_log::expect_errors = 1;
+    end
+    case (test_name)
+      "uniform", "diagonal": ;
+      "classes": all_classes = 1;
+      "aligned": aligned = 1;
+      "backlog": begin
+        backlog_src = 0;
+        backlog_dst = 1;
+      end
+      "crc_s2": begin
+        // One second-stage data cell of small packets is damaged on its way to output 2
+        fault_corrupt = 1;
+        max_length = 200;
+        lossy = 1;
+`ifndef LBS_TB_IDEAL_NODES
+        expected_totals[lbs_reg_pkg::LBS_CNT_CRC_ERR_S2] = 1;
+        expected_totals[lbs_reg_pkg::LBS_CNT_GAP] = 1;
+        expected_totals[lbs_reg_pkg::LBS_CNT_LOST_CELLS] = 1;
+        expected_totals[lbs_reg_pkg::LBS_CNT_LOST_PKTS] = -1;
+        expected_totals[lbs_reg_pkg::LBS_CNT_PURGED] = -1;
+`endif
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    $display("test %s: %0d nodes, %s schedule, T = %0d, seed %0d", test_name, N, pattern,
+             frame_len, seed);
+
+    // Objects
+    load_schedule(pattern, frame_len);
+    timebase = new(N);
+    model = new(N, CFG.classes, timebase, schedule);
+    model.packing = CFG.packing;
+    model.pack_latency = pack_latency;
+`ifndef LBS_TB_IDEAL_NODES
+    model.observe_appends = 1;
+`endif
+    model.strict_classes = strict_classes;
+    model.trace_node = trace_node;
+    model.quantum = quantum;
+    void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
+    fabmon = new(N, timebase, schedule, model);
+    // The bound holds for arrivals within Psi over every window, and per output pair, so tests
+    // with aligned frames or several classes report the delay without holding it to the target
+    fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
+    fabmon.delay_note = aligned ? "aligned-frame arrivals" : "several classes";
+    void'($value$plusargs("target=%d", fabmon.target_cycles));
+    scoreboard = new();
+    scoreboard.allow_loss = lossy;
+    wait_cycles(1);
+    for (int i = 0; i < N; i++) begin
+      ingress_mon[i] = new($sformatf("ingress %0d", i), i, 0);
+      ingress_mon[i].model = model;
+      egress_mon[i] = new($sformatf("egress %0d", i), i, 1);
+      driver[i] = new(ingress_vif[i], clock_if, seed * 97 + i);
+      sink[i] = new(egress_vif[i], seed * 89 + i);
+      sink[i].ready_percent = ready_percent;
+      apb[i] = new(apb_vif[i], $sformatf("apb %0d", i));
+      traffic[i] = new(i, N, driver[i], clock_if, timebase, schedule, seed * 101 + i);
+      traffic[i].packing = CFG.packing;
+      traffic[i].pack_latency = pack_latency;
+      traffic[i].aligned = aligned;
+      traffic[i].boost_percent = boost;
+      traffic[i].max_length = max_length;
+      traffic[i].model = model;
+      if (all_classes) begin
+        traffic[i].class_set.delete();
+        for (int c = 0; c < CFG.classes; c++) traffic[i].class_set.push_back(c);
+      end
+      driver[i].idle();
+      apb[i].idle();
+    end
+    if (backlog_src >= 0) begin
+      traffic[backlog_src].backlogged[backlog_dst] = 1;
+      model.backlogged_pair[backlog_src*32+backlog_dst] = 1;
+    end
+    objects_ready = 1;
+
+    // Reset, then bring the fabric up
+    wait_cycles(10);
+    preset_n = 1'b1;
+    rst_n = 1'b1;
+    $display("resets released at %0t", $realtime);
+    for (int i = 0; i < N; i++) begin
+      automatic int node = i;
+      fork
+        sink[node].run();
+        traffic[node].run();
+      join_none
+    end
+    configure_nodes();
+    wait_in_service(bringup_limit);
+    wait_rejoined(bringup_limit);
+    fabmon.links_full = 1;
+    after_bringup();
+    $display("all nodes in service at cycle %0d, slot %0d", cycle_count, timebase.slot_of_cycle(
+             cycle_count));
+
+    // Traffic, with the egress stalled now and then when the test asks for it
+    if (fault_corrupt != 0) begin
+      fork
+        begin
+          wait_cycles(traffic_cycles / 2);
+          fabric.corrupt_next(1, 2, 1, 128 + 8 * 100 + 3, 1);
+        end
+      join_none
+    end
+    $display("traffic starts at cycle %0d", cycle_count);
+    foreach (traffic[i]) traffic[i].enabled = 1;
+    for (int unsigned elapsed = 0; elapsed < traffic_cycles; elapsed += 1000) begin
+      wait_cycles(1000);
+      if (stall_every != 0 && elapsed % stall_every == 0) begin
+        foreach (sink[i]) sink[i].stall(stall_length);
+      end
+    end
+    $display("traffic stops at cycle %0d", cycle_count);
+    traffic_stop_slot = timebase.slot_of_cycle(cycle_count);
+    drain(40_000);
+    $display("drained at cycle %0d", cycle_count);
+    conservation();
+
+    // Results
+    fabmon.report();
+    scoreboard.report();
+    $display("model: %0d cells formed, %0d matched, %0d launched, %0d arrivals over Psi",
+             model.cells_formed, model.cells_matched, model.cells_launched, model.nonconforming);
+    if (model.observe_appends) begin
+      $display("appends: at most %0d cycles after the closing beat, %0d later than %0d cycles",
+               model.append_lag_max, model.appends_late, model.append_lag_limit);
+      foreach (model.lag_histogram[lag]) begin
+        $display("appends: %0d cells %0d cycles after their closing beat",
+                 model.lag_histogram[lag], lag);
+      end
+    end
+    foreach (traffic[i]) begin
+      $display("input %0d: %0d packets, %0d bytes, %0d cells", i, traffic[i].packets_sent,
+               traffic[i].bytes_sent, traffic[i].cells_sent);
+    end
+    if (backlog_src >= 0) check_backlogged_pair();
+    if (scoreboard.delivered_packets == 0) lbs_tb_log::fail("no_traffic", "nothing was delivered");
+    if (expect_cut_through && fabmon.cut_through == 0) begin
+      lbs_tb_log::fail("cut_through", "no cell took the cut-through path");
+    end
+    lbs_tb_log::summary();
+    if (expected_kinds.size() != 0) check_expected_kinds();
+    if (lbs_tb_log::errors == 0) $display("TEST PASSED %s", test_name);
+    else $error("TEST FAILED %s with %0d errors", test_name, lbs_tb_log::errors);
+    $finish;
+  end
+
+  // Every whole frame after the first of the traffic serves the backlogged pair exactly Psi times
+  task automatic check_backlogged_pair();
+    longint first;
+    longint last;
+    int unsigned limit;
+    longint frames;
+    limit = schedule.psi[backlog_src][backlog_dst];
+    first = -1;
+    last  = -1;
+    foreach (fabmon.served[key]) begin
+      if ((key >> 32) == backlog_src * 32 + backlog_dst) begin
+        longint frame;
+        frame = key & 64'hffff_ffff;
+        if (first < 0 || frame < first) first = frame;
+        if (frame > last) last = frame;
+      end
+    end
+    // Frames wholly before the traffic stopped; after that the queue drains
+    last   = timebase.frame_of(traffic_stop_slot) - 1;
+    frames = 0;
+    for (longint frame = first + 1; frame <= last; frame++) begin
+      frames++;
+      if (fabmon.served_in_frame(backlog_src, backlog_dst, frame) != limit) begin
+        lbs_tb_log::fail("backlog_service", $sformatf(
+                         "frame %0d served %0d->%0d %0d times, Psi is %0d",
+                         frame,
+                         backlog_src,
+                         backlog_dst,
+                         fabmon.served_in_frame(
+                             backlog_src, backlog_dst, frame
+                         ),
+                         limit
+                         ));
+      end
+    end
+    if (frames < 10) lbs_tb_log::fail("backlog_service", $sformatf("only %0d frames", frames));
+    $display("backlogged pair %0d->%0d: %0d whole frames checked at Psi = %0d", backlog_src,
+             backlog_dst, frames, limit);
+  endtask
+
+endmodule
