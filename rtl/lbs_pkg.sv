@@ -110,6 +110,7 @@ package lbs_pkg;
   localparam int unsigned LBS_HDR_W = 8 * LBS_HDR_BYTES;
   localparam int unsigned LBS_PAYLOAD_W = 8 * LBS_PAYLOAD_BYTES;
   localparam int unsigned LBS_MAX_ENDS = 4;
+  localparam int unsigned LBS_CHUNK_LANES = 6;
   localparam int unsigned LBS_BYTE_IDX_W = 8;
   localparam logic [LBS_BYTE_IDX_W-1:0] LBS_NO_END = 8'hff;
 
@@ -209,8 +210,8 @@ package lbs_pkg;
     logic                                        aborted;      // [63]
     logic                                        starts_pkt;   // [62]
     logic [LBS_BYTE_IDX_W-1:0]                   valid_bytes;  // [61:54]
-    logic                                        fence_bit;    // [53]
-    logic [LBS_NODE_W-1:0]                       fence_peer;   // [52:48]
+    logic [1:0]                                  fence_bits;   // [53:52], peers 2p and 2p+1
+    logic [3:0]                                  fence_pair;   // [51:48], pair p
     logic [LBS_ENDS_W-1:0]                       ends;         // [47:42]
     logic [LBS_SEQ_W-1:0]                        seq;          // [41:30]
     logic [LBS_MSLOT_W-1:0]                      mslot;        // [29:18]
@@ -307,7 +308,7 @@ package lbs_pkg;
     logic enable;  // node may join the fabric
     logic [LBS_NODE_W-1:0] node_id;
     logic [LBS_LAMBDA_W-1:0] lambda;  // fabric latency in slots
-    logic master_start;  // pulse, timing-master cold start
+    logic master_start;  // level, cleared by lbs_csr at the first lock
     logic [LBS_FLEN_W-1:0] cold_frame_len;
     logic [LBS_EPOCH_W-1:0] cold_epoch;
     logic switch_armed;
@@ -377,6 +378,14 @@ package lbs_pkg;
     logic [LBS_PTR_W-1:0]   ptr;
     logic [2:0]             nends;
   } lbs_launch_t;
+
+  // lbs_voq to lbs_fab_tx: cells of one queue removed by a flush or a truncation; the flow's next
+  // sequence number and end count move past them so the output sees the gap
+  typedef struct packed {
+    logic [LBS_QUEUE_W-1:0] qid;
+    logic [LBS_SEQ_W-1:0]   skip_cells;
+    logic [LBS_ENDS_W-1:0]  skip_ends;
+  } lbs_flow_skip_t;
 
   // lbs_fab_tx to lbs_voq, at most one per slot
   typedef struct packed {
@@ -453,6 +462,8 @@ package lbs_pkg;
     logic malformed;
     logic cell_flushed;
     logic cell_closed;
+    logic sec;
+    logic ded;
   } lbs_pack_ev_t;
 
   typedef struct packed {
@@ -464,6 +475,7 @@ package lbs_pkg;
     logic                      free_ded;
     logic [LBS_CELL_CNT_W-1:0] leaked;
     logic [LBS_CELL_CNT_W-1:0] flushed;
+    logic [LBS_CELL_CNT_W-1:0] flushed_pkts;
   } lbs_voq_ev_t;
 
   typedef struct packed {
@@ -491,6 +503,7 @@ package lbs_pkg;
     logic misalign;
     logic data_s1;
     logic data_s2;
+    logic not_in_service;
   } lbs_rx_ev_t;
 
   typedef struct packed {
@@ -506,6 +519,7 @@ package lbs_pkg;
     logic lock_lost;
     logic relocked;
     logic in_service;
+    logic switch_skipped;
   } lbs_timer_ev_t;
 
   typedef struct packed {
