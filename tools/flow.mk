@@ -10,14 +10,15 @@ BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 120
 
-# Sources
-RTL_FLIST := $(firstword $(wildcard rtl/lbs.f) rtl/lbs_common.f)
+# Sources. Each check reads the packages and its own unit, and finds the modules below it by
+# file name, so a fault in one unit does not fail the checks of the others.
 RTL_SOURCES := $(sort $(wildcard rtl/*.sv rtl/common/*.sv))
-RTL_LISTED := $(shell grep -hoE '[^[:space:]]+\.sv' $(wildcard rtl/*.f) 2>/dev/null)
-RTL_UNLISTED := $(filter-out $(RTL_LISTED),$(RTL_SOURCES))
-RTL_EXTRA := $(filter %_pkg.sv,$(RTL_UNLISTED)) $(filter-out %_pkg.sv,$(RTL_UNLISTED))
+RTL_PACKAGES := $(filter rtl/lbs_pkg.sv,$(RTL_SOURCES)) \
+  $(filter-out rtl/lbs_pkg.sv,$(filter %_pkg.sv,$(RTL_SOURCES)))
+RTL_SEARCH := -y rtl -y rtl/common +libext+.sv
 RTL_UNITS := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_SOURCES))))
 CFG_UNITS := $(basename $(notdir $(shell grep -lE 'lbs_cfg_t[[:space:]]+CFG\b' $(RTL_SOURCES) /dev/null)))
+unit_file = $(filter %/$(1).sv,$(RTL_SOURCES))
 
 # The macro models stand in for the PDK's RAMs. Elaboration keeps them as black boxes.
 MACRO_MODELS := $(sort $(wildcard dv/models/fake*.sv))
@@ -46,10 +47,10 @@ define run_check
 	fi
 endef
 
-VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet-exit lint/waivers.vlt -f $(RTL_FLIST) $(RTL_EXTRA)
-SLANG_LINT = $(SLANG) --quiet -Werror -f $(RTL_FLIST) $(RTL_EXTRA)
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet-exit lint/waivers.vlt $(RTL_PACKAGES) $(RTL_SEARCH)
+SLANG_LINT = $(SLANG) --quiet -Werror $(RTL_PACKAGES) $(RTL_SEARCH)
 GATESYN_ELAB = $(GATESYN) lint --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
-  $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(RTL_FLIST) $(RTL_EXTRA)
+  $(addprefix --blackbox ,$(MACRO_NAMES)) $(RTL_PACKAGES) $(RTL_SEARCH)
 
 # Verilator takes no struct on its command line, so a non-default configuration is linted
 # through a wrapper that sets CFG and leaves the unit's ports open (hence the waiver).
@@ -73,13 +74,13 @@ verilator.%: force
 	@mkdir -p $(BUILD)/lint
 	@mkdir -p $(BUILD)/lint/$*
 	$(if $(filter DEFAULT,$(call split_cfg,$*)),,@$(call write_wrapper,$*,$(BUILD)/lint/$*/lint_wrapper.sv))
-	$(call run_check,verilator.$*,$(VERILATOR_LINT) $(if $(filter DEFAULT,$(call split_cfg,$*)),--top-module $(call split_unit,$*),$(BUILD)/lint/$*/lint_wrapper.sv --top-module lint_wrapper),lint)
+	$(call run_check,verilator.$*,$(VERILATOR_LINT) $(call unit_file,$(call split_unit,$*)) $(if $(filter DEFAULT,$(call split_cfg,$*)),--top-module $(call split_unit,$*),$(BUILD)/lint/$*/lint_wrapper.sv --top-module lint_wrapper),lint)
 
 slang.%: force
-	$(call run_check,slang.$*,$(SLANG_LINT) --top $(call split_unit,$*) $(if $(call has_cfg,$*),-G 'CFG=$(call cfg_param,$*)'),lint)
+	$(call run_check,slang.$*,$(SLANG_LINT) $(call unit_file,$(call split_unit,$*)) --top $(call split_unit,$*) $(if $(call has_cfg,$*),-G 'CFG=$(call cfg_param,$*)'),lint)
 
 elab.%: force
-	$(call run_check,elab.$*,$(GATESYN_ELAB) --top $(call split_unit,$*) $(if $(call has_cfg,$*),-G 'CFG=$(call cfg_param,$*)'),elab)
+	$(call run_check,elab.$*,$(GATESYN_ELAB) $(call unit_file,$(call split_unit,$*)) --top $(call split_unit,$*) $(if $(call has_cfg,$*),-G 'CFG=$(call cfg_param,$*)'),elab)
 
 # Test runner; T selects tests by a regular expression on their names
 RUN_TESTS = $(PYTHON) tools/run_tests.py --simulator $(POPPY) -j $(JOBS) --timeout $(TEST_TIMEOUT)

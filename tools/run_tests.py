@@ -16,6 +16,18 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 
+# Where rtl/ is read from; --rtl-root points it at a modified copy
+RTL_DIR = ROOT / "rtl"
+RTL_ROOT = RTL_DIR
+
+
+def relocate(path):
+    """Read a file under rtl/ from the --rtl-root copy instead."""
+    path = Path(path)
+    if RTL_ROOT != RTL_DIR and path.is_relative_to(RTL_DIR):
+        return str(RTL_ROOT / path.relative_to(RTL_DIR))
+    return str(path)
+
 
 class Test:
     def __init__(self, name, top, seed, plusargs, defines, init_modules, source):
@@ -81,7 +93,7 @@ def expand_filelist(flist, root, seen=None):
 
     def absolute(path, base=root):
         path = os.path.expandvars(path)
-        return str(path if os.path.isabs(path) else (base / path).resolve())
+        return relocate(path if os.path.isabs(path) else (base / path).resolve())
 
     for token in tokens:
         if token in ("-f", "-F"):
@@ -109,7 +121,7 @@ def command_for(test, args, workdir):
     flat = workdir / "files.f"
     flat.write_text("\n".join(expand_filelist(flist, ROOT)) + "\n")
     cmd = [args.simulator, "sim", "-f", str(flat), "--top", test.top,
-           "--seed", str(test.seed)]
+           "--seed", str(test.seed), "--status", str(workdir / "status")]
     cmd += test.defines + test.plusargs
     for module in test.init_modules:
         cmd += [f"--two-state=random:{test.seed}", "--two-state-module", module]
@@ -118,7 +130,7 @@ def command_for(test, args, workdir):
 
 
 def run_one(test, args):
-    workdir = ROOT / "build" / "sim" / test.name
+    workdir = args.work_root / test.name
     workdir.mkdir(parents=True, exist_ok=True)
     log = workdir / "sim.log"
     start = time.monotonic()
@@ -131,6 +143,8 @@ def run_one(test, args):
         log.write_text(f"{exc}\n")
         return False, str(exc), 0.0
     (workdir / "command").write_text(shlex.join(cmd) + "\n")
+    status = workdir / "status"
+    status.unlink(missing_ok=True)
 
     with open(log, "w") as out:
         try:
@@ -153,6 +167,10 @@ def run_one(test, args):
     if code != 0:
         first = next((l for l in text.splitlines()
                       if re.match(r"\s*(%?Error|ERROR|FATAL|%?Fatal)", l)), "")
+        # The simulator writes "refused" when the sources did not compile or elaborate
+        if status.is_file() and status.read_text().startswith("refused"):
+            first = next((l for l in text.splitlines() if "error" in l.lower()), "")
+            return False, f"build error {first.strip()}".strip(), elapsed
         return False, f"exit {code} {first.strip()}".strip(), elapsed
     if not passed_line:
         return False, f"no '{PASS_MARK}' line", elapsed
@@ -170,9 +188,21 @@ def main():
     parser.add_argument("--sim-args", default="",
                         help="more options for every simulation")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--rtl-root", type=Path, default=None,
+                        help="read the files of rtl/ from this copy of the folder")
+    parser.add_argument("--work-root", type=Path, default=ROOT / "build" / "sim",
+                        help="folder that holds one build folder per test")
     parser.add_argument("-v", "--verbose", action="store_true",
                         help="print the log of every failed test")
     args = parser.parse_args()
+    global RTL_ROOT
+    if args.rtl_root is not None:
+        RTL_ROOT = args.rtl_root.resolve()
+        if not RTL_ROOT.is_dir():
+            print(f"FAIL  --rtl-root {args.rtl_root} is not a folder")
+            print("0 passed, 1 failed")
+            return 1
+    args.work_root = args.work_root.resolve()
 
     tests = parse_lists(ROOT)
     names = {}
@@ -203,7 +233,9 @@ def main():
                     print(f"PASS  {test.name:<{width}}  {elapsed:6.1f} s", flush=True)
                 else:
                     failed += 1
-                    log = Path("build") / "sim" / test.name / "sim.log"
+                    log = args.work_root / test.name / "sim.log"
+                    if log.is_relative_to(ROOT):
+                        log = log.relative_to(ROOT)
                     print(f"FAIL  {test.name:<{width}}  {elapsed:6.1f} s  {reason}  ({log})",
                           flush=True)
                     if args.verbose:
