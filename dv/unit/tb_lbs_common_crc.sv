@@ -2,10 +2,10 @@
 module tb_lbs_common_crc;
 
 `ifndef CRC_WIDTH
-`define CRC_WIDTH 2048
+  `define CRC_WIDTH 2048
 `endif
 `ifndef CRC_STAGES
-`define CRC_STAGES 2
+  `define CRC_STAGES 2
 `endif
 
   localparam int unsigned Width = `CRC_WIDTH;
@@ -21,22 +21,22 @@ module tb_lbs_common_crc;
     int unsigned cycle;
   } expect_t;
 
-  logic             clk;
-  logic             rst_n;
-  logic             in_valid;
-  logic [Width-1:0] data;
-  logic             out_valid;
-  logic [     31:0] crc;
-  logic             check_in_valid;
-  logic             check_out_valid;
-  logic [     31:0] check_crc;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    in_valid;
+  logic        [Width-1:0] data;
+  logic                    out_valid;
+  logic        [     31:0] crc;
+  logic                    check_in_valid;
+  logic                    check_out_valid;
+  logic        [     31:0] check_crc;
 
-  expect_t          pending      [$];
-  int unsigned      cycle;
-  int unsigned      errors;
-  int unsigned      results;
-  int unsigned      check_results;
-  int unsigned      valid_percent;
+  expect_t                 pending         [$];
+  int unsigned             cycle;
+  int unsigned             errors;
+  int unsigned             results;
+  int unsigned             check_results;
+  int unsigned             valid_percent;
 
   lbs_crc32 #(
       .DATA_W(Width),
@@ -79,7 +79,9 @@ module tb_lbs_common_crc;
     for (int i = 0; i < Width; i += 32) begin
       word[i+:32] = $urandom;
     end
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: word = '0;
       1: word = '1;
       default: ;
@@ -154,8 +156,8 @@ module tb_lbs_common_crc;
 
     // The reference itself must give the published check value
     if (serial_crc(Width'(CheckString), 72) !== CheckValue) begin
-      $error("reference CRC of \"123456789\" is %h, expected %h", serial_crc(Width'(CheckString), 72),
-             CheckValue);
+      $error("reference CRC of \"123456789\" is %h, expected %h", serial_crc(
+             Width'(CheckString), 72), CheckValue);
       errors++;
     end
 

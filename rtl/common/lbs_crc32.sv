@@ -17,25 +17,29 @@ module lbs_crc32 #(
   localparam logic [31:0] Polynomial = 32'h04c1_1db7;
   localparam logic [31:0] StartValue = 32'hffff_ffff;
   localparam logic [31:0] FinalXor = 32'hffff_ffff;
+  localparam int unsigned PaddedW = 32 * ((DATA_W + 31) / 32);
 
   // One shift of the serial CRC with a zero data bit
   function automatic logic [31:0] shift_zero(logic [31:0] state);
     return {state[30:0], 1'b0} ^ (state[31] ? Polynomial : 32'h0);
   endfunction
 
-  // Mask of the data bits that reach each CRC bit. Data bit i leaves i more shifts after it
-  // enters, and a lone 1 entering a zero register leaves the polynomial there.
-  function automatic logic [31:0][DATA_W-1:0] data_masks();
-    logic [31:0][DATA_W-1:0] masks;
+  // Mask of the data bits that reach CRC bit k. Data bit i leaves i more shifts after it enters,
+  // and a lone 1 entering a zero register leaves the polynomial there. The mask is filled a word
+  // at a time, which keeps elaboration fast in tools that copy the whole vector on every write.
+  function automatic logic [PaddedW-1:0] data_mask(logic [4:0] k);
+    logic [PaddedW-1:0] mask;
+    logic [31:0] mask_word;
     logic [31:0] term;
     term = Polynomial;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      for (int unsigned k = 0; k < 32; k++) begin
-        masks[k][i] = term[k];
+    for (int unsigned i = 0; i < PaddedW; i += 32) begin
+      for (int unsigned b = 0; b < 32; b++) begin
+        mask_word[b] = term[k];
+        term = shift_zero(term);
       end
-      term = shift_zero(term);
+      mask[i+:32] = mask_word;
     end
-    return masks;
+    return mask;
   endfunction
 
   // Start value shifted through a zero word, and the final XOR
@@ -76,7 +80,6 @@ module lbs_crc32 #(
     return width;
   endfunction
 
-  localparam logic [31:0][DATA_W-1:0] Masks = data_masks();
   localparam logic [31:0] Constant = constant_term();
 
   if (STAGES < 1) begin : gen_bad_stages
@@ -97,7 +100,8 @@ module lbs_crc32 #(
     // Stage input: the masked data, or the previous stage's sums
     for (genvar k = 0; k < 32; k++) begin : gen_bit
       if (s == 0) begin : gen_first
-        assign stage_in[k] = data & Masks[k];
+        localparam logic [PaddedW-1:0] Mask = data_mask(5'(k));
+        assign stage_in[k] = data & Mask[DATA_W-1:0];
       end else begin : gen_later
         assign stage_in[k] = gen_stage[s-1].sums_q[k];
       end

@@ -14,6 +14,30 @@ module lbs_secded_dec #(
   localparam int unsigned HammingW = lbs_pkg::secded_check_bits(DATA_W) - 1;
   localparam int unsigned LastPosition = DATA_W + HammingW;
 
+  localparam int unsigned PaddedW = 32 * ((DATA_W + 31) / 32);
+
+  // Data bits covered by check bit j. Data bit i sits at the i-th number from 3 up that is not a
+  // power of two. The mask is filled a word at a time, which keeps elaboration fast in tools that
+  // copy the whole vector on every write.
+  function automatic logic [PaddedW-1:0] check_mask(int unsigned j);
+    logic [PaddedW-1:0] mask;
+    logic [31:0] mask_word;
+    int unsigned position;
+    position = 3;
+    for (int unsigned i = 0; i < PaddedW; i += 32) begin
+      for (int unsigned b = 0; b < 32; b++) begin
+        if ((position & (position - 1)) == 0) begin
+          position++;
+        end
+        mask_word[b] = ((position >> j) & 1) != 0;
+        position++;
+      end
+      mask[i+:32] = mask_word;
+    end
+    return mask;
+  endfunction
+
+  // Hamming position of one data bit
   function automatic int unsigned position(int unsigned index);
     int unsigned result;
     result = index + 3;
@@ -24,29 +48,6 @@ module lbs_secded_dec #(
     end
     return result;
   endfunction
-
-  // Data bits covered by each check bit
-  function automatic logic [HammingW-1:0][DATA_W-1:0] check_masks();
-    logic [HammingW-1:0][DATA_W-1:0] masks;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      for (int unsigned j = 0; j < HammingW; j++) begin
-        masks[j][i] = ((position(i) >> j) & 1) != 0;
-      end
-    end
-    return masks;
-  endfunction
-
-  // Syndrome of each data bit
-  function automatic logic [DATA_W-1:0][HammingW-1:0] data_syndromes();
-    logic [DATA_W-1:0][HammingW-1:0] syndromes;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      syndromes[i] = HammingW'(position(i));
-    end
-    return syndromes;
-  endfunction
-
-  localparam logic [HammingW-1:0][DATA_W-1:0] Masks = check_masks();
-  localparam logic [DATA_W-1:0][HammingW-1:0] Syndromes = data_syndromes();
 
   logic [  DATA_W-1:0] stored_data;
   logic [HammingW-1:0] stored_check;
@@ -59,20 +60,18 @@ module lbs_secded_dec #(
   assign stored_check = code[DATA_W+:HammingW];
 
   // Syndrome
-  always_comb begin
-    for (int unsigned j = 0; j < HammingW; j++) begin
-      syndrome[j] = stored_check[j] ^ (^(stored_data & Masks[j]));
-    end
+  for (genvar j = 0; j < HammingW; j++) begin : gen_syndrome
+    localparam logic [PaddedW-1:0] Mask = check_mask(j);
+    assign syndrome[j] = stored_check[j] ^ (^(stored_data & Mask[DATA_W-1:0]));
   end
 
   assign parity_odd  = ^code;
   assign correctable = 32'(syndrome) <= LastPosition;
 
   // Correction
-  always_comb begin
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      flip[i] = parity_odd && (syndrome == Syndromes[i]);
-    end
+  for (genvar i = 0; i < DATA_W; i++) begin : gen_flip
+    localparam logic [HammingW-1:0] Syndrome = HammingW'(position(i));
+    assign flip[i] = parity_odd && (syndrome == Syndrome);
   end
 
   assign data       = stored_data ^ flip;

@@ -11,36 +11,34 @@ module lbs_secded_enc #(
 
   localparam int unsigned HammingW = lbs_pkg::secded_check_bits(DATA_W) - 1;
 
-  function automatic int unsigned position(int unsigned index);
-    int unsigned result;
-    result = index + 3;
-    for (int unsigned bit_index = 2; bit_index < 32; bit_index++) begin
-      if ((32'd1 << bit_index) <= result) begin
-        result++;
-      end
-    end
-    return result;
-  endfunction
+  localparam int unsigned PaddedW = 32 * ((DATA_W + 31) / 32);
 
-  // Data bits covered by each check bit
-  function automatic logic [HammingW-1:0][DATA_W-1:0] check_masks();
-    logic [HammingW-1:0][DATA_W-1:0] masks;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      for (int unsigned j = 0; j < HammingW; j++) begin
-        masks[j][i] = ((position(i) >> j) & 1) != 0;
+  // Data bits covered by check bit j. Data bit i sits at the i-th number from 3 up that is not a
+  // power of two. The mask is filled a word at a time, which keeps elaboration fast in tools that
+  // copy the whole vector on every write.
+  function automatic logic [PaddedW-1:0] check_mask(int unsigned j);
+    logic [PaddedW-1:0] mask;
+    logic [31:0] mask_word;
+    int unsigned position;
+    position = 3;
+    for (int unsigned i = 0; i < PaddedW; i += 32) begin
+      for (int unsigned b = 0; b < 32; b++) begin
+        if ((position & (position - 1)) == 0) begin
+          position++;
+        end
+        mask_word[b] = ((position >> j) & 1) != 0;
+        position++;
       end
+      mask[i+:32] = mask_word;
     end
-    return masks;
+    return mask;
   endfunction
-
-  localparam logic [HammingW-1:0][DATA_W-1:0] Masks = check_masks();
 
   logic [HammingW-1:0] check;
 
-  always_comb begin
-    for (int unsigned j = 0; j < HammingW; j++) begin
-      check[j] = ^(data & Masks[j]);
-    end
+  for (genvar j = 0; j < HammingW; j++) begin : gen_check
+    localparam logic [PaddedW-1:0] Mask = check_mask(j);
+    assign check[j] = ^(data & Mask[DATA_W-1:0]);
   end
 
   assign code = {^{check, data}, check, data};
