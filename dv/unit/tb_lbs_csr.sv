@@ -1,0 +1,1103 @@
+// lbs_csr against a register model built from the generated register table: reset values,
+// write masks and byte lanes, commands, refusals, table loading, counters with events at random
+// times, interrupts, and register resets with isolation
+module tb_lbs_csr;
+  import lbs_pkg::*;
+  import lbs_reg_pkg::*;
+
+`ifndef LBS_TB_CFG
+  `define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+  localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
+  localparam int unsigned History = 8;
+  localparam longint unsigned CountMax = 64'hffff_ffff;
+
+  typedef logic [31:0] word_t;
+
+  string test_name;
+  int unsigned errors;
+  int unsigned checks;
+  int cycle;
+
+  // DUT ports
+  logic clk;
+  logic preset_n;
+  logic iso;
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  word_t pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  word_t prdata;
+  logic pready;
+  logic pslverr;
+  lbs_ctrl_t ctrl;
+  logic tbl_wr_valid;
+  lbs_tbl_wr_t tbl_wr;
+  logic active_table;
+  logic active_valid;
+  lbs_pack_ev_t pack_ev;
+  lbs_voq_ev_t voq_ev;
+  lbs_sched_ev_t sched_ev;
+  lbs_tx_ev_t tx_ev;
+  lbs_rx_ev_t rx_ev;
+  lbs_mid_ev_t mid_ev;
+  lbs_timer_ev_t timer_ev;
+  lbs_reasm_ev_t reasm_ev;
+  lbs_egress_ev_t egress_ev;
+  lbs_time_t slot_time;
+  lbs_peer_state_e peer_state[LBS_MAX_NODES];
+  logic [LBS_MAX_NODES-1:0] fence_vec;
+  logic [LBS_CELL_CNT_W-1:0] voq_free;
+  logic [LBS_CHUNK_PTR_W-1:0] egress_free;
+  logic init_done;
+  logic irq;
+
+  lbs_csr #(
+      .CFG(CFG)
+  ) dut (
+      .clk         (clk),
+      .preset_n    (preset_n),
+      .iso         (iso),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .ctrl        (ctrl),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr      (tbl_wr),
+      .active_table(active_table),
+      .active_valid(active_valid),
+      .pack_ev     (pack_ev),
+      .voq_ev      (voq_ev),
+      .sched_ev    (sched_ev),
+      .tx_ev       (tx_ev),
+      .rx_ev       (rx_ev),
+      .mid_ev      (mid_ev),
+      .timer_ev    (timer_ev),
+      .reasm_ev    (reasm_ev),
+      .egress_ev   (egress_ev),
+      .slot_time   (slot_time),
+      .peer_state  (peer_state),
+      .fence_vec   (fence_vec),
+      .voq_free    (voq_free),
+      .egress_free (egress_free),
+      .init_done   (init_done),
+      .irq         (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    #20_000_000;
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  task automatic fail(string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Register model
+  // -----------------------------------------------------------------------------------------------
+
+  word_t model_rw[int];  // RW registers by address
+  longint unsigned ring[History][LBS_NUM_COUNTERS];
+  logic [LBS_NUM_CAUSES-1:0] cause_ring[History];
+  longint unsigned settled[LBS_NUM_COUNTERS];
+  logic [LBS_NUM_CAUSES-1:0] status_settled;
+
+  function automatic word_t field(int unsigned lsb, int unsigned width, longint unsigned value);
+    word_t mask;
+    mask = (width >= 32) ? '1 : word_t'((64'd1 << width) - 1);
+    return (word_t'(value) & mask) << lsb;
+  endfunction
+
+  function automatic int reg_index(logic [15:0] address);
+    for (int i = 0; i < LBS_NUM_REGS; i++) begin
+      if (LBS_REG_ADDRS[i] == address) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic word_t reset_of(int index);
+    if (LBS_REG_ADDRS[index] == LBS_REG_MAX_PKT) begin
+      return field(LBS_MAX_PKT_BYTES_LSB, LBS_MAX_PKT_BYTES_W, CFG.max_packet);
+    end
+    return LBS_REG_RESETS[index];
+  endfunction
+
+  function automatic void model_reset();
+    for (int i = 0; i < LBS_NUM_REGS; i++) begin
+      if (LBS_REG_KINDS[i] == 1) model_rw[int'(LBS_REG_ADDRS[i])] = reset_of(i);
+    end
+  endfunction
+
+  function automatic word_t peer_vector(lbs_peer_state_e state);
+    word_t vector;
+    vector = '0;
+    for (int p = 0; p < int'(CFG.nodes); p++) vector[p] = (peer_state[p] == state);
+    return vector;
+  endfunction
+
+  // Expected read value of a register from the model and the status inputs
+  function automatic word_t expected_read(logic [15:0] address, word_t slot_high);
+    int index;
+    index = reg_index(address);
+    if (index < 0) return '0;
+    case (address)
+      LBS_REG_BUILD:
+      return field(
+          LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes
+      ) | field(
+          LBS_BUILD_CLASSES_LSB, LBS_BUILD_CLASSES_W, CFG.classes
+      ) | field(
+          LBS_BUILD_SECDED_LSB, LBS_BUILD_SECDED_W, CFG.secded
+      ) | field(
+          LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, CFG.packing
+      );
+      LBS_REG_BUILD_VOQ:
+      return field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
+      LBS_REG_BUILD_FRAME:
+      return field(LBS_BUILD_FRAME_SLOTS_LSB, LBS_BUILD_FRAME_SLOTS_W, CFG.max_frame);
+      LBS_REG_BUILD_EGRESS:
+      return field(LBS_BUILD_EGRESS_CHUNKS_LSB, LBS_BUILD_EGRESS_CHUNKS_W, CFG.egress_chunks);
+      LBS_REG_SWITCH_CFG:
+      return model_rw[int'(address)] & ~field(
+          LBS_SWITCH_CFG_ARMED_LSB, 1, 1
+      ) | field(
+          LBS_SWITCH_CFG_ARMED_LSB, 1, slot_time.switch_armed
+      );
+      LBS_REG_TABLE_STATUS:
+      return field(
+          LBS_TABLE_STATUS_ACTIVE_LSB, 1, active_table
+      ) | field(
+          LBS_TABLE_STATUS_ACTIVE_VALID_LSB, 1, active_valid
+      ) | field(
+          LBS_TABLE_STATUS_EPOCH_LSB, LBS_TABLE_STATUS_EPOCH_W, slot_time.epoch
+      ) | field(
+          LBS_TABLE_STATUS_FRAME_LEN_LSB, LBS_TABLE_STATUS_FRAME_LEN_W, slot_time.frame_len
+      );
+      LBS_REG_IRQ_STATUS: return field(0, LBS_NUM_CAUSES, status_settled);
+      LBS_REG_NODE_STATUS:
+      return field(
+          LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, slot_time.node_state
+      ) | field(
+          LBS_NODE_STATUS_LOCKED_LSB, 1, slot_time.locked
+      ) | field(
+          LBS_NODE_STATUS_TX_ENABLE_LSB, 1, slot_time.tx_enable
+      ) | field(
+          LBS_NODE_STATUS_INPUT_ENABLE_LSB, 1, slot_time.input_enable
+      ) | field(
+          LBS_NODE_STATUS_INIT_DONE_LSB, 1, init_done
+      );
+      LBS_REG_SLOT_LO: return slot_time.slot[31:0];
+      LBS_REG_SLOT_HI: return slot_high;
+      LBS_REG_FRAME: return slot_time.frame;
+      LBS_REG_POS_EPOCH:
+      return field(
+          LBS_POS_EPOCH_POS_LSB, LBS_POS_EPOCH_POS_W, slot_time.pos
+      ) | field(
+          LBS_POS_EPOCH_EPOCH_LSB, LBS_POS_EPOCH_EPOCH_W, slot_time.epoch
+      ) | field(
+          LBS_POS_EPOCH_PREV_EPOCH_LSB, LBS_POS_EPOCH_PREV_EPOCH_W, slot_time.prev_epoch
+      );
+      LBS_REG_PEER_UP: return peer_vector(LBS_PEER_UP);
+      LBS_REG_PEER_JOINING: return peer_vector(LBS_PEER_JOINING);
+      LBS_REG_PEER_DOWN: return peer_vector(LBS_PEER_DOWN);
+      LBS_REG_FENCE_VEC: return fence_vec & field(0, CFG.nodes, 64'hffff_ffff);
+      LBS_REG_VOQ_FREE: return field(0, LBS_VOQ_FREE_CELLS_W, voq_free);
+      LBS_REG_EGRESS_FREE: return field(0, LBS_EGRESS_FREE_CHUNKS_W, egress_free);
+      default: ;
+    endcase
+    case (LBS_REG_KINDS[index])
+      0: return LBS_REG_RESETS[index];
+      1: return model_rw[int'(address)];
+      default: return '0;
+    endcase
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Event and counter model. An event presented in cycle e is in every read whose access phase
+  // is in cycle e + 3 or later; a clear in access cycle c removes events before cycle c.
+  // -----------------------------------------------------------------------------------------------
+
+  int unsigned event_percent;
+  bit saturate_leaked;
+  bit expect_refusal;
+
+  function automatic logic [LBS_NUM_CAUSES-1:0] causes_of(
+      longint unsigned amounts[LBS_NUM_COUNTERS]);
+    logic [LBS_NUM_CAUSES-1:0] causes;
+    causes = '0;
+    causes[LBS_IRQ_PEER_DOWN] = amounts[LBS_CNT_PEER_DOWN] != 0;
+    causes[LBS_IRQ_PEER_UP] = amounts[LBS_CNT_PEER_UP] != 0;
+    causes[LBS_IRQ_LOCK_LOST] = amounts[LBS_CNT_LOCK_LOST] + amounts[LBS_CNT_MISALIGN] != 0;
+    causes[LBS_IRQ_IN_SERVICE] = amounts[LBS_CNT_IN_SERVICE] != 0;
+    causes[LBS_IRQ_TABLE_MISS] = amounts[LBS_CNT_TABLE_MISS] != 0;
+    causes[LBS_IRQ_EPOCH_SWITCH] = amounts[LBS_CNT_EPOCH_SWITCH] != 0;
+    causes[LBS_IRQ_ECC_FATAL] =
+        amounts[LBS_CNT_LINK_DED] + amounts[LBS_CNT_FREE_DED] + amounts[LBS_CNT_CTX_DED] != 0;
+    causes[LBS_IRQ_ECC_DATA] = amounts[LBS_CNT_PACK_DED] + amounts[LBS_CNT_CBUF_DED] + amounts[LBS_CNT_CBUF_DED_DROP] +
+        amounts[LBS_CNT_MID_DED] + amounts[LBS_CNT_EGRESS_DED] != 0;
+    causes[LBS_IRQ_ECC_CORRECTED] = amounts[LBS_CNT_PACK_SEC] + amounts[LBS_CNT_CBUF_SEC] + amounts[LBS_CNT_LINK_SEC] +
+        amounts[LBS_CNT_FREE_SEC] + amounts[LBS_CNT_MID_SEC] + amounts[LBS_CNT_CTX_SEC] +
+        amounts[LBS_CNT_EGRESS_SEC] != 0;
+    causes[LBS_IRQ_CRC] = amounts[LBS_CNT_CRC_ERR_S1] + amounts[LBS_CNT_CRC_ERR_S2] != 0;
+    causes[LBS_IRQ_STAMP_EPOCH] = amounts[LBS_CNT_STAMP_ERR] + amounts[LBS_CNT_EPOCH_ERR] +
+        amounts[LBS_CNT_DST_ERR] != 0;
+    causes[LBS_IRQ_GAP] = amounts[LBS_CNT_GAP] != 0;
+    causes[LBS_IRQ_EGRESS_OVERFLOW] = amounts[LBS_CNT_OVERFLOW_DROP] != 0;
+    causes[LBS_IRQ_TAIL_DROP] = amounts[LBS_CNT_DROP_THRESH] + amounts[LBS_CNT_DROP_RESERVE] +
+        amounts[LBS_CNT_OVERSIZE] + amounts[LBS_CNT_MALFORMED] != 0;
+    causes[LBS_IRQ_CONFLICT] = amounts[LBS_CNT_CONFLICT] != 0;
+    causes[LBS_IRQ_WRITE_REFUSED] = amounts[LBS_CNT_WRITE_REFUSED] != 0;
+    return causes;
+  endfunction
+
+  function automatic logic random_bit();
+    return $urandom_range(99) < event_percent;
+  endfunction
+
+  function automatic longint unsigned random_amount(int unsigned width);
+    if ($urandom_range(99) >= event_percent) return 0;
+    return (64'($urandom) << 32 | 64'($urandom)) & ((64'd1 << width) - 1);
+  endfunction
+
+  // Draw the events of one cycle, drive them and record their amounts
+  task automatic drive_events(int slot);
+    longint unsigned a[LBS_NUM_COUNTERS];
+    foreach (a[i]) a[i] = 0;
+    a[LBS_CNT_PKT_ACCEPTED] = random_bit();
+    a[LBS_CNT_DROP_THRESH] = random_bit();
+    a[LBS_CNT_DROP_RESERVE] = random_bit();
+    a[LBS_CNT_OVERSIZE] = random_bit();
+    a[LBS_CNT_MALFORMED] = random_bit();
+    a[LBS_CNT_CELL_FLUSHED] = random_bit();
+    a[LBS_CNT_CELL_CLOSED] = random_bit();
+    a[LBS_CNT_PACK_SEC] = random_bit();
+    a[LBS_CNT_PACK_DED] = random_bit();
+    a[LBS_CNT_CBUF_SEC] = random_bit();
+    a[LBS_CNT_CBUF_DED] = random_bit();
+    a[LBS_CNT_LINK_SEC] = random_bit();
+    a[LBS_CNT_LINK_DED] = random_bit();
+    a[LBS_CNT_FREE_SEC] = random_bit();
+    a[LBS_CNT_FREE_DED] = random_bit();
+    a[LBS_CNT_LEAKED] = saturate_leaked ? (64'd1 << LBS_CELL_CNT_W) - 1 :
+        random_amount(LBS_CELL_CNT_W);
+    a[LBS_CNT_FLUSHED] = random_amount(LBS_CELL_CNT_W);
+    a[LBS_CNT_FLUSHED_PKTS] = random_amount(LBS_CELL_CNT_W);
+    a[LBS_CNT_TABLE_MISS] = random_bit();
+    a[LBS_CNT_EPOCH_SWITCH] = random_bit();
+    a[LBS_CNT_DATA_SENT] = random_bit();
+    a[LBS_CNT_MID_SENT] = random_bit();
+    a[LBS_CNT_STATUS_SENT] = random_bit();
+    a[LBS_CNT_TX_FENCED_DROP] = random_bit();
+    a[LBS_CNT_CBUF_DED_DROP] = random_bit();
+    a[LBS_CNT_CRC_ERR_S1] = random_bit();
+    a[LBS_CNT_CRC_ERR_S2] = random_bit();
+    a[LBS_CNT_STAMP_ERR] = random_bit();
+    a[LBS_CNT_EPOCH_ERR] = random_bit();
+    a[LBS_CNT_DST_ERR] = random_bit();
+    a[LBS_CNT_PEER_DOWN] = random_bit();
+    a[LBS_CNT_PEER_UP] = random_bit();
+    a[LBS_CNT_MISALIGN] = random_bit();
+    a[LBS_CNT_DATA_S1] = random_bit();
+    a[LBS_CNT_DATA_S2] = random_bit();
+    a[LBS_CNT_NOT_IN_SERVICE] = random_bit();
+    a[LBS_CNT_CONFLICT] = random_bit();
+    a[LBS_CNT_MID_SEC] = random_bit();
+    a[LBS_CNT_MID_DED] = random_bit();
+    a[LBS_CNT_MID_FENCED_DROP] = random_bit();
+    a[LBS_CNT_STALE_DROP] = random_bit();
+    a[LBS_CNT_DRIFT] = random_bit();
+    a[LBS_CNT_LOCK_LOST] = random_bit();
+    a[LBS_CNT_RELOCKED] = random_bit();
+    a[LBS_CNT_IN_SERVICE] = random_bit();
+    a[LBS_CNT_SWITCH_SKIPPED] = random_bit();
+    a[LBS_CNT_GAP] = random_bit();
+    a[LBS_CNT_LOST_CELLS] = random_amount(LBS_SEQ_W);
+    a[LBS_CNT_LOST_PKTS] = random_amount(LBS_ENDS_W);
+    a[LBS_CNT_ABORTED] = random_amount(3);
+    a[LBS_CNT_PKT_DONE] = random_amount(3);
+    a[LBS_CNT_CTX_SEC] = random_bit();
+    a[LBS_CNT_CTX_DED] = random_bit();
+    a[LBS_CNT_PURGED] = random_bit();
+    a[LBS_CNT_OVERFLOW_DROP] = random_amount(3);
+    a[LBS_CNT_EGRESS_SEC] = random_bit();
+    a[LBS_CNT_EGRESS_DED] = random_bit();
+    a[LBS_CNT_PKT_SENT] = random_bit();
+    a[LBS_CNT_WRITE_REFUSED] = random_bit();  // from the schedule table
+
+    pack_ev <= '{
+        pkt_accepted: a[LBS_CNT_PKT_ACCEPTED],
+        drop_thresh: a[LBS_CNT_DROP_THRESH],
+        drop_reserve: a[LBS_CNT_DROP_RESERVE],
+        oversize: a[LBS_CNT_OVERSIZE],
+        malformed: a[LBS_CNT_MALFORMED],
+        cell_flushed: a[LBS_CNT_CELL_FLUSHED],
+        cell_closed: a[LBS_CNT_CELL_CLOSED],
+        sec: a[LBS_CNT_PACK_SEC],
+        ded: a[LBS_CNT_PACK_DED]
+    };
+    voq_ev <= '{
+        cbuf_sec: a[LBS_CNT_CBUF_SEC],
+        cbuf_ded: a[LBS_CNT_CBUF_DED],
+        link_sec: a[LBS_CNT_LINK_SEC],
+        link_ded: a[LBS_CNT_LINK_DED],
+        free_sec: a[LBS_CNT_FREE_SEC],
+        free_ded: a[LBS_CNT_FREE_DED],
+        leaked: a[LBS_CNT_LEAKED],
+        flushed: a[LBS_CNT_FLUSHED],
+        flushed_pkts: a[LBS_CNT_FLUSHED_PKTS]
+    };
+    sched_ev <= '{
+        table_miss: a[LBS_CNT_TABLE_MISS],
+        epoch_switch: a[LBS_CNT_EPOCH_SWITCH],
+        write_refused: a[LBS_CNT_WRITE_REFUSED]
+    };
+    tx_ev <= '{
+        data_sent: a[LBS_CNT_DATA_SENT],
+        mid_sent: a[LBS_CNT_MID_SENT],
+        status_sent: a[LBS_CNT_STATUS_SENT],
+        fenced_drop: a[LBS_CNT_TX_FENCED_DROP],
+        cbuf_ded_drop: a[LBS_CNT_CBUF_DED_DROP]
+    };
+    rx_ev <= '{
+        crc_err_s1: a[LBS_CNT_CRC_ERR_S1],
+        crc_err_s2: a[LBS_CNT_CRC_ERR_S2],
+        stamp_err: a[LBS_CNT_STAMP_ERR],
+        epoch_err: a[LBS_CNT_EPOCH_ERR],
+        dst_err: a[LBS_CNT_DST_ERR],
+        peer_down: a[LBS_CNT_PEER_DOWN],
+        peer_up: a[LBS_CNT_PEER_UP],
+        misalign: a[LBS_CNT_MISALIGN],
+        data_s1: a[LBS_CNT_DATA_S1],
+        data_s2: a[LBS_CNT_DATA_S2],
+        not_in_service: a[LBS_CNT_NOT_IN_SERVICE]
+    };
+    mid_ev <= '{
+        conflict: a[LBS_CNT_CONFLICT],
+        sec: a[LBS_CNT_MID_SEC],
+        ded: a[LBS_CNT_MID_DED],
+        fenced_drop: a[LBS_CNT_MID_FENCED_DROP],
+        stale_drop: a[LBS_CNT_STALE_DROP]
+    };
+    timer_ev <= '{
+        drift: a[LBS_CNT_DRIFT],
+        lock_lost: a[LBS_CNT_LOCK_LOST],
+        relocked: a[LBS_CNT_RELOCKED],
+        in_service: a[LBS_CNT_IN_SERVICE],
+        switch_skipped: a[LBS_CNT_SWITCH_SKIPPED]
+    };
+    reasm_ev <= '{
+        gap: a[LBS_CNT_GAP],
+        lost_cells: a[LBS_CNT_LOST_CELLS],
+        lost_pkts: a[LBS_CNT_LOST_PKTS],
+        aborted: a[LBS_CNT_ABORTED],
+        pkt_done: a[LBS_CNT_PKT_DONE],
+        ctx_sec: a[LBS_CNT_CTX_SEC],
+        ctx_ded: a[LBS_CNT_CTX_DED],
+        purged: a[LBS_CNT_PURGED]
+    };
+    egress_ev <= '{
+        overflow_drop: a[LBS_CNT_OVERFLOW_DROP],
+        sec: a[LBS_CNT_EGRESS_SEC],
+        ded: a[LBS_CNT_EGRESS_DED],
+        pkt_sent: a[LBS_CNT_PKT_SENT]
+    };
+
+    for (int i = 0; i < LBS_NUM_COUNTERS; i++) ring[slot][i] = a[i];
+    cause_ring[slot] = causes_of(a);
+  endtask
+
+  // Model step at every edge: settle the events that reads can now see, apply the clear or
+  // refusal of an access that ends here, then draw the events of the new cycle
+  always @(posedge clk) begin
+    logic access_ok;
+    logic access_refused;
+    int   ended;
+    access_ok = psel && penable && pready && pwrite && !pslverr;
+    access_refused = psel && penable && pready && pwrite && pslverr && expect_refusal;
+    ended = cycle;
+    cycle = cycle + 1;
+    if (!preset_n) begin
+      foreach (settled[i]) settled[i] = 0;
+      status_settled = '0;
+      for (int h = 0; h < History; h++) begin
+        for (int i = 0; i < LBS_NUM_COUNTERS; i++) ring[h][i] = 0;
+        cause_ring[h] = '0;
+      end
+    end else begin
+      if (access_refused) begin
+        ring[ended%History][LBS_CNT_WRITE_REFUSED] += 1;
+        cause_ring[ended%History][LBS_IRQ_WRITE_REFUSED] = 1'b1;
+      end
+      for (int i = 0; i < LBS_NUM_COUNTERS; i++) begin
+        settled[i] += ring[(cycle-3)%History][i];
+        ring[(cycle-3)%History][i] = 0;
+      end
+      status_settled |= cause_ring[(cycle-3)%History];
+      cause_ring[(cycle-3)%History] = '0;
+
+      // A counter clear drops the events before its access cycle
+      if (access_ok && paddr == LBS_REG_COUNTER_CLEAR && pwdata[LBS_COUNTER_CLEAR_CLEAR_LSB]) begin
+        foreach (settled[i]) settled[i] = 0;
+        for (int i = 0; i < LBS_NUM_COUNTERS; i++) ring[(cycle-2)%History][i] = 0;
+      end
+
+      // An interrupt clear drops the causes of events before the cycle ahead of its access
+      if (access_ok && paddr == LBS_REG_IRQ_STATUS) begin
+        status_settled &= ~LBS_NUM_CAUSES'(pwdata);
+      end
+    end
+    drive_events(cycle % History);
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // APB master
+  // -----------------------------------------------------------------------------------------------
+
+  // One transfer. The access cycle, read data and error are returned; a hook runs in the access
+  // cycle before it ends, so the models can take their snapshot there.
+  longint unsigned snapshot[LBS_NUM_COUNTERS];
+  logic [LBS_NUM_CAUSES-1:0] status_snapshot;
+  word_t slot_high_model;
+
+  task automatic apb(input logic [15:0] address, input logic write, input word_t data,
+                     input logic [3:0] strobe, output word_t read_data, output logic error,
+                     output int access_cycle);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    paddr <= address;
+    pwrite <= write;
+    pwdata <= data;
+    pstrb <= write ? strobe : 4'h0;
+    if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      #1;
+      if (pready) break;
+      if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
+      @(posedge clk);
+    end
+    access_cycle = cycle;
+    foreach (snapshot[i]) snapshot[i] = settled[i];
+    status_snapshot = status_settled;
+    read_data = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(logic [15:0] address, word_t data, logic [3:0] strobe = 4'hf,
+                           logic expect_error = 1'b0, logic refusal = 1'b0);
+    word_t unused;
+    logic error;
+    int access_cycle;
+    expect_refusal = refusal;
+    apb(address, 1'b1, data, strobe, unused, error, access_cycle);
+    expect_refusal = 1'b0;
+    checks++;
+    if (error !== expect_error) begin
+      fail($sformatf(
+           "write of %h to %h: PSLVERR %b, expected %b", data, address, error, expect_error));
+    end
+  endtask
+
+  task automatic read_reg(logic [15:0] address, output word_t data,
+                          input logic expect_error = 1'b0);
+    logic error;
+    int   access_cycle;
+    apb(address, 1'b0, '0, 4'h0, data, error, access_cycle);
+    checks++;
+    if (error !== expect_error) begin
+      fail($sformatf("read of %h: PSLVERR %b, expected %b", address, error, expect_error));
+    end
+  endtask
+
+  task automatic check_reg(logic [15:0] address, string what = "");
+    word_t data;
+    word_t expected;
+    read_reg(address, data);
+    expected = expected_read(address, slot_high_model);
+    if (data !== expected) begin
+      fail($sformatf("%s read of %h gave %h, expected %h", what, address, data, expected));
+    end
+  endtask
+
+  task automatic check_counter(int index);
+    word_t data;
+    longint unsigned expected;
+    read_reg(LBS_CNT_BASE + 16'(4 * index), data);
+    expected = (snapshot[index] > CountMax) ? CountMax : snapshot[index];
+    if (data !== word_t'(expected)) begin
+      fail($sformatf("counter %0d read %0d, expected %0d", index, data, expected));
+    end
+  endtask
+
+  // Quiet events for some cycles
+  task automatic quiet(int cycles = 6);
+    event_percent = 0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Checks of the configuration output
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic word_t reg_field(logic [15:0] address, int unsigned lsb, int unsigned width);
+    return (model_rw[int'(address)] >> lsb) & field(0, width, 64'hffff_ffff);
+  endfunction
+
+  task automatic check_ctrl();
+    checks++;
+    if (ctrl.enable !== reg_field(
+            LBS_REG_CTRL, LBS_CTRL_ENABLE_LSB, 1
+        ) || ctrl.node_id !== reg_field(
+            LBS_REG_NODE_ID, LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W
+        ) || ctrl.lambda !== reg_field(
+            LBS_REG_LAMBDA, LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W
+        ) || ctrl.cold_frame_len !== reg_field(
+            LBS_REG_COLD_FRAME, LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W
+        ) || ctrl.cold_epoch !== reg_field(
+            LBS_REG_COLD_FRAME, LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W
+        ) || ctrl.reserve_cells !== reg_field(
+            LBS_REG_RESERVE, 0, LBS_RESERVE_CELLS_W
+        ) || ctrl.flush_timeout !== reg_field(
+            LBS_REG_FLUSH_TIMEOUT, 0, LBS_FLUSH_TIMEOUT_CYCLES_W
+        ) || ctrl.max_pkt_bytes !== reg_field(
+            LBS_REG_MAX_PKT, 0, LBS_MAX_PKT_BYTES_W
+        ) || ctrl.class_strict !== reg_field(
+            LBS_REG_CLASS_STRICT, 0, LBS_CLASS_STRICT_MASK_W
+        )) begin
+      fail("configuration output differs from the registers");
+    end
+    for (int t = 0; t < 2; t++) begin
+      logic [15:0] address;
+      address = t ? LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG;
+      if (ctrl.tbl_epoch[t] !== reg_field(
+              address, LBS_TABLE0_CFG_EPOCH_LSB, 4
+          ) || ctrl.tbl_ready[t] !== reg_field(
+              address, LBS_TABLE0_CFG_READY_LSB, 1
+          )) begin
+        fail($sformatf("table %0d configuration output differs", t));
+      end
+    end
+    for (int c = 0; c < 8; c++) begin
+      if (ctrl.class_thresh[c] !== reg_field(
+              LBS_REG_THRESH0 + 16'(4 * c), 0, 16
+          ) || ctrl.class_quantum[c] !== reg_field(
+              c < 4 ? LBS_REG_QUANTUM_LO : LBS_REG_QUANTUM_HI, 8 * (c % 4), 8
+          )) begin
+        fail($sformatf("class %0d configuration output differs", c));
+      end
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Test sections
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic logic [15:0] random_unmapped();
+    logic [15:0] address;
+    forever begin
+      address = 16'($urandom);
+      if ($urandom_range(3) == 0) address[1:0] = 2'($urandom_range(3, 1));
+      if (address[1:0] != 0) return address;
+      if (reg_index(address) >= 0) continue;
+      if (address >= LBS_CNT_BASE && address < LBS_CNT_BASE + 16'(4 * LBS_NUM_COUNTERS)) continue;
+      if (address >= LBS_TABLE0_BASE && address < LBS_TABLE0_BASE + 16'(4 * CFG.max_frame))
+        continue;
+      if (address >= LBS_TABLE1_BASE && address < LBS_TABLE1_BASE + 16'(4 * CFG.max_frame))
+        continue;
+      return address;
+    end
+  endfunction
+
+  task automatic test_reset_values(string what);
+    quiet();
+    for (int i = 0; i < LBS_NUM_REGS; i++) begin
+      if (LBS_REG_ADDRS[i] == LBS_REG_IRQ_STATUS) continue;
+      check_reg(LBS_REG_ADDRS[i], what);
+    end
+    check_ctrl();
+    if (ctrl.switch_armed || ctrl.master_start || ctrl.voq_flush || ctrl.fence_set != 0 ||
+        ctrl.fence_clear != 0 || tbl_wr_valid) begin
+      fail($sformatf("%s: commands active after reset", what));
+    end
+  endtask
+
+  // Random data and byte lanes into every register
+  task automatic test_masks();
+    word_t data;
+    word_t expected;
+    logic [3:0] strobe;
+    for (int round = 0; round < 20; round++) begin
+      for (int i = 0; i < LBS_NUM_REGS; i++) begin
+        logic [15:0] address;
+        address = LBS_REG_ADDRS[i];
+        data = $urandom;
+        strobe = 4'($urandom_range(15, 1));
+        case (LBS_REG_KINDS[i])
+          0: begin
+            write_reg(address, data, strobe);
+            check_reg(address, "read-only after write");
+          end
+          1: begin
+            if (address == LBS_REG_SWITCH_CFG) data[LBS_SWITCH_CFG_ARMED_LSB] = 1'b0;
+            write_reg(address, data, strobe);
+            for (int b = 0; b < 4; b++) begin
+              if (strobe[b]) model_rw[int'(address)][8*b+:8] = data[8*b+:8];
+            end
+            model_rw[int'(address)] &= LBS_REG_MASKS[i];
+            if (address == LBS_REG_SWITCH_CFG) begin
+              model_rw[int'(address)] &= ~field(LBS_SWITCH_CFG_ARMED_LSB, 1, 1);
+            end
+            check_reg(address, "read-write");
+          end
+          default: ;
+        endcase
+      end
+      check_ctrl();
+    end
+
+    // Unmapped and unaligned addresses
+    for (int n = 0; n < 200; n++) begin
+      logic [15:0] address;
+      address = random_unmapped();
+      read_reg(address, data, 1'b1);
+      if (data !== '0) fail($sformatf("unmapped read of %h gave %h", address, data));
+      write_reg(address, $urandom, 4'hf, 1'b1);
+    end
+
+    // Write-only registers and table windows read zero
+    foreach (LBS_REG_ADDRS[i]) begin
+      if (LBS_REG_KINDS[i] == 2) begin
+        read_reg(LBS_REG_ADDRS[i], data);
+        if (data !== '0) fail($sformatf("write-only %h read %h", LBS_REG_ADDRS[i], data));
+      end
+    end
+    read_reg(LBS_TABLE1_BASE + 16'(4 * (CFG.max_frame - 1)), data);
+    if (data !== '0) fail("table window read non-zero");
+  endtask
+
+  // Watch the command outputs for some cycles after a write
+  int pulse_flush;
+  int pulse_set;
+  int pulse_clear;
+  int pulse_table;
+  lbs_ctrl_t last_ctrl;
+  lbs_tbl_wr_t last_tbl_wr;
+
+  always @(posedge clk) begin
+    if (preset_n) begin
+      if (ctrl.voq_flush) begin
+        pulse_flush++;
+        last_ctrl = ctrl;
+      end
+      if (ctrl.fence_set != 0) begin
+        pulse_set++;
+        last_ctrl = ctrl;
+      end
+      if (ctrl.fence_clear != 0) begin
+        pulse_clear++;
+        last_ctrl = ctrl;
+      end
+      if (tbl_wr_valid) begin
+        pulse_table++;
+        last_tbl_wr = tbl_wr;
+      end
+    end
+  end
+
+  task automatic clear_pulses();
+    pulse_flush = 0;
+    pulse_set   = 0;
+    pulse_clear = 0;
+    pulse_table = 0;
+  endtask
+
+  task automatic test_commands();
+    word_t peers;
+    logic [4:0] dst;
+
+    // Accepted while the datapath runs
+    init_done = 1'b1;
+    for (int n = 0; n < 20; n++) begin
+      clear_pulses();
+      dst = 5'($urandom);
+      write_reg(LBS_REG_VOQ_FLUSH, word_t'(dst), 4'($urandom));
+      peers = $urandom | 1;
+      write_reg(LBS_REG_FENCE_SET, peers);
+      repeat (3) @(posedge clk);
+      if (pulse_flush != 1 || last_ctrl.voq_flush_dst !== dst) begin
+        fail($sformatf(
+             "VOQ flush: %0d pulses, destination %0d", pulse_flush, last_ctrl.voq_flush_dst));
+      end
+      if (pulse_set != 1 || last_ctrl.fence_set !== peers) fail("fence set pulse");
+      write_reg(LBS_REG_FENCE_CLEAR, peers);
+      repeat (3) @(posedge clk);
+      if (pulse_clear != 1 || last_ctrl.fence_clear !== peers) fail("fence clear pulse");
+    end
+
+    // Refused while the datapath is in reset or initializing
+    init_done = 1'b0;
+    clear_pulses();
+    write_reg(LBS_REG_VOQ_FLUSH, 1, 4'hf, 1'b1, 1'b1);
+    write_reg(LBS_REG_FENCE_SET, 1, 4'hf, 1'b1, 1'b1);
+    write_reg(LBS_REG_FENCE_CLEAR, 1, 4'hf, 1'b1, 1'b1);
+    repeat (3) @(posedge clk);
+    if (pulse_flush + pulse_set + pulse_clear != 0) fail("refused command reached the datapath");
+    init_done = 1'b1;
+  endtask
+
+  task automatic test_tables();
+    word_t entry;
+    logic [LBS_POS_W-1:0] pos;
+    for (int n = 0; n < 100; n++) begin
+      logic table_sel;
+      logic refuse;
+      table_sel = 1'($urandom);
+      pos = LBS_POS_W'($urandom_range(CFG.max_frame - 1));
+      active_table = 1'($urandom);
+      active_valid = 1'($urandom);
+      refuse = active_valid && (active_table == table_sel);
+      entry = $urandom;
+      clear_pulses();
+      write_reg((table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE) + 16'(4 * pos), entry, 4'($urandom),
+                refuse, refuse);
+      repeat (2) @(posedge clk);
+      if (refuse) begin
+        if (pulse_table != 0) fail("refused table write reached the table");
+      end else if (pulse_table != 1 || last_tbl_wr.table_sel !== table_sel ||
+                   last_tbl_wr.addr !== pos ||
+                   last_tbl_wr.entry.valid !== entry[LBS_TABLE_VALID_LSB] ||
+                   last_tbl_wr.entry.out !== entry[LBS_TABLE_OUT_LSB+:LBS_TABLE_OUT_W]) begin
+        fail($sformatf(
+             "table write %0d/%0d: %0d pulses, %p", table_sel, pos, pulse_table, last_tbl_wr));
+      end
+    end
+
+    // Past the end of the window, where the window is shorter than its address range
+    if (4 * CFG.max_frame < LBS_TABLE1_BASE - LBS_TABLE0_BASE) begin
+      write_reg(LBS_TABLE0_BASE + 16'(4 * CFG.max_frame), 1, 4'hf, 1'b1);
+      write_reg(LBS_TABLE1_BASE + 16'(4 * CFG.max_frame), 1, 4'hf, 1'b1);
+    end
+    active_valid = 1'b0;
+  endtask
+
+  // Switch arm rules
+  task automatic test_switch();
+    word_t cfg_word;
+    int unsigned length;
+    length = 2 * CFG.nodes;
+    slot_time.node_state = LBS_NODE_IN_SERVICE;
+    slot_time.switch_armed = 1'b0;
+    slot_time.frame = $urandom;
+    init_done = 1'b1;
+    cfg_word = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, length) |
+        field(LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, 5) |
+        field(LBS_SWITCH_CFG_ARMED_LSB, 1, 1);
+
+    // Too close, behind, or a bad length
+    for (int k = 0; k < 4; k++) begin
+      int ahead;
+      ahead = k == 0 ? 0 : k == 1 ? 1 : k == 2 ? -1 : -5;
+      write_reg(LBS_REG_SWITCH_FRAME, slot_time.frame + word_t'(ahead));
+      model_rw[int'(LBS_REG_SWITCH_FRAME)] = slot_time.frame + word_t'(ahead);
+      write_reg(LBS_REG_SWITCH_CFG, cfg_word, 4'hf, 1'b1, 1'b1);
+    end
+    write_reg(LBS_REG_SWITCH_FRAME, slot_time.frame + 2);
+    model_rw[int'(LBS_REG_SWITCH_FRAME)] = slot_time.frame + 2;
+    for (int k = 0; k < 3; k++) begin
+      word_t bad;
+      bad = cfg_word & ~field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, 64'h7ff);
+      bad |= field(
+          LBS_SWITCH_CFG_LEN_LSB,
+          LBS_SWITCH_CFG_LEN_W,
+          k == 0 ? CFG.nodes + 1 : k == 1 ? CFG.max_frame + CFG.nodes : 0
+      );
+      write_reg(LBS_REG_SWITCH_CFG, bad, 4'hf, 1'b1, 1'b1);
+    end
+
+    // Not in service, or a switch pending in the datapath
+    slot_time.node_state = LBS_NODE_SYNCING;
+    write_reg(LBS_REG_SWITCH_CFG, cfg_word, 4'hf, 1'b1, 1'b1);
+    slot_time.node_state   = LBS_NODE_IN_SERVICE;
+    slot_time.switch_armed = 1'b1;
+    write_reg(LBS_REG_SWITCH_CFG, cfg_word, 4'hf, 1'b1, 1'b1);
+    slot_time.switch_armed = 1'b0;
+    if (ctrl.switch_armed) fail("refused arm reached the datapath");
+
+    // Accepted two frames ahead
+    write_reg(LBS_REG_SWITCH_CFG, cfg_word);
+    model_rw[int'(LBS_REG_SWITCH_CFG)] = cfg_word & ~field(LBS_SWITCH_CFG_ARMED_LSB, 1, 1);
+    @(posedge clk);
+    if (!ctrl.switch_armed || ctrl.switch_frame !== slot_time.frame + 2 ||
+        ctrl.switch_len !== length || ctrl.switch_epoch !== 5) begin
+      fail($sformatf(
+           "accepted arm: armed %b frame %0d len %0d epoch %0d",
+           ctrl.switch_armed,
+           ctrl.switch_frame,
+           ctrl.switch_len,
+           ctrl.switch_epoch
+           ));
+    end
+
+    // A second arm before the datapath has taken the first is refused
+    write_reg(LBS_REG_SWITCH_CFG, cfg_word, 4'hf, 1'b1, 1'b1);
+
+    // The datapath takes the switch and later finishes it
+    slot_time.switch_armed = 1'b1;
+    check_reg(LBS_REG_SWITCH_CFG, "pending switch");
+    repeat (5) @(posedge clk);
+    if (!ctrl.switch_armed) fail("arm dropped while the datapath holds it");
+    slot_time.switch_armed = 1'b0;
+    repeat (3) @(posedge clk);
+    if (ctrl.switch_armed) fail("arm not dropped after the switch");
+    check_reg(LBS_REG_SWITCH_CFG, "after the switch");
+
+    // MASTER clears in service
+    write_reg(LBS_REG_CTRL, field(LBS_CTRL_MASTER_LSB, 1, 1));
+    repeat (2) @(posedge clk);
+    if (ctrl.master_start) fail("MASTER stays set in service");
+    model_rw[int'(LBS_REG_CTRL)] = '0;
+    slot_time.node_state = LBS_NODE_UNLOCKED;
+    write_reg(LBS_REG_CTRL, field(LBS_CTRL_MASTER_LSB, 1, 1));
+    model_rw[int'(LBS_REG_CTRL)] = field(LBS_CTRL_MASTER_LSB, 1, 1);
+    repeat (2) @(posedge clk);
+    if (!ctrl.master_start) fail("MASTER not set");
+    slot_time.node_state = LBS_NODE_IN_SERVICE;
+    repeat (2) @(posedge clk);
+    model_rw[int'(LBS_REG_CTRL)] = '0;
+    check_reg(LBS_REG_CTRL, "MASTER after entering service");
+    slot_time.node_state = LBS_NODE_UNLOCKED;
+  endtask
+
+  // Random events with counter reads, clears and interrupt clears among them
+  task automatic test_counters(int rounds);
+    word_t data;
+    for (int round = 0; round < rounds; round++) begin
+      event_percent = $urandom_range(60, 5);
+      case ($urandom_range(
+          9
+      ))
+        0: begin
+          write_reg(LBS_REG_COUNTER_CLEAR, 1, 4'($urandom));
+        end
+        1: begin
+          write_reg(LBS_REG_COUNTER_CLEAR, 0);
+        end
+        2: begin
+          word_t mask;
+          mask = $urandom;
+          write_reg(LBS_REG_IRQ_STATUS, mask);
+        end
+        3: begin
+          read_reg(LBS_REG_IRQ_STATUS, data);
+          if (data !== word_t'(status_snapshot)) begin
+            fail($sformatf("IRQ_STATUS %h, expected %h", data, status_snapshot));
+          end
+        end
+        default: check_counter($urandom_range(LBS_NUM_COUNTERS - 1));
+      endcase
+    end
+  endtask
+
+  task automatic test_irq();
+    word_t data;
+    logic  expected;
+    for (int n = 0; n < 40; n++) begin
+      event_percent = $urandom_range(3);
+      model_rw[int'(LBS_REG_IRQ_ENABLE)] = $urandom & LBS_REG_MASKS[reg_index(LBS_REG_IRQ_ENABLE)];
+      write_reg(LBS_REG_IRQ_ENABLE, model_rw[int'(LBS_REG_IRQ_ENABLE)]);
+      repeat ($urandom_range(20)) @(posedge clk);
+      quiet();
+      expected = |(status_settled & model_rw[int'(LBS_REG_IRQ_ENABLE)]);
+      checks++;
+      if (irq !== expected) fail($sformatf("irq %b, expected %b", irq, expected));
+      if ($urandom_range(1)) write_reg(LBS_REG_IRQ_STATUS, '1);
+      quiet();
+      expected = |(status_settled & model_rw[int'(LBS_REG_IRQ_ENABLE)]);
+      if (irq !== expected) fail($sformatf("irq %b after clear, expected %b", irq, expected));
+    end
+  endtask
+
+  task automatic test_saturation();
+    word_t data;
+    write_reg(LBS_REG_COUNTER_CLEAR, 1);
+    event_percent   = 0;
+    saturate_leaked = 1'b1;
+    repeat (33000) @(posedge clk);
+    check_counter(LBS_CNT_LEAKED);
+    repeat (100) @(posedge clk);
+    check_counter(LBS_CNT_LEAKED);
+    saturate_leaked = 1'b0;
+    quiet();
+    check_counter(LBS_CNT_LEAKED);
+    read_reg(LBS_CNT_BASE + 16'(4 * LBS_CNT_LEAKED), data);
+    if (data !== '1) fail("LEAKED did not saturate");
+    write_reg(LBS_REG_COUNTER_CLEAR, 1);
+    quiet();
+    check_counter(LBS_CNT_LEAKED);
+  endtask
+
+  // Register reset alone, with isolation around it, and an access that waits through it
+  task automatic register_reset();
+    word_t data;
+    logic error;
+    int access_cycle;
+    quiet();
+    @(posedge clk);
+    iso <= 1'b1;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        // Started while isolated, completes in the first ready cycle
+        apb(LBS_REG_ID, 1'b0, '0, 4'h0, data, error, access_cycle);
+        if (data !== LBS_RST_ID || error) fail("first access after the register reset");
+      end
+      begin
+        preset_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        checks++;
+        if (pready || irq || ctrl.enable) fail("pready, irq or ENABLE up in reset");
+        preset_n <= 1'b1;
+        repeat (3) @(posedge clk);
+        if (pready) fail("pready up while isolated");
+        iso <= 1'b0;
+      end
+    join
+    model_reset();
+  endtask
+
+  // Status inputs at random
+  task automatic random_status();
+    slot_time = '0;
+    slot_time.node_state = lbs_node_state_e'($urandom_range(2));
+    slot_time.locked = 1'($urandom);
+    slot_time.tx_enable = 1'($urandom);
+    slot_time.input_enable = 1'($urandom);
+    slot_time.slot = {16'($urandom), 32'($urandom)};
+    slot_time.frame = $urandom;
+    slot_time.pos = LBS_POS_W'($urandom);
+    slot_time.frame_len = LBS_FLEN_W'($urandom);
+    slot_time.epoch = LBS_EPOCH_W'($urandom);
+    slot_time.prev_epoch = LBS_EPOCH_W'($urandom);
+    for (int p = 0; p < LBS_MAX_NODES; p++) peer_state[p] = lbs_peer_state_e'($urandom_range(2));
+    fence_vec = $urandom;
+    voq_free = LBS_CELL_CNT_W'($urandom);
+    egress_free = LBS_CHUNK_PTR_W'($urandom);
+    active_table = 1'($urandom);
+    active_valid = 1'($urandom);
+  endtask
+
+  task automatic test_status();
+    for (int n = 0; n < 20; n++) begin
+      random_status();
+      slot_time.node_state = LBS_NODE_UNLOCKED;
+      init_done = 1'($urandom);
+      foreach (LBS_REG_ADDRS[i]) begin
+        if (LBS_REG_KINDS[i] == 0) check_reg(LBS_REG_ADDRS[i], "status");
+      end
+      check_reg(LBS_REG_SLOT_LO, "slot low");
+      slot_time.slot[47:32] = 16'($urandom);
+      check_reg(LBS_REG_SLOT_HI, "captured slot high");
+    end
+    init_done = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    expect_refusal = 1'b0;
+    event_percent = 0;
+    saturate_leaked = 1'b0;
+    slot_high_model = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    iso = 1'b1;
+    init_done = 1'b0;
+    random_status();
+    slot_time.node_state = LBS_NODE_UNLOCKED;
+    active_valid = 1'b0;
+    preset_n = 1'b1;
+    #1 preset_n = 1'b0;
+    model_reset();
+    repeat (4) @(posedge clk);
+    if (pready) fail("pready high in reset");
+    preset_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    iso <= 1'b0;
+    repeat (2) @(posedge clk);
+
+    test_reset_values("reset");
+    case (test_name)
+      "registers": begin
+        test_masks();
+        test_status();
+        test_commands();
+        test_tables();
+        test_switch();
+      end
+      "counters": begin
+        test_counters(4000);
+        quiet();
+        for (int i = 0; i < LBS_NUM_COUNTERS; i++) check_counter(i);
+        test_irq();
+        test_saturation();
+      end
+      "reset": begin
+        test_masks();
+        test_counters(500);
+        register_reset();
+        test_reset_values("register reset");
+        quiet();
+        for (int i = 0; i < LBS_NUM_COUNTERS; i++) check_counter(i);
+        test_counters(500);
+      end
+      default: begin
+        test_masks();
+        test_status();
+        test_commands();
+        test_tables();
+        test_switch();
+        test_counters(2000);
+        test_irq();
+      end
+    endcase
+
+    quiet();
+    $display("%s: %0d checks", test_name, checks);
+    if (checks < 100) fail("too few checks ran");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

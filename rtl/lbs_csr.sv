@@ -1,0 +1,584 @@
+// APB4 register block: configuration, commands, table loading, status, counters and the
+// interrupt line. Accesses complete without wait states, except that pready stays low in reset
+// and while the block is isolated. Read data is registered in the cycles before the access phase,
+// and writes take effect at the end of the access phase, where refused ones get PSLVERR.
+module lbs_csr
+  import lbs_pkg::*;
+  import lbs_reg_pkg::*;
+#(
+    parameter lbs_cfg_t CFG         = LBS_CFG_DEFAULT,
+    parameter type      ctrl_t      = lbs_ctrl_t,
+    parameter type      tbl_wr_t    = lbs_tbl_wr_t,
+    parameter type      time_t      = lbs_time_t,
+    parameter type      pack_ev_t   = lbs_pack_ev_t,
+    parameter type      voq_ev_t    = lbs_voq_ev_t,
+    parameter type      sched_ev_t  = lbs_sched_ev_t,
+    parameter type      tx_ev_t     = lbs_tx_ev_t,
+    parameter type      rx_ev_t     = lbs_rx_ev_t,
+    parameter type      mid_ev_t    = lbs_mid_ev_t,
+    parameter type      timer_ev_t  = lbs_timer_ev_t,
+    parameter type      reasm_ev_t  = lbs_reasm_ev_t,
+    parameter type      egress_ev_t = lbs_egress_ev_t
+) (
+    input  logic                                  clk,
+    input  logic                                  preset_n,
+    input  logic                                  iso,
+    input  logic            [ LBS_APB_ADDR_W-1:0] paddr,
+    input  logic                                  psel,
+    input  logic                                  penable,
+    input  logic                                  pwrite,
+    input  logic            [ LBS_APB_DATA_W-1:0] pwdata,
+    input  logic            [                3:0] pstrb,
+    input  logic            [                2:0] pprot,
+    output logic            [ LBS_APB_DATA_W-1:0] prdata,
+    output logic                                  pready,
+    output logic                                  pslverr,
+    output ctrl_t                                 ctrl,
+    output logic                                  tbl_wr_valid,
+    output tbl_wr_t                               tbl_wr,
+    input  logic                                  active_table,
+    input  logic                                  active_valid,
+    input  pack_ev_t                              pack_ev,
+    input  voq_ev_t                               voq_ev,
+    input  sched_ev_t                             sched_ev,
+    input  tx_ev_t                                tx_ev,
+    input  rx_ev_t                                rx_ev,
+    input  mid_ev_t                               mid_ev,
+    input  timer_ev_t                             timer_ev,
+    input  reasm_ev_t                             reasm_ev,
+    input  egress_ev_t                            egress_ev,
+    input  time_t                                 slot_time,
+    input  lbs_peer_state_e                       peer_state  [LBS_MAX_NODES],
+    input  logic            [  LBS_MAX_NODES-1:0] fence_vec,
+    input  logic            [ LBS_CELL_CNT_W-1:0] voq_free,
+    input  logic            [LBS_CHUNK_PTR_W-1:0] egress_free,
+    input  logic                                  init_done,
+    output logic                                  irq
+);
+
+  typedef logic [31:0] word_t;
+
+  localparam int unsigned CounterIndexW = $clog2(LBS_NUM_COUNTERS);
+  localparam int unsigned NodeMask = CFG.nodes - 1;
+  localparam logic [15:0] CounterEnd = LBS_CNT_BASE + 16'(4 * LBS_NUM_COUNTERS);
+  localparam logic [15:0] TableWindow = 16'(4 * CFG.max_frame);
+
+  // Insert a field into a word
+  function automatic word_t field(int unsigned lsb, int unsigned width, word_t value);
+    word_t mask;
+    mask = (width >= 32) ? '1 : ((word_t'(1) << width) - 1);
+    return (value & mask) << lsb;
+  endfunction
+
+  // Take a field out of a word
+  function automatic word_t get(word_t word, int unsigned lsb, int unsigned width);
+    word_t mask;
+    mask = (width >= 32) ? '1 : ((word_t'(1) << width) - 1);
+    return (word >> lsb) & mask;
+  endfunction
+
+  // Byte lanes of a write
+  function automatic word_t merge(word_t old, word_t data, logic [3:0] strobe);
+    word_t result;
+    for (int unsigned b = 0; b < 4; b++) begin
+      result[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------------------------
+
+  logic                      active_q;
+  logic                      access;
+  logic                      write;
+  logic                      aligned;
+  logic                      counter_hit;
+  logic                      table_hit;
+  logic                      table_sel;
+  logic  [    LBS_POS_W-1:0] table_pos;
+  logic                      reg_hit;
+  logic                      mapped;
+  logic  [CounterIndexW-1:0] counter_index;
+  logic                      refused;
+  logic                      write_ok;
+  logic                      arm_request;
+  logic                      arm_ok;
+  logic  [  LBS_FRAME_W-1:0] switch_frame_q;
+  logic  [   LBS_FLEN_W-1:0] switch_len_q;
+  logic                      dp_command;
+  word_t                     frame_ahead;
+  word_t                     arm_len;
+  word_t                     write_word;
+
+  assign pready = active_q && !iso;
+  assign access = psel && penable && pready;
+  assign write = access && pwrite;
+  assign aligned = paddr[1:0] == 2'b00;
+
+  assign counter_hit = aligned && (paddr >= LBS_CNT_BASE) && (paddr < CounterEnd);
+  assign counter_index = CounterIndexW'((paddr - LBS_CNT_BASE) >> 2);
+
+  // Table windows, one word per frame position
+  always_comb begin
+    table_hit = 1'b0;
+    table_sel = 1'b0;
+    if (aligned && (paddr >= LBS_TABLE0_BASE) && (paddr < LBS_TABLE0_BASE + TableWindow)) begin
+      table_hit = 1'b1;
+    end
+    if (aligned && (paddr >= LBS_TABLE1_BASE) && (paddr < LBS_TABLE1_BASE + TableWindow)) begin
+      table_hit = 1'b1;
+      table_sel = 1'b1;
+    end
+  end
+
+  assign table_pos = LBS_POS_W'((paddr - (table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE)) >> 2);
+
+  always_comb begin
+    case (paddr)
+      LBS_REG_ID, LBS_REG_BUILD, LBS_REG_BUILD_VOQ, LBS_REG_BUILD_FRAME, LBS_REG_BUILD_EGRESS,
+      LBS_REG_CTRL, LBS_REG_NODE_ID, LBS_REG_LAMBDA, LBS_REG_COLD_FRAME, LBS_REG_SWITCH_FRAME,
+      LBS_REG_SWITCH_CFG, LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG, LBS_REG_TABLE_STATUS,
+      LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
+      LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7, LBS_REG_RESERVE, LBS_REG_FLUSH_TIMEOUT,
+      LBS_REG_MAX_PKT, LBS_REG_CLASS_STRICT, LBS_REG_QUANTUM_LO, LBS_REG_QUANTUM_HI,
+      LBS_REG_VOQ_FLUSH, LBS_REG_FENCE_SET, LBS_REG_FENCE_CLEAR, LBS_REG_COUNTER_CLEAR,
+      LBS_REG_IRQ_STATUS, LBS_REG_IRQ_ENABLE, LBS_REG_NODE_STATUS, LBS_REG_SLOT_LO,
+      LBS_REG_SLOT_HI, LBS_REG_FRAME, LBS_REG_POS_EPOCH, LBS_REG_PEER_UP, LBS_REG_PEER_JOINING,
+      LBS_REG_PEER_DOWN, LBS_REG_FENCE_VEC, LBS_REG_VOQ_FREE, LBS_REG_EGRESS_FREE:
+      reg_hit = 1'b1;
+      default: reg_hit = 1'b0;
+    endcase
+  end
+
+  assign mapped = reg_hit || counter_hit || table_hit;
+
+  // Register value after a write with byte strobes
+  assign write_word = merge(reg_word(paddr), pwdata, pstrb);
+
+  // ---------------------------------------------------------------------------------------------
+  // Refused writes
+  // ---------------------------------------------------------------------------------------------
+
+  // A switch may be armed in service, with no switch pending here or in the datapath, for a frame
+  // length that is a multiple of N within the build's range, and at least two frames ahead.
+  // ARMED reads the datapath's pending switch, so an arm needs its own byte lane written.
+  assign arm_request = (paddr == LBS_REG_SWITCH_CFG) && pstrb[LBS_SWITCH_CFG_ARMED_LSB/8] &&
+      pwdata[LBS_SWITCH_CFG_ARMED_LSB];
+  assign arm_len = get(
+      merge(
+          word_t'(switch_len_q) << LBS_SWITCH_CFG_LEN_LSB, pwdata, pstrb
+      ),
+      LBS_SWITCH_CFG_LEN_LSB,
+      LBS_SWITCH_CFG_LEN_W
+  );
+  assign frame_ahead = word_t'(switch_frame_q) - word_t'(slot_time.frame);
+  assign arm_ok = init_done && (slot_time.node_state == LBS_NODE_IN_SERVICE) &&
+      !slot_time.switch_armed && !ctrl.switch_armed && ((arm_len & NodeMask) == 0) &&
+      (arm_len >= CFG.nodes) && (arm_len <= CFG.max_frame) && (frame_ahead >= 2) &&
+      !frame_ahead[31];
+
+  assign dp_command = (paddr == LBS_REG_VOQ_FLUSH) || (paddr == LBS_REG_FENCE_SET) ||
+      (paddr == LBS_REG_FENCE_CLEAR);
+
+  assign refused = write && ((table_hit && active_valid && (table_sel == active_table)) ||
+                             (dp_command && !init_done) || (arm_request && !arm_ok));
+
+  assign write_ok = write && mapped && !refused;
+  assign pslverr = access && (!mapped || refused);
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+
+  logic [LBS_EPOCH_W-1:0] switch_epoch_q;
+  logic switch_taken_q;
+  logic [LBS_NUM_CAUSES-1:0] irq_status_q;
+  logic [LBS_NUM_CAUSES-1:0] irq_enable_q;
+  logic [LBS_NUM_CAUSES-1:0] cause;
+  logic counter_clear;
+  logic [15:0] slot_high_q;
+  word_t prdata_q;
+  word_t read_word;
+  word_t counter_value;
+
+  // The counter clear is registered once more inside the counter block
+  assign counter_clear = write_ok && (paddr == LBS_REG_COUNTER_CLEAR) &&
+      pwdata[LBS_COUNTER_CLEAR_CLEAR_LSB];
+
+  always_ff @(posedge clk or negedge preset_n) begin
+    if (!preset_n) begin
+      active_q <= 1'b0;
+      ctrl <= '0;
+      ctrl.lambda <= LBS_LAMBDA_W'(get(LBS_RST_LAMBDA, LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W));
+      ctrl.cold_frame_len <= LBS_FLEN_W'(get(
+          LBS_RST_COLD_FRAME, LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W
+      ));
+      ctrl.cold_epoch <= LBS_EPOCH_W'(get(
+          LBS_RST_COLD_FRAME, LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W
+      ));
+      for (int unsigned c = 0; c < LBS_MAX_CLASSES; c++) begin
+        ctrl.class_thresh[c] <= LBS_THRESH_W'(get(
+            LBS_RST_THRESH0, LBS_THRESH0_CELLS_LSB, LBS_THRESH0_CELLS_W
+        ));
+        ctrl.class_quantum[c] <= LBS_QUANTUM_W'(get(
+            LBS_RST_QUANTUM_LO, LBS_QUANTUM_LO_Q0_LSB, LBS_QUANTUM_LO_Q0_W
+        ));
+      end
+      ctrl.reserve_cells <= LBS_THRESH_W'(get(
+          LBS_RST_RESERVE, LBS_RESERVE_CELLS_LSB, LBS_RESERVE_CELLS_W
+      ));
+      ctrl.flush_timeout <= LBS_TIMEOUT_W'(get(
+          LBS_RST_FLUSH_TIMEOUT, LBS_FLUSH_TIMEOUT_CYCLES_LSB, LBS_FLUSH_TIMEOUT_CYCLES_W
+      ));
+      ctrl.max_pkt_bytes <= LBS_PKT_LEN_W'(CFG.max_packet);
+      switch_len_q <= '0;
+      switch_epoch_q <= '0;
+      switch_frame_q <= '0;
+      switch_taken_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq <= 1'b0;
+      tbl_wr_valid <= 1'b0;
+      tbl_wr <= '0;
+    end else begin
+      active_q <= 1'b1;
+
+      // Command pulses last one cycle
+      ctrl.voq_flush <= 1'b0;
+      ctrl.fence_set <= '0;
+      ctrl.fence_clear <= '0;
+      tbl_wr_valid <= 1'b0;
+
+      if (write_ok) begin
+        case (paddr)
+          LBS_REG_CTRL: begin
+            ctrl.enable <= write_word[LBS_CTRL_ENABLE_LSB];
+            ctrl.master_start <= write_word[LBS_CTRL_MASTER_LSB];
+          end
+          LBS_REG_NODE_ID: begin
+            ctrl.node_id <= LBS_NODE_W'(get(write_word, LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W));
+          end
+          LBS_REG_LAMBDA: begin
+            ctrl.lambda <= LBS_LAMBDA_W'(get(write_word, LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W));
+          end
+          LBS_REG_COLD_FRAME: begin
+            ctrl.cold_frame_len <= LBS_FLEN_W'(get(
+                write_word, LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W
+            ));
+            ctrl.cold_epoch <= LBS_EPOCH_W'(get(
+                write_word, LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W
+            ));
+          end
+          LBS_REG_SWITCH_FRAME: begin
+            switch_frame_q <= write_word;
+          end
+          LBS_REG_SWITCH_CFG: begin
+            switch_len_q <= LBS_FLEN_W'(arm_len);
+            switch_epoch_q <= LBS_EPOCH_W'(get(
+                write_word, LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W
+            ));
+          end
+          LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
+            ctrl.tbl_epoch[paddr==LBS_REG_TABLE1_CFG] <= LBS_EPOCH_W'(get(
+                write_word, LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W
+            ));
+            ctrl.tbl_ready[paddr==LBS_REG_TABLE1_CFG] <= write_word[LBS_TABLE0_CFG_READY_LSB];
+          end
+          LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
+          LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7: begin
+            ctrl.class_thresh[3'((paddr-LBS_REG_THRESH0)>>2)] <=
+                LBS_THRESH_W'(get(write_word, LBS_THRESH0_CELLS_LSB, LBS_THRESH0_CELLS_W));
+          end
+          LBS_REG_RESERVE: begin
+            ctrl.reserve_cells <=
+                LBS_THRESH_W'(get(write_word, LBS_RESERVE_CELLS_LSB, LBS_RESERVE_CELLS_W));
+          end
+          LBS_REG_FLUSH_TIMEOUT: begin
+            ctrl.flush_timeout <= LBS_TIMEOUT_W
+                '(get(write_word, LBS_FLUSH_TIMEOUT_CYCLES_LSB, LBS_FLUSH_TIMEOUT_CYCLES_W));
+          end
+          LBS_REG_MAX_PKT: begin
+            ctrl.max_pkt_bytes <=
+                LBS_PKT_LEN_W'(get(write_word, LBS_MAX_PKT_BYTES_LSB, LBS_MAX_PKT_BYTES_W));
+          end
+          LBS_REG_CLASS_STRICT: begin
+            ctrl.class_strict <= LBS_MAX_CLASSES
+                '(get(write_word, LBS_CLASS_STRICT_MASK_LSB, LBS_CLASS_STRICT_MASK_W));
+          end
+          LBS_REG_QUANTUM_LO, LBS_REG_QUANTUM_HI: begin
+            for (int unsigned c = 0; c < 4; c++) begin
+              ctrl.class_quantum[4*(paddr==LBS_REG_QUANTUM_HI)+c] <= write_word[8*c+:8];
+            end
+          end
+          LBS_REG_VOQ_FLUSH: begin
+            ctrl.voq_flush <= 1'b1;
+            ctrl.voq_flush_dst <= LBS_NODE_W'(pwdata);
+          end
+          LBS_REG_FENCE_SET: begin
+            ctrl.fence_set <= pwdata;
+          end
+          LBS_REG_FENCE_CLEAR: begin
+            ctrl.fence_clear <= pwdata;
+          end
+          LBS_REG_IRQ_ENABLE: begin
+            irq_enable_q <= LBS_NUM_CAUSES'(write_word);
+          end
+          default: ;
+        endcase
+
+        // Table entries go to the schedule table one cycle later
+        if (table_hit) begin
+          tbl_wr_valid <= 1'b1;
+          tbl_wr.table_sel <= table_sel;
+          tbl_wr.addr <= table_pos;
+          tbl_wr.entry.valid <= pwdata[LBS_TABLE_VALID_LSB];
+          tbl_wr.entry.out <= LBS_NODE_W'(get(pwdata, LBS_TABLE_OUT_LSB, LBS_TABLE_OUT_W));
+        end
+      end
+
+      // The switch fields reach the datapath only with an accepted arm. The arm stays up until
+      // the datapath has taken it and finished with it, so that a lone change of the fields is
+      // never seen as a new switch; a datapath reset drops it.
+      if (write_ok && arm_request) begin
+        ctrl.switch_armed <= 1'b1;
+        ctrl.switch_frame <= switch_frame_q;
+        ctrl.switch_epoch <= LBS_EPOCH_W'(get(
+            write_word, LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W
+        ));
+        ctrl.switch_len <= LBS_FLEN_W'(arm_len);
+        switch_taken_q <= 1'b0;
+      end else if (!init_done) begin
+        ctrl.switch_armed <= 1'b0;
+        switch_taken_q <= 1'b0;
+      end else if (ctrl.switch_armed && slot_time.switch_armed) begin
+        switch_taken_q <= 1'b1;
+      end else if (switch_taken_q && !slot_time.switch_armed) begin
+        ctrl.switch_armed <= 1'b0;
+        switch_taken_q <= 1'b0;
+      end
+
+      // A master bit left set while in service would make the node restart the time base after
+      // its next reset, so it clears whenever the node is in service
+      if (slot_time.node_state == LBS_NODE_IN_SERVICE) begin
+        ctrl.master_start <= 1'b0;
+      end
+
+      // Interrupts: a cause that meets its clear stays pending
+      irq_status_q <= (irq_status_q & ~((write_ok && (paddr == LBS_REG_IRQ_STATUS)) ?
+          LBS_NUM_CAUSES'(pwdata) : '0)) | cause;
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic word_t peer_vector(lbs_peer_state_e state);
+    word_t vector;
+    vector = '0;
+    for (int unsigned p = 0; p < CFG.nodes; p++) begin
+      vector[p] = peer_state[p] == state;
+    end
+    return vector;
+  endfunction
+
+  // Current value of a register, as read and as the base of a partial write
+  function automatic word_t reg_word(logic [15:0] address);
+    word_t value;
+    value = '0;
+    case (address)
+      LBS_REG_ID: value = LBS_RST_ID;
+      LBS_REG_BUILD: begin
+        value = field(LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes) |
+            field(LBS_BUILD_CLASSES_LSB, LBS_BUILD_CLASSES_W, CFG.classes) |
+            field(LBS_BUILD_SECDED_LSB, LBS_BUILD_SECDED_W, word_t'(CFG.secded)) |
+            field(LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, word_t'(CFG.packing));
+      end
+      LBS_REG_BUILD_VOQ:
+      value = field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
+      LBS_REG_BUILD_FRAME:
+      value = field(LBS_BUILD_FRAME_SLOTS_LSB, LBS_BUILD_FRAME_SLOTS_W, CFG.max_frame);
+      LBS_REG_BUILD_EGRESS:
+      value = field(LBS_BUILD_EGRESS_CHUNKS_LSB, LBS_BUILD_EGRESS_CHUNKS_W, CFG.egress_chunks);
+      LBS_REG_CTRL: begin
+        value = field(LBS_CTRL_ENABLE_LSB, LBS_CTRL_ENABLE_W, word_t'(ctrl.enable)) |
+            field(LBS_CTRL_MASTER_LSB, LBS_CTRL_MASTER_W, word_t'(ctrl.master_start));
+      end
+      LBS_REG_NODE_ID: value = field(LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W, word_t'(ctrl.node_id));
+      LBS_REG_LAMBDA: value = field(LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W, word_t'(ctrl.lambda));
+      LBS_REG_COLD_FRAME: begin
+        value = field(LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W, word_t'(ctrl.cold_frame_len)) |
+            field(LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W, word_t'(ctrl.cold_epoch));
+      end
+      LBS_REG_SWITCH_FRAME: value = switch_frame_q;
+      LBS_REG_SWITCH_CFG: begin
+        value = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, word_t'(switch_len_q)) | field(
+            LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, word_t'(switch_epoch_q)) | field(
+            LBS_SWITCH_CFG_ARMED_LSB, LBS_SWITCH_CFG_ARMED_W, word_t'(slot_time.switch_armed));
+      end
+      LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
+        value = field(
+            LBS_TABLE0_CFG_EPOCH_LSB,
+            LBS_TABLE0_CFG_EPOCH_W,
+            word_t'(ctrl.tbl_epoch[address==LBS_REG_TABLE1_CFG])
+        ) | field(
+            LBS_TABLE0_CFG_READY_LSB,
+            LBS_TABLE0_CFG_READY_W,
+            word_t'(ctrl.tbl_ready[address==LBS_REG_TABLE1_CFG])
+        );
+      end
+      LBS_REG_TABLE_STATUS: begin
+        value = field(
+            LBS_TABLE_STATUS_ACTIVE_LSB, LBS_TABLE_STATUS_ACTIVE_W, word_t'(active_table)
+        ) | field(
+            LBS_TABLE_STATUS_ACTIVE_VALID_LSB,
+            LBS_TABLE_STATUS_ACTIVE_VALID_W,
+            word_t'(active_valid)
+        ) | field(
+            LBS_TABLE_STATUS_EPOCH_LSB, LBS_TABLE_STATUS_EPOCH_W, word_t'(slot_time.epoch)
+        ) | field(
+            LBS_TABLE_STATUS_FRAME_LEN_LSB,
+            LBS_TABLE_STATUS_FRAME_LEN_W,
+            word_t'(slot_time.frame_len)
+        );
+      end
+      LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
+      LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7:
+      value = word_t'(ctrl.class_thresh[3'((address-LBS_REG_THRESH0)>>2)]);
+      LBS_REG_RESERVE: value = word_t'(ctrl.reserve_cells);
+      LBS_REG_FLUSH_TIMEOUT: value = word_t'(ctrl.flush_timeout);
+      LBS_REG_MAX_PKT: value = word_t'(ctrl.max_pkt_bytes);
+      LBS_REG_CLASS_STRICT: value = word_t'(ctrl.class_strict);
+      LBS_REG_QUANTUM_LO:
+      value = {
+        ctrl.class_quantum[3], ctrl.class_quantum[2], ctrl.class_quantum[1], ctrl.class_quantum[0]
+      };
+      LBS_REG_QUANTUM_HI:
+      value = {
+        ctrl.class_quantum[7], ctrl.class_quantum[6], ctrl.class_quantum[5], ctrl.class_quantum[4]
+      };
+      LBS_REG_IRQ_STATUS: value = word_t'(irq_status_q);
+      LBS_REG_IRQ_ENABLE: value = word_t'(irq_enable_q);
+      LBS_REG_NODE_STATUS: begin
+        value = field(
+            LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(slot_time.node_state)
+        ) | field(
+            LBS_NODE_STATUS_LOCKED_LSB, LBS_NODE_STATUS_LOCKED_W, word_t'(slot_time.locked)
+        ) | field(
+            LBS_NODE_STATUS_TX_ENABLE_LSB, LBS_NODE_STATUS_TX_ENABLE_W, word_t'(slot_time.tx_enable)
+        ) | field(
+            LBS_NODE_STATUS_INPUT_ENABLE_LSB,
+            LBS_NODE_STATUS_INPUT_ENABLE_W,
+            word_t'(slot_time.input_enable)
+        ) | field(
+            LBS_NODE_STATUS_INIT_DONE_LSB, LBS_NODE_STATUS_INIT_DONE_W, word_t'(init_done)
+        );
+      end
+      LBS_REG_SLOT_LO: value = slot_time.slot[31:0];
+      LBS_REG_SLOT_HI: value = word_t'(slot_high_q);
+      LBS_REG_FRAME: value = word_t'(slot_time.frame);
+      LBS_REG_POS_EPOCH: begin
+        value = field(LBS_POS_EPOCH_POS_LSB, LBS_POS_EPOCH_POS_W, word_t'(slot_time.pos)) |
+            field(LBS_POS_EPOCH_EPOCH_LSB, LBS_POS_EPOCH_EPOCH_W, word_t'(slot_time.epoch)) |
+            field(LBS_POS_EPOCH_PREV_EPOCH_LSB, LBS_POS_EPOCH_PREV_EPOCH_W,
+                  word_t'(slot_time.prev_epoch));
+      end
+      LBS_REG_PEER_UP: value = peer_vector(LBS_PEER_UP);
+      LBS_REG_PEER_JOINING: value = peer_vector(LBS_PEER_JOINING);
+      LBS_REG_PEER_DOWN: value = peer_vector(LBS_PEER_DOWN);
+      LBS_REG_FENCE_VEC: value = word_t'(fence_vec) & field(0, CFG.nodes, '1);
+      LBS_REG_VOQ_FREE: value = word_t'(voq_free);
+      LBS_REG_EGRESS_FREE: value = word_t'(egress_free);
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  assign read_word = counter_hit ? counter_value : reg_word(paddr);
+
+  // Read data and the high slot word are taken in the cycles before the access phase ends
+  always_ff @(posedge clk or negedge preset_n) begin
+    if (!preset_n) begin
+      prdata_q    <= '0;
+      slot_high_q <= '0;
+    end else if (psel && !access) begin
+      prdata_q <= mapped && !pwrite ? read_word : '0;
+      if (paddr == LBS_REG_SLOT_LO) begin
+        slot_high_q <= slot_time.slot[47:32];
+      end
+    end
+  end
+
+  assign prdata = prdata_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Counters and causes
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_csr_counters #(
+      .pack_ev_t  (pack_ev_t),
+      .voq_ev_t   (voq_ev_t),
+      .sched_ev_t (sched_ev_t),
+      .tx_ev_t    (tx_ev_t),
+      .rx_ev_t    (rx_ev_t),
+      .mid_ev_t   (mid_ev_t),
+      .timer_ev_t (timer_ev_t),
+      .reasm_ev_t (reasm_ev_t),
+      .egress_ev_t(egress_ev_t)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (preset_n),
+      .pack_ev      (pack_ev),
+      .voq_ev       (voq_ev),
+      .sched_ev     (sched_ev),
+      .tx_ev        (tx_ev),
+      .rx_ev        (rx_ev),
+      .mid_ev       (mid_ev),
+      .timer_ev     (timer_ev),
+      .reasm_ev     (reasm_ev),
+      .egress_ev    (egress_ev),
+      .write_refused(refused),
+      .clear        (counter_clear),
+      .read_index   (counter_index),
+      .read_value   (counter_value),
+      .cause        (cause)
+  );
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot, slot_time};
+
+`ifndef SYNTHESIS
+  // APB: address, direction and data hold from setup to the end of the access
+  assert property (@(posedge clk) disable iff (!preset_n)
+      psel && !(penable && pready) |=> psel && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ))
+  else $error("APB request changed or withdrawn before it completed");
+
+  assert property (@(posedge clk) disable iff (!preset_n) penable |-> psel)
+  else $error("APB penable without psel");
+
+  assert property (@(posedge clk) disable iff (!preset_n) psel && !penable |=> penable)
+  else $error("APB setup phase not followed by the access phase");
+
+  assert property (@(posedge clk) disable iff (!preset_n) iso |-> !pready)
+  else $error("pready high while isolated");
+
+  assert property (@(posedge clk) disable iff (!preset_n) !$isunknown({pready, pslverr, irq}))
+  else $error("APB response or irq unknown");
+
+  assert property (@(posedge clk) disable iff (!preset_n) $countones(
+      {ctrl.voq_flush, |ctrl.fence_set, |ctrl.fence_clear, tbl_wr_valid}
+  ) <= 1)
+  else $error("two commands from one access");
+
+  assert property (@(posedge clk) disable iff (!preset_n) refused |-> pslverr)
+  else $error("refused write answered without PSLVERR");
+`endif
+
+endmodule
