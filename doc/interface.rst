@@ -1,0 +1,1188 @@
+Interface specification
+=======================
+
+This is the specification of lbs_top, the Cuttyhunk-LBS endpoint, as it is seen at its ports and
+registers. It gives every number and rule that a reference model and the tests need, so that they
+can be written without reading the RTL. Where this text and the RTL disagree, this text decides
+which one is fixed. The architecture page explains the design and the reasons behind these rules.
+
+The block is built from one configuration struct (``lbs_cfg_t``). In the tables below *N* is the
+number of nodes (a power of two from 4 to 32), *C* the number of classes (1 or 8) and *T* the frame
+length in slots. Sizes are given for the default build, and the reduced builds scale them.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Ingress and egress follow AXI4-Stream and the register port
+follows APB4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The one clock, 425 MHz in the reference flow. Two cycles make a slot.
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset, active low. It resets every unit except the register file and the schedule
+       tables.
+   * - ``preset_n``
+     - in
+     - 1
+     - Register reset, active low. It resets the register file, the counters and the ready state of
+       the schedule tables.
+   * - ``s_axis_tdata``
+     - in
+     - 1024
+     - Ingress data. Byte *b* of a beat is ``tdata[8b+7:8b]`` and byte 0 comes first.
+   * - ``s_axis_tkeep``
+     - in
+     - 128
+     - Ingress byte enables, see `Ingress rules`_.
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a packet.
+   * - ``s_axis_tuser``
+     - in
+     - 8
+     - Destination node in bits 4:0 and class in bits 7:5, read on the first beat of a packet.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1, 1
+     - Ingress handshake.
+   * - ``m_axis_tdata``
+     - out
+     - 1024
+     - Egress data, same byte order as ingress.
+   * - ``m_axis_tkeep``
+     - out
+     - 128
+     - All ones on every beat but the last, which has bytes 0 to *n* − 1 set.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a packet.
+   * - ``m_axis_tuser``
+     - out
+     - 9
+     - Source node in bits 4:0, class in bits 7:5 and the error flag in bit 8, see `Egress`_.
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - Egress handshake. Egress honours ``tready`` and has no timeout.
+   * - ``fab_tx_data``
+     - out
+     - 2048
+     - Fabric transmit word, one cell per cycle, laid out as in `Cells`_.
+   * - ``fab_tx_valid``
+     - out
+     - 1
+     - A cell is on ``fab_tx_data``.
+   * - ``fab_tx_sos``
+     - out
+     - 1
+     - Slot start. High in the even cycle of every transmit slot while the node is syncing or in
+       service, low otherwise.
+   * - ``fab_rx_data``, ``fab_rx_valid``
+     - in
+     - 2048, 1
+     - Fabric receive word and its valid bit. The fabric never applies backpressure.
+   * - ``fab_rx_sos``
+     - in
+     - 1
+     - Slot-start marker from the fabric, high in the even cycle of every receive slot whether or not
+       a cell is valid.
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address. Registers are 32 bits wide and word aligned.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB control.
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB write data, byte strobes and protection (``pprot`` is ignored).
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB read data, ready and error.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled cause is pending.
+
+Ingress rules
+~~~~~~~~~~~~~
+
+A packet is one or more beats ending with ``tlast``. Every beat but the last must have all 128 bytes
+enabled, and the last beat must have bytes 0 to *n* − 1 enabled for some *n* from 1 to 128. A packet
+is at least 1 byte and at most ``MAX_PKT`` bytes long. ``tuser`` is read on the first beat only.
+With one class the class bits are ignored.
+
+A packet breaks these rules if its destination is *N* or more, if its class is *C* or more, or if a
+beat has a ``tkeep`` pattern other than the ones above. What happens then is given under
+`Admission`_.
+
+Fabric model
+~~~~~~~~~~~~
+
+Serializers, optics and the core are testbench models. The behavioural fabric delays every word by
+exactly λ slots (2λ cycles) and routes it by the slot in which it arrives. A word that node *i*
+drives in cycle *c* appears at node (*i* + *s*) mod *N* in cycle *c* + 2λ, where *s* is the receive
+slot number at cycle *c* + 2λ. Even cycles stay even. The fabric drives ``fab_rx_sos`` in the even
+cycle of every slot, and it never changes or reorders a word unless a test injects a fault.
+
+Cells
+-----
+
+A cell is 256 bytes, a 16-byte header in bits 127:0 of the word followed by 240 payload bytes.
+Payload byte *b* is at bits ``[128 + 8b + 7 : 128 + 8b]``. The same layout is used on both fabric
+ports, in the VOQ buffer and in the intermediate store.
+
+Header
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - is_data
+     - 1 for a data cell, 0 for a status cell.
+   * - 5:1
+     - src
+     - Node that made the cell. An intermediate never changes it.
+   * - 10:6
+     - dst
+     - Output node of a data cell. For a status cell, the node it is sent to.
+   * - 13:11
+     - cls
+     - Class of a data cell, 0 in a status cell and with one class.
+   * - 17:14
+     - epoch
+     - Data cell: the epoch of its match slot's frame. Status cell: the epoch in force at its
+       transmit slot, 0 while syncing.
+   * - 29:18
+     - mslot
+     - Data cell: bits 11:0 of its match slot *t*. Status cell: bits 11:0 of its transmit slot (of
+       the provisional count while the sender is syncing).
+   * - 41:30
+     - seq
+     - Per-flow sequence number (data cells), see `Sequence numbers and launch`_.
+   * - 47:42
+     - ends
+     - Number of packet ends in all earlier cells of the flow, modulo 64 (data cells).
+   * - 51:48
+     - fence_pair
+     - Pair *p* of peers named by this cell's fence report, see `Fence reports`_.
+   * - 53:52
+     - fence_bits
+     - Bit 0 is 1 if the sender holds peer 2\ *p* down, bit 1 the same for peer 2\ *p* + 1.
+   * - 61:54
+     - valid_bytes
+     - Payload bytes that carry data, 1 to 240 in a data cell, 0 in a status cell.
+   * - 62
+     - starts_pkt
+     - Payload byte 0 is the first byte of a packet.
+   * - 63
+     - aborted
+     - The packet ending at the last used end offset is aborted.
+   * - 95:64
+     - end_off[3:0]
+     - Four end offsets, ``end_off[n]`` in bits ``[71+8n : 64+8n]``. Each used entry is the payload
+       index (0 to 239) of the last byte of a packet ending in this cell. Used entries come first in
+       ascending order and unused ones are 8'hFF.
+   * - 127:96
+     - crc
+     - CRC-32 of the cell, bit 96 being its least significant bit.
+
+Fields that the table marks for data cells are zero in status cells, and the end offsets of a status
+cell are all 8'hFF. Payload bytes past ``valid_bytes`` are zero. When ``aborted`` is set, the last
+used end offset is ``valid_bytes`` − 1, because an abort closes the cell. A data cell's header field
+values satisfy valid_bytes ≥ end_off[last] + 1, and if ``aborted`` is set at least one end offset is
+used.
+
+The CRC uses the polynomial 0x04C11DB7, not reflected, with initial value and final XOR of all ones.
+It is computed over the whole 2,048-bit word with bits 127:96 taken as zero, starting with bit 2047
+and ending with bit 0. Taken as bytes, this is the CRC-32/BZIP2 of bytes 255, 254, ..., 0 of the
+word. The intermediate forwards a first-stage cell unchanged, so the CRC is checked end to end.
+
+Status-cell payload
+~~~~~~~~~~~~~~~~~~~
+
+A status cell carries its sender's view of the fabric in the low 273 bits of its payload. Payload
+bit *p* is bit 128 + *p* of the cell, and the rest of the payload is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Payload bits
+     - Field
+     - Meaning
+   * - 47:0
+     - slot
+     - Transmit slot of this cell.
+   * - 79:48
+     - frame
+     - Frame number of that slot.
+   * - 89:80
+     - pos
+     - Position of that slot within its frame.
+   * - 100:90
+     - frame_len
+     - Frame length *T* in force.
+   * - 104:101
+     - epoch
+     - Epoch in force.
+   * - 105
+     - switch_armed
+     - A switch is pending.
+   * - 137:106
+     - switch_frame
+     - Frame at which the pending switch takes effect.
+   * - 141:138
+     - switch_epoch
+     - Epoch of the pending switch.
+   * - 152:142
+     - switch_len
+     - Frame length of the pending switch.
+   * - 156:153
+     - prev_epoch
+     - Epoch in force before the last switch.
+   * - 204:157
+     - epoch_slot
+     - First slot of the epoch in force.
+   * - 206:205
+     - node_state
+     - 0 unlocked, 1 syncing, 2 in service.
+   * - 207
+     - reset_flag
+     - The sender's datapath was reset and it has not been in service since.
+   * - 208
+     - rejoin_valid
+     - The sender is returning to service and ``rejoin_frame`` is meaningful.
+   * - 240:209
+     - rejoin_frame
+     - Frame at which every node brings the sender up.
+   * - 272:241
+     - fence_vec
+     - Bit *p* is 1 when the sender holds peer *p* down.
+
+While the sender is syncing only ``node_state``, ``reset_flag`` and ``fence_vec`` are meaningful,
+and the other fields are zero.
+
+Slots, rounds, frames and the matching
+--------------------------------------
+
+Slot numbering
+~~~~~~~~~~~~~~
+
+A slot is two cycles. The even cycle carries a first-stage cell and the odd cycle a second-stage
+cell on both fabric ports. In slot *s* node *i* transmits to node (*i* + *s*) mod *N* and receives
+from node (*i* − *s*) mod *N*, and slots congruent to 0 modulo *N* connect a node to itself.
+
+Each node keeps a transmit slot count and a receive slot count whose slot boundaries coincide. The
+transmit count is λ ahead (``LAMBDA`` register, 1 in the testbench fabric), so a cell carries the
+same slot number at both ends of a hop. Slot numbers are 48 bits and frame numbers 32 bits. Both
+wrap, and every comparison between them is modular: *a* is at or after *b* when (*a* − *b*) modulo
+2\ :sup:`48` (or 2\ :sup:`32`) is less than half the range.
+
+A round is *N* consecutive slots starting at a multiple of *N*. A frame is *T* slots, where *T* is a
+multiple of *N* from *N* to the build's maximum (1,024 at full size), so a frame is a whole number
+of rounds. Frame 0 starts at slot 0 and every later frame starts where the previous one ends. The
+frame position of a slot is its offset from the start of its frame.
+
+Pipeline constants
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - E
+     - 2 slots
+     - From append to eligibility. A cell is eligible for match slot *t* if its append happened in
+       transmit slot *t* − E or earlier.
+   * - L
+     - 6 slots
+     - Launch lead, from the match slot to the earliest launch slot.
+   * - M
+     - 1 slot
+     - Receive-to-transmit latency of the intermediate in the cut-through case.
+   * - R
+     - 2 slots
+     - From arrival at the output to acceptance by reassembly.
+   * - λ
+     - ``LAMBDA``
+     - Fabric latency in slots, 1 to 15.
+   * - H
+     - L + N − 1 + λ + M
+     - Smallest delivery offset (39 at N = 32 and λ = 1).
+   * - D(k)
+     - H + ((k − H) mod N)
+     - Delivery offset of output *k*, the one value in [H, H + N − 1] congruent to *k* modulo *N*.
+
+The append of a cell is the cycle in which the cell buffer accepts it from the packer. The top-level
+testbench observes it on the ports ``enq_valid``, ``enq_ready`` and ``enq`` of the lbs_voq instance
+``u_voq`` in lbs_top. A cell closed by the ingress beat accepted in cycle *c* is offered there in
+cycle *c* + 4, one cycle later for every cycle in which the packer has to stand still, and is
+appended when the cell buffer takes it.
+
+The interleaved matching
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The schedule table row of node *i* gives, for each frame position, either no entry or one output
+*k*. For every match slot *t* the input stage reads the entry at the frame position of *t* and,
+unless it is masked (see `Class selection`_), serves one eligible cell of a queue for *k*. All cells
+of match slot *t* go through intermediate j(*t*) = (−*t*) mod *N*.
+
+1. Input *i* launches the cell of match slot *t* in the one slot *s*\ :sub:`1` in [*t* + L, *t* + L
+   + N − 1] with *s*\ :sub:`1` ≡ −*t* − *i* (mod *N*), in the even cycle.
+2. Intermediate j(*t*) receives it in receive slot *s*\ :sub:`1` and holds it.
+3. It sends the cell to output *k* in transmit slot *s*\ :sub:`2` = *t* + D(*k*), in the odd cycle.
+   When *s*\ :sub:`2` = *s*\ :sub:`1` + λ + M the cell is cut through without being stored.
+4. Output *k* receives it in the odd cycle of receive slot *t* + D(*k*), and reassembly accepts it
+   2R cycles after that cycle.
+
+From these rules follow the properties the tests check on every data cell:
+
+- A second-stage cell for output *k* with match slot *t* is received in slot *t* + D(*k*) exactly,
+  and it is the cell the shadow crossbar serves at *t*.
+- Launch to delivery takes *s*\ :sub:`2` − *s*\ :sub:`1` ≤ 2N − 2 + λ + M slot numbers, which is 2N
+  at λ = 1. In absolute time the second hop adds λ.
+- From append to acceptance a cell waits at most *T* + 2N − 1 slots plus E + L + 2λ + M + R − 1 (12
+  slots at λ = 1), provided that the pair (*i*, *k*) keeps to ψ\ :sub:`ik` cells in every window of
+  *T* slots and uses one class. With several classes the classes share the pair's entries, so a low
+  class can wait longer, and its delay is reported but not held to this bound.
+- A flow that stays backlogged is served exactly as many cells per frame as its row has entries for
+  its output, in every frame after the first, while nothing is masked.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Take *N* = 4, *T* = 8 and λ = 1. Then H = 6 + 3 + 1 + 1 = 11 and the delivery offsets are D(0) = 12,
+D(1) = 13, D(2) = 14 and D(3) = 11. Match slot *t* = 8 is position 0 of frame 1, and its
+intermediate is j(8) = 0. Say its matching is 0→1, 1→2, 2→0 and 3→3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Output
+     - Launch slot *s*\ :sub:`1`
+     - Drain slot *t* + D(*k*)
+     - Transit
+   * - 0
+     - 1
+     - 16
+     - 21
+     - 5
+   * - 1
+     - 2
+     - 15
+     - 22
+     - 7
+   * - 2
+     - 0
+     - 14
+     - 20
+     - 6
+   * - 3
+     - 3
+     - 17
+     - 19
+     - 2, cut through
+
+Every launch slot lies in [14, 17] and satisfies *i* + *s*\ :sub:`1` ≡ 0, so each cell reaches node
+0. Node 0 reaches output *k* when *s*\ :sub:`2` ≡ *k*, which the drain slots satisfy. Input 3's cell
+arrives in slot 17 and can leave in slot 17 + λ + M = 19, which is its drain slot, so it is cut
+through. The next match slot, 9, uses intermediate 3, and its cell for output 1 arrives at node 1 in
+slot 22, right after the cell of match slot 8. Input 0 launches its cell of match slot 9 in slot 15,
+one slot before its cell of match slot 8, which is why inputs keep a launch table.
+
+Input side
+----------
+
+Admission
+~~~~~~~~~
+
+Each packet is judged once, at its first beat, against the queue of its destination and class. The
+checks are made in this order, and the first that applies decides:
+
+1. Destination *N* or more, class *C* or more, or a broken ``tkeep`` on the first beat: the packet
+   is dropped whole and counted in ``CNT_MALFORMED``. This is the only case ``CNT_MALFORMED``
+   counts.
+2. The queue holds as many cells as the threshold of its class *c* (``THRESH0`` to ``THRESH7``) or
+   more: dropped whole, counted in ``CNT_DROP_THRESH``.
+3. Fewer than ``RESERVE`` cells are free in the cell buffer: dropped whole, counted in
+   ``CNT_DROP_RESERVE``.
+4. Otherwise the packet is accepted and counted in ``CNT_PKT_ACCEPTED``.
+
+A queue's occupancy counts the cells appended and not yet dequeued, and the free count the cells not
+allocated. The decision may use counts up to 4 cycles old, so a test treats a packet whose first
+beat falls within 4 cycles of a threshold crossing as free to go either way. A beat has a broken
+``tkeep`` when it is not the last beat and has fewer than 128 bytes, when its enabled bytes do not
+start at byte 0 or have a hole, or when none is enabled. ``MAX_PKT`` = 0, or a value above the
+build's largest packet, means the build's largest packet. A dropped packet's beats are still
+accepted on the port and discarded. An accepted packet is never cut short by the buffer, which is
+why ``RESERVE`` must be at least one maximum packet in cells (⌈``MAX_PKT`` / 240⌉ + 1).
+
+An accepted packet that later breaks a rule is aborted. The packer keeps its bytes up to and
+including the first byte that breaks the rule, puts an end with the ``aborted`` flag there, and
+discards the rest of the packet on the port. The breaking byte is the first byte past ``MAX_PKT`` or
+byte 0 of a later beat with a broken ``tkeep``, and both cases are counted in ``CNT_OVERSIZE``. The
+output discards an aborted packet and counts it in ``CNT_ABORTED``.
+
+Packing
+~~~~~~~
+
+The packer keeps at most one open cell per queue. An accepted packet's bytes are appended to its
+queue's open cell, or to a new cell if none is open, at byte granularity. A new cell starts with
+``starts_pkt`` set exactly when its byte 0 is the first byte of a packet. Each packet end is
+recorded in the next unused end offset.
+
+An open cell is closed and appended to its queue when any of these happens:
+
+- its 240th byte is written;
+- its fourth end is written;
+- an aborted end is written;
+- it has been open ``FLUSH_TIMEOUT`` cycles, counted from the cycle its first byte was written
+  (``FLUSH_TIMEOUT`` = 0 disables this);
+- packing is left out of the build and a packet ends.
+
+After a close the next byte of the queue starts a new cell. With packing left out of the build every
+packet starts a new cell, so no cell holds bytes of two packets. A beat usually closes at most one
+cell. When a beat fills a cell and its remaining bytes carry an aborted end, or a packet end without
+packing, it closes two. The full cell is offered first and the second one a cycle later, with
+``s_axis_tready`` low for that cycle.
+
+A cell closed by the timeout is offered to the cell buffer no earlier than ``FLUSH_TIMEOUT`` + 7
+cycles and no later than ``FLUSH_TIMEOUT`` + 2 · *N* · *C* + 8 cycles after the beat that wrote its
+first byte, while the cell buffer is ready. If a packet of that queue is arriving at the time, the
+upper bound counts from that packet's last beat. Each flush holds ``s_axis_tready`` low for one
+cycle. A flush and a packet's first beat on the same queue may happen in either order, and in both
+cases every byte is sent once and in order. Flushes are counted in ``CNT_CELL_FLUSHED``.
+
+Cell buffer and queues
+~~~~~~~~~~~~~~~~~~~~~~
+
+There is one queue per destination and class (*N* · *C* queues), each a FIFO of cells in the shared
+buffer. The banks and free lists inside lbs_voq are not visible at the ports, apart from the free
+count in ``VOQ_FREE``.
+
+Software can flush all queues of one destination with ``VOQ_FLUSH``. The flush takes effect in the
+second cycle after the register write, or as soon as a previous flush has finished (within *C* + 2
+cycles). It removes the cells appended at least two cycles before it takes effect, counting them in
+``CNT_FLUSHED`` and their packet ends in ``CNT_FLUSHED_PKTS``, and keeps later ones. Cells already
+dequeued are not affected. Ingress may stall for up to *C* + 3 cycles while the queues are emptied,
+and ``VOQ_FREE`` recovers the removed cells gradually. For each flushed queue the flow's next
+sequence number and end count are advanced by the number of cells and packet ends removed, so the
+output sees the flush as a gap and discards the packets concerned. If the number of removed cells is
+a multiple of 4,096, the sequence number is advanced by one more so that the gap cannot be hidden.
+
+Class selection
+~~~~~~~~~~~~~~~
+
+For match slot *t* the entry of the table in use gives an output *k*. The entry is masked, and
+nothing is served, when any of these holds:
+
+- the entry is not valid, or no table is in use for the frame of *t*;
+- the input role is disabled (the node has not reached its rejoin frame, see `Node states`_);
+- output *k* or intermediate j(*t*) is not up at this node (this node and its own role are always
+  up);
+- intermediate j(*t*) reports output *k* as down (see `Fence reports`_).
+
+Otherwise a class is chosen among the queues (*k*, *c*) that hold an eligible cell. Each class is
+either strict (its bit in ``CLASS_STRICT``) or weighted, with a quantum of cells per visit from
+``QUANTUM_LO`` and ``QUANTUM_HI``. For each output *k* the selector keeps a current class p(*k*),
+initially 0, and a remaining credit r(*k*), initially 0. Let S be the eligible strict classes and A
+the eligible weighted classes with a non-zero quantum.
+
+1. If S is not empty, the highest class number in S is served. Nothing else changes.
+2. Otherwise, if A is empty, nothing is served.
+3. Otherwise, if p(*k*) is in A and r(*k*) > 0, p(*k*) is served and r(*k*) drops by one.
+4. Otherwise p(*k*) becomes the first class of A after p(*k*) in increasing order, wrapping from 7
+   to 0 (p(*k*) itself comes last), r(*k*) becomes its quantum minus one, and it is served.
+
+Serving a class dequeues the head cell of its queue. A weighted class with quantum 0 is never
+served, and with one class in the build the only class is served whenever it has an eligible cell.
+
+Sequence numbers and launch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flow is a (source, destination, class) triple. Each flow of this node has a 12-bit sequence number
+and a 6-bit end count, both zero after a datapath reset. They are given to the served cells in match
+order. A cell gets the current values, and then the sequence number steps by one and the end count
+by the number of packet ends in the cell.
+
+The served cell waits in the launch table (2N entries, by *t* mod 2N) until its launch slot. If
+intermediate j(*t*) is not up at this node by then, or the node has left service, the cell is
+dropped, its buffer entry freed and the drop counted in ``CNT_TX_FENCED_DROP``. Its sequence number
+is used up, so the output sees a gap.
+
+Fabric side
+-----------
+
+Transmit
+~~~~~~~~
+
+In transmit slot *s* node *i* sends to peer *q* = (*i* + *s*) mod *N*. What it sends depends on its
+own state and on the state of *q* at this node.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Even cycle
+     - Odd cycle
+   * - Node unlocked
+     - nothing (``fab_tx_valid`` low)
+     - nothing
+   * - Node syncing
+     - syncing status cell, unless *q* is down
+     - syncing status cell, unless *q* is down
+   * - In service, *q* down
+     - nothing
+     - nothing
+   * - In service, *q* joining
+     - status cell
+     - status cell
+   * - In service, *q* up
+     - the first-stage cell whose launch slot is *s*, else a status cell
+     - the held cell for output *q* with drain slot *s*, else a status cell
+
+The node itself is always up, so in its own slot it sends to itself like to any up peer.
+
+Status cells
+~~~~~~~~~~~~
+
+A status cell has ``is_data`` = 0, ``src`` this node, ``dst`` = *q*, ``mslot`` the low bits of its
+transmit slot and the fence report of the slot in its header, and the payload described under
+`Status-cell payload`_. ``reset_flag`` is set from a datapath reset until the node next enters
+service. ``rejoin_valid`` and ``rejoin_frame`` are set from the slot in which the node enters
+service until its rejoin frame begins.
+
+Receive checks
+~~~~~~~~~~~~~~
+
+The receive slot *r* of a cell is the receive count in its cycle. The sender of a slot is *p* = (*i*
+− *r*) mod *N*. Every valid cell goes through these checks in order, and the first that fails
+decides:
+
+1. CRC. A cell with a bad CRC is dropped and counted in ``CNT_CRC_ERR_S1`` (even cycle) or
+   ``CNT_CRC_ERR_S2`` (odd cycle). Nothing else is learned from it.
+2. Connection. The cell must come from *p*. For a status cell or an even-cycle data cell ``src``
+   must equal *p*. For an odd-cycle data cell the intermediate of its match slot must be *p*, that
+   is (−``mslot``) mod *N* = *p*. A cell that passes checks 1 and 2 is a good cell and refreshes the
+   liveness of *p*. A cell that fails check 2 is dropped and counted in ``CNT_STAMP_ERR``.
+3. Stamp. Let *d* = (*r* − ``mslot``) mod 4096. A status cell from a node in service needs *d* = 0.
+   A status cell from a syncing node is not stamp-checked. An even-cycle data cell needs *d* in [L,
+   L + N − 1] and ``mslot`` ≡ −*i* (mod *N*). An odd-cycle data cell needs *d* = D(*i*). A cell that
+   fails is dropped and counted in ``CNT_STAMP_ERR``.
+4. Destination. An odd-cycle data cell or a status cell needs ``dst`` = *i*, and an even-cycle data
+   cell needs ``dst`` < *N*. Otherwise the cell is dropped and counted in ``CNT_DST_ERR``.
+5. Service. A data cell that arrives while this node is not in service is dropped and counted in
+   ``CNT_NOT_IN_SERVICE``.
+6. Epoch. The full match slot of a data cell is *t* = *r* − *d*. Its ``epoch`` must equal the epoch
+   in force at *t*, which is ``epoch`` if *t* is at or after the first slot of the epoch in force
+   and ``prev_epoch`` otherwise. A cell that fails is dropped and counted in ``CNT_EPOCH_ERR``.
+
+A cell that passes goes to the intermediate store (even cycle), to reassembly (odd cycle) or to the
+status logic (status cell). An unlocked node applies none of these checks, and a CRC-good status
+cell or even-cycle data cell only teaches it the slot phase. A syncing node knows its slot count
+only modulo *N*, so it applies checks 1, 2 and 4 (see `Node states`_).
+
+Intermediate store
+~~~~~~~~~~~~~~~~~~
+
+The store has 2N entries, one for each output *k* and each round parity *b* = ⌊*t* / *N*⌋ mod 2. A
+first-stage cell that passes the checks claims entry (*b*, ``dst``) for its match slot. Any later
+cell for the same output and match slot is a conflict. It is dropped and counted in
+``CNT_CONFLICT``, and the first cell is never overwritten. Conflicts are decided before the drops
+below. The two banks are enough because a cell always leaves λ slots before the cell of match slot
+*t* + 2N can arrive.
+
+A cell arriving in receive slot *a* with drain slot *t* + D(*k*) = *a* + λ + M is cut through, one
+with a later drain slot is stored, and it leaves in the odd cycle of its drain slot. Whether output
+*k* is up at this node is sampled one slot before the drain slot. If it is not, the cell is dropped
+and counted in ``CNT_MID_FENCED_DROP``. When the node leaves service, every held cell, and every
+cell that arrives while it is not in service, is dropped within 2N slots and counted in
+``CNT_STALE_DROP``.
+
+Node states
+~~~~~~~~~~~
+
+A node is unlocked, syncing or in service.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 44 24
+
+   * - From
+     - To
+     - Condition
+     - Bound
+   * - any
+     - unlocked
+     - Datapath reset, ``CTRL.ENABLE`` cleared, two consecutive receive slots with a missing or
+       misplaced marker, or the majority rule below
+     - nothing is sent from the next slot on
+   * - unlocked
+     - syncing
+     - ``CTRL.ENABLE`` is set, the quiet time after a datapath reset (2N + λ + 4 slots) has passed, a
+       marker has been seen in an even cycle, and a CRC-good status cell or even-cycle data cell has
+       given the slot phase (*r* ≡ *i* − ``src``)
+     - by the end of the slot after that cell
+   * - syncing
+     - in service
+     - At least *N* slots spent syncing, and a good status cell from a node in service, whose timing
+       fields are loaded (advanced by λ for the transmit count)
+     - by the end of the slot after that cell
+   * - syncing
+     - in service
+     - Timing master only, see cold start below
+     - 
+
+A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
+in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
+service or syncing is counted in ``CNT_LOCK_LOST``.
+
+Majority rule. A receive slot mismatches when one of its cells passes the CRC but fails the
+connection or stamp check. A node in service declares its own loss of alignment, counted in
+``CNT_MISALIGN``, when at least *N*/2 of the last *N* receive slots, not counting its own loopback
+slot, mismatch. Mismatches never change the state of a peer. If node *i* slips in slot *b* and the
+slot after the declaration brings a CRC-good cell, node *i* is syncing again by the end of receive
+slot *b* + *N*/2 + 2, which is within *N* slots of the slip. Each peer then misses at most one visit
+from it, so no peer times it out.
+
+On entering service the node loads the slot, frame, position, frame length, epoch, previous epoch,
+first slot of the epoch and pending switch from the status cell. It computes its rejoin frame
+
+    F = f + 3 + ⌈(λ + 16) / N⌉,
+
+where *f* is the frame of the slot in which it enters service. F starts at least 2N + λ + 17 slots
+later, so every peer receives the announcement in at least two rounds before it. The node's
+intermediate and output roles work from the moment it enters service, and its input role from the
+first slot of frame F. The entry to service is counted in ``CNT_IN_SERVICE``.
+
+Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
+yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
+sends syncing status cells in every slot. Its own cells come back to it in the slot that connects it
+to itself, and the first CRC-good cell it receives (its own or another node's) gives it the slot
+phase. At that slot its receive count takes the value (*i* − ``src``) mod *N*, and frame 0 is taken
+to start at slot 0. After *N* more slots without a status cell from a node in service, it enters
+service with the epoch and frame length of ``COLD_FRAME``, epoch 0 starting at slot 0 and no switch
+pending. If a status cell from a node in service comes first, it syncs to that like any other node.
+The other nodes learn the slot phase from the master's cells and their timing from its first status
+cells in service. ``CTRL.MASTER`` is cleared when the node first enters service by either path, and
+a node whose ``CTRL.MASTER`` is clear never originates timing.
+
+Peer states
+~~~~~~~~~~~
+
+For every other node *p* a node keeps a state (up, joining or down) and a heard flag. A good cell
+from *p* sets the heard flag and refreshes *p*'s liveness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - From
+     - To
+     - Condition
+   * - (reset)
+     - joining
+     - Datapath reset of this node. The heard flag is cleared.
+   * - up
+     - joining
+     - A good status cell from *p* in the syncing state.
+   * - joining
+     - up
+     - At the first slot of frame F, if a good status cell from *p* announced rejoin frame F before
+       it began. If *p* announced nothing, at the first frame start after a good cell from *p* in
+       service.
+   * - up, joining
+     - down
+     - The heard flag is set and no good cell has come from *p* for 2N receive slots.
+   * - any
+     - down
+     - ``FENCE_SET`` bit *p*.
+   * - down
+     - joining
+     - ``FENCE_CLEAR`` bit *p*. The heard flag is cleared.
+
+A joining peer whose heard flag is clear is never timed out. Once it has sent one good cell the
+timeout applies as for an up peer. If the last good cell from *p* came in receive slot *g*, *p* is
+declared down by the end of receive slot *g* + 2N + 1, and from then on ``fab_tx_valid`` is low in
+every cycle toward *p*. This is within 2N + 2 slots of the last good cell. Each declaration is
+counted in ``CNT_PEER_DOWN`` and each move to up in ``CNT_PEER_UP``.
+
+While the node itself is not in service the peer states do not change and no timeout runs. When it
+leaves service every up peer becomes joining with its heard flag kept, and when it enters service
+every liveness timer restarts from that slot.
+
+A down peer gets no cell of any kind, its cells wait in their queues, and the intermediate drops
+held cells for it. Good cells from a down peer are still received and checked, and they do not
+change its state.
+
+Reset flag and purge. When a good status cell with ``reset_flag`` set comes from *p*, and the last
+good status cell before it from *p* had the flag clear (or none has come since this node's own
+reset), reassembly purges every context of source *p* (see `Reassembly`_). Because of the quiet time
+after a reset, every cell that *p* launched before its reset has arrived by then.
+
+Fence reports
+~~~~~~~~~~~~~
+
+A node's fence vector has bit *p* set while it holds peer *p* down. Every header of a cell that the
+node originates (first-stage data cells and status cells) reports two entries of it. In transmit
+slot *s* it reports pair *p* = ⌊*s* / *N*⌋ mod (*N* / 2) in ``fence_pair``, with the bits of peers
+2\ *p* and 2\ *p* + 1 in ``fence_bits``. A status cell also carries the whole vector. Second-stage
+cells carry the report of their source, which is not used.
+
+Each node keeps the latest report it has received from every intermediate about every output. A good
+status cell or even-cycle data cell from *j* updates the two entries it names, and a good status
+cell from *j* in service updates all of them. An input masks schedule entry (*t*, *k*) while j(*t*)
+reports *k* down. Every sender reaches every peer with an even-cycle cell once per round, so a
+report reaches every peer within *N* / 2 rounds. Cells sent toward a fenced output before it arrives
+are dropped at the intermediate and counted there.
+
+Output side
+-----------
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly keeps one context for each source and class. A context is in one of four states: no
+baseline, idle (the next byte starts a packet), in packet, or hunting (skipping the rest of a packet
+whose start was not seen). It also holds the expected sequence number and end count and the packet
+bytes gathered so far.
+
+A cell's payload is cut at its used end offsets. Bytes up to and including an end belong to one
+packet, and bytes after the last end continue into the flow's next cell. An in-order cell (sequence
+number and end count as expected) is handled as follows:
+
+- In packet with ``starts_pkt`` clear, or idle with ``starts_pkt`` set: the bytes extend the partial
+  packet or start new ones as cut.
+- Idle with ``starts_pkt`` clear, or in packet with ``starts_pkt`` set: ``CNT_PURGED`` counts one.
+  The partial packet, if any, is discarded, and the context hunts if the cell does not start a
+  packet.
+- Hunting: the bytes up to the first end are skipped and the rest are cut as usual. A cell without
+  an end is skipped whole and the context keeps hunting. A cell with ``starts_pkt`` set ends the
+  hunt at its byte 0, and nothing of it is skipped.
+
+A packet whose last end carries ``aborted`` is discarded and counted in ``CNT_ABORTED``. Every other
+packet that completes is passed to egress and counted in ``CNT_PKT_DONE``.
+
+After a datapath reset, a purge of its source and a double-bit error in its control word, a context
+has no baseline. Its next cell sets the expected sequence number to ``seq`` + 1 and the expected end
+count to ``ends`` plus the cell's ends, and no gap is counted. If that cell does not start a packet,
+the bytes up to its first end are skipped and counted once in ``CNT_PURGED``.
+
+Gap. A cell whose sequence number differs from the expected one shows a gap. Reassembly counts one
+in ``CNT_GAP``, adds *g* = (``seq`` − expected) mod 4096 to ``CNT_LOST_CELLS`` and discards the
+partial packet. With δ = (``ends`` − expected end count) mod 64, it adds δ to ``CNT_LOST_PKTS``,
+less one if the context was hunting and δ > 0 (that packet was already counted). ``CNT_PURGED``
+counts one if the cell does not start a packet, unless the context was hunting and δ = 0. The
+context then hunts if the cell does not start a packet and is idle otherwise. Every packet lost this
+way is counted exactly once in ``CNT_LOST_PKTS`` or ``CNT_PURGED`` as long as fewer than 64 ends and
+4,096 cells are lost in one gap.
+
+A purge of source *p* applies to every cell of *p* that reaches reassembly after the status cell
+that caused it. The partial packets of the *C* contexts are discarded without being counted, because
+the reset of *p* already lost them.
+
+Back-to-back cells of one context (one per slot) are handled in order, each seeing every change the
+previous one made.
+
+Egress
+~~~~~~
+
+Egress is store-and-forward. A packet is offered on ``m_axis`` only when all its bytes are in the
+egress buffer, and packets leave in the order in which they were completed. Within a flow that is
+the order in which they entered the source. Each packet starts a new beat, so egress carries at most
+one packet per beat. ``tuser`` gives the source and class on every beat.
+
+Buffer space is taken chunk by chunk as a packet arrives. A packet that finds the buffer full is
+dropped whole, its stored chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last
+chunk arrives. Nothing of a delivered packet is ever cut. Space of purged or dropped packets is
+freed in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
+chunks.
+
+``m_axis_tuser[8]`` is set on the beat whose data had an uncorrectable error, in the egress buffer
+or in the part-filled beat held by reassembly, and on every later beat of that packet. A double-bit
+error in a chunk link ends the packet at that beat with ``tlast`` and the error flag set, and its
+remaining chunks are lost. Every such packet is still counted in ``CNT_PKT_SENT``.
+
+Epochs
+------
+
+Each schedule table (``TABLE0`` and ``TABLE1``) has an epoch number and a ready bit in
+``TABLE0_CFG`` and ``TABLE1_CFG``. At the first slot of every frame (transmit count) the input stage
+picks the table for that frame. It is the ready table whose epoch equals the epoch in force, or
+table 0 if both qualify. If neither does, the input stage matches nothing for the whole frame,
+counts one in ``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once
+per frame and only while the node is in service. The picked table is the active table, shown in
+``TABLE_STATUS``. Its window cannot be written (see `Concurrent requests`_). The pick is made 3
+slots before the frame starts, so clearing a ready bit or changing an epoch applies from the next
+pick.
+
+A switch is programmed by writing ``SWITCH_FRAME`` and then ``SWITCH_CFG`` with the new epoch, the
+new frame length and ``ARMED`` set. The arm is refused, and nothing changes, if the node is not in
+service, a switch is already pending, the frame length is not a multiple of *N* in [*N*, maximum],
+or ``SWITCH_FRAME`` is less than two frames after the current frame. ``SWITCH_CFG.ARMED`` reads back
+the pending switch as the datapath holds it, and a node syncing after a reset or loss of lock takes
+its pending switch from the status cell it learns from.
+
+At the first slot of the switch frame every node in service makes the previous epoch the current
+epoch, takes the new epoch and frame length, records that slot as the first slot of the epoch and
+clears the pending switch, and counts one in ``CNT_EPOCH_SWITCH`` (an epoch learned from a status
+cell is not counted). This happens whether or not a table is ready, so the intermediate and output
+roles of a node without a table carry on. The switch is skipped instead, at every node alike, if the
+switch frame starts fewer than H + N slots after the first slot of the epoch in force. Then the
+pending switch is cleared and ``CNT_SWITCH_SKIPPED`` counts it. This keeps at most two epochs in
+flight, which the epoch check relies on.
+
+Every frame is matched wholly under one epoch, and a cell matched before a switch finishes its path
+under its own epoch, because its intermediate depends only on its match slot.
+
+Errors
+------
+
+Every error is counted, and most raise an interrupt cause. Dropped data cells always surface later
+as a sequence gap at their output, which is where their packets are counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 30 18 16
+
+   * - Error
+     - Unit
+     - Action
+     - Counter
+     - Cause
+   * - CRC error
+     - lbs_fab_rx
+     - drop the cell
+     - ``CNT_CRC_ERR_S1``, ``CNT_CRC_ERR_S2``
+     - ``CRC``
+   * - Connection or stamp mismatch
+     - lbs_fab_rx
+     - drop the cell, majority rule
+     - ``CNT_STAMP_ERR``
+     - ``STAMP_EPOCH``
+   * - Wrong destination
+     - lbs_fab_rx
+     - drop the cell
+     - ``CNT_DST_ERR``
+     - ``STAMP_EPOCH``
+   * - Epoch mismatch
+     - lbs_fab_rx
+     - drop the cell
+     - ``CNT_EPOCH_ERR``
+     - ``STAMP_EPOCH``
+   * - Data cell while not in service
+     - lbs_fab_rx
+     - drop the cell
+     - ``CNT_NOT_IN_SERVICE``
+     - none
+   * - Intermediate conflict
+     - lbs_mid
+     - drop the second cell, keep the first
+     - ``CNT_CONFLICT``
+     - ``CONFLICT``
+   * - Held cell for an output not up
+     - lbs_mid
+     - drop at the drain slot
+     - ``CNT_MID_FENCED_DROP``
+     - none
+   * - Held cells when leaving service
+     - lbs_mid
+     - drop all
+     - ``CNT_STALE_DROP``
+     - none
+   * - Launch toward an intermediate not up
+     - lbs_fab_tx
+     - drop and free the cell
+     - ``CNT_TX_FENCED_DROP``
+     - none
+   * - SECDED single-bit error
+     - every RAM
+     - correct and go on
+     - ``CNT_CBUF_SEC``, ``CNT_LINK_SEC``, ``CNT_FREE_SEC``, ``CNT_MID_SEC``, ``CNT_CTX_SEC``, ``CNT_EGRESS_SEC``
+     - ``ECC_CORRECTED``
+   * - SECDED double-bit error in a VOQ cell
+     - lbs_voq, lbs_fab_tx
+     - drop the cell at launch
+     - ``CNT_CBUF_DED``, ``CNT_CBUF_DED_DROP``
+     - ``ECC_DATA``
+   * - SECDED double-bit error in a held cell
+     - lbs_mid
+     - drop the cell
+     - ``CNT_MID_DED``
+     - ``ECC_DATA``
+   * - SECDED double-bit error in egress data
+     - lbs_egress
+     - deliver with the error flag
+     - ``CNT_EGRESS_DED``
+     - ``ECC_DATA``
+   * - SECDED double-bit error in a link or free-list pointer
+     - lbs_voq
+     - truncate the queue or free list, count the unreachable cells
+     - ``CNT_LINK_DED``, ``CNT_FREE_DED``, ``CNT_LEAKED``
+     - ``ECC_FATAL``
+   * - SECDED double-bit error in a context
+     - lbs_reasm
+     - control word: back to no baseline; partial beat: mark the chunk in error
+     - ``CNT_CTX_DED``
+     - ``ECC_FATAL``
+   * - Sequence gap
+     - lbs_reasm
+     - discard the partial packet, resume at the next packet start
+     - ``CNT_GAP``, ``CNT_LOST_CELLS``, ``CNT_LOST_PKTS``, ``CNT_PURGED``
+     - ``GAP``
+   * - Dead peer
+     - lbs_fab_rx
+     - fence the peer
+     - ``CNT_PEER_DOWN``
+     - ``PEER_DOWN``
+   * - Marker fault
+     - lbs_slot_timer
+     - count, lose lock on the second in a row
+     - ``CNT_DRIFT``
+     - none
+   * - Loss of slot alignment
+     - lbs_slot_timer
+     - stop transmitting, relock, sync, rejoin
+     - ``CNT_LOCK_LOST``, ``CNT_MISALIGN``
+     - ``LOCK_LOST``
+   * - Missing table
+     - lbs_sched_tbl
+     - match nothing for the frame
+     - ``CNT_TABLE_MISS``
+     - ``TABLE_MISS``
+   * - Egress overflow
+     - lbs_egress
+     - drop the whole packet
+     - ``CNT_OVERFLOW_DROP``
+     - ``EGRESS_OVERFLOW``
+   * - Tail drop
+     - lbs_pack
+     - drop the whole packet
+     - ``CNT_DROP_THRESH``, ``CNT_DROP_RESERVE``
+     - ``TAIL_DROP``
+   * - Oversize or malformed packet
+     - lbs_pack
+     - drop at the first beat or abort
+     - ``CNT_OVERSIZE``, ``CNT_MALFORMED``
+     - ``TAIL_DROP``
+   * - Refused register write
+     - lbs_csr
+     - ``PSLVERR``, nothing written
+     - ``CNT_WRITE_REFUSED``
+     - ``WRITE_REFUSED``
+
+Recovery follows from the rules above. A gap heals at the next packet start. A dead peer stays
+fenced until software clears it, normally after loading a degraded schedule, and it then rejoins
+through the joining state. A node that lost alignment rejoins by itself at its announced rejoin
+frame. A truncated queue or free list leaves the leaked cells unusable until the next datapath
+reset, and after such a fatal error the lost-packet counts are no longer exact. When the build
+leaves SECDED out, its counters read zero.
+
+Resets
+------
+
+The two reset inputs may be asserted together or alone. Asserted together (power-on) they reset
+everything at once. A lone reset is a normal operation with the clock running, and it must be held
+low for at least 4 cycles. Each domain has a sequencer that works as follows:
+
+1. The reset input passes a two-flop synchronizer, and 3 to 4 cycles after it falls the domain is
+   isolated. Its outputs into the other domain hold their values, its event outputs are zero, its
+   RAM enables are off and its ports accept nothing.
+2. At least two cycles later the domain's internal reset asserts, on a clock edge.
+3. The internal reset is released 2 to 3 cycles after the input rises, again on a clock edge.
+4. Isolation lifts 3 cycles after the release. The datapath then initializes its RAMs, which takes
+   at most one cycle per two cells of the cell buffer (8,192 cycles at full size), before its ports
+   accept transfers. ``NODE_STATUS.INIT_DONE`` shows when it is done.
+
+No port accepts a transfer while the logic behind it is isolated, in reset or initializing.
+``s_axis_tready`` stays low and ``fab_tx_valid`` and ``m_axis_tvalid`` are low for the datapath, and
+``pready`` stays low for the register domain. A transfer may still complete in the cycles between
+the fall of the reset input and isolation. The first cycle in which a port is ready again takes a
+transfer normally.
+
+Datapath reset alone (``rst_n``). The configuration, the schedule tables, the counters and the
+interrupt state are kept. Every packet and cell in the node's buffers is lost without being counted.
+The node becomes unlocked, its flows restart at sequence number 0, every peer is joining with its
+heard flag clear, and every reassembly context has no baseline. After initialization the node stays
+quiet for 2N + λ + 4 slots, then locks and syncs with ``reset_flag`` set in its status cells, and
+rejoins at its announced rejoin frame. Register accesses work throughout. Writes of commands that
+act on the datapath (``VOQ_FLUSH``, ``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused
+while the datapath is isolated or initializing.
+
+Register reset alone (``preset_n``). Every register returns to its reset value while the datapath
+runs, and the datapath sees this as one configuration change at the edge where isolation lifts.
+Until then it keeps the old values, and events of the datapath during the reset are not counted.
+Because ``CTRL.ENABLE`` resets to 0 the node becomes unlocked and stops transmitting, and its peers
+fence it after 2N slots. Both tables become not ready, the counters read zero and ``irq`` is low.
+Packets in the buffers are kept, ingress goes on under the default thresholds and egress keeps
+draining. Software then programs the node again, sets ``CTRL.ENABLE`` and clears the node's fence at
+its peers, and the node rejoins like after a long loss of lock.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - Enqueue and dequeue of one queue in one cycle
+     - Both take effect. The dequeue takes the old head, and the new cell is not eligible before
+       E slots have passed.
+   * - Two first-stage cells for one intermediate entry
+     - The first is kept and the second dropped and counted in ``CNT_CONFLICT``. They never arrive in the
+       same cycle.
+   * - APB write to the active table's window
+     - Refused with ``PSLVERR``, the table is unchanged and ``CNT_WRITE_REFUSED`` counts it.
+   * - APB write to a table in the cycle the input stage picks that table
+     - The write completes without ``PSLVERR`` but the entry is not written, and
+       ``CNT_WRITE_REFUSED`` counts it. Software avoids this by writing only a table that is not
+       ready.
+   * - Counter event in the cycle the counter is read
+     - The read returns the value before the event, and the event is counted.
+   * - Counter event in the cycle of a counter clear
+     - The clear takes effect and the event is counted after it.
+   * - Interrupt cause set in the cycle software clears it
+     - A cause from an event in the cycle before the clear or later stays pending.
+   * - Purge of a source while a cell of the same context still has an earlier purge to apply
+     - Both purges take effect, so the next cell of the context after the second purge still starts
+       from no baseline.
+   * - Switch armed for the current or the next frame
+     - Refused with ``PSLVERR``, as any arm with ``SWITCH_FRAME`` less than two frames ahead.
+   * - Flush timeout and a packet on the same queue
+     - Either order. Each byte is sent once and in order.
+   * - ``VOQ_FLUSH`` and packets arriving for that destination
+     - Cells appended before the flush takes effect are removed, later ones are kept. A packet in the
+       packer is not affected, so its tail may follow in a cell that the output discards after the gap.
+   * - ``FENCE_SET`` or ``FENCE_CLEAR`` and a timeout or good cell of the same peer in one slot
+     - The software command wins.
+   * - Good cell and liveness timeout of the same peer in one slot
+     - The good cell wins and the peer stays up.
+   * - Purge of a source and a cell of that source in one cycle
+     - The cell is handled first, the purge applies to later cells.
+   * - Back-to-back cells of one reassembly context
+     - Handled in order. The second sees the result of the first.
+   * - Cell of match slot *t* and the drain of *t* − 2N in the same entry
+     - Both carry the same slot number, but the drain happens λ slots earlier in time, so the entry
+       is free when the new cell arrives.
+
+Protocol models
+---------------
+
+The fabric protocol and the reassembly pipeline are model-checked with Rumur, outside CI (``make
+model``). Each model finishes within a minute.
+
+The message model (model/lbs_fabric.m) runs three nodes slot by slot, with a frame of three slots, λ
+= M = 1 and a launch lead of one slot, since none of the properties depends on L. Two schedules
+whose matchings differ in every position are switched in frame 2. Each run serves at most two cells,
+ends at slot 30 and has one fault: a corrupted word (data or status), the death of a node, a loss of
+alignment (possibly followed by the death of that node) or a node without the table of the new
+epoch. The model checks that an intermediate never receives a second cell for one output and match
+slot, that every cell reaches its output at *t* + D(*k*) in order and every gap is counted exactly,
+that no cell is dropped for an epoch mismatch or left behind its launch or drain slot, that a dead
+peer is fenced within 2N + 2 slots and a live one never, and that no input matches a cell toward a
+node that another node has not yet brought up. It leaves out fence reports, datapath resets and the
+restart of sequence numbers, the cold start, classes and packing, the VOQs (a cell comes into being
+when it is matched), changes of frame length and the skipped switch, the timing fields of status
+cells (time is global in the model), marker faults, and runs with more than one fault other than a
+loss of alignment followed by death.
+
+The message model showed that the launch table of a node leaving service must be emptied, which is
+why those cells are dropped and counted, and that the drain of match slot *t* and the arrival for
+*t* + 2N share one slot number. With the rules of rows C1, C5 and C6 of the design review replaced
+by the earlier ones (tables swapped only at the switch slot, joining peers spared the timeout, a
+peer brought up at the next frame after each node hears it), it finds each of those failures.
+
+The pipeline model (model/lbs_reasm_pipe.m) follows two contexts cycle by cycle. A cell comes in an
+odd cycle, reads its context in that cycle, computes in the next and writes in the one after, and
+the RAM returns the old word when a read meets a write of the same address. The only bypass is from
+the write stage to a read of the same context, and a purge of a source sets a flag that the compute
+stage of the next cell of that context consumes. Every cell must see the state that an atomic
+reference reaches in presentation order. The model showed that the bypass is needed, that a purge
+arriving while a cell consumes an earlier one must stay pending, and that a hunt must end at a cell
+that starts with a packet. It leaves out payload bytes and chunking, egress, SECDED errors, more
+than one class, and sequence numbers beyond modulo 2.
+
+Counters and interrupts
+-----------------------
+
+Every event named in this specification has a 32-bit counter that saturates at its maximum. Counters
+that count amounts (``CNT_LOST_CELLS``, ``CNT_LOST_PKTS``, ``CNT_LEAKED``, ``CNT_FLUSHED``,
+``CNT_FLUSHED_PKTS``) add the amount. ``COUNTER_CLEAR`` clears all of them.
+
+Besides the error counters there are counters of normal traffic: ``CNT_PKT_ACCEPTED``,
+``CNT_CELL_CLOSED``, ``CNT_CELL_FLUSHED``, ``CNT_DATA_SENT``, ``CNT_MID_SENT``, ``CNT_STATUS_SENT``,
+``CNT_DATA_S1``, ``CNT_DATA_S2``, ``CNT_PKT_DONE``, ``CNT_PKT_SENT``, ``CNT_EPOCH_SWITCH``,
+``CNT_PEER_UP``, ``CNT_IN_SERVICE`` and ``CNT_RELOCKED``.
+
+Conservation. In a run without resets and fatal errors, once traffic has drained, every packet on
+the host ingress port is counted in exactly one of ``CNT_PKT_ACCEPTED``, ``CNT_DROP_THRESH``,
+``CNT_DROP_RESERVE`` and ``CNT_MALFORMED``. At the outputs of all nodes together the accepted
+packets then equal the sum of ``CNT_PKT_SENT``, ``CNT_ABORTED``, ``CNT_LOST_PKTS``, ``CNT_PURGED``
+and ``CNT_OVERFLOW_DROP``. Packets removed by ``VOQ_FLUSH`` are among ``CNT_LOST_PKTS``, because the
+flush shows at the output as a gap. While traffic is still flowing the difference is held in named
+buffers: open cells in the packer, the VOQs, the launch tables, the intermediate stores, the
+reassembly contexts and the egress buffers.
+
+``IRQ_STATUS`` holds one sticky bit per cause, set by any event of that cause and cleared by writing
+1. ``irq`` is high while any bit of ``IRQ_STATUS`` is set with its bit in ``IRQ_ENABLE``. Each cause
+is set by the counter events below, and the causes that share a name with a counter are set by that
+counter's event alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cause
+     - Events
+   * - ``LOCK_LOST``
+     - ``CNT_LOCK_LOST``, ``CNT_MISALIGN``
+   * - ``ECC_FATAL``
+     - ``CNT_LINK_DED``, ``CNT_FREE_DED``, ``CNT_CTX_DED``
+   * - ``ECC_DATA``
+     - ``CNT_CBUF_DED``, ``CNT_CBUF_DED_DROP``, ``CNT_MID_DED``, ``CNT_EGRESS_DED``
+   * - ``ECC_CORRECTED``
+     - every ``CNT_*_SEC``
+   * - ``CRC``
+     - ``CNT_CRC_ERR_S1``, ``CNT_CRC_ERR_S2``
+   * - ``STAMP_EPOCH``
+     - ``CNT_STAMP_ERR``, ``CNT_EPOCH_ERR``, ``CNT_DST_ERR``
+   * - ``GAP``
+     - ``CNT_GAP``
+   * - ``EGRESS_OVERFLOW``
+     - ``CNT_OVERFLOW_DROP``
+   * - ``TAIL_DROP``
+     - ``CNT_DROP_THRESH``, ``CNT_DROP_RESERVE``, ``CNT_OVERSIZE``, ``CNT_MALFORMED``
+
+The register map follows.
+
+.. include:: registers.rst
