@@ -1,8 +1,10 @@
 # Cuttyhunk-LBS
 
 include tools/flow.mk
+include model/model.mk
+include dv/sched/sched.mk
 
-.PHONY: all lint test elab sim help
+.PHONY: all lint test elab sim help regs regs-check
 .DEFAULT_GOAL := help
 
 all: lint test elab
@@ -12,9 +14,26 @@ help:
 	@echo "make test [T=re]    unit and top-level tests, or those whose name matches re"
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
+	@echo "make model          protocol models (outside CI)"
+	@echo "make schedules      regenerate the frame schedules of the top-level tests"
+	@echo "make regs           regenerate the register package, header and table"
 
-lint:
+lint: regs-check
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint-all
+
+# Register package, C header and register table, from the one table in regs/
+REGS_OUTPUTS := rtl/lbs_reg_pkg.sv sw/lbs_regs.h doc/registers.rst
+
+regs:
+	$(PYTHON) regs/lbs_regs.py
+
+regs-check:
+	@rm -rf $(BUILD)/regs
+	@$(PYTHON) regs/lbs_regs.py --out $(BUILD)/regs
+	@for f in $(REGS_OUTPUTS); do \
+	  if cmp -s $$f $(BUILD)/regs/$$f; then echo "PASS  regs.$$f"; \
+	  else echo "FAIL  regs.$$f differs from regs/lbs_regs.py; run make regs"; status=1; fi; \
+	done; exit $${status:-0}
 
 test:
 	@$(MAKE) --no-print-directory sim-test
