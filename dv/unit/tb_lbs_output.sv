@@ -1,0 +1,972 @@
+// Output-side unit testbench: lbs_reasm feeding lbs_egress
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+module tb_lbs_output;
+
+  import lbs_pkg::*;
+
+  localparam lbs_cfg_t CFG = `LBS_TB_CFG;
+  localparam int Lanes = 6;
+  localparam int Flows = CFG.nodes * CFG.classes;
+  localparam int ClassShift = (CFG.classes > 1) ? 3 : 0;
+  localparam int DataCodeW = CFG.secded ? 8 * (128 + secded_check_bits(128)) : LBS_BEAT_W;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  initial rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT
+  logic                                 out_valid;
+  lbs_out_cell_t                        out_cell;
+  logic                                 purge_valid;
+  lbs_purge_t                           purge;
+  logic           [          Lanes-1:0] chunk_valid;
+  lbs_chunk_t     [          Lanes-1:0] chunk;
+  logic                                 src_purge_valid;
+  logic           [     LBS_NODE_W-1:0] src_purge;
+  lbs_reasm_ev_t                        reasm_ev;
+  logic                                 init_done;
+  logic           [     LBS_BEAT_W-1:0] m_axis_tdata;
+  logic           [     LBS_KEEP_W-1:0] m_axis_tkeep;
+  logic                                 m_axis_tlast;
+  logic           [LBS_TUSER_OUT_W-1:0] m_axis_tuser;
+  logic                                 m_axis_tvalid;
+  logic                                 m_axis_tready;
+  logic           [LBS_CHUNK_PTR_W-1:0] free_chunks;
+  lbs_egress_ev_t                       egress_ev;
+
+  lbs_reasm #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) dut_reasm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .out_valid      (out_valid),
+      .out_cell       (out_cell),
+      .purge_valid    (purge_valid),
+      .purge          (purge),
+      .chunk_valid    (chunk_valid),
+      .chunk          (chunk),
+      .src_purge_valid(src_purge_valid),
+      .src_purge      (src_purge),
+      .ev             (reasm_ev)
+  );
+
+  lbs_egress #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) dut_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .chunk_valid    (chunk_valid),
+      .chunk          (chunk),
+      .src_purge_valid(src_purge_valid),
+      .src_purge      (src_purge),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .free_chunks    (free_chunks),
+      .ev             (egress_ev)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference: packets, the packer model and the expected outcome of every packet
+  // ---------------------------------------------------------------------------------------------
+
+  class packet_c;
+    int           flow;
+    int           id;
+    byte unsigned data                                                           [];
+    bit           aborted;
+    bit           lost;  // a cell holding one of its bytes never reached the DUT
+    bit           cut;  // purge of its source before its end was sent
+    bit           delivered;
+    bit           counted;
+    int           cells                                                          [$ ];
+  endclass
+
+  class cell_c;
+    int flow;
+    int seq;
+    int ends;
+    int nbytes;
+    int end_off[4];
+    int nends;
+    bit starts;
+    bit aborted;
+    byte unsigned payload[240];
+    int pkts[$];
+    bit drop;
+    bit purge_before;  // a purge of this cell's source is presented just before it
+  endclass
+
+  packet_c packets[$];
+  cell_c cells[$];
+  packet_c expect_q[Flows][$];
+
+  // Per-flow packer state
+  cell_c open_cell[Flows];
+  int seq_next[Flows];
+  int ends_next[Flows];
+  bit at_packet_start[Flows];
+
+  function automatic cell_c new_cell(int flow);
+    cell_c c = new();
+    c.flow = flow;
+    c.seq = seq_next[flow];
+    c.ends = ends_next[flow];
+    c.nbytes = 0;
+    c.nends = 0;
+    c.starts = at_packet_start[flow];
+    for (int k = 0; k < 4; k++) c.end_off[k] = 255;
+    return c;
+  endfunction
+
+  function automatic void close_cell(int flow);
+    cell_c c = open_cell[flow];
+    if (c == null || c.nbytes == 0) return;
+    cells.push_back(c);
+    foreach (c.pkts[i]) packets[c.pkts[i]].cells.push_back(cells.size() - 1);
+    seq_next[flow]  = (seq_next[flow] + 1) % 4096;
+    ends_next[flow] = (ends_next[flow] + c.nends) % 64;
+    open_cell[flow] = null;
+  endfunction
+
+  // Byte-granular packing into 240-byte payloads, at most four ends per cell
+  function automatic void pack(int flow, int len, bit aborted, real flush_prob);
+    packet_c p = new();
+    p.flow = flow;
+    p.id = packets.size();
+    p.aborted = aborted;
+    p.data = new[len];
+    foreach (p.data[i]) p.data[i] = 8'($urandom);
+    packets.push_back(p);
+    at_packet_start[flow] = 1'b1;
+    if (!CFG.packing) close_cell(flow);
+    for (int pos = 0; pos < len; pos++) begin
+      if (open_cell[flow] != null && open_cell[flow].nends == 4 &&
+          (len - pos) <= (240 - open_cell[flow].nbytes)) begin
+        close_cell(flow);
+      end
+      if (open_cell[flow] == null) open_cell[flow] = new_cell(flow);
+      at_packet_start[flow] = 1'b0;
+      if (open_cell[flow].pkts.size() == 0 || open_cell[flow].pkts[$] != p.id)
+        open_cell[flow].pkts.push_back(p.id);
+      open_cell[flow].payload[open_cell[flow].nbytes] = p.data[pos];
+      open_cell[flow].nbytes++;
+      if (pos == len - 1) begin
+        open_cell[flow].end_off[open_cell[flow].nends] = open_cell[flow].nbytes - 1;
+        open_cell[flow].nends++;
+      end
+      if (open_cell[flow].nbytes == 240) close_cell(flow);
+    end
+    at_packet_start[flow] = 1'b1;
+    if (!CFG.packing && !aborted) close_cell(flow);
+    if (aborted && open_cell[flow] != null) begin
+      open_cell[flow].aborted = 1'b1;
+      close_cell(flow);
+    end else if (aborted) begin
+      // The end fell on the last byte of a full cell, which is already closed
+      cells[$].aborted = 1'b1;
+    end
+    if ($urandom_range(999) < int'(flush_prob * 1000.0)) close_cell(flow);
+  endfunction
+
+  // A source reset: its open cells are lost at the source, and numbering restarts
+  function automatic void source_reset(int src);
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      int flow = (src << ClassShift) | cls;
+      if (open_cell[flow] != null) begin
+        foreach (open_cell[flow].pkts[i]) packets[open_cell[flow].pkts[i]].cut = 1'b1;
+      end
+      open_cell[flow] = null;
+      seq_next[flow] = 0;
+      ends_next[flow] = 0;
+      at_packet_start[flow] = 1'b1;
+    end
+  endfunction
+
+  function automatic void flush_all();
+    for (int f = 0; f < Flows; f++) close_cell(f);
+  endfunction
+
+  // Expected outcome, from the packets and the cells that were dropped
+  int exp_gaps, exp_lost_cells, exp_lost_total, exp_aborted, exp_done;
+  int exp_gap_cells[$];
+  int exp_gap_pkts [$];
+
+  // A loss before a flow's first cell or after its last one is never seen, so those two arrive
+  function automatic void keep_end_cells();
+    bit seen[Flows];
+    foreach (seen[f]) seen[f] = 0;
+    for (int i = cells.size() - 1; i >= 0; i--) begin
+      if (!seen[cells[i].flow]) cells[i].drop = 0;
+      seen[cells[i].flow] = 1;
+    end
+    foreach (seen[f]) seen[f] = 0;
+    foreach (cells[i]) begin
+      if (!seen[cells[i].flow]) cells[i].drop = 0;
+      seen[cells[i].flow] = 1;
+    end
+  endfunction
+
+  function automatic void compute_expected();
+    int last_seq[Flows];
+    bit seen[Flows];
+    foreach (seen[f]) seen[f] = 0;
+    exp_gaps = 0;
+    exp_lost_cells = 0;
+    exp_lost_total = 0;
+    exp_aborted = 0;
+    exp_done = 0;
+    foreach (packets[i]) begin
+      packet_c p = packets[i];
+      p.lost = 0;
+      foreach (p.cells[k]) if (cells[p.cells[k]].drop) p.lost = 1;
+    end
+    foreach (cells[i]) begin
+      cell_c c = cells[i];
+      if ($test$plusargs("debug") && c.drop) begin
+        $display("drop cell %0d flow %0d seq %0d nends %0d starts %0d pkts %p", i, c.flow, c.seq,
+                 c.nends, c.starts, c.pkts);
+      end
+      if (c.purge_before) begin
+        for (int k = 0; k < CFG.classes; k++) seen[((c.flow>>ClassShift)<<ClassShift)|k] = 0;
+      end
+      if (c.drop) continue;
+      if (seen[c.flow] && c.seq != (last_seq[c.flow] + 1) % 4096) begin
+        int lost_here = 0;
+        for (int j = i - 1; j >= 0 && !(cells[j].flow == c.flow && !cells[j].drop); j--) begin
+          if (cells[j].flow != c.flow) continue;
+          foreach (cells[j].pkts[k]) begin
+            if (!packets[cells[j].pkts[k]].counted) begin
+              packets[cells[j].pkts[k]].counted = 1;
+              lost_here++;
+            end
+          end
+        end
+        exp_gap_cells.push_back((c.seq - last_seq[c.flow] - 1 + 4096) % 4096);
+        exp_gap_pkts.push_back(lost_here);
+        if ($test$plusargs("debug")) begin
+          int lostset[int];
+          for (int j = 0; j < i; j++) begin
+            if (cells[j].flow == c.flow && cells[j].drop &&
+                (cells[j].seq - last_seq[c.flow] + 4096) % 4096 < (c.seq - last_seq[c.flow] + 4096) % 4096)
+              foreach (cells[j].pkts[k]) lostset[cells[j].pkts[k]] = 1;
+          end
+          $display("expect gap flow %0d cell %0d seq %0d starts %0d lost %0d", c.flow, i, c.seq,
+                   c.starts, lostset.num());
+        end
+        exp_gaps++;
+        exp_lost_cells += (c.seq - last_seq[c.flow] - 1 + 4096) % 4096;
+      end
+      seen[c.flow] = 1;
+      last_seq[c.flow] = c.seq;
+    end
+    foreach (packets[i]) begin
+      packet_c p = packets[i];
+      if (p.cut || p.cells.size() == 0) continue;
+      if (p.lost) exp_lost_total++;
+      else if (p.aborted) exp_aborted++;
+      else begin
+        exp_done++;
+        expect_q[p.flow].push_back(p);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------------------------
+
+  string test;
+  int idle_pct = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic drive_purge(int src);
+    @(negedge clk);
+    purge_valid = 1'b1;
+    purge.src   = LBS_NODE_W'(src);
+    @(negedge clk);
+    purge_valid = 1'b0;
+  endtask
+
+  // A purge goes with the cell before it, in the cycle after that cell, or on its own
+  task automatic drive_cells(int from, int to);
+    bit purge_sent = 0;
+    for (int i = from; i < to; i++) begin
+      cell_c c = cells[i];
+      int mode;
+      bit next_purge;
+      if (c.purge_before && !purge_sent) drive_purge(c.flow >> ClassShift);
+      purge_sent = 0;
+      if (c.drop) continue;
+      while ($urandom_range(99) < idle_pct) repeat (2) @(negedge clk);
+      @(negedge clk);
+      out_valid = 1'b1;
+      out_cell = '0;
+      out_cell.src = LBS_NODE_W'(c.flow >> ClassShift);
+      out_cell.cls = LBS_CLASS_W'(c.flow & ((1 << ClassShift) - 1));
+      out_cell.seq = LBS_SEQ_W'(c.seq);
+      out_cell.ends = LBS_ENDS_W'(c.ends);
+      out_cell.desc.valid_bytes = 8'(c.nbytes);
+      out_cell.desc.nends = 3'(c.nends);
+      out_cell.desc.starts_pkt = c.starts;
+      out_cell.desc.aborted = c.aborted;
+      for (int k = 0; k < 4; k++) out_cell.desc.end_off[k] = 8'(c.end_off[k]);
+      for (int b = 0; b < 240; b++) out_cell.payload[8*b+:8] = c.payload[b];
+      next_purge = (i + 1 < to) && cells[i+1].purge_before;
+      mode = next_purge ? $urandom_range(2) : 2;
+      if (mode == 0) begin
+        purge_valid = 1'b1;
+        purge.src   = LBS_NODE_W'(cells[i+1].flow >> ClassShift);
+      end
+      @(negedge clk);
+      out_valid   = 1'b0;
+      purge_valid = 1'b0;
+      if (mode == 1) begin
+        // The purge's own cycle; the next cell may follow in the very next one
+        purge_valid = 1'b1;
+        purge.src   = LBS_NODE_W'(cells[i+1].flow >> ClassShift);
+        fork
+          begin
+            @(negedge clk);
+            purge_valid = 1'b0;
+          end
+        join_none
+      end
+      purge_sent = mode != 2;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Monitor and counters
+  // ---------------------------------------------------------------------------------------------
+
+  int ready_pct = 100;
+  bit stall = 0;
+  bit overload = 0;
+  bit allow_err = 0;
+  int got_pkts = 0, got_err_pkts = 0, skipped = 0, errors = 0;
+  longint sum_gap, sum_lost_cells, sum_lost_pkts, sum_purged, sum_aborted, sum_done;
+  longint sum_ctx_sec, sum_ctx_ded, sum_ovf, sum_sent, sum_eg_sec, sum_eg_ded;
+  int min_free;
+  int leaked = 0;
+  int stall_cells = 0;
+  bit traffic_on = 0;
+
+  always @(negedge clk) m_axis_tready <= !stall && ($urandom_range(99) < ready_pct);
+
+  byte unsigned rx_bytes[$];
+  bit rx_err_seen;
+  bit rx_err_any;
+  int rx_beats_err[$];
+
+  always @(posedge clk) begin
+    if (rst_n && stall && out_valid) stall_cells++;
+    if (rst_n && reasm_ev.gap) begin
+      if (exp_gap_cells.size() == 0) begin
+        $error("unexpected gap: %0d cells", reasm_ev.lost_cells);
+        errors++;
+      end else begin
+        automatic int want_cells = exp_gap_cells.pop_front();
+        automatic int want_pkts = exp_gap_pkts.pop_front();
+        if (want_cells != reasm_ev.lost_cells ||
+            want_pkts != int'(reasm_ev.lost_pkts) + int'(reasm_ev.purged)) begin
+          $error("gap of %0d cells and %0d + %0d packets, expected %0d cells and %0d packets",
+                 reasm_ev.lost_cells, reasm_ev.lost_pkts, reasm_ev.purged, want_cells, want_pkts);
+          errors++;
+        end
+      end
+    end
+    if (rst_n) begin
+      if ((reasm_ev.gap || reasm_ev.purged) && $test$plusargs("debug"))
+        $display(
+            "%0d gap %0d lost %0d purged %0d cells %0d",
+            cycle,
+            reasm_ev.gap,
+            reasm_ev.lost_pkts,
+            reasm_ev.purged,
+            reasm_ev.lost_cells
+        );
+      sum_gap += reasm_ev.gap;
+      sum_lost_cells += reasm_ev.lost_cells;
+      sum_lost_pkts += reasm_ev.lost_pkts;
+      sum_purged += reasm_ev.purged;
+      sum_aborted += reasm_ev.aborted;
+      sum_done += reasm_ev.pkt_done;
+      sum_ctx_sec += reasm_ev.ctx_sec;
+      sum_ctx_ded += reasm_ev.ctx_ded;
+      sum_ovf += egress_ev.overflow_drop;
+      sum_sent += egress_ev.pkt_sent;
+      sum_eg_sec += egress_ev.sec;
+      sum_eg_ded += egress_ev.ded;
+      if (traffic_on && int'(free_chunks) < min_free) min_free = int'(free_chunks);
+    end
+    if (!rst_n) begin
+      rx_bytes.delete();
+      rx_beats_err.delete();
+      rx_err_seen = 0;
+    end
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      automatic int n = 0;
+      for (int b = 0; b < LBS_KEEP_W; b++) if (m_axis_tkeep[b]) n = b + 1;
+      for (int b = 0; b < LBS_KEEP_W; b++) begin
+        if (m_axis_tkeep[b] != (b < n)) begin
+          $error("tkeep not contiguous: %h", m_axis_tkeep);
+          errors++;
+          break;
+        end
+      end
+      if (!m_axis_tlast && n != 128) begin
+        $error("short beat (%0d bytes) before the end of a packet", n);
+        errors++;
+      end
+      if (rx_err_seen && !m_axis_tuser[8]) begin
+        $error("error mark dropped within a packet");
+        errors++;
+      end
+      if (m_axis_tuser[8]) rx_err_seen = 1;
+      rx_beats_err.push_back(m_axis_tuser[8]);
+      for (int b = 0; b < n; b++) rx_bytes.push_back(m_axis_tdata[8*b+:8]);
+      if (m_axis_tlast) begin
+        // tuser: source in [4:0], class in [7:5]
+        check_packet((int'(m_axis_tuser[4:0]) << ClassShift) | int'(m_axis_tuser[7:5]),
+                     rx_err_seen);
+        rx_bytes.delete();
+        rx_beats_err.delete();
+        rx_err_seen = 0;
+      end
+    end
+  end
+
+  task automatic check_packet(int flow, bit err);
+    packet_c p;
+    bit match;
+    got_pkts++;
+    if (err) got_err_pkts++;
+    if (err && !allow_err) begin
+      $error("packet of flow %0d delivered with the error mark", flow);
+      errors++;
+    end
+    forever begin
+      if (expect_q[flow].size() == 0) begin
+        $error("unexpected packet of flow %0d, %0d bytes", flow, rx_bytes.size());
+        errors++;
+        return;
+      end
+      p = expect_q[flow].pop_front();
+      match = (p.data.size() == rx_bytes.size()) ||
+          (test == "link_ecc" && err && rx_bytes.size() < p.data.size() &&
+           rx_bytes.size() % 128 == 0);
+      if (match) begin
+        for (int i = 0; i < rx_bytes.size(); i++) begin
+          // Beats marked in error may carry damaged bytes
+          if (err && rx_beats_err[i/128]) continue;
+          if (p.data[i] != rx_bytes[i]) begin
+            match = 0;
+            break;
+          end
+        end
+      end
+      if (match) begin
+        p.delivered = 1;
+        // A packet cut at a broken link leaves its later chunks behind
+        if (rx_bytes.size() < p.data.size()) begin
+          leaked += (p.data.size() + 127) / 128 - rx_bytes.size() / 128;
+        end
+        return;
+      end
+      if (!overload) begin
+        $error("flow %0d packet %0d: got %0d bytes, expected %0d bytes or other data", flow, p.id,
+               rx_bytes.size(), p.data.size());
+        errors++;
+        return;
+      end
+      skipped++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Test bodies
+  // ---------------------------------------------------------------------------------------------
+
+  int seed;
+  int reset_at;
+
+  function automatic int rand_len(int lo, int hi);
+    return $urandom_range(hi, lo);
+  endfunction
+
+  // Random interleaving of flows, with runs of one flow back to back
+  function automatic void gen_traffic(int pkts, int lo, int hi, int nflows, int abort_pct,
+                                      real flush_prob);
+    int flow = 0;
+    for (int i = 0; i < pkts; i++) begin
+      if ($urandom_range(99) < 70) flow = $urandom_range(nflows - 1);
+      pack(flow * (Flows / nflows), rand_len(lo, hi), $urandom_range(99) < abort_pct, flush_prob);
+    end
+    flush_all();
+  endfunction
+
+  // Shuffle cells between flows, keeping each flow's order
+  function automatic void interleave();
+    cell_c by_flow[Flows][$];
+    int left;
+    foreach (cells[i]) by_flow[cells[i].flow].push_back(cells[i]);
+    left = cells.size();
+    cells.delete();
+    while (left > 0) begin
+      int f = $urandom_range(Flows - 1);
+      int run = $urandom_range(3, 1);
+      for (int r = 0; r < run && by_flow[f].size() > 0; r++) begin
+        cells.push_back(by_flow[f].pop_front());
+        left--;
+      end
+    end
+    // Cell numbers of the packets follow the new order
+    foreach (packets[i]) packets[i].cells.delete();
+    foreach (cells[i]) foreach (cells[i].pkts[k]) packets[cells[i].pkts[k]].cells.push_back(i);
+  endfunction
+
+  // Error masks for the forced RAM outputs, wider than any of them
+  logic [4095:0] ctl_mask;
+  logic [4095:0] part_mask;
+  logic [4095:0] data_mask;
+  logic [4095:0] meta_mask;
+
+  task automatic inject_ctl(int flips, int target_flow);
+    // Flip bits of the control word read for the next cell of target_flow
+    ctl_mask = '0;
+    ctl_mask[0] = 1'b1;
+    if (flips > 1) ctl_mask[3] = 1'b1;
+    forever begin
+      @(negedge clk);
+      // The cell must use the RAM word, not the last write forwarded
+      if (dut_reasm.s1_valid && int'(dut_reasm.s1_meta.ctx) == target_flow &&
+          !dut_reasm.stale_q[target_flow] &&
+          int'(dut_reasm.s3_valid ? dut_reasm.s3_id.ctx : dut_reasm.ctl_last_ctx) != target_flow)
+        break;
+    end
+    force dut_reasm.ctl_rcode = dut_reasm.ctl_rcode_ram ^ ctl_mask;
+    @(negedge clk);
+    release dut_reasm.ctl_rcode;
+  endtask
+
+  task automatic inject_partial();
+    part_mask = '0;
+    part_mask[1] = 1'b1;
+    part_mask[2] = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (dut_reasm.partial_used && !dut_reasm.part_forwarded) break;
+    end
+    force dut_reasm.part_rcode = dut_reasm.part_rcode_ram ^ part_mask;
+    @(negedge clk);
+    release dut_reasm.part_rcode;
+  endtask
+
+  task automatic inject_egress(int flips);
+    data_mask = '0;
+    data_mask[5] = 1'b1;
+    if (flips > 1) data_mask[9] = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (dut_egress.u_read.r2_out) break;
+    end
+    force dut_egress.u_read.data_code = dut_egress.u_read.r2_code ^ data_mask;
+    @(negedge clk);
+    release dut_egress.u_read.data_code;
+  endtask
+
+  task automatic check_reset();
+    int want_purged = 0;
+    bit seen[Flows];
+    int missing = 0;
+    foreach (seen[f]) seen[f] = 0;
+    for (int i = reset_at; i < cells.size(); i++) begin
+      if (!seen[cells[i].flow] && !cells[i].starts) want_purged++;
+      seen[cells[i].flow] = 1;
+    end
+    foreach (packets[i]) begin
+      if (packets[i].cells.size() != 0 && packets[i].cells[0] >= reset_at && !packets[i].aborted &&
+          !packets[i].delivered)
+        missing++;
+    end
+    if (missing != 0) begin
+      $error("%0d packets sent wholly after the reset were not delivered", missing);
+      errors++;
+    end
+    if (sum_gap != 0 || sum_lost_pkts != 0 || sum_purged != want_purged) begin
+      $error("after the reset: %0d gaps, %0d lost, %0d purged, expected 0, 0 and %0d", sum_gap,
+             sum_lost_pkts, sum_purged, want_purged);
+      errors++;
+    end
+    if (int'(free_chunks) != CFG.egress_chunks) begin
+      $error("free chunks %0d after the drain", free_chunks);
+      errors++;
+    end
+  endtask
+
+  // Flip bits of the link of a chunk that is not its packet's last
+  task automatic inject_link(int flips);
+    meta_mask = '0;
+    meta_mask[2] = 1'b1;
+    if (flips > 1) meta_mask[7] = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (dut_egress.u_read.r1_valid && dut_egress.u_read.r1_out && dut_egress.u_read.r1_need_link)
+        break;
+    end
+    force dut_egress.u_read.meta_code = (dut_egress.u_read.word >> DataCodeW) ^ meta_mask;
+    @(negedge clk);
+    release dut_egress.u_read.meta_code;
+  endtask
+
+  task automatic drain(int limit);
+    int quiet = 0;
+    for (int i = 0; i < limit; i++) begin
+      @(negedge clk);
+      if (m_axis_tvalid || chunk_valid != 0 || out_valid) quiet = 0;
+      else quiet++;
+      if (quiet > 200) break;
+    end
+  endtask
+
+  task automatic check_counts(bit exact_done);
+    if (sum_gap != exp_gaps) begin
+      $error("gaps %0d, expected %0d", sum_gap, exp_gaps);
+      errors++;
+    end
+    if (sum_lost_cells != exp_lost_cells) begin
+      $error("lost cells %0d, expected %0d", sum_lost_cells, exp_lost_cells);
+      errors++;
+    end
+    if (sum_lost_pkts + sum_purged != exp_lost_total) begin
+      $error("lost packets %0d + purged %0d, expected %0d in all", sum_lost_pkts, sum_purged,
+             exp_lost_total);
+      errors++;
+    end
+    if (sum_aborted != exp_aborted) begin
+      $error("aborted %0d, expected %0d", sum_aborted, exp_aborted);
+      errors++;
+    end
+    if (exact_done && sum_done != exp_done) begin
+      $error("packets handed to egress %0d, expected %0d", sum_done, exp_done);
+      errors++;
+    end
+    if (sum_sent != got_pkts) begin
+      $error("pkt_sent %0d, packets seen %0d", sum_sent, got_pkts);
+      errors++;
+    end
+    if (!overload && got_pkts != exp_done) begin
+      $error("delivered %0d packets, expected %0d", got_pkts, exp_done);
+      errors++;
+    end
+    if (overload && (got_pkts + sum_ovf != exp_done || sum_done != exp_done)) begin
+      $error("delivered %0d + dropped %0d, expected %0d (handed over %0d)", got_pkts, sum_ovf,
+             exp_done, sum_done);
+      errors++;
+    end
+    if (overload) for (int f = 0; f < Flows; f++) skipped += expect_q[f].size();
+    if (overload && skipped != sum_ovf) begin
+      $error("%0d packets missing at egress, %0d overflow drops counted", skipped, sum_ovf);
+      errors++;
+    end
+    if (!overload && sum_ovf != 0) begin
+      $error("%0d overflow drops", sum_ovf);
+      errors++;
+    end
+    for (int f = 0; f < Flows; f++) begin
+      if (!overload && expect_q[f].size() != 0) begin
+        $error("flow %0d: %0d packets never delivered", f, expect_q[f].size());
+        errors++;
+      end
+    end
+    if (int'(free_chunks) != CFG.egress_chunks) begin
+      $error("free chunks %0d after the drain, expected %0d", free_chunks, CFG.egress_chunks);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int max_len;
+    if (!$value$plusargs("test=%s", test)) test = "inorder";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    max_len = CFG.max_packet;
+    out_valid = 0;
+    out_cell = '0;
+    purge_valid = 0;
+    purge = '0;
+    min_free = CFG.egress_chunks;
+    for (int f = 0; f < Flows; f++) begin
+      open_cell[f] = null;
+      seq_next[f] = 0;
+      ends_next[f] = 0;
+      at_packet_start[f] = 1;
+    end
+    {sum_gap, sum_lost_cells, sum_lost_pkts, sum_purged, sum_aborted, sum_done} = '0;
+    {sum_ctx_sec, sum_ctx_ded, sum_ovf, sum_sent, sum_eg_sec, sum_eg_ded} = '0;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    wait (init_done);
+    repeat (3) @(negedge clk);
+
+    if ((test == "ctx_ecc" || test == "egress_ecc" || test == "link_ecc") && !CFG.secded) begin
+      $fatal(1, "test %s needs a configuration with SECDED", test);
+    end
+
+    case (test)
+      "inorder": begin
+        gen_traffic(600, 1, max_len, Flows, 0, 0.2);
+        interleave();
+        idle_pct  = 20;
+        ready_pct = 100;
+      end
+      "b2b": begin
+        // Long runs of one context, small and large packets, no idle slots
+        gen_traffic(500, 1, 300, 2, 0, 0.1);
+        idle_pct = 0;
+      end
+      "gaps": begin
+        gen_traffic(800, 1, 700, Flows, 0, 0.2);
+        interleave();
+        foreach (cells[i]) if ($urandom_range(99) < 6) cells[i].drop = 1;
+        idle_pct = 10;
+      end
+      "gap_small": begin
+        // Cells full of small packets, single and double cell losses
+        gen_traffic(1200, 1, 70, 4, 0, 0.05);
+        foreach (cells[i]) if ($urandom_range(99) < 8) cells[i].drop = 1;
+      end
+      "aborts": begin
+        gen_traffic(800, 1, 600, Flows, 15, 0.2);
+        interleave();
+        foreach (cells[i]) if ($urandom_range(99) < 3) cells[i].drop = 1;
+      end
+      "purge": begin
+        // Sources reset in mid-packet: their contexts are purged and numbering restarts
+        for (int round = 0; round < 12; round++) begin
+          int src;
+          int first_new;
+          src = $urandom_range(CFG.nodes - 1);
+          for (int i = 0; i < 120; i++) pack($urandom_range(Flows - 1), rand_len(1, 500), 0, 0.2);
+          for (int f = 0; f < Flows; f++) if ((f >> ClassShift) != src) close_cell(f);
+          // One class of src sends its open cell last, right before the purge
+          close_cell((src << ClassShift) | $urandom_range(CFG.classes - 1));
+          source_reset(src);
+          first_new = cells.size();
+          for (int i = 0; i < 40; i++) begin
+            pack((src << ClassShift) | $urandom_range(CFG.classes - 1), rand_len(1, 500), 0, 0.3);
+          end
+          flush_all();
+          for (int i = first_new; i < cells.size(); i++) begin
+            if ((cells[i].flow >> ClassShift) == src) begin
+              cells[i].purge_before = 1;
+              break;
+            end
+          end
+        end
+      end
+      "r10": begin
+        // A lost cell holding the end of A and the whole of B, C and D, on two flows
+        for (int f = 0; f < 2; f++) begin
+          int flow;
+          flow = f * (Flows / 2);
+          pack(flow, 300, 0, 0.0);
+          pack(flow, 20, 0, 0.0);
+          pack(flow, 24, 0, 0.0);
+          pack(flow, 28, 0, 0.0);
+          pack(flow, 200 + 40 * f, 0, 0.0);
+          for (int i = 0; i < 6; i++) pack(flow, 90, 0, 0.0);
+          close_cell(flow);
+        end
+        foreach (cells[i]) begin
+          if (cells[i].nends == 4 && cells[i].pkts.size() >= 4) begin
+            cells[i].drop = 1;
+            break;
+          end
+        end
+        foreach (cells[i]) begin
+          if (cells[i].flow != 0 && cells[i].nends == 4) begin
+            cells[i].drop = 1;
+            break;
+          end
+        end
+      end
+      "ctx_ecc": begin
+        // Context resets lose packets the model does not follow, so only counts are checked
+        allow_err = 1;
+        overload  = 1;
+        gen_traffic(400, 100, 600, 4, 0, 0.1);
+        interleave();
+        idle_pct = 50;
+      end
+      "ready": begin
+        gen_traffic(800, 1, max_len, Flows, 0, 0.2);
+        interleave();
+        idle_pct  = 55;
+        ready_pct = 60;
+      end
+      "stall": begin
+        // Full guaranteed load: a full cell every slot, 64 to 1,518-byte packets
+        gen_traffic(1100, 64, 1518, 8, 0, 0.0);
+        interleave();
+        idle_pct = 0;
+      end
+      "overload": begin
+        overload = 1;
+        gen_traffic(2500, 60, 64, Flows, 0, 0.0);
+        interleave();
+        idle_pct = 0;
+      end
+      "reset": begin
+        // Datapath reset in mid-traffic: every context starts again without a baseline
+        overload = 1;
+        gen_traffic(700, 1, max_len, Flows, 0, 0.2);
+        interleave();
+        reset_at = cells.size() / 2;
+        idle_pct = 10;
+      end
+      "link_ecc": begin
+        allow_err = 1;
+        gen_traffic(200, 300, 1500, 4, 0, 0.1);
+      end
+      "egress_ecc": begin
+        allow_err = 1;
+        gen_traffic(200, 100, 900, 4, 0, 0.1);
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    keep_end_cells();
+    compute_expected();
+    traffic_on = 1;
+
+    fork
+      if (test == "reset") begin
+        drive_cells(0, reset_at);
+        repeat ($urandom_range(30)) @(negedge clk);
+        rst_n = 0;
+        repeat (3) @(negedge clk);
+        rst_n = 1;
+        // The first cell goes in the first cycle the egress is ready
+        while (!init_done) @(negedge clk);
+        drive_cells(reset_at, cells.size());
+      end else begin
+        drive_cells(0, cells.size());
+      end
+      begin
+        if (test == "stall") begin
+          repeat (600) @(negedge clk);
+          stall = 1;
+          repeat (4096) @(negedge clk);
+          stall = 0;
+        end
+      end
+      begin
+        if (test == "ctx_ecc") begin
+          repeat (300) @(negedge clk);
+          inject_ctl(1, 0);
+          repeat (100) @(negedge clk);
+          inject_ctl(2, 0);
+          repeat (100) @(negedge clk);
+          inject_ctl(2, Flows / 2);
+          repeat (100) @(negedge clk);
+          inject_partial();
+        end
+        if (test == "link_ecc") begin
+          repeat (300) @(negedge clk);
+          inject_link(1);
+          repeat (300) @(negedge clk);
+          inject_link(2);
+        end
+        if (test == "egress_ecc") begin
+          repeat (300) @(negedge clk);
+          inject_egress(1);
+          repeat (300) @(negedge clk);
+          inject_egress(2);
+        end
+      end
+    join
+    drain(200000);
+
+    if (test == "ctx_ecc") begin
+      // Double-bit control errors reset the context: what the model cannot see is left out
+      if (sum_ctx_sec < 1 || sum_ctx_ded != 3) begin
+        $error("context errors: %0d corrected, %0d uncorrectable, expected 1 and 3", sum_ctx_sec,
+               sum_ctx_ded);
+        errors++;
+      end
+      if (got_err_pkts != 1) begin
+        $error("%0d packets marked in error, expected 1", got_err_pkts);
+        errors++;
+      end
+      if (int'(free_chunks) != CFG.egress_chunks) begin
+        $error("free chunks %0d after the drain", free_chunks);
+        errors++;
+      end
+    end else if (test == "reset") begin
+      check_reset();
+    end else if (test == "link_ecc") begin
+      // One packet is cut at the broken link and marked; its later chunks stay lost
+      if (sum_eg_sec != 1 || sum_eg_ded != 1 || got_err_pkts != 1 || leaked == 0) begin
+        $error("link errors: %0d corrected, %0d uncorrectable, %0d packets marked, %0d chunks lost",
+               sum_eg_sec, sum_eg_ded, got_err_pkts, leaked);
+        errors++;
+      end
+      if (got_pkts != exp_done) begin
+        $error("delivered %0d packets, expected %0d", got_pkts, exp_done);
+        errors++;
+      end
+      if (int'(free_chunks) != CFG.egress_chunks - leaked) begin
+        $error("free chunks %0d, expected %0d less %0d lost", free_chunks, CFG.egress_chunks,
+               leaked);
+        errors++;
+      end
+    end else if (test == "egress_ecc") begin
+      if (sum_eg_sec != 1 || sum_eg_ded != 1 || got_err_pkts != 1) begin
+        $error("egress errors: %0d corrected, %0d uncorrectable, %0d packets marked", sum_eg_sec,
+               sum_eg_ded, got_err_pkts);
+        errors++;
+      end
+      check_counts(1);
+    end else begin
+      check_counts(1);
+    end
+    if (test == "stall" && stall_cells < 2040) begin
+      $error("only %0d cells arrived during the stall, not a full cell every slot", stall_cells);
+      errors++;
+    end
+    if (test == "stall")
+      $display(
+          "stall: %0d cells during the stall, lowest free chunk count %0d of %0d",
+          stall_cells,
+          min_free,
+          CFG.egress_chunks
+      );
+    if (test == "overload") $display("overload: %0d delivered, %0d dropped", got_pkts, sum_ovf);
+    $display("%s: %0d cells, %0d packets, %0d delivered, gaps %0d, lost cells %0d, lost %0d + %0d",
+             test, cells.size(), packets.size(), got_pkts, sum_gap, sum_lost_cells, sum_lost_pkts,
+             sum_purged);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(2 * 400000);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
