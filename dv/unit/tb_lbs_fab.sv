@@ -1,0 +1,1694 @@
+// Fabric-side loop: slot timer, transmit and receive units of N nodes on a behavioral cyclic core
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+module tb_lbs_fab;
+  import lbs_pkg::*;
+
+  localparam lbs_cfg_t CFG = `LBS_TB_CFG;
+  localparam int N = CFG.nodes;
+  localparam int NB = $clog2(N);
+  localparam int CLASSES = CFG.classes;
+  localparam int L = 6;
+  localparam int M = 1;
+  localparam int LAMBDA = 1;
+  localparam int H = L + N - 1 + LAMBDA + M;
+  localparam int FRAME = (N > 8) ? 2 * N : 16;
+  localparam int QUIET = 2 * N + LAMBDA + 4;
+  localparam int WATCHDOG = 400000;
+
+  typedef logic [LBS_CELL_W-1:0] word_t;
+  typedef longint unsigned u64;
+
+  // -------------------------------------------------------------------------------------------
+  // Reference rules, written from the specification
+  // -------------------------------------------------------------------------------------------
+
+  function automatic int mod_n(longint v);
+    return int'(((v % N) + N) % N);
+  endfunction
+
+  function automatic int offset_of(int k);
+    return H + mod_n(k - H);
+  endfunction
+
+  bit [31:0] crc_table[256];
+
+  function automatic bit [31:0] ref_crc(word_t w);
+    bit [31:0] c;
+    w[127:96] = '0;
+    c = 32'hffff_ffff;
+    for (int b = LBS_CELL_BYTES - 1; b >= 0; b--) c = (c << 8) ^ crc_table[c[31:24]^w[8*b+:8]];
+    return ~c;
+  endfunction
+
+  function automatic word_t with_crc(word_t w);
+    w[127:96] = ref_crc(w);
+    return w;
+  endfunction
+
+  function automatic logic [LBS_PAYLOAD_W-1:0] payload_of(int node, int ptr);
+    logic [LBS_PAYLOAD_W-1:0] p;
+    for (int k = 0; k < LBS_PAYLOAD_W / 32; k++) p[32*k+:32] = {16'(ptr), 8'(node), 8'(k)};
+    return p;
+  endfunction
+
+  // Full slot from 12 low bits, the latest not after the reference slot
+  function automatic longint full_slot(longint ref_slot, logic [11:0] low);
+    return ref_slot - longint'((ref_slot[11:0] - low) & 12'hfff);
+  endfunction
+
+  // -------------------------------------------------------------------------------------------
+  // Clock, resets and controls
+  // -------------------------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                                                  rst_n           [N];
+  lbs_ctrl_t                                             ctrl            [N];
+  string                                                 test;
+  longint                                                gc;
+  int                                                    errors;
+
+  // -------------------------------------------------------------------------------------------
+  // Nodes
+  // -------------------------------------------------------------------------------------------
+
+  lbs_time_t                                             tm_raw          [N];
+  lbs_time_t                                             tm              [N];
+  lbs_time_t                                             tm_slipped      [N];
+  bit                                                    slip            [N];
+  lbs_timer_ev_t                                         timer_ev        [N];
+  lbs_tx_ev_t                                            tx_ev           [N];
+  lbs_rx_ev_t                                            rx_ev           [N];
+  logic                                                  launch_valid    [N];
+  lbs_launch_t                                           launch          [N];
+  logic                                                  cbuf_req_valid  [N];
+  lbs_cbuf_req_t                                         cbuf_req        [N];
+  logic                                                  cbuf_rsp_valid  [N];
+  lbs_cbuf_rsp_t                                         cbuf_rsp        [N];
+  logic                                                  mid_rd_valid    [N];
+  lbs_mid_rd_t                                           mid_rd          [N];
+  logic                                                  mid_wr_valid    [N];
+  lbs_mid_wr_t                                           mid_wr          [N];
+  logic                                                  out_valid       [N];
+  lbs_out_cell_t                                         out_cell        [N];
+  logic                                                  rx_good_valid   [N];
+  lbs_rx_good_t                                          rx_good         [N];
+  logic                                                  purge_valid     [N];
+  lbs_purge_t                                            purge           [N];
+  logic                                                  misalign        [N];
+  lbs_peer_state_e                                       peer_state      [N] [LBS_MAX_NODES];
+  logic            [  LBS_MAX_NODES-1:0]                 fence_view      [N] [LBS_MAX_NODES];
+  logic            [  LBS_MAX_NODES-1:0]                 fence_vec       [N];
+  word_t                                                 tx_data         [N];
+  logic                                                  tx_valid        [N];
+  logic                                                  tx_sos          [N];
+  word_t                                                 rx_data         [N];
+  logic                                                  rx_valid        [N];
+  logic                                                  rx_sos          [N];
+  logic                                                  init_done       [N];
+  logic                                                  flush_skip_valid[N];
+  logic            [     LBS_NODE_W-1:0]                 flush_skip_dst  [N];
+  logic            [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] flush_skip_cells[N];
+  logic            [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends [N];
+  logic                                                  trunc_skip_valid[N];
+  logic            [    LBS_QUEUE_W-1:0]                 trunc_skip_queue[N];
+  logic            [      LBS_SEQ_W-1:0]                 trunc_skip_cells[N];
+  logic            [     LBS_ENDS_W-1:0]                 trunc_skip_ends [N];
+  bit                                                    hold_launch     [N];
+
+  for (genvar n = 0; n < N; n++) begin : g_node
+    lbs_slot_timer #(
+        .CFG(CFG)
+    ) u_timer (
+        .clk          (clk),
+        .rst_n        (rst_n[n]),
+        .ctrl         (ctrl[n]),
+        .init_done    (init_done[n]),
+        .fab_rx_sos   (rx_sos[n]),
+        .rx_good_valid(rx_good_valid[n]),
+        .rx_good      (rx_good[n]),
+        .misalign     (misalign[n]),
+        .slot_time    (tm_raw[n]),
+        .ev           (timer_ev[n])
+    );
+
+    // A slot slip is injected on the time seen by the datapath
+    lbs_slot_timer_step #(
+        .CFG(CFG)
+    ) u_slip (
+        .cur         (tm_raw[n]),
+        .step        ((NB + 1)'(1)),
+        .switch_allow(1'b1),
+        .next        (tm_slipped[n]),
+        .skipped     ()
+    );
+    always_comb begin
+      tm[n] = tm_raw[n];
+      if (slip[n]) begin
+        tm[n].slot    = tm_slipped[n].slot;
+        tm[n].rx_slot = tm_slipped[n].rx_slot;
+        tm[n].pos     = tm_slipped[n].pos;
+        tm[n].frame   = tm_slipped[n].frame;
+      end
+    end
+
+    lbs_fab_tx #(
+        .CFG(CFG)
+    ) u_tx (
+        .clk             (clk),
+        .rst_n           (rst_n[n]),
+        .ctrl            (ctrl[n]),
+        .slot_time       (tm[n]),
+        .peer_state      (peer_state[n]),
+        .launch_valid    (launch_valid[n]),
+        .launch          (launch[n]),
+        .cbuf_req_valid  (cbuf_req_valid[n]),
+        .cbuf_req        (cbuf_req[n]),
+        .cbuf_rsp_valid  (cbuf_rsp_valid[n]),
+        .cbuf_rsp        (cbuf_rsp[n]),
+        .mid_rd_valid    (mid_rd_valid[n]),
+        .mid_rd          (mid_rd[n]),
+        .flush_skip_valid(flush_skip_valid[n]),
+        .flush_skip_dst  (flush_skip_dst[n]),
+        .flush_skip_cells(flush_skip_cells[n]),
+        .flush_skip_ends (flush_skip_ends[n]),
+        .trunc_skip_valid(trunc_skip_valid[n]),
+        .trunc_skip_queue(trunc_skip_queue[n]),
+        .trunc_skip_cells(trunc_skip_cells[n]),
+        .trunc_skip_ends (trunc_skip_ends[n]),
+        .fab_tx_data     (tx_data[n]),
+        .fab_tx_valid    (tx_valid[n]),
+        .fab_tx_sos      (tx_sos[n]),
+        .init_done       (init_done[n]),
+        .ev              (tx_ev[n])
+    );
+
+    lbs_fab_rx #(
+        .CFG(CFG)
+    ) u_rx (
+        .clk          (clk),
+        .rst_n        (rst_n[n]),
+        .ctrl         (ctrl[n]),
+        .slot_time    (tm[n]),
+        .fab_rx_data  (rx_data[n]),
+        .fab_rx_valid (rx_valid[n]),
+        .mid_wr_valid (mid_wr_valid[n]),
+        .mid_wr       (mid_wr[n]),
+        .out_valid    (out_valid[n]),
+        .out_cell     (out_cell[n]),
+        .rx_good_valid(rx_good_valid[n]),
+        .rx_good      (rx_good[n]),
+        .purge_valid  (purge_valid[n]),
+        .purge        (purge[n]),
+        .misalign     (misalign[n]),
+        .peer_state   (peer_state[n]),
+        .fence_view   (fence_view[n]),
+        .fence_vec    (fence_vec[n]),
+        .ev           (rx_ev[n])
+    );
+  end
+
+  // Standalone timer for the timing-load test
+  lbs_ctrl_t     learn_ctrl;
+  logic          learn_rst_n;
+  logic          learn_sos;
+  logic          learn_good_valid;
+  lbs_rx_good_t  learn_good;
+  lbs_time_t     learn_time;
+  lbs_timer_ev_t learn_ev;
+
+  lbs_slot_timer #(
+      .CFG(CFG)
+  ) u_learn (
+      .clk          (clk),
+      .rst_n        (learn_rst_n),
+      .ctrl         (learn_ctrl),
+      .init_done    (1'b1),
+      .fab_rx_sos   (learn_sos),
+      .rx_good_valid(learn_good_valid),
+      .rx_good      (learn_good),
+      .misalign     (1'b0),
+      .slot_time    (learn_time),
+      .ev           (learn_ev)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Cyclic core: transmit leg, core, receive leg, each leg 0 to 2 cycles
+  // -------------------------------------------------------------------------------------------
+
+  int    tx_delay[N];
+  int    rx_delay[N];
+  bit    cut_tx  [N];
+  bit    cut_link[N][N];
+  word_t tx_hist_data [N][4];
+  logic  tx_hist_valid[N][4];
+  word_t core_data [N];
+  logic  core_valid[N];
+  logic  core_sos;
+  word_t rx_hist_data [N][4];
+  logic  rx_hist_valid[N][4];
+  logic  rx_hist_sos  [N][4];
+
+  // Fault injection on the core output toward one node
+  typedef enum int {
+    INJ_NONE,
+    INJ_CRC_S1,
+    INJ_CRC_S2,
+    INJ_STAMP_S1,
+    INJ_STAMP_STATUS,
+    INJ_EPOCH_S1,
+    INJ_DST_S2
+  } inj_e;
+  inj_e  inj_kind;
+  int    inj_node;
+  bit    inj_fire;
+  longint inj_fired_gc;
+  word_t core_raw[N];
+  logic  core_raw_valid[N];
+
+  function automatic bit inj_match(inj_e kind, word_t w, bit odd);
+    lbs_hdr_t h;
+    lbs_status_t st;
+    h  = w[LBS_HDR_W-1:0];
+    st = w[LBS_HDR_W+:$bits(lbs_status_t)];
+    case (kind)
+      INJ_CRC_S1, INJ_STAMP_S1, INJ_EPOCH_S1: return h.is_data && !odd;
+      INJ_CRC_S2, INJ_DST_S2: return h.is_data && odd;
+      INJ_STAMP_STATUS: return !h.is_data && (st.node_state == LBS_NODE_IN_SERVICE);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic word_t inj_apply(inj_e kind, word_t w);
+    lbs_hdr_t h;
+    h = w[LBS_HDR_W-1:0];
+    case (kind)
+      INJ_CRC_S1, INJ_CRC_S2: w[1000] = ~w[1000];
+      INJ_STAMP_S1, INJ_STAMP_STATUS: begin
+        h.mslot = h.mslot + 12'd1;
+        w[LBS_HDR_W-1:0] = h;
+        w = with_crc(w);
+      end
+      INJ_EPOCH_S1: begin
+        h.epoch = h.epoch + 4'd1;
+        w[LBS_HDR_W-1:0] = h;
+        w = with_crc(w);
+      end
+      INJ_DST_S2: begin
+        h.dst = LBS_NODE_W'(mod_n(h.dst + 1));
+        w[LBS_HDR_W-1:0] = h;
+        w = with_crc(w);
+      end
+      default: ;
+    endcase
+    return w;
+  endfunction
+
+  word_t tx_now_data [N];
+  logic  tx_now_valid[N];
+  word_t rx_now_data [N];
+  logic  rx_now_valid[N];
+  logic  rx_now_sos  [N];
+
+  always_comb begin
+    longint g;
+    core_sos = !gc[0];
+    g = gc >>> 1;
+    inj_fire = 1'b0;
+    for (int n = 0; n < N; n++) begin
+      tx_now_data[n]  = tx_data[n];
+      tx_now_valid[n] = tx_valid[n] && !cut_tx[n];
+    end
+    for (int j = 0; j < N; j++) begin
+      int i;
+      i = mod_n(longint'(j) - g);
+      core_raw[j] = (tx_delay[i] == 0) ? tx_now_data[i] : tx_hist_data[i][tx_delay[i]];
+      core_raw_valid[j] = ((tx_delay[i] == 0) ? tx_now_valid[i] : tx_hist_valid[i][tx_delay[i]]) &&
+          !cut_link[i][j];
+      core_data[j] = core_raw[j];
+      core_valid[j] = core_raw_valid[j];
+      if ((inj_kind != INJ_NONE) && (j == inj_node) && core_raw_valid[j] && inj_match(
+              inj_kind, core_raw[j], gc[0]
+          )) begin
+        inj_fire     = 1'b1;
+        core_data[j] = inj_apply(inj_kind, core_raw[j]);
+      end
+      rx_now_data[j] = core_data[j];
+      rx_now_valid[j] = core_valid[j];
+      rx_now_sos[j] = core_sos;
+      rx_data[j] = (rx_delay[j] == 0) ? rx_now_data[j] : rx_hist_data[j][rx_delay[j]];
+      rx_valid[j] = (rx_delay[j] == 0) ? rx_now_valid[j] : rx_hist_valid[j][rx_delay[j]];
+      rx_sos[j] = (rx_delay[j] == 0) ? rx_now_sos[j] : rx_hist_sos[j][rx_delay[j]];
+    end
+  end
+
+  always @(posedge clk) begin
+    gc <= gc + 1;
+    for (int n = 0; n < N; n++) begin
+      tx_hist_data[n][1]  <= tx_now_data[n];
+      tx_hist_valid[n][1] <= tx_now_valid[n];
+      rx_hist_data[n][1]  <= rx_now_data[n];
+      rx_hist_valid[n][1] <= rx_now_valid[n];
+      rx_hist_sos[n][1]   <= rx_now_sos[n];
+      for (int k = 2; k < 4; k++) begin
+        tx_hist_data[n][k]  <= tx_hist_data[n][k-1];
+        tx_hist_valid[n][k] <= tx_hist_valid[n][k-1];
+        rx_hist_data[n][k]  <= rx_hist_data[n][k-1];
+        rx_hist_valid[n][k] <= rx_hist_valid[n][k-1];
+        rx_hist_sos[n][k]   <= rx_hist_sos[n][k-1];
+      end
+    end
+    if (inj_fire) begin
+      inj_kind     <= INJ_NONE;
+      inj_fired_gc <= gc;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Input-side stand-ins: launches, cell buffer, intermediate store
+  // -------------------------------------------------------------------------------------------
+
+  typedef struct {
+    int        dst;
+    int        cls;
+    int        epoch;
+    int        ptr;
+    int        nends;
+    int        seq;
+    int        ends;
+    lbs_desc_t desc;
+    bit        sent;
+    bit        delivered;
+    bit        ded;
+    longint    sent_slot;
+  } cell_rec_t;
+
+  cell_rec_t cells      [N] [longint];
+  lbs_desc_t desc_of    [N] [int];
+  longint    t_of_ptr   [N] [int];
+  bit        ded_next   [N];
+  int        seq_model  [N] [int];
+  int        ends_model [N] [int];
+  int        freed      [N] [int];
+  int        next_ptr   [N];
+  bit        traffic;
+  int        load_pct;
+  bit        launch_next[N];
+  typedef struct {
+    longint   at;
+    int flow;
+    int       cells;
+    int       ends;
+  } skip_t;
+  skip_t       skips           [N] [$];
+  int          skip_req        [N];
+  int          skips_sent;
+  lbs_launch_t launch_hold     [N];
+  int          rsp_at_ptr      [N] [longint];
+  bit          rsp_at_read     [N] [longint];
+  word_t       mid_store       [N] [longint];
+  int          launched_total;
+  int          sent_total;
+  int          delivered_total;
+  bit          cover_launch    [N] [N];
+
+  // Launch decision for match slot t at node n, by that node's own view of peers
+  function automatic bit usable(int n, int t, int k);
+    int j;
+    j = mod_n(-t);
+    return (peer_state[n][j] == LBS_PEER_UP) && (peer_state[n][k] == LBS_PEER_UP) &&
+        !fence_view[n][j][k];
+  endfunction
+
+  task automatic drive_side(int n);
+    // Cell buffer response for this cycle
+    cbuf_rsp_valid[n] = 1'b0;
+    cbuf_rsp[n] = '0;
+    if (rsp_at_ptr[n].exists(gc)) begin
+      int ptr;
+      ptr = rsp_at_ptr[n][gc];
+      rsp_at_ptr[n].delete(gc);
+      cbuf_rsp_valid[n]   = 1'b1;
+      cbuf_rsp[n].desc    = desc_of[n][ptr];
+      cbuf_rsp[n].payload = payload_of(n, ptr);
+      cbuf_rsp[n].ded     = 1'b0;
+      if (ded_next[n]) begin
+        // Uncorrectable cell: the transmitter drops it and sends a status cell instead
+        cbuf_rsp[n].ded = 1'b1;
+        cells[n][t_of_ptr[n][ptr]].ded = 1'b1;
+        ded_next[n] = 1'b0;
+      end
+    end
+    if (cbuf_req_valid[n]) begin
+      if (!cbuf_req[n].free) begin
+        $error("node %0d: cell buffer request without free", n);
+        errors++;
+      end
+      if (cbuf_req[n].read) rsp_at_ptr[n][gc+LBS_CBUF_RD_LAT] = cbuf_req[n].ptr;
+      if (freed[n].exists(cbuf_req[n].ptr)) begin
+        $error("node %0d: pointer %0d freed twice", n, cbuf_req[n].ptr);
+        errors++;
+      end
+      freed[n][cbuf_req[n].ptr] = cbuf_req[n].read ? 1 : 2;
+    end
+
+    // Intermediate store, with the cut-through of a cell due in its arrival slot
+    if (mid_wr_valid[n]) begin
+      longint drain;
+      drain = longint'(mid_wr[n].mslot) + offset_of(mid_wr[n].dst);
+      if (mid_store[n].exists(drain)) begin
+        $error("node %0d: two cells for drain slot %0d", n, drain);
+        errors++;
+      end
+      mid_store[n][drain] = mid_wr[n].word;
+    end
+    mid_rd_valid[n] = 1'b0;
+    mid_rd[n] = '0;
+    if (!tm[n].odd && mid_store[n].exists(longint'(tm[n].slot))) begin
+      mid_rd_valid[n] = 1'b1;
+      mid_rd[n].word  = mid_store[n][longint'(tm[n].slot)];
+      mid_store[n].delete(longint'(tm[n].slot));
+    end
+    // Stale cells (node out of service) are dropped
+    begin
+      longint d;
+      longint stale[$];
+      if (mid_store[n].first(d))
+        do begin
+          if (d < longint'(tm[n].slot) - 4) stale.push_back(d);
+        end while (mid_store[n].next(
+            d
+        ));
+      foreach (stale[k]) mid_store[n].delete(stale[k]);
+    end
+
+    // Launches, in cycle 2t + 2 or 2t + 3; sequence numbers are the model's at the launch cycle
+    launch_valid[n] = 1'b0;
+    if (launch_next[n]) begin
+      launch_valid[n] = 1'b1;
+      launch[n] = launch_hold[n];
+      launch_next[n] = 1'b0;
+      assign_seq(n, longint'(launch[n].mslot));
+    end else if (traffic && !hold_launch[n] && tm[n].input_enable && !tm[n].odd && init_done[n] &&
+                 ($urandom_range(
+            99
+        ) < load_pct)) begin
+      longint t;
+      int k;
+      t = longint'(tm[n].slot) - 1;
+      // Match slot t is a permutation: input i to output i + shift(t)
+      k = mod_n(longint'(n) + longint'((u64'(t) * 64'd2654435761) >> 11));
+      if (usable(n, int'(t), k)) begin
+        cell_rec_t   r;
+        lbs_launch_t lr;
+        r.dst = k;
+        r.cls = $urandom_range(CLASSES - 1);
+        r.epoch = (t >= longint'(tm[n].epoch_slot)) ? tm[n].epoch : tm[n].prev_epoch;
+        r.ptr = next_ptr[n];
+        next_ptr[n] = (next_ptr[n] + 1) % 65536;
+        r.nends = $urandom_range(4);
+        r.seq = -1;
+        r.ends = -1;
+        r.desc = '0;
+        r.desc.nends = 3'(r.nends);
+        r.desc.valid_bytes = 8'($urandom_range(1, 240));
+        r.desc.starts_pkt = 1'($urandom_range(1));
+        for (int e = 0; e < LBS_MAX_ENDS; e++)
+        r.desc.end_off[e] = (e < r.nends) ? 8'(e * 50 + 10) : LBS_NO_END;
+        r.sent = 1'b0;
+        r.delivered = 1'b0;
+        r.sent_slot = -1;
+        r.ded = 1'b0;
+        cells[n][t] = r;
+        desc_of[n][r.ptr] = r.desc;
+        t_of_ptr[n][r.ptr] = t;
+        freed[n].delete(r.ptr);
+        lr = '0;
+        lr.mslot = LBS_SLOT_W'(t);
+        lr.epoch = 4'(r.epoch);
+        lr.dst = LBS_NODE_W'(k);
+        lr.cls = LBS_CLASS_W'(r.cls);
+        lr.ptr = LBS_PTR_W'(r.ptr);
+        lr.nends = 3'(r.nends);
+        launched_total++;
+        if ($urandom_range(1)) begin
+          launch_valid[n] = 1'b1;
+          launch[n] = lr;
+          assign_seq(n, t);
+        end else begin
+          launch_next[n] = 1'b1;
+          launch_hold[n] = lr;
+        end
+      end
+    end
+
+    // Sequence skips: a flush counts from launches two cycles on, a truncation from the next
+    flush_skip_valid[n] = 1'b0;
+    trunc_skip_valid[n] = 1'b0;
+    if (skip_req[n] != 0) begin
+      int d;
+      int c;
+      d = launch_valid[n] ? int'(launch[n].dst) : $urandom_range(N - 1);
+      c = launch_valid[n] ? int'(launch[n].cls) : $urandom_range(CLASSES - 1);
+      if (launch_next[n]) begin
+        d = int'(launch_hold[n].dst);
+        c = int'(launch_hold[n].cls);
+      end
+      if (skip_req[n] == 1) begin
+        flush_skip_valid[n] = 1'b1;
+        flush_skip_dst[n]   = LBS_NODE_W'(d);
+        for (int k = 0; k < LBS_MAX_CLASSES; k++) begin
+          skip_t sk;
+          flush_skip_cells[n][k] = (k < CLASSES) ? LBS_SEQ_W'($urandom_range(1, 4095)) : '0;
+          flush_skip_ends[n][k] = (k < CLASSES) ? LBS_ENDS_W'($urandom_range(63)) : '0;
+          sk.at = gc + 2;
+          sk.flow = d * 8 + k;
+          sk.cells = flush_skip_cells[n][k];
+          sk.ends = flush_skip_ends[n][k];
+          if (k < CLASSES) skips[n].push_back(sk);
+        end
+      end else begin
+        skip_t sk;
+        trunc_skip_valid[n] = 1'b1;
+        trunc_skip_queue[n] = LBS_QUEUE_W'(d * 8 + c);
+        trunc_skip_cells[n] = LBS_SEQ_W'($urandom_range(1, 4095));
+        trunc_skip_ends[n] = LBS_ENDS_W'($urandom_range(63));
+        sk.at = gc + 1;
+        sk.flow = d * 8 + c;
+        sk.cells = trunc_skip_cells[n];
+        sk.ends = trunc_skip_ends[n];
+        skips[n].push_back(sk);
+      end
+      skip_req[n] = 0;
+      skips_sent++;
+    end
+  endtask
+
+  // Model sequence number and end count of a flow, skips taken in order of their start
+  task automatic assign_seq(int n, longint t);
+    int flow;
+    flow = cells[n][t].dst * 8 + cells[n][t].cls;
+    foreach (skips[n][k]) begin
+      if ((skips[n][k].at <= gc) && (skips[n][k].flow >= 0)) begin
+        int f;
+        f = skips[n][k].flow;
+        if (!seq_model[n].exists(f)) begin
+          seq_model[n][f]  = 0;
+          ends_model[n][f] = 0;
+        end
+        seq_model[n][f]  = (seq_model[n][f] + skips[n][k].cells) % 4096;
+        ends_model[n][f] = (ends_model[n][f] + skips[n][k].ends) % 64;
+        skips[n][k].flow = -1;
+      end
+    end
+    if (!seq_model[n].exists(flow)) begin
+      seq_model[n][flow]  = 0;
+      ends_model[n][flow] = 0;
+    end
+    cells[n][t].seq = seq_model[n][flow];
+    cells[n][t].ends = ends_model[n][flow];
+    seq_model[n][flow] = (seq_model[n][flow] + 1) % 4096;
+    ends_model[n][flow] = (ends_model[n][flow] + cells[n][t].nends) % 64;
+  endtask
+
+  // -------------------------------------------------------------------------------------------
+  // Monitors
+  // -------------------------------------------------------------------------------------------
+
+  int cnt_crc_s1[N], cnt_crc_s2[N], cnt_stamp[N], cnt_epoch[N], cnt_dst[N], cnt_nis[N];
+  int cnt_down[N], cnt_up[N], cnt_misalign[N], cnt_lock_lost[N], cnt_in_service[N];
+  int cnt_fenced[N], cnt_ded[N], cnt_data_sent[N], cnt_status_sent[N], cnt_mid_sent[N];
+  int                               purges         [N] [            N];
+  longint                           rejoin_of      [N];
+  bit                               rejoin_seen    [N];
+  lbs_peer_state_e                  prev_state     [N] [LBS_MAX_NODES];
+  logic                             prev_tx_enable [N];
+  longint                           last_alive     [N] [            N];
+  longint                           down_rx_slot   [N] [            N];
+  longint                           up_frame       [N] [            N];
+  longint                           up_pos         [N] [            N];
+  bit                               check_rejoin;
+  longint                           last_tx        [N];
+  longint                           max_tx_gap     [N];
+  longint                           first_misalign [N];
+  bit                               jumped         [N];
+  logic            [LBS_SLOT_W-1:0] prev_slot      [N];
+  lbs_node_state_e                  prev_node_state[N];
+  bit                               debug;
+  longint                           slip_changed   [N];
+  bit                               slip_prev      [N];
+
+  task automatic monitor(int n);
+    lbs_hdr_t h;
+    lbs_status_t st;
+    longint s;
+    int p;
+
+    // Event counts
+    cnt_crc_s1[n] += rx_ev[n].crc_err_s1;
+    cnt_crc_s2[n] += rx_ev[n].crc_err_s2;
+    cnt_stamp[n] += rx_ev[n].stamp_err;
+    cnt_epoch[n] += rx_ev[n].epoch_err;
+    cnt_dst[n] += rx_ev[n].dst_err;
+    cnt_nis[n] += rx_ev[n].not_in_service;
+    cnt_down[n] += rx_ev[n].peer_down;
+    cnt_up[n] += rx_ev[n].peer_up;
+    cnt_misalign[n] += rx_ev[n].misalign;
+    cnt_lock_lost[n] += timer_ev[n].lock_lost;
+    cnt_in_service[n] += timer_ev[n].in_service;
+    cnt_fenced[n] += tx_ev[n].fenced_drop;
+    cnt_ded[n] += tx_ev[n].cbuf_ded_drop;
+    cnt_data_sent[n] += tx_ev[n].data_sent;
+    cnt_mid_sent[n] += tx_ev[n].mid_sent;
+    cnt_status_sent[n] += tx_ev[n].status_sent;
+    if (misalign[n] && (first_misalign[n] < 0)) first_misalign[n] = gc;
+    if (purge_valid[n]) purges[n][purge[n].src]++;
+
+    if (slip[n] != slip_prev[n]) slip_changed[n] = gc;
+    slip_prev[n] = slip[n];
+
+    // Transmit port; a status cell built before a reload of the count is not checked
+    jumped[n] = (tm[n].slot != prev_slot[n] + 1) && (tm[n].slot != prev_slot[n]);
+    s = longint'(tm[n].slot);
+    p = mod_n(longint'(n) + s);
+    if (tx_valid[n]) begin
+      h  = tx_data[n][LBS_HDR_W-1:0];
+      st = tx_data[n][LBS_HDR_W+:$bits(lbs_status_t)];
+      if (gc - last_tx[n] > max_tx_gap[n] && last_tx[n] >= 0) max_tx_gap[n] = gc - last_tx[n];
+      if (debug && (gc - last_tx[n] > 1) && (last_tx[n] >= 0))
+        $display("%0d: node %0d transmit gap %0d cycles", gc, n, gc - last_tx[n]);
+      last_tx[n] = gc;
+      if (h.crc != ref_crc(tx_data[n])) begin
+        $error("node %0d: bad CRC on transmit at cycle %0d", n, gc);
+        errors++;
+      end
+      if (prev_state[n][p] == LBS_PEER_DOWN) begin
+        $error("node %0d: cell sent toward down peer %0d at cycle %0d", n, p, gc);
+        errors++;
+      end
+      if (!prev_tx_enable[n]) begin
+        $error("node %0d: cell sent with transmission off", n);
+        errors++;
+      end
+      if (tx_sos[n] != (!tm[n].odd && (prev_node_state[n] != LBS_NODE_UNLOCKED))) begin
+        $error("node %0d: marker on the wrong cycle", n);
+        errors++;
+      end
+      if (!h.is_data && (tm[n].node_state != LBS_NODE_UNLOCKED) && !jumped[n]) begin
+        if ((h.src != n) || (h.dst != p)) begin
+          $error(
+              "node %0d: status header src %0d dst %0d, expected dst %0d (slot %0d odd %0d mslot %0d state %0d)",
+              n, h.src, h.dst, p, s, tm[n].odd, h.mslot, tm[n].node_state);
+          errors++;
+        end
+        if (st.node_state == LBS_NODE_IN_SERVICE) begin
+          if ((st.slot != tm[n].slot) || (h.mslot != tm[n].slot[11:0]) ||
+              (st.frame != tm[n].frame) || (st.pos != tm[n].pos) || (st.epoch != tm[n].epoch)) begin
+            $error("node %0d: status timing slot %0d frame %0d pos %0d, node at %0d/%0d/%0d", n,
+                   st.slot, st.frame, st.pos, tm[n].slot, tm[n].frame, tm[n].pos);
+            errors++;
+          end
+          if (st.rejoin_valid) begin
+            rejoin_of[n]   = st.rejoin_frame;
+            rejoin_seen[n] = 1'b1;
+          end
+        end
+        if ((tm[n].node_state == LBS_NODE_IN_SERVICE) &&
+            (h.fence_pair != 4'((s >> NB) % (N / 2)))) begin
+          $error("node %0d: fence pair %0d in slot %0d", n, h.fence_pair, s);
+          errors++;
+        end
+      end else if (h.is_data && !tm[n].odd) begin
+        longint t;
+        t = full_slot(s, h.mslot);
+        if (!cells[n].exists(t)) begin
+          $error("node %0d: data cell for unknown match slot %0d in slot %0d", n, t, s);
+          errors++;
+        end else begin
+          cell_rec_t r;
+          r = cells[n][t];
+          // A slot slip moves cells already in the pipeline, which is what the slip means
+          if (((s - t < L) || (s - t > L + N - 1) || (mod_n(
+                  s + t + n
+              ) != 0)) && (gc - slip_changed[n] > 12)) begin
+            $error("node %0d: match slot %0d launched in slot %0d", n, t, s);
+            errors++;
+          end
+          if ((h.src != n) || (h.dst != r.dst) || (h.cls != r.cls) || (h.epoch != r.epoch) ||
+              (h.seq != r.seq) || (h.ends != r.ends) || (h.valid_bytes != r.desc.valid_bytes) ||
+              (h.starts_pkt != r.desc.starts_pkt) || (h.end_off != r.desc.end_off) ||
+              (tx_data[n][LBS_CELL_W-1:LBS_HDR_W] != payload_of(
+                  n, r.ptr
+              ))) begin
+            $error("node %0d: header or payload of match slot %0d (seq %0d/%0d ends %0d/%0d)", n,
+                   t, h.seq, r.seq, h.ends, r.ends);
+            errors++;
+          end
+          if ((h.fence_pair != 4'((s >> NB) % (N / 2))) && (gc - slip_changed[n] > 12)) begin
+            $error("node %0d: fence pair %0d in slot %0d", n, h.fence_pair, s);
+            errors++;
+          end
+          if (r.sent) begin
+            $error("node %0d: match slot %0d sent twice", n, t);
+            errors++;
+          end
+          cells[n][t].sent = 1'b1;
+          cells[n][t].sent_slot = s;
+          cover_launch[n][mod_n(t)] = 1'b1;
+          sent_total++;
+        end
+      end else if (h.is_data) begin
+        longint t;
+        t = full_slot(s, h.mslot);
+        if ((h.dst != p) || (s != t + offset_of(p))) begin
+          $error("node %0d: second-stage cell for %0d of match slot %0d in slot %0d", n, h.dst, t,
+                 s);
+          errors++;
+        end
+      end
+    end
+
+    // Delivered cells
+    if (out_valid[n]) begin
+      longint t;
+      int src;
+      t   = longint'(out_cell[n].mslot);
+      src = out_cell[n].src;
+      if (!cells[src].exists(t)) begin
+        $error("node %0d: delivered unknown cell from %0d match slot %0d", n, src, t);
+        errors++;
+      end else begin
+        cell_rec_t r;
+        r = cells[src][t];
+        if ((r.dst != n) || (out_cell[n].seq != r.seq) || (out_cell[n].ends != r.ends) ||
+            (out_cell[n].cls != r.cls) || (out_cell[n].desc != r.desc) ||
+            (out_cell[n].payload != payload_of(
+                src, r.ptr
+            )) || r.delivered || !r.sent) begin
+          $error("node %0d: delivered cell from %0d match slot %0d differs", n, src, t);
+          errors++;
+        end
+        if ((longint'(tm[n].rx_slot) - 1 != t + offset_of(n)) && (gc - slip_changed[n] > 3)) begin
+          $error("node %0d: cell of match slot %0d delivered in slot %0d, expected %0d", n, t,
+                 longint'(tm[n].rx_slot) - 1, t + offset_of(n));
+          errors++;
+        end
+        cells[src][t].delivered = 1'b1;
+        delivered_total++;
+      end
+    end
+
+    // Liveness reference: last receive slot with a good-CRC cell from each connected peer
+    if (rx_valid[n] && tm[n].locked) begin
+      lbs_hdr_t rh;
+      rh = rx_data[n][LBS_HDR_W-1:0];
+      if (rh.crc == ref_crc(rx_data[n]))
+        last_alive[n][mod_n(longint'(n)-longint'(tm[n].rx_slot))] = longint'(tm[n].rx_slot);
+    end
+
+    // Peer state changes
+    for (int q = 0; q < N; q++) begin
+      if ((peer_state[n][q] == LBS_PEER_DOWN) && (prev_state[n][q] != LBS_PEER_DOWN)) begin
+        down_rx_slot[n][q] = longint'(tm[n].rx_slot);
+        if (debug)
+          $display(
+              "%0d: node %0d holds %0d down in rx slot %0d, last good %0d",
+              gc,
+              n,
+              q,
+              tm[n].rx_slot,
+              last_alive[n][q]
+          );
+      end
+      if ((peer_state[n][q] == LBS_PEER_UP) && (prev_state[n][q] != LBS_PEER_UP)) begin
+        up_frame[n][q] = longint'(tm[n].frame);
+        up_pos[n][q]   = longint'(tm[n].pos);
+        // A peer that announced a rejoin frame comes up exactly there, any other peer at a
+        // frame start
+        if (check_rejoin && ((rejoin_seen[q] && (tm[n].frame != rejoin_of[q])) ||
+                             (tm[n].pos != 0))) begin
+          $error("node %0d: peer %0d up at frame %0d position %0d, announced frame %0d", n, q,
+                 tm[n].frame, tm[n].pos, rejoin_of[q]);
+          errors++;
+        end
+      end
+      prev_state[n][q] = peer_state[n][q];
+    end
+    prev_tx_enable[n] = tm[n].tx_enable;
+    prev_slot[n] = tm[n].slot;
+    if (debug && (tm[n].node_state != prev_node_state[n]))
+      $display(
+          "%0d: node %0d state %0d slot %0d frame %0d",
+          gc,
+          n,
+          tm[n].node_state,
+          tm[n].slot,
+          tm[n].frame
+      );
+    prev_node_state[n] = tm[n].node_state;
+  endtask
+
+  // Node time base check against node 0 (all legs equal)
+  task automatic check_same_time(int a, int b);
+    if ((tm[a].slot != tm[b].slot) || (tm[a].frame != tm[b].frame) || (tm[a].pos != tm[b].pos) ||
+        (tm[a].epoch != tm[b].epoch) || (tm[a].odd != tm[b].odd)) begin
+      $error("node %0d time %0d/%0d/%0d differs from node %0d %0d/%0d/%0d", a, tm[a].slot,
+             tm[a].frame, tm[a].pos, b, tm[b].slot, tm[b].frame, tm[b].pos);
+      errors++;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    for (int n = 0; n < N; n++) begin
+      if (rst_n[n]) begin
+        monitor(n);
+        drive_side(n);
+      end else begin
+        launch_valid[n] = 1'b0;
+        cbuf_rsp_valid[n] = 1'b0;
+        mid_rd_valid[n] = 1'b0;
+        launch_next[n] = 1'b0;
+        mid_store[n].delete();
+        rsp_at_ptr[n].delete();
+        for (int q = 0; q < N; q++) prev_state[n][q] = LBS_PEER_JOINING;
+      end
+      // Register emulation: the master bit clears once the node is in service
+      if (tm[n].node_state == LBS_NODE_IN_SERVICE) ctrl[n].master_start = 1'b0;
+      if (slip[n] && (tm_raw[n].node_state != LBS_NODE_IN_SERVICE)) slip[n] = 1'b0;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Sequences
+  // -------------------------------------------------------------------------------------------
+
+  task automatic wait_cycles(int c);
+    repeat (c) @(posedge clk);
+  endtask
+
+  task automatic pulse_ctrl(int n, bit set, int peer);
+    @(negedge clk);
+    if (set) ctrl[n].fence_set[peer] = 1'b1;
+    else ctrl[n].fence_clear[peer] = 1'b1;
+    @(negedge clk);
+    ctrl[n].fence_set   = '0;
+    ctrl[n].fence_clear = '0;
+  endtask
+
+  function automatic bit all_up();
+    for (int o = 0; o < N; o++) begin
+      if (tm[o].node_state != LBS_NODE_IN_SERVICE || !tm[o].input_enable) return 1'b0;
+      for (int q = 0; q < N; q++) if (peer_state[o][q] != LBS_PEER_UP) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_out_of_service(int n, int limit);
+    int c;
+    c = 0;
+    while (tm_raw[n].node_state == LBS_NODE_IN_SERVICE) begin
+      @(posedge clk);
+      c++;
+      if (c > limit) begin
+        $error("node %0d stayed in service for %0d cycles", n, limit);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_all_up(int limit);
+    int c;
+    c = 0;
+    while (!all_up()) begin
+      @(posedge clk);
+      c++;
+      if (c > limit) begin
+        $error("fabric not up after %0d cycles", limit);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  task automatic reset_all();
+    for (int n = 0; n < N; n++) begin
+      rst_n[n] = 1'b0;
+      ctrl[n] = '0;
+      ctrl[n].enable = 1'b1;
+      ctrl[n].node_id = LBS_NODE_W'(n);
+      ctrl[n].lambda = LBS_LAMBDA_W'(LAMBDA);
+      ctrl[n].cold_frame_len = LBS_FLEN_W'(FRAME);
+      ctrl[n].cold_epoch = 4'd1;
+      ctrl[n].master_start = (n == 0);
+      tx_delay[n] = 1;
+      rx_delay[n] = 1;
+      cut_tx[n] = 1'b0;
+      for (int q = 0; q < N; q++) cut_link[n][q] = 1'b0;
+      slip[n] = 1'b0;
+      last_tx[n] = -1;
+      max_tx_gap[n] = 0;
+      first_misalign[n] = -1;
+      next_ptr[n] = 0;
+      rejoin_seen[n] = 1'b0;
+      for (int q = 0; q < N; q++) begin
+        last_alive[n][q] = -1;
+        down_rx_slot[n][q] = -1;
+        up_frame[n][q] = -1;
+        purges[n][q] = 0;
+      end
+    end
+    inj_kind = INJ_NONE;
+    traffic  = 1'b0;
+    wait_cycles(6);
+    for (int n = 0; n < N; n++) rst_n[n] = 1'b1;
+  endtask
+
+  task automatic reset_counts();
+    for (int n = 0; n < N; n++) begin
+      cnt_crc_s1[n] = 0;
+      cnt_crc_s2[n] = 0;
+      cnt_stamp[n] = 0;
+      cnt_epoch[n] = 0;
+      cnt_dst[n] = 0;
+      cnt_nis[n] = 0;
+      cnt_down[n] = 0;
+      cnt_up[n] = 0;
+      cnt_misalign[n] = 0;
+      cnt_lock_lost[n] = 0;
+      cnt_fenced[n] = 0;
+      cnt_ded[n] = 0;
+      cnt_in_service[n] = 0;
+      max_tx_gap[n] = 0;
+      first_misalign[n] = -1;
+      for (int q = 0; q < N; q++) purges[n][q] = 0;
+    end
+  endtask
+
+  task automatic expect_eq(string what, longint got, longint want);
+    if (got != want) begin
+      $error("%s: %0d, expected %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_range(string what, longint got, longint lo, longint hi);
+    if ((got < lo) || (got > hi)) begin
+      $error("%s: %0d, expected %0d to %0d", what, got, lo, hi);
+      errors++;
+    end
+  endtask
+
+  // Every launched cell sent once or dropped with its pointer freed once; every sent cell whose
+  // path stayed up delivered once
+  task automatic check_conservation(bit expect_all_delivered, int skip = -1);
+    int lost;
+    lost = 0;
+    for (int n = 0; n < N; n++) begin
+      longint t;
+      int drops;
+      int deds;
+      drops = 0;
+      deds  = 0;
+      if (cells[n].first(t))
+        do begin
+          cell_rec_t r;
+          r = cells[n][t];
+          if (!freed[n].exists(r.ptr)) begin
+            $error("node %0d: pointer %0d of match slot %0d never freed", n, r.ptr, t);
+            errors++;
+          end else if (r.sent && (freed[n][r.ptr] != 1)) begin
+            $error("node %0d: match slot %0d sent but never read", n, t);
+            errors++;
+          end else if (!r.sent) begin
+            if (r.ded) deds++;
+            else drops++;
+          end
+          if (r.sent && r.ded) begin
+            $error("node %0d: match slot %0d sent after an uncorrectable read", n, t);
+            errors++;
+          end
+          if (r.sent && !r.delivered) lost++;
+        end while (cells[n].next(
+            t
+        ));
+      if (n != skip) begin
+        expect_eq($sformatf("node %0d fenced drops", n), cnt_fenced[n], drops);
+        expect_eq($sformatf("node %0d uncorrectable drops", n), cnt_ded[n], deds);
+      end
+    end
+    if (expect_all_delivered) expect_eq("sent cells not delivered", lost, 0);
+  endtask
+
+  // Uncorrectable cell-buffer reads are dropped, freed and counted
+  task automatic test_ded();
+    start_fabric();
+    load_pct = 70;
+    traffic  = 1'b1;
+    for (int k = 0; k < 5; k++) begin
+      wait_cycles(100);
+      ded_next[k%N] = 1'b1;
+    end
+    wait_cycles(100);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_no_errors_counted(-1);
+    check_conservation(1'b1);
+    begin
+      int total;
+      total = 0;
+      for (int n = 0; n < N; n++) total += cnt_ded[n];
+      expect_eq("uncorrectable drops", total, 5);
+    end
+  endtask
+
+  task automatic expect_no_errors_counted(int skip);
+    for (int n = 0; n < N; n++) begin
+      if (n == skip) continue;
+      expect_eq($sformatf("node %0d crc errors", n), cnt_crc_s1[n] + cnt_crc_s2[n], 0);
+      expect_eq($sformatf("node %0d stamp errors", n), cnt_stamp[n], 0);
+      expect_eq($sformatf("node %0d epoch errors", n), cnt_epoch[n], 0);
+      expect_eq($sformatf("node %0d dst errors", n), cnt_dst[n], 0);
+      expect_eq($sformatf("node %0d misalign", n), cnt_misalign[n], 0);
+      expect_eq($sformatf("node %0d lock lost", n), cnt_lock_lost[n], 0);
+    end
+  endtask
+
+  task automatic run_traffic(int slots, int pct);
+    load_pct = pct;
+    traffic  = 1'b1;
+    wait_cycles(2 * slots);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+  endtask
+
+  // Cold start, and the rejoin frame of every node honoured by every node
+  task automatic start_fabric();
+    reset_all();
+    check_rejoin = 1'b1;
+    wait_all_up(4000);
+    check_rejoin = 1'b0;
+    for (int n = 1; n < N; n++) check_same_time(n, 0);
+    reset_counts();
+  endtask
+
+  task automatic test_basic();
+    start_fabric();
+    run_traffic(600, 70);
+    expect_no_errors_counted(-1);
+    check_conservation(1'b1);
+    for (int n = 0; n < N; n++)
+      for (int k = 0; k < N; k++)
+        if (!cover_launch[n][k]) begin
+          $error("launch of node %0d for match slot %0d mod N never seen", n, k);
+          errors++;
+        end
+    for (int n = 0; n < N; n++) expect_eq($sformatf("node %0d fenced drops", n), cnt_fenced[n], 0);
+    $display("basic: launched %0d sent %0d delivered %0d", launched_total, sent_total,
+             delivered_total);
+  endtask
+
+  // One injected fault toward node 2, with its counter and no other effect
+  task automatic test_inject(inj_e kind);
+    int target;
+    target = 2;
+    start_fabric();
+    load_pct = 70;
+    traffic  = 1'b1;
+    wait_cycles(200);
+    inj_node = target;
+    inj_kind = kind;
+    wait_cycles(200);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    if (inj_kind != INJ_NONE) begin
+      $error("fault never injected");
+      errors++;
+    end
+    expect_eq("crc_err_s1", cnt_crc_s1[target], kind == INJ_CRC_S1);
+    expect_eq("crc_err_s2", cnt_crc_s2[target], kind == INJ_CRC_S2);
+    expect_eq("stamp_err", cnt_stamp[target], (kind == INJ_STAMP_S1) || (kind == INJ_STAMP_STATUS));
+    expect_eq("epoch_err", cnt_epoch[target], kind == INJ_EPOCH_S1);
+    expect_eq("dst_err", cnt_dst[target], kind == INJ_DST_S2);
+    expect_no_errors_counted(target);
+    expect_eq("misalign", cnt_misalign[target], 0);
+    for (int n = 0; n < N; n++)
+      for (int q = 0; q < N; q++)
+        expect_eq($sformatf("node %0d peer %0d down", n, q), peer_state[n][q] != LBS_PEER_UP, 0);
+    // A first-stage loss or a second-stage loss takes exactly one delivered cell away
+    begin
+      int lost;
+      lost = 0;
+      for (int n = 0; n < N; n++) begin
+        longint t;
+        if (cells[n].first(t))
+          do begin
+            if (cells[n][t].sent && !cells[n][t].delivered) lost++;
+          end while (cells[n].next(
+              t
+          ));
+      end
+      expect_eq("cells lost", lost, (kind == INJ_STAMP_STATUS) ? 0 : 1);
+    end
+  endtask
+
+  // A peer falls silent: down within 2N + 2 slots of its last good cell, nothing sent after
+  task automatic test_dead();
+    int dead;
+    dead = 3;
+    start_fabric();
+    load_pct = 60;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    cut_tx[dead] = 1'b1;
+    wait_cycles(2 * (4 * N + 10));
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    check_conservation(1'b0);
+    for (int o = 0; o < N; o++) begin
+      if (o == dead) continue;
+      expect_eq($sformatf("node %0d sees %0d", o, dead), peer_state[o][dead], LBS_PEER_DOWN);
+      expect_eq($sformatf("node %0d down slot after last good %0d", o, last_alive[o][dead]),
+                down_rx_slot[o][dead] - last_alive[o][dead], 2 * N + 1);
+      expect_eq($sformatf("node %0d fence_vec", o), fence_vec[o][dead], 1);
+    end
+    // Every node also hears the others report it
+    for (int o = 0; o < N; o++)
+      for (int j = 0; j < N; j++)
+        if ((j != dead) && (o != dead))
+          expect_eq($sformatf("node %0d view of %0d fencing %0d", o, j, dead),
+                    fence_view[o][j][dead], 1);
+  endtask
+
+  // One direction of one link fails: both ends fence each other, every node hears both reports
+  // within N/2 rounds of the fence, and inputs stop using the broken paths
+  task automatic test_oneway();
+    int a;
+    int b;
+    longint t0;
+    bit pending;
+    a = 3;
+    b = 1;
+    start_fabric();
+    load_pct = 70;
+    traffic  = 1'b1;
+    wait_cycles(200);
+    cut_link[a][b] = 1'b1;
+    while (peer_state[b][a] != LBS_PEER_DOWN) @(negedge clk);
+    wait_cycles(2);
+    expect_eq("down after last good", down_rx_slot[b][a] - last_alive[b][a], 2 * N + 1);
+    while (peer_state[a][b] != LBS_PEER_DOWN) @(negedge clk);
+    t0 = longint'(tm[0].slot);
+    pending = 1'b1;
+    while (pending) begin
+      @(negedge clk);
+      pending = 1'b0;
+      for (int o = 0; o < N; o++)
+      if ((o != a) && (o != b) && (!fence_view[o][b][a] || !fence_view[o][a][b])) pending = 1'b1;
+      if (longint'(tm[0].slot) - t0 > (N / 2) * N + 5) begin
+        $error("one-way fence not heard within N/2 rounds");
+        errors++;
+        pending = 1'b0;
+      end
+    end
+    wait_cycles(2 * 4 * N);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    // Every cell launched after the reports arrived was delivered
+    begin
+      int late_lost;
+      longint t;
+      late_lost = 0;
+      for (int n = 0; n < N; n++)
+      if (cells[n].first(t))
+        do begin
+          if (cells[n][t].sent && !cells[n][t].delivered && (t > t0 + 2 * N)) late_lost++;
+        end while (cells[n].next(
+            t
+        ));
+      expect_eq("cells lost after the reports", late_lost, 0);
+    end
+    check_conservation(1'b0);
+  endtask
+
+  // Software fence: the report reaches every peer within N/2 rounds, then clears the same way
+  task automatic test_fence();
+    int at;
+    int peer;
+    longint t0;
+    bit pending;
+    at   = 1;
+    peer = 2;
+    start_fabric();
+    pulse_ctrl(at, 1'b1, peer);
+    t0 = longint'(tm[0].slot);
+    pending = 1'b1;
+    while (pending) begin
+      @(negedge clk);
+      pending = 1'b0;
+      for (int o = 0; o < N; o++) if (o != peer && !fence_view[o][at][peer]) pending = 1'b1;
+      if (longint'(tm[0].slot) - t0 > (N / 2) * N + 5) begin
+        $error("fence report not heard within N/2 rounds");
+        errors++;
+        pending = 1'b0;
+      end
+    end
+    $display("fence report heard everywhere after %0d slots", longint'(tm[0].slot) - t0);
+    // The fenced peer hears nothing from us, so it fences us in turn
+    wait_cycles(2 * (2 * N + 4));
+    expect_eq("fenced peer fences back", peer_state[peer][at], LBS_PEER_DOWN);
+    pulse_ctrl(at, 1'b0, peer);
+    pulse_ctrl(peer, 1'b0, at);
+    t0 = longint'(tm[0].slot);
+    pending = 1'b1;
+    while (pending) begin
+      @(negedge clk);
+      pending = 1'b0;
+      for (int o = 0; o < N; o++)
+      if (fence_view[o][at][peer] || fence_view[o][peer][at]) pending = 1'b1;
+      if (longint'(tm[0].slot) - t0 > (N / 2) * N + 5) begin
+        $error("fence clear not heard within N/2 rounds");
+        errors++;
+        pending = 1'b0;
+      end
+    end
+    wait_cycles(2 * 3 * FRAME);
+    expect_eq("up again", peer_state[at][peer], LBS_PEER_UP);
+    expect_eq("up again both ways", peer_state[peer][at], LBS_PEER_UP);
+    run_traffic(200, 50);
+    check_conservation(1'b1);
+  endtask
+
+  // A reset node numbers its flows from zero, and what it had staged is gone with its buffer
+  task automatic forget_node(int n);
+    longint t;
+    longint unsent[$];
+    seq_model[n].delete();
+    ends_model[n].delete();
+    skips[n].delete();
+    if (cells[n].first(t))
+      do begin
+        if (!cells[n][t].sent) unsent.push_back(t);
+      end while (cells[n].next(
+          t
+      ));
+    foreach (unsent[k]) cells[n].delete(unsent[k]);
+  endtask
+
+  // Datapath reset of one node while the others run; software clears the fences
+  task automatic test_reset(int victim, bit leave_master);
+    longint t0;
+    start_fabric();
+    load_pct = 60;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    if (leave_master) ctrl[victim].master_start = 1'b1;
+    rst_n[victim] = 1'b0;
+    forget_node(victim);
+    wait_cycles(7);
+    rst_n[victim] = 1'b1;
+    wait_cycles(2 * (2 * N + 4));
+    for (int o = 0; o < N; o++)
+      if (o != victim)
+        expect_eq($sformatf("node %0d fenced the reset node", o), peer_state[o][victim],
+                  LBS_PEER_DOWN);
+    for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    check_rejoin = 1'b1;
+    for (int o = 0; o < N; o++) if (o != victim) pulse_ctrl(o, 1'b0, victim);
+    t0 = gc;
+    while (!all_up()) begin
+      @(negedge clk);
+      // The reset node fences its silent peers while they hold it down; clear those too
+      for (int q = 0; q < N; q++)
+      if (peer_state[victim][q] == LBS_PEER_DOWN) begin
+        ctrl[victim].fence_clear[q] = 1'b1;
+      end
+      @(negedge clk);
+      ctrl[victim].fence_clear = '0;
+      if (gc - t0 > 6000) begin
+        $error("reset node never rejoined");
+        errors++;
+        break;
+      end
+    end
+    check_rejoin = 1'b0;
+    for (int n = 0; n < N; n++) check_same_time(n, 0);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_no_errors_counted(victim);
+    for (int o = 0; o < N; o++) begin
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d in service throughout", o), cnt_in_service[o], 0);
+      expect_eq($sformatf("node %0d purges of %0d", o, victim), purges[o][victim], 1);
+      for (int q = 0; q < N; q++)
+      if (q != victim) expect_eq($sformatf("node %0d purges of %0d", o, q), purges[o][q], 0);
+    end
+    run_traffic(200, 50);
+    check_conservation(1'b0, victim);
+  endtask
+
+  // Marker moves by one cycle at one node: relock with no software action, never fenced
+  task automatic test_marker();
+    int victim;
+    longint t0;
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    check_rejoin = 1'b1;
+    @(posedge clk);
+    t0 = gc;
+    rx_delay[victim] = 2;
+    tx_delay[victim] = 0;
+    wait_out_of_service(victim, 20);
+    wait_all_up(6000);
+    check_rejoin = 1'b0;
+    expect_eq("lock lost once", cnt_lock_lost[victim], 1);
+    expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 6);
+    for (int o = 0; o < N; o++) begin
+      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
+      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    run_traffic(200, 50);
+    check_conservation(1'b0);
+  endtask
+
+  // Slot count slips by one at one node: it judges itself misaligned and relocks
+  task automatic test_slip();
+    int victim;
+    longint t0;
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    check_rejoin = 1'b1;
+    @(negedge clk);
+    wait (!tm[victim].odd);
+    slip[victim] = 1'b1;
+    t0 = gc;
+    wait_out_of_service(victim, 4 * N + 20);
+    wait_all_up(6000);
+    check_rejoin = 1'b0;
+    expect_range("slots to own misalign", (first_misalign[victim] - t0) / 2, 1, N / 2 + 3);
+    expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
+    for (int o = 0; o < N; o++) begin
+      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
+      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    run_traffic(200, 50);
+    check_conservation(1'b0);
+  endtask
+
+  // A peer that resyncs and dies while joining is still declared down
+  task automatic test_dies_joining();
+    int victim;
+    bit joining;
+    victim = 3;
+    start_fabric();
+    @(posedge clk);
+    rx_delay[victim] = 2;
+    tx_delay[victim] = 0;
+    joining = 1'b0;
+    while (!joining) begin
+      @(negedge clk);
+      joining = 1'b1;
+      for (int o = 0; o < N; o++)
+      if (o != victim && peer_state[o][victim] != LBS_PEER_JOINING) joining = 1'b0;
+    end
+    cut_tx[victim] = 1'b1;
+    wait_cycles(2 * (2 * N + 6));
+    for (int o = 0; o < N; o++) begin
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d sees %0d", o, victim), peer_state[o][victim], LBS_PEER_DOWN);
+      expect_eq($sformatf("node %0d down slot after last good", o),
+                down_rx_slot[o][victim] - last_alive[o][victim], 2 * N + 1);
+    end
+  endtask
+
+  // Timing loaded from one status cell past slot 2^16, frame length 320, switch pending
+  task automatic test_learn();
+    longint base;
+    longint cell_slot;
+    longint gc0;
+    longint sw_frame;
+    lbs_status_t st;
+    learn_rst_n = 1'b0;
+    learn_ctrl = '0;
+    learn_ctrl.enable = 1'b1;
+    learn_ctrl.node_id = 5'd1;
+    learn_ctrl.lambda = LBS_LAMBDA_W'(LAMBDA);
+    learn_good_valid = 1'b0;
+    learn_good = '0;
+    wait_cycles(4);
+    learn_rst_n = 1'b1;
+    // Let it pass its quiet time and lock
+    wait_cycles(2 * (QUIET + 4));
+    // Phase from an even data cell of source 0
+    @(negedge clk);
+    wait (!learn_time.odd);
+    learn_good_valid = 1'b1;
+    learn_good.is_status = 1'b0;
+    learn_good.src = 5'd0;
+    @(negedge clk);
+    learn_good_valid = 1'b0;
+    expect_eq("syncing", learn_time.node_state, LBS_NODE_SYNCING);
+    // Good cells from the connected peers keep it syncing
+    for (int k = 0; k < N + 4; k++) begin
+      @(negedge clk);
+      wait (!learn_time.odd);
+      learn_good_valid = 1'b1;
+      learn_good.is_status = 1'b0;
+      learn_good.src = LBS_NODE_W'(mod_n(1 - (longint'(learn_time.rx_slot) - 1)));
+      @(negedge clk);
+      learn_good_valid = 1'b0;
+    end
+    // Status cell of slot 70,000 + x from a node in service; frame length 320 since slot 0
+    @(negedge clk);
+    wait (!learn_time.odd);
+    cell_slot = longint'(learn_time.rx_slot) - 1;
+    base = 70_000 - (70_000 % N) + longint'(mod_n(cell_slot));
+    st = '0;
+    st.node_state = LBS_NODE_IN_SERVICE;
+    st.slot = LBS_SLOT_W'(base);
+    st.frame = LBS_FRAME_W'(base / 320);
+    st.pos = LBS_POS_W'(base % 320);
+    st.frame_len = 11'd320;
+    st.epoch = 4'd3;
+    st.prev_epoch = 4'd2;
+    st.epoch_slot = LBS_SLOT_W'(64_000);
+    sw_frame = base / 320 + 2;
+    st.switch_armed = 1'b1;
+    st.switch_frame = LBS_FRAME_W'(sw_frame);
+    st.switch_epoch = 4'd4;
+    st.switch_len = 11'd640;
+    learn_good_valid = 1'b1;
+    learn_good.is_status = 1'b1;
+    learn_good.src = LBS_NODE_W'(mod_n(1 - cell_slot));
+    learn_good.status = st;
+    gc0 = gc;
+    @(negedge clk);
+    learn_good_valid = 1'b0;
+    // Follow the learned time for three frames, across the switch
+    wait_cycles(40);
+    expect_eq("in service", learn_time.node_state, LBS_NODE_IN_SERVICE);
+    for (int c = 0; c < 2 * 3 * 640; c++) begin
+      longint tx;
+      longint f;
+      longint ps;
+      longint len;
+      int ep;
+      @(negedge clk);
+      // Transmit slot = receive slot of the cell + lambda, then one slot per two cycles
+      tx = base + 1 + LAMBDA + (gc - gc0) / 2;
+      if (tx < sw_frame * 320) begin
+        f   = tx / 320;
+        ps  = tx % 320;
+        len = 320;
+        ep  = 3;
+      end else begin
+        f   = sw_frame + (tx - sw_frame * 320) / 640;
+        ps  = (tx - sw_frame * 320) % 640;
+        len = 640;
+        ep  = 4;
+      end
+      if ((longint'(learn_time.slot) != tx) || (longint'(learn_time.frame) != f) ||
+          (longint'(learn_time.pos) != ps) || (longint'(learn_time.frame_len) != len) ||
+          (learn_time.epoch != ep)) begin
+        $error("learned time %0d/%0d/%0d len %0d epoch %0d, expected %0d/%0d/%0d len %0d epoch %0d",
+               learn_time.slot, learn_time.frame, learn_time.pos, learn_time.frame_len,
+               learn_time.epoch, tx, f, ps, len, ep);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Sequence skips from a VOQ flush and a truncation, sent next to launches of the same flow
+  task automatic test_skip();
+    start_fabric();
+    load_pct = 90;
+    traffic = 1'b1;
+    skips_sent = 0;
+    for (int round = 0; round < 40; round++) begin
+      wait_cycles(20 + $urandom_range(30));
+      @(negedge clk);
+      skip_req[$urandom_range(N-1)] = 1 + (round % 2);
+    end
+    wait_cycles(300);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_eq("skips sent", skips_sent, 40);
+    expect_no_errors_counted(-1);
+    check_conservation(1'b1);
+  endtask
+
+  // Epoch switch at a programmed frame on every node, then a switch that is skipped
+  task automatic test_switch();
+    longint f;
+    longint sw_slot;
+    start_fabric();
+    load_pct = 70;
+    traffic  = 1'b1;
+    wait_cycles(100);
+    @(negedge clk);
+    f = longint'(tm[0].frame) + 3;
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_armed = 1'b1;
+      ctrl[n].switch_frame = LBS_FRAME_W'(f);
+      ctrl[n].switch_epoch = 4'd2;
+      ctrl[n].switch_len   = LBS_FLEN_W'(2 * FRAME);
+    end
+    // Follow every node through the switch
+    while (longint'(tm[0].frame) < f) @(negedge clk);
+    sw_slot = longint'(tm[0].slot);
+    for (int n = 0; n < N; n++) begin
+      check_same_time(n, 0);
+      expect_eq($sformatf("node %0d epoch", n), tm[n].epoch, 2);
+      expect_eq($sformatf("node %0d previous epoch", n), tm[n].prev_epoch, 1);
+      expect_eq($sformatf("node %0d frame length", n), tm[n].frame_len, 2 * FRAME);
+      expect_eq($sformatf("node %0d epoch slot", n), tm[n].epoch_slot, sw_slot);
+      expect_eq($sformatf("node %0d position", n), tm[n].pos, 0);
+      expect_eq($sformatf("node %0d armed", n), tm[n].switch_armed, 0);
+    end
+    wait_cycles(2 * 3 * 2 * FRAME);
+    // A switch for a frame already started is dropped
+    @(negedge clk);
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_frame = tm[0].frame;
+      ctrl[n].switch_epoch = 4'd3;
+    end
+    wait_cycles(4);
+    for (int n = 0; n < N; n++) begin
+      expect_eq($sformatf("node %0d late switch dropped", n), tm[n].switch_armed, 0);
+      expect_eq($sformatf("node %0d epoch kept", n), tm[n].epoch, 2);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_no_errors_counted(-1);
+    check_conservation(1'b1);
+  endtask
+
+  initial begin
+    for (int i = 0; i < 256; i++) begin
+      bit [31:0] c;
+      c = 32'(i) << 24;
+      for (int k = 0; k < 8; k++) c = c[31] ? ((c << 1) ^ 32'h04C11DB7) : (c << 1);
+      crc_table[i] = c;
+    end
+    errors = 0;
+    gc = 0;
+    launched_total = 0;
+    sent_total = 0;
+    delivered_total = 0;
+    check_rejoin = 1'b0;
+    learn_rst_n = 1'b0;
+    learn_ctrl = '0;
+    learn_good_valid = 1'b0;
+    learn_good = '0;
+    for (int n = 0; n < N; n++) begin
+      rst_n[n] = 1'b0;
+      launch_valid[n] = 1'b0;
+      launch[n] = '0;
+      cbuf_rsp_valid[n] = 1'b0;
+      cbuf_rsp[n] = '0;
+      mid_rd_valid[n] = 1'b0;
+      mid_rd[n] = '0;
+      launch_next[n] = 1'b0;
+      skip_req[n] = 0;
+      ded_next[n] = 1'b0;
+      hold_launch[n] = 1'b0;
+      flush_skip_valid[n] = 1'b0;
+      flush_skip_dst[n] = '0;
+      flush_skip_cells[n] = '0;
+      flush_skip_ends[n] = '0;
+      trunc_skip_valid[n] = 1'b0;
+      trunc_skip_queue[n] = '0;
+      trunc_skip_cells[n] = '0;
+      trunc_skip_ends[n] = '0;
+      tx_delay[n] = 1;
+      rx_delay[n] = 1;
+      cut_tx[n] = 1'b0;
+      slip[n] = 1'b0;
+      ctrl[n] = '0;
+      for (int k = 1; k < 4; k++) begin
+        tx_hist_data[n][k]  = '0;
+        tx_hist_valid[n][k] = 1'b0;
+        rx_hist_data[n][k]  = '0;
+        rx_hist_valid[n][k] = 1'b0;
+        rx_hist_sos[n][k]   = 1'b0;
+      end
+    end
+    inj_kind = INJ_NONE;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    debug = $test$plusargs("debug");
+    case (test)
+      "basic": test_basic();
+      "crc_s1": test_inject(INJ_CRC_S1);
+      "crc_s2": test_inject(INJ_CRC_S2);
+      "stamp_s1": test_inject(INJ_STAMP_S1);
+      "stamp_status": test_inject(INJ_STAMP_STATUS);
+      "epoch": test_inject(INJ_EPOCH_S1);
+      "dst": test_inject(INJ_DST_S2);
+      "dead": test_dead();
+      "fence": test_fence();
+      "reset": test_reset(2, 1'b0);
+      "reset_master": test_reset(0, 1'b0);
+      "marker": test_marker();
+      "slip": test_slip();
+      "dies_joining": test_dies_joining();
+      "learn": test_learn();
+      "skip": test_skip();
+      "switch": test_switch();
+      "ded": test_ded();
+      "oneway": test_oneway();
+      default: begin
+        $error("unknown test %s", test);
+        errors++;
+      end
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Learning-timer marker
+  always_comb learn_sos = !gc[0];
+
+  initial begin
+    #(2 * WATCHDOG);
+    $fatal(1, "watchdog: test %s did not finish", test);
+  end
+
+endmodule

@@ -1,0 +1,444 @@
+// Slot, frame and epoch time base, locked to the receive marker. The marker fixes the cycle
+// phase, the source of a good cell gives the slot number modulo N, and the full timing is then
+// loaded from one good status cell of a peer in service and brought up to date in steps of up to
+// N slots. A node entering service announces the frame at which every node marks it up, and its
+// input role starts at that frame.
+module lbs_slot_timer
+  import lbs_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
+    parameter type ctrl_t = lbs_ctrl_t,
+    parameter type time_t = lbs_time_t,
+    parameter type rx_good_t = lbs_rx_good_t,
+    parameter type ev_t = lbs_timer_ev_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Only the node, latency, enable, master, cold-start and switch fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Every unit of the node has initialized its RAMs
+    input logic init_done,
+
+    input logic fab_rx_sos,
+
+    // The fence vector and rejoin fields of a status cell are not timing
+    input logic     rx_good_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rx_good_t rx_good,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     misalign,
+
+    output time_t slot_time,
+    output ev_t   ev
+);
+
+  localparam int unsigned N = CFG.nodes;
+  localparam int unsigned NODE_BITS = node_bits(CFG);
+  localparam int unsigned STEP_W = NODE_BITS + 1;
+  localparam int unsigned COUNT_W = NODE_BITS + 2;
+  localparam int unsigned DEFICIT_W = LBS_LAMBDA_W + 2;
+  localparam int unsigned QUIET_W = 9;
+  localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
+  // Status cells are built two slots ahead, so the first two after the count is set are lost
+  localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
+  localparam logic [COUNT_W-1:0] TWO_ROUNDS = COUNT_W'(2 * N);
+
+  typedef struct packed {
+    logic                   armed;
+    logic [LBS_FRAME_W-1:0] frame;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic [LBS_FLEN_W-1:0]  len;
+  } switch_t;
+
+  // Timing state
+  time_t                             cur_q;
+  time_t                             cur_next;
+  time_t                             cur_stepped;
+  time_t                             shadow_q;
+  time_t                             shadow_next;
+  time_t                             shadow_stepped;
+  time_t                             cold;
+  time_t                             learned;
+
+  lbs_node_state_e                   state_q;
+  lbs_node_state_e                   state_next;
+
+  // Marker phase
+  logic                              locked_q;
+  logic                              locked_next;
+  logic                              marker_even_q;
+  logic                              faulty_q;
+  logic                              faulty_next;
+  logic                              lost_q;
+  logic                              lost_next;
+  logic                              odd_next;
+  logic                              boundary;
+  logic                              drift;
+  logic                              lock_lost;
+  logic                              relocked;
+
+  // Quiet time after reset, syncing and listening
+  logic            [    QUIET_W-1:0] quiet_q;
+  logic            [    QUIET_W-1:0] quiet_limit;
+  logic                              quiet_done;
+  logic            [    COUNT_W-1:0] sync_slots_q;
+  logic            [    COUNT_W-1:0] sync_slots_next;
+  logic            [    COUNT_W-1:0] listen_q;
+  logic            [    COUNT_W-1:0] listen_next;
+  logic            [    COUNT_W-1:0] silent_q;
+  logic            [    COUNT_W-1:0] silent_next;
+  logic                              master;
+  logic                              master_waiting;
+
+  // Timing load and rejoin
+  logic                              catching_q;
+  logic                              catching_next;
+  logic                              entering_q;
+  logic                              entering_next;
+  logic            [  DEFICIT_W-1:0] deficit_q;
+  logic            [  DEFICIT_W-1:0] deficit_next;
+  logic            [  DEFICIT_W-1:0] deficit_sum;
+  logic            [     STEP_W-1:0] shadow_step;
+  logic                              input_enable_q;
+  logic                              input_enable_next;
+  logic                              reset_flag_q;
+  logic                              reset_flag_next;
+  logic                              rejoin_valid_q;
+  logic                              rejoin_valid_next;
+  logic            [LBS_FRAME_W-1:0] rejoin_frame_q;
+  logic            [LBS_FRAME_W-1:0] rejoin_frame_next;
+  logic                              rejoin_due_q;
+  logic            [LBS_FRAME_W-1:0] rejoin_lead;
+  logic                              in_service_event;
+
+  // Switches
+  logic                              allow_live_q;
+  logic                              allow_shadow;
+  logic                              skipped_live;
+  logic                              skipped_shadow;
+  logic                              skipped_late;
+  logic            [LBS_FRAME_W-1:0] switch_ahead;
+  logic            [ LBS_SLOT_W-1:0] min_epoch_len;
+  switch_t                           switch_ctrl;
+  switch_t                           switch_seen_q;
+
+  // Learning from good cells
+  logic                              heard_status;
+  logic                              status_usable;
+  logic            [  NODE_BITS-1:0] rx_low;
+  logic                              go_unlocked;
+
+  // Marker phase. A slot is faulty when its even cycle has no marker or its odd cycle has one.
+  always_comb begin
+    locked_next = locked_q;
+    faulty_next = faulty_q;
+    lost_next   = lost_q;
+    odd_next    = !cur_q.odd;
+    drift       = 1'b0;
+    lock_lost   = 1'b0;
+    relocked    = 1'b0;
+    if (!locked_q) begin
+      if (fab_rx_sos) begin
+        locked_next = 1'b1;
+        odd_next    = 1'b1;
+        faulty_next = 1'b0;
+        lost_next   = 1'b0;
+        relocked    = lost_q;
+      end
+    end else if (cur_q.odd) begin
+      drift       = !marker_even_q || fab_rx_sos;
+      faulty_next = drift;
+      if (drift && faulty_q) begin
+        lock_lost   = 1'b1;
+        locked_next = 1'b0;
+        faulty_next = 1'b0;
+        lost_next   = 1'b1;
+      end
+    end
+    boundary = !odd_next;
+  end
+
+  // Steps of the live time and of the catch-up copy
+  always_comb begin
+    deficit_sum = deficit_q + DEFICIT_W'(boundary);
+    shadow_step = (deficit_sum > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_sum);
+    min_epoch_len = LBS_SLOT_W'(offset_h(CFG, ctrl.lambda)) + LBS_SLOT_W'(N);
+    allow_shadow  = (shadow_q.slot - shadow_q.epoch_slot +
+                     LBS_SLOT_W'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos))) >= min_epoch_len;
+  end
+
+  lbs_slot_timer_step #(
+      .CFG   (CFG),
+      .time_t(time_t)
+  ) u_step_live (
+      .cur         (cur_q),
+      .step        (STEP_W'(boundary)),
+      .switch_allow(allow_live_q),
+      .next        (cur_stepped),
+      .skipped     (skipped_live)
+  );
+
+  lbs_slot_timer_step #(
+      .CFG   (CFG),
+      .time_t(time_t)
+  ) u_step_shadow (
+      .cur         (shadow_q),
+      .step        (shadow_step),
+      .switch_allow(allow_shadow),
+      .next        (shadow_stepped),
+      .skipped     (skipped_shadow)
+  );
+
+  // Cold start and status-cell timing
+  always_comb begin
+    cold = '0;
+    cold.rx_slot = LBS_SLOT_W'(0) - LBS_SLOT_W'(ctrl.lambda);
+    cold.frame_len = ctrl.cold_frame_len;
+    cold.epoch = ctrl.cold_epoch;
+    cold.prev_epoch = ctrl.cold_epoch;
+    cold.frame_start = 1'b1;
+
+    learned = '0;
+    learned.slot = rx_good.status.slot;
+    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(ctrl.lambda);
+    learned.frame = rx_good.status.frame;
+    learned.pos = rx_good.status.pos;
+    learned.frame_len = rx_good.status.frame_len;
+    learned.epoch = rx_good.status.epoch;
+    learned.prev_epoch = rx_good.status.prev_epoch;
+    learned.epoch_slot = rx_good.status.epoch_slot;
+    learned.switch_armed = rx_good.status.switch_armed;
+    learned.switch_frame = rx_good.status.switch_frame;
+    learned.switch_epoch = rx_good.status.switch_epoch;
+    learned.switch_len = rx_good.status.switch_len;
+    learned.frame_start = (rx_good.status.pos == '0);
+
+    heard_status = rx_good_valid && rx_good.is_status &&
+        (rx_good.status.node_state == LBS_NODE_IN_SERVICE);
+    status_usable = heard_status && (rx_good.status.frame_len >= LBS_FLEN_W'(N)) &&
+        (LBS_FLEN_W'(rx_good.status.pos) < rx_good.status.frame_len);
+
+    // Receive slot of this cycle, modulo N, from the source of a cell two cycles old
+    rx_low = ctrl.node_id[NODE_BITS-1:0] - rx_good.src[NODE_BITS-1:0] + NODE_BITS'(1);
+
+    switch_ctrl = '{
+        armed: ctrl.switch_armed,
+        frame: ctrl.switch_frame,
+        epoch: ctrl.switch_epoch,
+        len: ctrl.switch_len
+    };
+    switch_ahead = cur_q.switch_frame - cur_q.frame;
+    skipped_late = cur_q.switch_armed && (state_q == LBS_NODE_IN_SERVICE) &&
+        ((switch_ahead == '0) || switch_ahead[LBS_FRAME_W-1]);
+
+    // Rejoin lead in frames: 3 + ceil((lambda + 16) / N)
+    rejoin_lead = LBS_FRAME_W'(3) +
+        LBS_FRAME_W'((LBS_FRAME_W'(ctrl.lambda) + LBS_FRAME_W'(16 + N - 1)) >> NODE_BITS);
+
+    quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({ctrl.lambda, 1'b0});
+    quiet_done = (quiet_q >= quiet_limit);
+    master = ctrl.master_start;
+    master_waiting = (state_q == LBS_NODE_UNLOCKED) && locked_q && ctrl.enable && quiet_done &&
+        master;
+  end
+
+  // Node state
+  always_comb begin
+    cur_next          = cur_stepped;
+    cur_next.odd      = odd_next;
+    shadow_next       = shadow_q;
+    state_next        = state_q;
+    deficit_next      = deficit_q;
+    catching_next     = catching_q;
+    entering_next     = 1'b0;
+    input_enable_next = input_enable_q;
+    reset_flag_next   = reset_flag_q;
+    rejoin_valid_next = rejoin_valid_q;
+    rejoin_frame_next = rejoin_frame_q;
+    in_service_event  = 1'b0;
+
+    unique case (state_q)
+      LBS_NODE_UNLOCKED: begin
+        if (locked_q && ctrl.enable && quiet_done && rx_good_valid) begin
+          cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
+          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          state_next = LBS_NODE_SYNCING;
+        end
+      end
+      LBS_NODE_SYNCING: begin
+        if (entering_q) begin
+          state_next        = LBS_NODE_IN_SERVICE;
+          rejoin_valid_next = 1'b1;
+          rejoin_frame_next = cur_q.frame + rejoin_lead;
+          reset_flag_next   = 1'b0;
+          in_service_event  = 1'b1;
+        end else if (catching_q) begin
+          shadow_next  = shadow_stepped;
+          deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
+          if (deficit_next == '0) begin
+            cur_next      = shadow_stepped;
+            cur_next.odd  = odd_next;
+            catching_next = 1'b0;
+            entering_next = 1'b1;
+          end
+        end else if (sync_slots_q == MIN_SYNC) begin
+          if (status_usable) begin
+            shadow_next   = learned;
+            deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(ctrl.lambda) + DEFICIT_W'(boundary);
+            catching_next = 1'b1;
+          end else if (master && (listen_q >= ONE_ROUND) && boundary &&
+                       (cur_stepped.slot[NODE_BITS-1:0] == '0)) begin
+            // Cold start at a slot that is 0 modulo N on the core
+            cur_next      = cold;
+            entering_next = 1'b1;
+          end
+        end
+      end
+      LBS_NODE_IN_SERVICE: begin
+        if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
+          input_enable_next = 1'b1;
+          rejoin_valid_next = 1'b0;
+        end
+      end
+      default: state_next = LBS_NODE_UNLOCKED;
+    endcase
+
+    // Switch registers take effect when software changes them
+    if (switch_ctrl != switch_seen_q) begin
+      cur_next.switch_armed = ctrl.switch_armed;
+      cur_next.switch_frame = ctrl.switch_frame;
+      cur_next.switch_epoch = ctrl.switch_epoch;
+      cur_next.switch_len   = ctrl.switch_len;
+    end else if (skipped_late) begin
+      cur_next.switch_armed = 1'b0;
+    end
+
+    go_unlocked = !locked_next || !ctrl.enable ||
+        ((state_q == LBS_NODE_IN_SERVICE) && misalign) ||
+        ((state_q == LBS_NODE_SYNCING) && !catching_q && !entering_q &&
+         (silent_q == TWO_ROUNDS));
+    if (go_unlocked) begin
+      state_next        = LBS_NODE_UNLOCKED;
+      catching_next     = 1'b0;
+      entering_next     = 1'b0;
+      input_enable_next = 1'b0;
+      rejoin_valid_next = 1'b0;
+      in_service_event  = 1'b0;
+    end
+  end
+
+  // Syncing and listening counters, in slots
+  always_comb begin
+    sync_slots_next = sync_slots_q;
+    if (state_q != LBS_NODE_SYNCING) sync_slots_next = '0;
+    else if (boundary && (sync_slots_q != MIN_SYNC)) sync_slots_next = sync_slots_q + 1'b1;
+
+    listen_next = listen_q;
+    if ((state_q != LBS_NODE_SYNCING) || heard_status) listen_next = '0;
+    else if (boundary && (listen_q != TWO_ROUNDS)) listen_next = listen_q + 1'b1;
+
+    silent_next = silent_q;
+    if ((state_q != LBS_NODE_SYNCING) || rx_good_valid) silent_next = '0;
+    else if (boundary && (silent_q != TWO_ROUNDS)) silent_next = silent_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q          <= '0;
+      shadow_q       <= '0;
+      state_q        <= LBS_NODE_UNLOCKED;
+      locked_q       <= 1'b0;
+      marker_even_q  <= 1'b0;
+      faulty_q       <= 1'b0;
+      lost_q         <= 1'b0;
+      quiet_q        <= '0;
+      sync_slots_q   <= '0;
+      listen_q       <= '0;
+      silent_q       <= '0;
+      catching_q     <= 1'b0;
+      entering_q     <= 1'b0;
+      deficit_q      <= '0;
+      input_enable_q <= 1'b0;
+      reset_flag_q   <= 1'b1;
+      rejoin_valid_q <= 1'b0;
+      rejoin_frame_q <= '0;
+      rejoin_due_q   <= 1'b0;
+      allow_live_q   <= 1'b0;
+      switch_seen_q  <= '0;
+      ev             <= '0;
+    end else begin
+      cur_q         <= cur_next;
+      shadow_q      <= shadow_next;
+      state_q       <= state_next;
+      locked_q      <= locked_next;
+      marker_even_q <= fab_rx_sos;
+      faulty_q      <= faulty_next;
+      lost_q        <= lost_next;
+      if (init_done && !quiet_done) quiet_q <= quiet_q + 1'b1;
+      sync_slots_q <= sync_slots_next;
+      listen_q <= listen_next;
+      silent_q <= silent_next;
+      catching_q <= catching_next;
+      entering_q <= entering_next;
+      deficit_q <= deficit_next;
+      input_enable_q <= input_enable_next;
+      reset_flag_q <= reset_flag_next;
+      rejoin_valid_q <= rejoin_valid_next;
+      rejoin_frame_q <= rejoin_frame_next;
+      rejoin_due_q <= (cur_q.frame + LBS_FRAME_W'(1)) == rejoin_frame_q;
+      // The boundary slot less epoch_slot is the same in every slot of a frame
+      allow_live_q   <= (cur_q.slot - cur_q.epoch_slot +
+                         LBS_SLOT_W'(cur_q.frame_len - LBS_FLEN_W'(cur_q.pos))) >= min_epoch_len;
+      switch_seen_q <= switch_ctrl;
+      ev.drift <= drift;
+      ev.lock_lost <= lock_lost;
+      ev.relocked <= relocked;
+      ev.in_service <= in_service_event;
+      ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && skipped_live) ||
+          (catching_q && skipped_shadow) || (skipped_late && (switch_ctrl == switch_seen_q));
+    end
+  end
+
+  // Output
+  always_comb begin
+    slot_time              = cur_q;
+    slot_time.node_state   = state_q;
+    slot_time.locked       = locked_q;
+    slot_time.tx_enable    = (state_q != LBS_NODE_UNLOCKED) || master_waiting;
+    slot_time.input_enable = input_enable_q;
+    slot_time.reset_flag   = reset_flag_q;
+    slot_time.rejoin_valid = rejoin_valid_q;
+    slot_time.rejoin_frame = rejoin_frame_q;
+  end
+
+`ifndef SYNTHESIS
+  // Input role only in service, and frames never shorter than a round
+  assert property (@(posedge clk) disable iff (!rst_n)
+      input_enable_q |-> (state_q == LBS_NODE_IN_SERVICE));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.frame_len >= LBS_FLEN_W'(N)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (LBS_FLEN_W'(cur_q.pos) < cur_q.frame_len));
+  // Slot count advances by one per slot in service
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) && cur_q.odd && (state_next == LBS_NODE_IN_SERVICE)
+      |=> (cur_q.slot == $past(
+      cur_q.slot
+  ) + 1'b1));
+  // Catch-up converges, and rejoin is announced exactly while waiting for the rejoin frame
+  assert property (@(posedge clk) disable iff (!rst_n)
+      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(2)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
+  // Phase alternates while locked
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locked_q && locked_next |=> (cur_q.odd != $past(
+      cur_q.odd
+  )));
+`endif
+
+endmodule

@@ -1,0 +1,48 @@
+// Advances a time base by 0 to N slots. At most one frame boundary can be crossed, because no
+// frame is shorter than N slots. A pending switch for the next frame takes effect at that
+// boundary, or is dropped there when switch_allow is low (too close to the previous switch).
+module lbs_slot_timer_step
+  import lbs_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
+    parameter type time_t = lbs_time_t,
+    localparam int unsigned STEP_W = $clog2(CFG.nodes) + 1
+) (
+    input  time_t              cur,
+    input  logic  [STEP_W-1:0] step,
+    input  logic               switch_allow,
+    output time_t              next,
+    output logic               skipped
+);
+
+  logic [LBS_FLEN_W:0] pos_sum;
+  logic                wraps;
+  logic                switching;
+
+  always_comb begin
+    pos_sum = (LBS_FLEN_W + 1)'(cur.pos) + (LBS_FLEN_W + 1)'(step);
+    wraps = pos_sum >= (LBS_FLEN_W + 1)'(cur.frame_len);
+    switching = wraps && cur.switch_armed && (cur.frame + 1'b1 == cur.switch_frame);
+    skipped = switching && !switch_allow;
+
+    next = cur;
+    next.slot = cur.slot + LBS_SLOT_W'(step);
+    next.rx_slot = cur.rx_slot + LBS_SLOT_W'(step);
+    next.pos = wraps ? LBS_POS_W'(pos_sum - (LBS_FLEN_W + 1)'(cur.frame_len)) : LBS_POS_W'(pos_sum);
+    next.frame = cur.frame + LBS_FRAME_W'(wraps);
+
+    // Switch frame
+    if (skipped) begin
+      next.switch_armed = 1'b0;
+    end else if (switching) begin
+      next.epoch        = cur.switch_epoch;
+      next.prev_epoch   = cur.epoch;
+      next.frame_len    = cur.switch_len;
+      next.epoch_slot   = cur.slot + LBS_SLOT_W'(cur.frame_len - LBS_FLEN_W'(cur.pos));
+      next.switch_armed = 1'b0;
+    end
+
+    next.frame_start = (next.pos == '0);
+  end
+
+endmodule
