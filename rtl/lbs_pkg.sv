@@ -379,14 +379,6 @@ package lbs_pkg;
     logic [2:0]             nends;
   } lbs_launch_t;
 
-  // lbs_voq to lbs_fab_tx: cells of one queue removed by a flush or a truncation; the flow's next
-  // sequence number and end count move past them so the output sees the gap
-  typedef struct packed {
-    logic [LBS_QUEUE_W-1:0] qid;
-    logic [LBS_SEQ_W-1:0]   skip_cells;
-    logic [LBS_ENDS_W-1:0]  skip_ends;
-  } lbs_flow_skip_t;
-
   // lbs_fab_tx to lbs_voq, at most one per slot
   typedef struct packed {
     logic                 read;  // read the cell
