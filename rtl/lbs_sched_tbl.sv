@@ -16,7 +16,7 @@ module lbs_sched_tbl
     input logic clk,
     input logic rst_n,
 
-    // Only the timing fields, the node state and the input role are used.
+    // Only the timing fields, the marker lock, the node state and the input role are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t slot_time,
     // Only the node id, the fabric latency and the table fields are used.
@@ -84,12 +84,16 @@ module lbs_sched_tbl
       .skipped     (ahead_skipped)
   );
 
-  // The input role starts at the first slot of the rejoin frame.
+  // The input role starts at the first slot of the rejoin frame. The cycle phase is only
+  // trusted while the marker is locked, because the timer repeats an odd cycle when it locks to a
+  // marker that disagrees with its free-running phase. So we look up only while locked and drop
+  // any lookup still in the pipeline in an unlocked cycle, which keeps every match pulse in an
+  // even cycle of the phase in force.
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     role_ahead  = in_service && (slot_time.input_enable ||
         (slot_time.rejoin_valid && (ahead.frame == slot_time.rejoin_frame)));
-    lookup_fire = slot_time.odd;
+    lookup_fire = slot_time.odd && slot_time.locked;
   end
 
   // Table choice by epoch at every frame start, table 0 when both qualify
@@ -191,7 +195,7 @@ module lbs_sched_tbl
       mask_epoch <= '0;
       mask_ok    <= 1'b0;
     end else begin
-      mask_valid <= read_valid;
+      mask_valid <= read_valid && slot_time.locked;
       if (read_valid) begin
         mask_slot  <= read_slot;
         mask_epoch <= read_epoch;
@@ -227,7 +231,7 @@ module lbs_sched_tbl
       match_q_valid <= 1'b0;
       match_q       <= '0;
     end else begin
-      match_q_valid <= mask_valid;
+      match_q_valid <= mask_valid && slot_time.locked;
       if (mask_valid) begin
         match_q.mslot <= mask_slot;
         match_q.epoch <= mask_epoch;
@@ -261,6 +265,8 @@ module lbs_sched_tbl
   end
 
 `ifndef SYNTHESIS
+  a_lookup_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_time.locked |=> !match_valid [* 3]);
   a_match_even :
   assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> !slot_time.odd);
   a_match_pulse :

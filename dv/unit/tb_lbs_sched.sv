@@ -118,6 +118,13 @@ module tb_lbs_sched;
   int wr_addr;
   int wr_out;
 
+  // Marker lock as the selector saw it in the last three cycles, and a pending relock. A relock
+  // in an odd cycle repeats that cycle, as the slot timer does when the marker disagrees with its
+  // free-running phase.
+  logic [2:0] locked_hist;
+  bit relock_request;
+  bit relock_odd;
+
   // Table images and the model's table choice
   int table_image[2][DEPTH];  // output, or -1 for no entry
   bit pick_valid[longint];  // by first slot of a frame
@@ -413,7 +420,7 @@ module tb_lbs_sched;
     // Model: the table pick three slots ahead of a frame start, a table write against the table
     // in use, and the class choice in cycle 2t-1
     pick_now = 0;
-    if (odd && rst_n) begin
+    if (odd && rst_n && tt.locked) begin
       lbs_time_t ahead = next_slot_time(next_slot_time(next_slot_time(tt)));
       if (ahead.frame_start) begin
         pick_now = 1;
@@ -487,6 +494,15 @@ module tb_lbs_sched;
     got_miss += ev.table_miss;
     got_switch += ev.epoch_switch;
     got_refused += ev.write_refused;
+    locked_hist = {locked_hist[1:0], tt.locked};
+    if (relock_request && !tt.locked && (odd == relock_odd)) begin
+      lbs_time_t t0 = tt;
+      t0.locked = 1'b1;
+      drop_after(slot);
+      timeline[slot] = t0;
+      relock_request = 0;
+      if (odd) return;
+    end
     cycle++;
     if (odd && is_origin(slot)) cycle = 2 * jump_target(slot);
   endtask
@@ -499,11 +515,15 @@ module tb_lbs_sched;
     serve_t m;
     serve_t d;
 
-    // Match of slot t = slot + 1 in the even cycle of slot t - 1
+    // Match of slot t = slot + 1 in the even cycle of slot t - 1, when the marker has been locked
+    // through the lookup
     if (odd) begin
       if (match_valid) fail($sformatf("slot %0d: match in an odd cycle", slot));
     end else if (!match_valid) begin
-      if (cycle >= reset_done + 6 && reset_done >= 0) fail($sformatf("slot %0d: no match", slot));
+      if (cycle >= reset_done + 6 && reset_done >= 0 && (&locked_hist))
+        fail($sformatf("slot %0d: no match", slot));
+    end else if (!(&locked_hist)) begin
+      fail($sformatf("slot %0d: match looked up or carried while unlocked", slot));
     end else if (near_jump(slot)) begin
       if (match.valid) fail($sformatf("slot %0d: valid match across a jump", slot));
     end else begin
@@ -819,6 +839,53 @@ module tb_lbs_sched;
     jump_origin[target] = origin;
   endfunction
 
+  // The marker lock is lost at slot s and the free-running phase goes on
+  function automatic void lose_lock(longint s);
+    lbs_time_t t0 = time_of(s);
+    t0.node_state   = LBS_NODE_UNLOCKED;
+    t0.locked       = 1'b0;
+    t0.tx_enable    = 1'b0;
+    t0.input_enable = 1'b0;
+    t0.rejoin_valid = 1'b0;
+    drop_after(s - 1);
+    timeline[s] = t0;
+  endfunction
+
+  // Loss of the marker lock in service and relock, in an odd cycle of the free-running phase
+  // (that cycle repeats) or in an even one, after 0 to 3 unlocked slots; then the timing is
+  // relearned and matching resumes. A relock in the odd cycle of the first unlocked slot catches
+  // a lookup in flight.
+  task automatic test_phase();
+    int     e0             [];
+    longint s;
+    int     matches_before;
+    int     repeated = 0;
+    start(2 * N, 4, 25 * N + 2);
+    random_classes();
+    random_entries(e0, 2 * N, 100);
+    load_table(0, 4, e0);
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    run_slots(4 * N);
+    for (int round = 0; round < 8; round++) begin
+      int unlocked_slots = round % 4;
+      if (cycle[0]) step();
+      s = (cycle >> 1) + 1;
+      lose_lock(s);
+      while ((cycle >> 1) < s + unlocked_slots) step();
+      relock_request = 1;
+      relock_odd = (round < 4) || (round % 2 == 0);
+      if (relock_odd) repeated++;
+      while (relock_request) step();
+      matches_before = matches_valid;
+      s = (cycle >> 1) + N;
+      relearn(s, 3 * N, 40 * round + 7, 4, 2 * N, 40 * round + 8);
+      run_slots(N + 3 * N + 8 * N);
+      if (matches_valid == matches_before)
+        fail($sformatf("round %0d: no match after the relock", round));
+    end
+    if (repeated == 0) fail("no odd cycle repeated");
+  endtask
+
   // Class selection against the model, with flushed queues answering ok = 0
   task automatic test_classes();
     int e0[];
@@ -917,6 +984,9 @@ module tb_lbs_sched;
     tbl_wr_valid = 1'b0;
     tbl_wr = '0;
     slot_time = '0;
+    locked_hist = '0;
+    relock_request = 0;
+    relock_odd = 0;
     sel_valid = 0;
     sel_table = 0;
     next_ptr = 1;
@@ -938,6 +1008,7 @@ module tb_lbs_sched;
       "classes": test_classes();
       "psi": test_psi();
       "reset": test_reset();
+      "phase": test_phase();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
