@@ -224,13 +224,23 @@ module lbs_pack
   logic [LBS_BEAT_BYTES-1:0] ctl_spill_mask;
   logic read_valid;
   logic [LBS_QUEUE_W-1:0] read_qid;
+  logic read_capture;
+  logic replay;
+  logic ev_sec;
+  logic ev_ded;
   logic [1:0] skip_valid;
   logic [1:0][LBS_QUEUE_W-1:0] skip_qid;
   logic enq_flushed;
 
+  // The open cell is read for a packet's first beat and for a flush, two stages before the
+  // merge, and captured when the op moves on to the merge stage.
+  assign read_valid = in_flush || (in_beat && first);
+  assign read_qid = in_flush ? in_flush_qid : user_qid;
+  assign read_capture = (op_kind == PACK_OP_FLUSH) || (op_kind == PACK_OP_BEAT && op_beat.first);
+
   // The scanner leaves alone the queues of the packet being checked and of the next beat
   assign skip_valid = {in_beat, pkt_busy};
-  assign skip_qid   = {user_qid, pkt_qid};
+  assign skip_qid = {user_qid, pkt_qid};
 
   lbs_pack_ctl #(
       .CFG(CFG)
@@ -238,6 +248,7 @@ module lbs_pack
       .clk           (clk),
       .rst_n         (rst_n),
       .advance       (advance),
+      .replay        (replay),
       .flush_timeout (ctrl.flush_timeout),
       .op_kind       (op_kind),
       .op_qid        (op_qid),
@@ -248,8 +259,6 @@ module lbs_pack
       .flush_req     (flush_req),
       .flush_qid     (flush_qid),
       .ctl           (ctl),
-      .read_valid    (read_valid),
-      .read_qid      (read_qid),
       .ctl_rot       (ctl_rot),
       .ctl_cell_mask (ctl_cell_mask),
       .ctl_spill_mask(ctl_spill_mask)
@@ -264,14 +273,18 @@ module lbs_pack
       .ctl           (ctl),
       .read_valid    (read_valid),
       .read_qid      (read_qid),
+      .read_capture  (read_capture),
       .ctl_rot       (ctl_rot),
       .ctl_cell_mask (ctl_cell_mask),
       .ctl_spill_mask(ctl_spill_mask),
       .advance       (advance),
+      .replay        (replay),
       .enq_valid     (enq_valid),
       .enq_ready     (enq_ready),
       .enq           (enq),
-      .enq_flushed   (enq_flushed)
+      .enq_flushed   (enq_flushed),
+      .ev_sec        (ev_sec),
+      .ev_ded        (ev_ded)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -289,6 +302,8 @@ module lbs_pack
       ev.oversize <= advance && in_beat && (cut_oversize || cut_broken);
       ev.cell_closed <= enq_valid && enq_ready;
       ev.cell_flushed <= enq_valid && enq_ready && enq_flushed;
+      ev.sec <= ev_sec;
+      ev.ded <= ev_ded;
     end
   end
 

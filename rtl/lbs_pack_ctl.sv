@@ -2,7 +2,8 @@
 // queue's open cell in flops and turns each beat or flush into a control decision for the
 // merge stage, one per cycle, with the beat rotated to its byte offset. A scanner walks the
 // queues one per cycle and asks for a reserved ingress cycle to flush a cell older than the
-// flush timeout.
+// flush timeout. After an uncorrectable open cell the merge stage asks for its beat to be
+// decided again as the first beat of an empty queue (replay).
 module lbs_pack_ctl
   import lbs_pkg::*;
   import lbs_pack_pkg::*;
@@ -12,6 +13,7 @@ module lbs_pack_ctl
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                advance,
+    input  logic                                                replay,
     input  logic       [    LBS_TIMEOUT_W-1:0]                  flush_timeout,
     input  pack_op_e                                            op_kind,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
@@ -21,8 +23,6 @@ module lbs_pack_ctl
     input  logic       [                  1:0][LBS_QUEUE_W-1:0] skip_qid,
     output logic                                                flush_req,
     output logic       [      LBS_QUEUE_W-1:0]                  flush_qid,
-    output logic                                                read_valid,
-    output logic       [      LBS_QUEUE_W-1:0]                  read_qid,
     output pack_ctl_t                                           ctl,
     output logic       [       LBS_BEAT_W-1:0]                  ctl_rot,
     output logic       [LBS_PAYLOAD_BYTES-1:0]                  ctl_cell_mask,
@@ -47,10 +47,36 @@ module lbs_pack_ctl
     return x;
   endfunction
 
+  // Op of this cycle: the registered op, or on a replay the beat in the merge stage rebuilt from
+  // its decision. A replayed flush becomes no op.
+  pack_op_e eff_kind;
+  logic [LBS_QUEUE_W-1:0] eff_qid;
+  pack_beat_t eff_beat;
+  logic [LBS_BEAT_W-1:0] rot_src;
+  logic [RotW-1:0] rot_amount;
+  logic step;
+
+  always_comb begin
+    eff_kind = op_kind;
+    eff_qid  = op_qid;
+    eff_beat = op_beat;
+    if (replay) begin
+      eff_kind = (ctl.kind == PACK_OP_BEAT) ? PACK_OP_BEAT : PACK_OP_NONE;
+      eff_qid = ctl.qid;
+      eff_beat.first = ctl.starts_pkt;
+      eff_beat.last = ctl.end_here || ctl.end_spill;
+      eff_beat.abort_end = ctl.abort_end;
+      eff_beat.nbytes = PACK_NBYTES_W'(ctl.end_pos - PACK_POS_W'(ctl.fill));
+    end
+  end
+
+  assign step = advance || replay;
+
   // Queue state of the op
   logic [QueueW-1:0] op_q;
   logic [PACK_FILL_W-1:0] fill;
   logic [PACK_END_IDX_W-1:0] nends;
+  logic open_starts;
   logic expired;
   logic op_beat_valid;
   logic op_flush_valid;
@@ -79,24 +105,24 @@ module lbs_pack_ctl
   pack_base_e base;
   pack_ctl_t ctl_next;
 
-  assign op_q = op_qid[QueueW-1:0];
+  assign op_q = eff_qid[QueueW-1:0];
 
   if (QueueW < LBS_QUEUE_W) begin : g_qid_pad
     logic unused_qid;
-    assign unused_qid = ^op_qid[LBS_QUEUE_W-1:QueueW];
+    assign unused_qid = ^eff_qid[LBS_QUEUE_W-1:QueueW];
   end
-  assign op_beat_valid = (op_kind == PACK_OP_BEAT);
+  assign op_beat_valid = (eff_kind == PACK_OP_BEAT);
 
-  assign end_pos = PACK_POS_W'(fill) + PACK_POS_W'(op_beat.nbytes);
+  assign end_pos = PACK_POS_W'(fill) + PACK_POS_W'(eff_beat.nbytes);
   assign full = (end_pos >= CellBytes);
   assign spill = (end_pos > CellBytes);
   assign spill_bytes = PACK_SPILL_W'(end_pos - CellBytes);
-  assign end_here = op_beat.last && !spill;
-  assign end_spill = op_beat.last && spill;
+  assign end_here = eff_beat.last && !spill;
+  assign end_spill = eff_beat.last && spill;
   assign ends_here = 3'(nends) + 3'(end_here);
-  assign close_early = end_here && (ends_here == 3'(LBS_MAX_ENDS) || op_beat.abort_end || !Packing);
+  assign close_early = end_here && (ends_here == 3'(LBS_MAX_ENDS) || eff_beat.abort_end || !Packing);
   assign complete = full || close_early;
-  assign spill_close = end_spill && (op_beat.abort_end || !Packing);
+  assign spill_close = end_spill && (eff_beat.abort_end || !Packing);
 
   always_comb begin
     if (!op_beat_valid) begin
@@ -124,29 +150,30 @@ module lbs_pack_ctl
   end
 
   // A flush is checked again here because the scanner looked at the queue three cycles ago
-  assign op_flush_valid = Packing && (op_kind == PACK_OP_FLUSH) && (fill != '0) && expired &&
+  assign op_flush_valid = Packing && (eff_kind == PACK_OP_FLUSH) && (fill != '0) && expired &&
       !(busy && busy_q == op_q) && (flush_timeout != '0);
 
-  assign state_write = advance && (op_beat_valid || op_flush_valid);
+  assign state_write = step && (op_beat_valid || op_flush_valid);
 
   // Decision to the datapath
   always_comb begin
     ctl_next = '0;
     ctl_next.qid = LBS_QUEUE_W'(op_q);
     ctl_next.base = base;
-    ctl_next.starts_pkt = op_beat.first;
+    ctl_next.starts_pkt = eff_beat.first;
     ctl_next.fill = fill;
     ctl_next.end_pos = end_pos;
+    ctl_next.end_idx = nends;
+    ctl_next.open_starts = open_starts;
     if (op_beat_valid) begin
       ctl_next.kind = PACK_OP_BEAT;
       ctl_next.complete = complete;
       ctl_next.spill = spill;
       ctl_next.spill_close = spill_close;
-      ctl_next.writeback = Packing && op_beat.last && (fill_next != '0);
+      ctl_next.writeback = Packing && eff_beat.last && (fill_next != '0);
       ctl_next.end_here = end_here;
-      ctl_next.end_idx = nends;
       ctl_next.end_spill = end_spill;
-      ctl_next.abort_end = op_beat.abort_end;
+      ctl_next.abort_end = eff_beat.abort_end;
       ctl_next.close_bytes = full ? LBS_BYTE_IDX_W'(LBS_PAYLOAD_BYTES) : LBS_BYTE_IDX_W'(end_pos);
       ctl_next.close_ends = ends_here;
     end else if (op_flush_valid) begin
@@ -163,10 +190,10 @@ module lbs_pack_ctl
       busy_q <= '0;
       work_live <= 1'b0;
       work_q <= '0;
-    end else if (advance) begin
+    end else if (step) begin
       ctl <= ctl_next;
       if (op_beat_valid) begin
-        busy <= !op_beat.last;
+        busy <= !eff_beat.last;
         busy_q <= op_q;
         work_live <= (fill_next != '0);
         work_q <= op_q;
@@ -190,22 +217,22 @@ module lbs_pack_ctl
     end
   end
 
+  // A replay turns the merge stage's beat back to offset 0
+  assign rot_src = replay ? ctl_rot : op_data;
+  assign rot_amount = replay ? RotW'(-ctl.fill) : fill[RotW-1:0];
+
   always_ff @(posedge clk) begin
-    if (advance) begin
-      ctl_rot <= rotate_bytes(op_data, fill[RotW-1:0]);
+    if (step) begin
+      ctl_rot <= rotate_bytes(rot_src, rot_amount);
       ctl_cell_mask <= cell_mask;
       ctl_spill_mask <= spill_mask;
     end
   end
 
-  // The open cell is read for a packet's first beat and for a flush, and the merge stage
-  // decides from the base whether it uses the data.
-  assign read_valid = (op_kind == PACK_OP_FLUSH) || (op_beat_valid && op_beat.first);
-  assign read_qid   = op_qid;
-
   if (Packing) begin : g_queues
     logic [Queues-1:0][PACK_FILL_W-1:0] fill_q;
     logic [Queues-1:0][PACK_END_IDX_W-1:0] nends_q;
+    logic [Queues-1:0] starts_q;
     logic [Queues-1:0][StampW-1:0] stamp_q;
     logic [Queues-1:0] expired_q;
     logic [StampW-1:0] now;
@@ -218,8 +245,10 @@ module lbs_pack_ctl
     logic scan_skip;
     logic scan_issue;
 
-    assign fill = fill_q[op_q];
-    assign nends = nends_q[op_q];
+    // A replayed beat finds its queue empty
+    assign fill = replay ? '0 : fill_q[op_q];
+    assign nends = replay ? '0 : nends_q[op_q];
+    assign open_starts = starts_q[op_q];
     assign expired = expired_q[op_q];
 
     // A cell counts as old when its age reaches the timeout, or 2^16 cycles whatever the
@@ -264,23 +293,28 @@ module lbs_pack_ctl
       end
     end
 
+    // Kept here as well as in the RAM, so that a cell whose copy is lost can still be accounted
     always_ff @(posedge clk) begin
-      if (state_write && open_new) stamp_q[op_q] <= now;
+      if (state_write && open_new) begin
+        stamp_q[op_q]  <= now;
+        starts_q[op_q] <= eff_beat.first && !spill;
+      end
     end
 
   end else begin : g_single
     // Every packet starts a new cell, so only the streaming packet has a fill
     logic [PACK_FILL_W-1:0] fill_cur;
 
-    assign fill = op_beat.first ? '0 : fill_cur;
+    assign fill = eff_beat.first ? '0 : fill_cur;
     assign nends = '0;
+    assign open_starts = 1'b0;
     assign expired = 1'b0;
     assign flush_req = 1'b0;
     assign flush_qid = '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) fill_cur <= '0;
-      else if (advance && op_beat_valid) fill_cur <= fill_next;
+      else if (step && op_beat_valid) fill_cur <= fill_next;
     end
 
     logic unused_single;
@@ -290,21 +324,27 @@ module lbs_pack_ctl
 `ifndef SYNTHESIS
   // A streaming packet keeps its cell in the working register
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_beat_valid && !op_beat.first |-> base != PACK_BASE_RAM);
+      op_beat_valid && !eff_beat.first |-> base != PACK_BASE_RAM);
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_beat_valid && !op_beat.first |-> busy && busy_q == op_q);
-  assert property (@(posedge clk) disable iff (!rst_n) op_beat_valid && op_beat.first |-> !busy);
+      op_beat_valid && !eff_beat.first |-> busy && busy_q == op_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_beat_valid |-> op_beat.nbytes != '0 && op_beat.nbytes <= PACK_NBYTES_W'(LBS_BEAT_BYTES));
+      op_beat_valid && eff_beat.first && !replay |-> !busy);
+  // Only a beat that read the RAM is replayed, and it finds the queue empty
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay |-> !advance && ctl.kind != PACK_OP_NONE && ctl.base == PACK_BASE_RAM);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay && op_beat_valid |-> eff_beat.first && base == PACK_BASE_ZERO);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid |-> eff_beat.nbytes != '0 && eff_beat.nbytes <= PACK_NBYTES_W'(LBS_BEAT_BYTES));
   assert property (@(posedge clk) disable iff (!rst_n)
       op_beat_valid || op_flush_valid |-> fill < PACK_FILL_W'(LBS_PAYLOAD_BYTES));
   // An open cell never holds a fourth end or an aborted end
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_write && fill_next != '0 |-> !(op_beat_valid && op_beat.abort_end && !spill));
+      state_write && fill_next != '0 |-> !(op_beat_valid && eff_beat.abort_end && !spill));
   assert property (@(posedge clk) disable iff (!rst_n) flush_req && !advance |=> flush_req);
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        op_beat_valid && op_beat.last |-> fill_next == '0);
+        op_beat_valid && eff_beat.last |-> fill_next == '0);
   end
 `endif
 

@@ -1,7 +1,10 @@
 // Merge stage of the packer. The rotated beat is merged into the open cell taken from zero,
 // the working register or the partial-cell RAM, and a closed cell is registered toward the
 // VOQ. Bytes that run past the cell end start the next cell of the same queue in the working
-// register, and an open cell goes back to the RAM at its packet's last beat.
+// register, and an open cell goes back to the RAM at its packet's last beat. The RAM is read
+// two stages ahead and its word is decoded here; an open cell with an uncorrectable error is
+// replaced by one aborted one-byte cell per packet end it held, and the beat that found it is
+// then decided again as the first beat of an empty queue.
 module lbs_pack_data
   import lbs_pkg::*;
   import lbs_pack_pkg::*;
@@ -13,15 +16,19 @@ module lbs_pack_data
     input  logic                              rst_n,
     input  logic                              read_valid,
     input  logic      [      LBS_QUEUE_W-1:0] read_qid,
+    input  logic                              read_capture,
     input  pack_ctl_t                         ctl,
     input  logic      [       LBS_BEAT_W-1:0] ctl_rot,
     input  logic      [LBS_PAYLOAD_BYTES-1:0] ctl_cell_mask,
     input  logic      [   LBS_BEAT_BYTES-1:0] ctl_spill_mask,
     output logic                              advance,
+    output logic                              replay,
     output logic                              enq_valid,
     input  logic                              enq_ready,
     output enq_req_t                          enq,
-    output logic                              enq_flushed
+    output logic                              enq_flushed,
+    output logic                              ev_sec,
+    output logic                              ev_ded
 );
 
   localparam bit Packing = CFG.packing;
@@ -30,6 +37,7 @@ module lbs_pack_data
   localparam int unsigned CellBytes = LBS_PAYLOAD_BYTES;
   localparam int unsigned BeatBytes = LBS_BEAT_BYTES;
   localparam int unsigned OpenW = $bits(pack_open_desc_t) + LBS_PAYLOAD_W;
+  localparam int unsigned CodeW = CFG.secded ? OpenW + secded_check_bits(OpenW) : OpenW;
   localparam logic [LBS_BYTE_IDX_W-1:0] NoEnd = LBS_NO_END;
 
   typedef logic [LBS_PAYLOAD_W-1:0] payload_t;
@@ -45,7 +53,6 @@ module lbs_pack_data
   logic [LBS_BEAT_W-1:0] dat_rot;
   logic [CellBytes-1:0] dat_cell_mask;
   logic [BeatBytes-1:0] dat_spill_mask;
-  logic stall_hold;
 
   assign dat = ctl;
   assign dat_rot = ctl_rot;
@@ -58,7 +65,10 @@ module lbs_pack_data
 
   logic ram_we;
   logic [OpenW-1:0] ram_wdata;
-  logic [OpenW-1:0] ram_rdata;
+  logic [OpenW-1:0] ram_fixed;
+  logic ram_sec;
+  logic ram_ded;
+  logic use_ram;
   payload_t work_data;
   pack_open_desc_t work_desc;
   payload_t work_data_next;
@@ -66,7 +76,7 @@ module lbs_pack_data
 
   assign ram_we = advance && (dat.kind == PACK_OP_BEAT) && dat.writeback;
   assign ram_wdata = {work_desc_next, work_data_next};
-  assign stall_hold = !advance;
+  assign use_ram = (dat.kind != PACK_OP_NONE) && (dat.base == PACK_BASE_RAM);
 
   // The offset is used by the rotation stage only
   logic unused_fill;
@@ -74,30 +84,99 @@ module lbs_pack_data
 
   if (Packing) begin : g_ram
     logic ram_re;
-    logic [QueueW-1:0] ram_raddr;
+    logic [CodeW-1:0] ram_wcode;
+    logic [CodeW-1:0] ram_rcode;
+    logic [CodeW-1:0] fresh_code;
+    logic [CodeW-1:0] written_q;
+    logic [CodeW-1:0] code_q;
+    logic bypass_q;
+    logic fresh_sec;
+    logic fresh_ded;
+    logic sec_q;
+    logic ded_q;
 
-    // While stalled the op in the merge stage reads its queue again, so that the read data
-    // still belongs to it when the stall ends. No write happens during a stall.
-    assign ram_re = stall_hold ? (dat.kind != PACK_OP_NONE && dat.base == PACK_BASE_RAM) :
-        read_valid;
-    assign ram_raddr = stall_hold ? dat.qid[QueueW-1:0] : read_qid[QueueW-1:0];
+    // The read is made when the op leaves the ingress stage, and the read data holds while the
+    // pipeline stands still. A write in the cycle of the read is not in the read data, so that
+    // word is kept aside. Later writes to the queue are covered by the working register.
+    assign ram_re = advance && read_valid;
 
     lbs_ram_1r1w #(
         .DEPTH(Queues),
-        .WIDTH(OpenW)
+        .WIDTH(CodeW)
     ) u_ram (
         .clk  (clk),
         .re   (ram_re),
-        .raddr(ram_raddr),
-        .rdata(ram_rdata),
+        .raddr(read_qid[QueueW-1:0]),
+        .rdata(ram_rcode),
         .we   (ram_we),
         .waddr(dat.qid[QueueW-1:0]),
-        .wdata(ram_wdata)
+        .wdata(ram_wcode)
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) bypass_q <= 1'b0;
+      else if (ram_re) bypass_q <= ram_we && (dat.qid[QueueW-1:0] == read_qid[QueueW-1:0]);
+    end
+
+    always_ff @(posedge clk) begin
+      if (ram_re && ram_we) written_q <= ram_wcode;
+    end
+
+    assign fresh_code = bypass_q ? written_q : ram_rcode;
+
+    // Capture, with the error flags taken early so that the stall decision starts from flops
+    always_ff @(posedge clk) begin
+      if (advance && read_capture) begin
+        code_q <= fresh_code;
+        sec_q  <= fresh_sec;
+        ded_q  <= fresh_ded;
+      end
+    end
+
+    if (CFG.secded) begin : g_secded
+      logic [OpenW-1:0] unused_fresh_data;
+      logic             unused_fixed_sec;
+      logic             unused_fixed_ded;
+
+      lbs_secded_enc #(
+          .DATA_W(OpenW)
+      ) u_enc (
+          .data(ram_wdata),
+          .code(ram_wcode)
+      );
+
+      lbs_secded_dec #(
+          .DATA_W(OpenW)
+      ) u_check (
+          .code      (fresh_code),
+          .data      (unused_fresh_data),
+          .single_err(fresh_sec),
+          .double_err(fresh_ded)
+      );
+
+      lbs_secded_dec #(
+          .DATA_W(OpenW)
+      ) u_fix (
+          .code      (code_q),
+          .data      (ram_fixed),
+          .single_err(unused_fixed_sec),
+          .double_err(unused_fixed_ded)
+      );
+    end else begin : g_plain
+      assign ram_wcode = ram_wdata;
+      assign ram_fixed = code_q;
+      assign fresh_sec = 1'b0;
+      assign fresh_ded = 1'b0;
+    end
+
+    assign ram_sec = use_ram && sec_q;
+    assign ram_ded = use_ram && ded_q;
   end else begin : g_no_ram
-    assign ram_rdata = '0;
+    assign ram_fixed = '0;
+    assign ram_sec   = 1'b0;
+    assign ram_ded   = 1'b0;
     logic unused_ram;
-    assign unused_ram = ^{ram_we, ram_wdata, stall_hold, read_valid, read_qid};
+    assign unused_ram = ^{ram_we, ram_wdata, read_valid, read_qid, read_capture, use_ram};
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -123,7 +202,7 @@ module lbs_pack_data
         base_desc = work_desc;
       end
       PACK_BASE_RAM: begin
-        {base_desc, base_data} = ram_rdata;
+        {base_desc, base_data} = ram_fixed;
       end
       default: begin
         base_data = '0;
@@ -208,8 +287,46 @@ module lbs_pack_data
   lbs_desc_t pending_desc;
   logic [LBS_QUEUE_W-1:0] pending_qid;
 
+  // Repair of an open cell with an uncorrectable error. The first lost-end cell keeps the start
+  // flag of the cell it replaces, so that a packet begun in an earlier cell ends there.
+  logic out_free;
+  logic repair;
+  logic repair_start;
+  logic repair_emit;
+  logic [PACK_END_IDX_W-1:0] repair_left;
+  lbs_desc_t lost_desc;
+
+  assign out_free = !(enq_valid && !enq_ready);
+  assign repair_start = !repair && !pending && out_free && ram_ded;
+  assign repair_emit = repair && (repair_left != '0) && out_free;
+  assign replay = repair && (repair_left == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair <= 1'b0;
+      repair_left <= '0;
+    end else if (repair_start) begin
+      repair <= 1'b1;
+      repair_left <= dat.end_idx - 1'b1;
+    end else if (repair_emit) begin
+      repair_left <= repair_left - 1'b1;
+    end else if (replay) begin
+      repair <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    lost_desc = '0;
+    lost_desc.valid_bytes = LBS_BYTE_IDX_W'(1);
+    lost_desc.starts_pkt = repair_start ? dat.open_starts : 1'b1;
+    lost_desc.aborted = 1'b1;
+    lost_desc.nends = 3'd1;
+    lost_desc.end_off = {LBS_MAX_ENDS{NoEnd}};
+    lost_desc.end_off[0] = '0;
+  end
+
   assign emit = (dat.kind == PACK_OP_FLUSH) || (dat.kind == PACK_OP_BEAT && dat.complete);
-  assign advance = !(enq_valid && !enq_ready) && !pending;
+  assign advance = out_free && !pending && !repair && !ram_ded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,25 +334,34 @@ module lbs_pack_data
       enq_flushed <= 1'b0;
       pending <= 1'b0;
     end else if (pending) begin
-      if (!enq_valid || enq_ready) begin
+      if (out_free) begin
         enq_valid <= 1'b1;
         enq_flushed <= 1'b0;
         pending <= 1'b0;
       end
+    end else if (repair_start || repair_emit) begin
+      enq_valid   <= 1'b1;
+      enq_flushed <= 1'b0;
     end else if (advance) begin
       enq_valid <= emit;
       enq_flushed <= (dat.kind == PACK_OP_FLUSH);
       pending <= (dat.kind == PACK_OP_BEAT) && dat.spill_close;
+    end else if (out_free) begin
+      enq_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pending) begin
-      if (!enq_valid || enq_ready) begin
+      if (out_free) begin
         enq.qid <= voq_qid(pending_qid);
         enq.desc <= pending_desc;
         enq.payload <= work_data;
       end
+    end else if (repair_start || repair_emit) begin
+      enq.qid <= voq_qid(dat.qid);
+      enq.desc <= lost_desc;
+      enq.payload <= '0;
     end else if (advance) begin
       enq.qid <= voq_qid(dat.qid);
       if (dat.kind == PACK_OP_FLUSH) begin
@@ -249,6 +375,10 @@ module lbs_pack_data
       pending_qid  <= dat.qid;
     end
   end
+
+  // One count per use of a corrected word, and one per repair
+  assign ev_sec = advance && ram_sec;
+  assign ev_ded = repair_start;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,6 +399,9 @@ module lbs_pack_data
       pending && !(enq_valid && !enq_ready) |=> !pending && enq_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       dat.kind == PACK_OP_BEAT && dat.spill_close |-> dat.complete);
+  // An open cell in the RAM always holds at least one packet end
+  assert property (@(posedge clk) disable iff (!rst_n) repair_start |-> dat.end_idx != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) repair |-> !pending && !advance);
 `endif
 
 endmodule

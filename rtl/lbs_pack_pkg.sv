@@ -50,7 +50,8 @@ package lbs_pack_pkg;
     logic                      spill_close;  // that cell closes too, one cycle later
     logic                      writeback;    // the open cell goes back to the RAM
     logic                      end_here;     // packet end in this cell
-    logic [PACK_END_IDX_W-1:0] end_idx;
+    logic [PACK_END_IDX_W-1:0] end_idx;      // ends already in the open cell
+    logic                      open_starts;  // the open cell starts with a packet
     logic                      end_spill;    // packet end in the next cell
     logic                      abort_end;
     logic [LBS_BYTE_IDX_W-1:0] close_bytes;  // valid bytes of the closing cell

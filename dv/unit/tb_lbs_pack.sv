@@ -14,6 +14,9 @@ module tb_lbs_pack;
   localparam bit PACKING = CFG.packing;
   localparam int LATENCY = 4;  // accept to enq when nothing stalls
   localparam longint WATCHDOG = 600000;
+  // Code word of one open cell in the partial-cell RAM: start flag, three end offsets, payload
+  localparam int OPEN_W = 1 + (LBS_MAX_ENDS - 1) * LBS_BYTE_IDX_W + LBS_PAYLOAD_W;
+  localparam int CODE_W = CFG.secded ? OPEN_W + secded_check_bits(OPEN_W) : OPEN_W;
 
   // ---------------------------------------------------------------------------------------------
   // DUT
@@ -237,6 +240,13 @@ module tb_lbs_pack;
   // Expected and observed counts
   int exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize, exp_flushed, exp_cells;
   int got_accepted, got_thresh, got_reserve, got_malformed, got_oversize, got_flushed, got_closed;
+  int exp_sec, exp_ded, got_sec, got_ded;
+
+  // An open cell lost to a double error goes out as one aborted one-byte cell per packet end
+  int lost_left  [Q];
+  int lost_bytes [Q];
+  bit lost_start [Q];
+  int lost_cells;
 
   // Cell statistics
   longint cells_full, cells_four, cells_abort, cells_flush, cells_end;
@@ -265,6 +275,39 @@ module tb_lbs_pack;
     exp_cells = 0;
     {got_accepted, got_thresh, got_reserve, got_malformed, got_oversize, got_flushed} = '0;
     got_closed = 0;
+    {exp_sec, exp_ded, got_sec, got_ded} = '0;
+    for (int q = 0; q < Q; q++) begin
+      lost_left[q]  = 0;
+      lost_bytes[q] = 0;
+      lost_start[q] = 0;
+    end
+  endfunction
+
+  // Cell standing for one packet end of a lost open cell
+  function automatic void check_lost_cell(int q, lbs_enq_req_t c);
+    bit start;
+    start = (lost_bytes[q] > 0 && lost_left[q] == count_ends(q, lost_bytes[q])) ? lost_start[q] : 1;
+    if (c.desc.valid_bytes !== 8'd1 || c.desc.nends !== 3'd1 || c.desc.aborted !== 1'b1 ||
+        c.desc.end_off !== {LBS_NO_END, LBS_NO_END, LBS_NO_END, 8'd0} || c.payload !== '0) begin
+      fail($sformatf("queue %0d: cell for a lost packet end is %p", q, c.desc));
+    end
+    if (c.desc.starts_pkt !== start) begin
+      fail($sformatf(
+           "queue %0d: lost-end cell starts_pkt %0b, expected %0b", q, c.desc.starts_pkt, start));
+    end
+    lost_left[q]--;
+    lost_cells++;
+    if (lost_left[q] == 0) begin
+      repeat (lost_bytes[q]) void'(stream[q].pop_front());
+      lost_bytes[q] = 0;
+    end
+  endfunction
+
+  function automatic int count_ends(int q, int bytes);
+    int n;
+    n = 0;
+    for (int i = 0; i < bytes; i++) if (stream[q][i].endp) n++;
+    return n;
   endfunction
 
   function automatic void model_beat(drv_t b, longint acc, logic [Q-1:0] over, logic low);
@@ -353,6 +396,10 @@ module tb_lbs_pack;
     end
     if (vb < 1 || vb > CELL) begin
       fail($sformatf("queue %0d: valid bytes %0d", q, vb));
+      return;
+    end
+    if (lost_left[q] > 0) begin
+      check_lost_cell(q, c);
       return;
     end
     if (stream[q].size() < vb) begin
@@ -492,6 +539,8 @@ module tb_lbs_pack;
       got_oversize += ev.oversize;
       got_flushed += ev.cell_flushed;
       got_closed += ev.cell_closed;
+      got_sec += ev.sec;
+      got_ded += ev.ded;
 
       if (check_rate && tvalid && !tready) fail("tready low with the VOQ ready");
       if (check_bound && ctrl.flush_timeout != 0) begin
@@ -586,6 +635,12 @@ module tb_lbs_pack;
       fail($sformatf("cell_flushed %0d, expected %0d", got_flushed, exp_flushed));
     if (got_closed != exp_cells)
       fail($sformatf("cell_closed %0d, cells seen %0d", got_closed, exp_cells));
+    if (got_sec != exp_sec) fail($sformatf("sec %0d, expected %0d", got_sec, exp_sec));
+    if (got_ded != exp_ded) fail($sformatf("ded %0d, expected %0d", got_ded, exp_ded));
+    for (int q = 0; q < Q; q++) begin
+      if (lost_left[q] > 0)
+        fail($sformatf("queue %0d: %0d lost-end cells missing", q, lost_left[q]));
+    end
     $display("cells: %0d full, %0d four ends, %0d aborted, %0d flushed, %0d packet end",
              cells_full, cells_four, cells_abort, cells_flush, cells_end);
     $display("packets: %0d accepted, %0d over threshold, %0d reserve, %0d malformed, %0d oversize",
@@ -797,6 +852,96 @@ module tb_lbs_pack;
     traffic(300, 1, 1500);
   endtask
 
+  // Errors in the partial-cell RAM. An open cell is left in the RAM, a packet to another queue
+  // takes the working register (unless the round tests the queue held there, whose RAM copy is
+  // never read), bits of the stored word are flipped, and the cell is then used by the next
+  // packet of its queue or by the flush.
+  // Only a build with packing has the RAM
+  if (PACKING) begin : g_ram_model
+    function automatic void flip(int q, int nbits);
+      logic [CODE_W-1:0] word;
+      int pos[$];
+      word = dut.u_data.g_ram.u_ram.gen_flops.mem_q[q];
+      while (pos.size() < nbits) begin
+        int p;
+        p = $urandom_range(CODE_W - 1);
+        if (!(p inside {pos})) pos.push_back(p);
+      end
+      foreach (pos[i]) word[pos[i]] = !word[pos[i]];
+      dut.u_data.g_ram.u_ram.gen_flops.mem_q[q] = word;
+    endfunction
+  end else begin : g_ram_model
+    function automatic void flip(int q, int nbits);
+      fail($sformatf("no partial-cell RAM for queue %0d (%0d bits)", q, nbits));
+    endfunction
+  end
+
+  task automatic test_secded();
+    int kinds[4];
+    kinds = '{default: 0};
+    if (!PACKING || !CFG.secded) begin
+      fail("secded test needs a build with packing and SECDED");
+      return;
+    end
+    bp_pct = 30;
+    race_timeout = 1 << 30;
+    for (int r = 0; r < 240; r++) begin
+      int q;
+      int other;
+      int kind;  // 0 single, 1 double, 2 double in the working register's queue
+      bit by_flush;
+      int npk;
+      int n;
+      q = $urandom_range(Q - 1);
+      do other = $urandom_range(Q - 1); while (other == q);
+      kind = $urandom_range(2);
+      by_flush = ($urandom_range(3) == 0);
+      ctrl.flush_timeout = 16'd0;
+      wait_ingress_idle();
+      wait_cycles(12);
+
+      // Leave an open cell on q
+      npk = $urandom_range(3, 1);
+      for (int i = 0; i < npk; i++) gen_to_queue(q, rand_len(1, 160));
+      if (kind != 2) gen_to_queue(other, rand_len(1, 300));
+      wait_ingress_idle();
+      wait_cycles(12);
+      if (stream[q].size() == 0) continue;
+      n = count_ends(q, stream[q].size());
+      if (!stream[q][stream[q].size()-1].endp || n < 1 || n > LBS_MAX_ENDS - 1) begin
+        fail($sformatf("queue %0d: open cell of %0d bytes with %0d ends", q, stream[q].size(), n));
+      end
+
+      g_ram_model.flip(q, (kind == 0) ? 1 : 2);
+      kinds[kind]++;
+      if (kind == 0) begin
+        exp_sec++;
+      end else if (kind == 1) begin
+        exp_ded++;
+        lost_left[q]  = n;
+        lost_bytes[q] = stream[q].size();
+        lost_start[q] = stream[q][0].start;
+      end
+      if (by_flush) begin
+        kinds[3]++;
+        ctrl.flush_timeout = 16'd1;
+        while (streams_left() > 0) @(posedge clk);
+        ctrl.flush_timeout = 16'd0;
+      end
+
+      // The next packet of q, with traffic close behind on q and other queues
+      gen_to_queue(q, rand_len(1, 700));
+      for (int i = 0; i < $urandom_range(4); i++) begin
+        gen_to_queue(($urandom_range(1) == 0) ? q : $urandom_range(Q - 1), rand_len(1, 400));
+      end
+    end
+    wait_ingress_idle();
+    $display("secded: %0d single, %0d double, %0d double unread, %0d by flush, %0d lost-end cells",
+             kinds[0], kinds[1], kinds[2], kinds[3], lost_cells);
+    if (kinds[0] == 0 || kinds[1] == 0 || kinds[2] == 0 || kinds[3] == 0 || lost_cells == 0)
+      fail("secded cases not all exercised");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -809,6 +954,7 @@ module tb_lbs_pack;
     {cells_full, cells_four, cells_abort, cells_flush, cells_end} = '0;
     {stat_cells, stat_bytes, stall_cycles} = '0;
     {race_join, race_flush, race_timeout} = '0;
+    lost_cells = 0;
     model_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("test %s, %0d queues, packing %0b", test_name, Q, PACKING);
@@ -826,6 +972,7 @@ module tb_lbs_pack;
       "malformed": test_malformed();
       "efficiency": test_efficiency();
       "reset": test_reset();
+      "secded": test_secded();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
