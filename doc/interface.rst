@@ -480,6 +480,22 @@ upper bound counts from that packet's last beat. Each flush holds ``s_axis_tread
 cycle. A flush and a packet's first beat on the same queue may happen in either order, and in both
 cases every byte is sent once and in order. Flushes are counted in ``CNT_CELL_FLUSHED``.
 
+The open cells are kept in a RAM with SECDED. A queue's open cell is read back from the RAM when the
+queue's next packet starts and when the cell is flushed, except for the queue that took the latest
+accepted beat, whose open cell is served from a register. A single-bit error is corrected and
+counted in ``CNT_PACK_SEC``. A double-bit error is counted in ``CNT_PACK_DED`` and the open cell is
+replaced by one cell for each packet end it held. Each replacement cell holds one byte with an
+aborted end at that byte, so the output discards every packet that ended in the lost cell and counts
+it like any aborted packet. The first replacement cell keeps the ``starts_pkt`` of the lost cell, so
+a packet begun in an earlier cell ends there, and the others have ``starts_pkt`` set. The packet
+that found the error then starts a new cell as if the queue had been empty, and a flush that found
+it sends nothing more. The packer stands still for one cycle per replacement cell and one more.
+
+For example, an open cell holding the tail of packet A and the whole of packets B and C is found in
+error when packet D of its queue starts. It goes out as three one-byte aborted cells, the first with
+``starts_pkt`` clear, so reassembly ends A, B and C as aborted, and D follows in a new cell with
+``starts_pkt`` set and is delivered.
+
 Cell buffer and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -926,8 +942,13 @@ as a sequence gap at their output, which is where their packets are counted.
    * - SECDED single-bit error
      - every RAM
      - correct and go on
-     - ``CNT_CBUF_SEC``, ``CNT_LINK_SEC``, ``CNT_FREE_SEC``, ``CNT_MID_SEC``, ``CNT_CTX_SEC``, ``CNT_EGRESS_SEC``
+     - ``CNT_PACK_SEC``, ``CNT_CBUF_SEC``, ``CNT_LINK_SEC``, ``CNT_FREE_SEC``, ``CNT_MID_SEC``, ``CNT_CTX_SEC``, ``CNT_EGRESS_SEC``
      - ``ECC_CORRECTED``
+   * - SECDED double-bit error in an open cell
+     - lbs_pack
+     - send one aborted one-byte cell per packet end of the cell
+     - ``CNT_PACK_DED``
+     - ``ECC_DATA``
    * - SECDED double-bit error in a VOQ cell
      - lbs_voq, lbs_fab_tx
      - drop the cell at launch
