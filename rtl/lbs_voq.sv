@@ -1,0 +1,682 @@
+// Virtual output queues: a shared cell buffer in two banks with one linked list per
+// (destination, class) queue.
+//
+// Head, tail and count of every queue live in flops, and the link RAM entry of a cell holds the
+// pointer and end count of its successor, so a dequeue answers from flops and reads the link RAM
+// only to advance the head. An enqueue is applied to its queue in the cycle after the handshake
+// and a dequeue request in its own cycle, which gives the fixed append and dequeue latencies. A
+// flush detaches every queue of one destination in a single cycle and splices them onto the
+// reclaim chain, from which the cells drain back to the free rings.
+module lbs_voq #(
+    parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
+    parameter type enq_req_t = lbs_pkg::lbs_enq_req_t,
+    parameter type deq_req_t = lbs_pkg::lbs_deq_req_t,
+    parameter type deq_rsp_t = lbs_pkg::lbs_deq_rsp_t,
+    parameter type cbuf_req_t = lbs_pkg::lbs_cbuf_req_t,
+    parameter type cbuf_rsp_t = lbs_pkg::lbs_cbuf_rsp_t,
+    localparam int unsigned Queues = lbs_pkg::num_queues(CFG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  lbs_pkg::lbs_ctrl_t ctrl,
+    output logic               init_done,
+
+    // Enqueue from the packer
+    input  logic     enq_valid,
+    output logic     enq_ready,
+    input  enq_req_t enq,
+
+    // Admission
+    output logic [Queues-1:0] queue_over,
+    output logic              free_low,
+
+    // Dequeue for the slot selector
+    output logic     [Queues-1:0] queue_nonempty,
+    input  logic                  deq_valid,
+    input  deq_req_t              deq,
+    output logic                  deq_rsp_valid,
+    output deq_rsp_t              deq_rsp,
+
+    // Cell reads and frees for the transmitter
+    input  logic      cbuf_req_valid,
+    input  cbuf_req_t cbuf_req,
+    output logic      cbuf_rsp_valid,
+    output cbuf_rsp_t cbuf_rsp,
+
+    // Cells and packet ends removed from each flow by a flush (all classes of one destination)
+    // or by a truncation (one queue), for the sequence numbers of the transmitter
+    output logic flush_skip_valid,
+    output logic [lbs_pkg::LBS_NODE_W-1:0] flush_skip_dst,
+    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_SEQ_W-1:0] flush_skip_cells,
+    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] flush_skip_ends,
+    output logic trunc_skip_valid,
+    output logic [lbs_pkg::LBS_QUEUE_W-1:0] trunc_skip_queue,
+    output logic [lbs_pkg::LBS_SEQ_W-1:0] trunc_skip_cells,
+    output logic [lbs_pkg::LBS_ENDS_W-1:0] trunc_skip_ends,
+
+    // Status and events
+    output logic                 [lbs_pkg::LBS_CELL_CNT_W-1:0] free_count,
+    output lbs_pkg::lbs_voq_ev_t                               ev
+);
+
+  import lbs_pkg::*;
+
+  localparam int unsigned Nodes = CFG.nodes;
+  localparam int unsigned Classes = CFG.classes;
+  localparam int unsigned QueueW = $clog2(Queues);
+  localparam int unsigned NodeW = $clog2(Nodes);
+  localparam int unsigned ClassW = (Classes > 1) ? $clog2(Classes) : 0;
+  localparam int unsigned PtrW = cell_ptr_bits(CFG);
+  localparam int unsigned IdxW = PtrW - 1;
+  localparam int unsigned CountW = PtrW + 1;
+  localparam int unsigned EndsW = CountW + 2;
+  localparam int unsigned LinkW = PtrW + 3;
+  localparam int unsigned DataW = LBS_PAYLOAD_W + $bits(lbs_desc_t);
+
+  typedef logic [QueueW-1:0] queue_t;
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [EndsW-1:0] ends_t;
+
+  function automatic queue_t queue_index(logic [LBS_QUEUE_W-1:0] qid);
+    logic [ LBS_NODE_W-1:0] dst;
+    logic [LBS_CLASS_W-1:0] cls;
+    dst = qid[LBS_CLASS_W+:LBS_NODE_W];
+    cls = qid[LBS_CLASS_W-1:0];
+    return queue_t'((QueueW'(dst) << ClassW) | QueueW'(cls & LBS_CLASS_W'(Classes - 1)));
+  endfunction
+
+  // Sequence numbers skipped for n removed cells: never a multiple of 4,096 unless n is zero, so
+  // that the gap stays visible at the output
+  function automatic logic [LBS_SEQ_W-1:0] seq_skip(count_t n);
+    logic [LBS_SEQ_W-1:0] low;
+    low = LBS_SEQ_W'(n);
+    return (n != '0 && low == '0) ? LBS_SEQ_W'(1) : low;
+  endfunction
+
+  function automatic logic [NodeW-1:0] dst_of(queue_t q);
+    return NodeW'(q >> ClassW);
+  endfunction
+
+  function automatic logic [LBS_QUEUE_W-1:0] queue_id(queue_t q);
+    logic [LBS_CLASS_W-1:0] cls;
+    cls = (Classes > 1) ? LBS_CLASS_W'(q) & LBS_CLASS_W'(Classes - 1) : '0;
+    return {LBS_NODE_W'(dst_of(q)), cls};
+  endfunction
+
+  function automatic queue_t queue_of_class(logic [NodeW-1:0] dst, queue_t cls);
+    return (queue_t'(dst) << ClassW) | cls;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Free rings and cell buffer
+  // -----------------------------------------------------------------------------------------------
+
+  logic                    enq_fire;
+  logic                    alloc_bank;
+  logic [   1:0]           avail;
+  logic [   1:0][IdxW-1:0] head_idx;
+  logic                    wbuf_full;
+  logic                    bank1_emptier;
+  logic [PtrW:0]           free_total;
+  logic                    free_sec;
+  logic                    free_ded;
+  logic                    reclaim_push_valid;
+  ptr_t                    reclaim_push_ptr;
+  logic                    reclaim_push_ready;
+  logic                    hold_q;
+  ptr_t                    alloc_ptr;
+
+  assign enq_ready = init_done && !wbuf_full && (|avail) && !hold_q;
+  assign enq_fire  = enq_valid && enq_ready;
+  assign alloc_ptr = {alloc_bank, head_idx[alloc_bank]};
+
+  lbs_voq_free #(
+      .CFG(CFG)
+  ) u_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .alloc_valid  (enq_fire),
+      .alloc_bank   (alloc_bank),
+      .avail        (avail),
+      .head_idx     (head_idx),
+      .free_valid   (cbuf_req_valid && cbuf_req.free),
+      .free_ptr     (cbuf_req.ptr[PtrW-1:0]),
+      .reclaim_valid(reclaim_push_valid),
+      .reclaim_ptr  (reclaim_push_ptr),
+      .reclaim_ready(reclaim_push_ready),
+      .free_count   (free_total),
+      .bank1_emptier(bank1_emptier),
+      .ev_sec       (free_sec),
+      .ev_ded       (free_ded)
+  );
+
+  logic [DataW-1:0] cbuf_rsp_data;
+  logic             cbuf_rsp_ded;
+  logic             cbuf_sec;
+  logic             cbuf_ded;
+
+  lbs_voq_cbuf #(
+      .CFG(CFG)
+  ) u_cbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (enq_fire),
+      .wr_data      ({enq.desc, enq.payload}),
+      .avail        (avail),
+      .head_idx     (head_idx),
+      .bank1_emptier(bank1_emptier),
+      .alloc_bank   (alloc_bank),
+      .wbuf_full    (wbuf_full),
+      .rd_valid     (cbuf_req_valid && cbuf_req.read),
+      .rd_ptr       (cbuf_req.ptr[PtrW-1:0]),
+      .rsp_valid    (cbuf_rsp_valid),
+      .rsp_data     (cbuf_rsp_data),
+      .rsp_ded      (cbuf_rsp_ded),
+      .ev_sec       (cbuf_sec),
+      .ev_ded       (cbuf_ded)
+  );
+
+  always_comb begin
+    cbuf_rsp         = '0;
+    cbuf_rsp.ded     = cbuf_rsp_ded;
+    cbuf_rsp.desc    = cbuf_rsp_data[LBS_PAYLOAD_W+:$bits(lbs_desc_t)];
+    cbuf_rsp.payload = cbuf_rsp_data[LBS_PAYLOAD_W-1:0];
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Queue state
+  // -----------------------------------------------------------------------------------------------
+
+  count_t [Queues-1:0]      count_q;
+  count_t [Queues-1:0]      count_now;
+  ends_t  [Queues-1:0]      ends_q;
+  logic   [Queues-1:0]      nonempty_q;
+  logic   [Queues-1:0]      multi_q;
+  ptr_t   [Queues-1:0]      head_q;
+  logic   [Queues-1:0][2:0] head_nends_q;
+  ptr_t   [Queues-1:0]      tail_q;
+
+  // Link RAM ports and read data
+  logic                     link_we;
+  ptr_t                     link_waddr;
+  logic   [ LinkW-1:0]      link_wdata;
+  logic                     link_re;
+  ptr_t                     link_raddr;
+  logic   [ LinkW-1:0]      link_rdata;
+  logic                     link_sec;
+  logic                     link_ded;
+  ptr_t                     link_next_ptr;
+  logic   [       2:0]      link_next_nends;
+
+  // Head advance, when the link word arrives two cycles after the request
+  logic                     step_link_q;
+  queue_t                   step_queue_q;
+  logic                     step_trunc;
+
+  // Queue views after this cycle's head advance
+  logic   [Queues-1:0]      append_hit;
+  logic   [Queues-1:0]      append_empty;
+  logic   [Queues-1:0]      detach_hit;
+  count_t [Queues-1:0]      count_live;
+  ends_t  [Queues-1:0]      ends_live;
+  ends_t  [Queues-1:0]      ends_current;
+  ptr_t   [Queues-1:0]      head_live;
+  logic   [Queues-1:0][2:0] head_nends_live;
+
+  // Append stage, the cycle after the handshake
+  logic                     append_q;
+  queue_t                   append_queue_q;
+  ptr_t                     append_ptr_q;
+  logic   [       2:0]      append_nends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_q       <= 1'b0;
+      append_queue_q <= '0;
+      append_ptr_q   <= '0;
+      append_nends_q <= '0;
+    end else begin
+      append_q <= enq_fire;
+      if (enq_fire) begin
+        append_queue_q <= queue_index(enq.qid);
+        append_ptr_q   <= alloc_ptr;
+        append_nends_q <= enq.desc.nends;
+      end
+    end
+  end
+
+  // Flush commands
+  logic   [  NodeW-1:0]             detach_dst;
+  logic   [  Nodes-1:0]             detach_onehot;
+  logic   [Classes-1:0][CountW-1:0] class_count;
+  logic   [Classes-1:0][ EndsW-1:0] class_ends;
+  logic   [Classes-1:0][  PtrW-1:0] class_head;
+  logic   [Classes-1:0][  PtrW-1:0] class_tail;
+  logic                             splice_valid;
+  ptr_t                             splice_head;
+  ptr_t                             splice_tail;
+  count_t                           splice_count;
+  ends_t                            splice_ends;
+  logic                             splice_ready;
+  logic                             flush_busy;
+
+  // Dequeue request stage
+  queue_t                           deq_queue;
+  logic                             deq_flushed;
+  logic                             deq_ok;
+  logic                             deq_link;
+  logic                             deq_step;
+  ptr_t                             deq_head;
+  logic   [        2:0]             deq_head_nends;
+
+  assign deq_queue = queue_index(deq.qid);
+  assign deq_flushed = detach_onehot[dst_of(deq_queue)];
+  // The head advance of this cycle on the requested queue is applied after the 256-way
+  // selection, to keep the bypass off the wide multiplexers
+  assign deq_step = step_link_q && (step_queue_q == deq_queue);
+  assign deq_ok = deq_valid && nonempty_q[deq_queue] && !deq_flushed && !(deq_step && link_ded);
+  assign deq_link = deq_ok && multi_q[deq_queue];
+  assign deq_head = deq_step ? link_next_ptr : head_q[deq_queue];
+  assign deq_head_nends = deq_step ? link_next_nends : head_nends_q[deq_queue];
+
+  // Head update stage, the cycle after the request
+  logic         adv_q;
+  logic         adv_link_q;
+  queue_t       adv_queue_q;
+  logic         adv_ok_q;
+  ptr_t         adv_ptr_q;
+  logic   [2:0] adv_nends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adv_q       <= 1'b0;
+      adv_link_q  <= 1'b0;
+      adv_queue_q <= '0;
+      adv_ok_q    <= 1'b0;
+      adv_ptr_q   <= '0;
+      adv_nends_q <= '0;
+    end else begin
+      adv_q      <= deq_valid;
+      adv_link_q <= deq_link;
+      adv_ok_q   <= deq_ok;
+      if (deq_valid) begin
+        adv_queue_q <= deq_queue;
+        adv_ptr_q   <= deq_ok ? deq_head : '0;
+        adv_nends_q <= deq_ok ? deq_head_nends : '0;
+      end
+    end
+  end
+
+  // Link RAM
+
+  assign link_next_ptr   = link_rdata[3+:PtrW];
+  assign link_next_nends = link_rdata[2:0];
+
+  lbs_voq_link #(
+      .CFG(CFG)
+  ) u_link (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .we    (link_we),
+      .waddr (link_waddr),
+      .wdata (link_wdata),
+      .re    (link_re),
+      .raddr (link_raddr),
+      .rdata (link_rdata),
+      .rd_sec(link_sec),
+      .rd_ded(link_ded)
+  );
+
+
+  // Head advance
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_link_q  <= 1'b0;
+      step_queue_q <= '0;
+    end else begin
+      step_link_q  <= adv_link_q;
+      step_queue_q <= adv_queue_q;
+    end
+  end
+
+  assign step_trunc = step_link_q && link_ded;
+
+  // Per-queue next state
+  for (genvar q = 0; q < Queues; q++) begin : gen_queue
+    logic              deq_hit;
+    logic              step_hit;
+    logic              clear;
+    logic              taken_q;
+    logic              at_least_3;
+    count_t            count_next;
+    logic              nonempty_next;
+    logic              multi_next;
+    logic        [2:0] append_ends;
+    logic signed [3:0] ends_step;
+    logic signed [3:0] ends_step_q;
+    ends_t             ends_now;
+
+    assign append_hit[q] = append_q && (append_queue_q == queue_t'(q));
+    assign deq_hit = deq_ok && (deq_queue == queue_t'(q));
+    assign step_hit = step_link_q && (step_queue_q == queue_t'(q));
+    assign detach_hit[q] = detach_onehot[q/Classes];
+
+    // The end count lags one cycle behind: ends_q plus the change of the previous cycle is the
+    // count now. The change is decided late in the cycle, so no adder follows that decision.
+    assign ends_now = ends_q[q] + ends_t'(ends_step_q);
+    assign ends_current[q] = ends_now;
+
+    // The queue after the head advance of this cycle, as a dequeue or a flush sees it
+    assign count_live[q] = (step_hit && link_ded) ? '0 : count_now[q];
+    assign ends_live[q] = (step_hit && link_ded) ? '0 : ends_now;
+    assign head_live[q] = (step_hit && !link_ded) ? link_next_ptr : head_q[q];
+    assign head_nends_live[q] = (step_hit && !link_ded) ? link_next_nends : head_nends_q[q];
+
+    // Counts: cleared by a flush or a truncation, then one dequeue and one append at most. Like
+    // the end count, the count takes a dequeue one cycle late (count_q less taken_q is the count
+    // now), and the flags are kept by their own logic, because the dequeue decision comes late.
+    assign count_now[q] = count_q[q] - count_t'(taken_q);
+    assign at_least_3 = count_now[q] > count_t'(2);
+    assign clear = detach_hit[q] || (step_hit && link_ded);
+    assign append_empty[q] = clear || !nonempty_q[q] || (deq_hit && !multi_q[q]);
+    assign count_next = clear ? count_t'(append_hit[q]) : count_now[q] + count_t'(append_hit[q]);
+
+    always_comb begin
+      nonempty_next = nonempty_q[q];
+      multi_next = multi_q[q];
+      if (clear) begin
+        nonempty_next = append_hit[q];
+        multi_next = 1'b0;
+      end else if (append_hit[q] && !deq_hit) begin
+        nonempty_next = 1'b1;
+        multi_next = nonempty_q[q];
+      end else if (deq_hit && !append_hit[q]) begin
+        nonempty_next = multi_q[q];
+        multi_next = at_least_3;
+      end
+    end
+
+    assign append_ends = append_hit[q] ? append_nends_q : 3'd0;
+    assign ends_step = (deq_hit && !clear) ? $signed(
+        {1'b0, append_ends}
+    ) - $signed(
+        {1'b0, head_nends_live[q]}
+    ) : $signed(
+        {1'b0, append_ends}
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[q]    <= '0;
+        taken_q       <= 1'b0;
+        multi_q[q]    <= 1'b0;
+        ends_q[q]     <= '0;
+        ends_step_q   <= '0;
+        nonempty_q[q] <= 1'b0;
+      end else begin
+        count_q[q]    <= count_next;
+        taken_q       <= deq_hit;
+        multi_q[q]    <= multi_next;
+        ends_q[q]     <= clear ? '0 : ends_now;
+        ends_step_q   <= ends_step;
+        nonempty_q[q] <= nonempty_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (append_hit[q] && append_empty[q]) begin
+        head_q[q]       <= append_ptr_q;
+        head_nends_q[q] <= append_nends_q;
+      end else if (step_hit && !link_ded) begin
+        head_q[q]       <= link_next_ptr;
+        head_nends_q[q] <= link_next_nends;
+      end
+      if (append_hit[q]) begin
+        tail_q[q] <= append_ptr_q;
+      end
+    end
+  end
+
+  logic append_link;
+
+  // The old tail's link entry is written whenever the queue held a cell before this cycle. If
+  // that cell leaves in this cycle (dequeued, flushed or cut off) the entry is dead anyway, and
+  // the write enable stays clear of the late dequeue decision.
+  assign append_link = append_q && nonempty_q[append_queue_q];
+
+  for (genvar c = 0; c < Classes; c++) begin : gen_class
+    assign class_count[c] = count_live[queue_of_class(detach_dst, queue_t'(c))];
+    assign class_ends[c]  = ends_live[queue_of_class(detach_dst, queue_t'(c))];
+    assign class_head[c]  = head_live[queue_of_class(detach_dst, queue_t'(c))];
+    assign class_tail[c]  = tail_q[queue_of_class(detach_dst, queue_t'(c))];
+  end
+
+  lbs_voq_flush #(
+      .CFG(CFG)
+  ) u_flush (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (ctrl.voq_flush),
+      .flush_dst    (ctrl.voq_flush_dst[NodeW-1:0]),
+      .deq_valid    (deq_valid),
+      .deq_dst      (dst_of(deq_queue)),
+      .detach_dst   (detach_dst),
+      .detach_onehot(detach_onehot),
+      .class_count  (class_count),
+      .class_ends   (class_ends),
+      .class_head   (class_head),
+      .class_tail   (class_tail),
+      .splice_valid (splice_valid),
+      .splice_head  (splice_head),
+      .splice_tail  (splice_tail),
+      .splice_count (splice_count),
+      .splice_ends  (splice_ends),
+      .splice_ready (splice_ready),
+      .busy         (flush_busy),
+      .skip_valid   (flush_skip_valid),
+      .skip_dst     (flush_skip_dst),
+      .skip_cells   (flush_skip_cells),
+      .skip_ends    (flush_skip_ends)
+  );
+
+  // Reclaim chain
+  logic   reclaim_wr_req;
+  ptr_t   reclaim_wr_addr;
+  ptr_t   reclaim_wr_ptr;
+  logic   reclaim_rd_req;
+  ptr_t   reclaim_rd_addr;
+  count_t reclaim_leaked;
+
+  lbs_voq_reclaim #(
+      .CFG(CFG)
+  ) u_reclaim (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .splice_valid(splice_valid),
+      .splice_head (splice_head),
+      .splice_tail (splice_tail),
+      .splice_count(splice_count),
+      .splice_ready(splice_ready),
+      .link_wr_req (reclaim_wr_req),
+      .link_wr_addr(reclaim_wr_addr),
+      .link_wr_ptr (reclaim_wr_ptr),
+      .link_wr_gnt (!append_q),
+      .link_rd_req (reclaim_rd_req),
+      .link_rd_addr(reclaim_rd_addr),
+      .link_rd_gnt (!deq_link),
+      .link_rd_ptr (link_next_ptr),
+      .link_rd_ded (link_ded),
+      .push_valid  (reclaim_push_valid),
+      .push_ptr    (reclaim_push_ptr),
+      .push_ready  (reclaim_push_ready),
+      .leaked      (reclaim_leaked)
+  );
+
+  // Link RAM ports: appends and dequeues first. A splice waits for a cycle without an append, so that port selection does not depend on
+  // whether the append goes to an empty queue
+  assign link_we    = append_link || (reclaim_wr_req && !append_q);
+  assign link_waddr = append_q ? tail_q[append_queue_q] : reclaim_wr_addr;
+  assign link_wdata = append_q ? {append_ptr_q, append_nends_q} : {reclaim_wr_ptr, 3'b000};
+  assign link_re    = deq_link || reclaim_rd_req;
+  assign link_raddr = deq_link ? deq_head : reclaim_rd_addr;
+
+  // Ingress pauses while segments wait, so that splices find the link write port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= flush_busy;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Outputs
+  // -----------------------------------------------------------------------------------------------
+
+  // Dequeue response
+  logic     deq_rsp_valid_q;
+  deq_rsp_t deq_rsp_q;
+  deq_rsp_t deq_rsp_next;
+
+  always_comb begin
+    deq_rsp_next       = '0;
+    deq_rsp_next.ok    = adv_ok_q;
+    deq_rsp_next.ptr   = LBS_PTR_W'(adv_ptr_q);
+    deq_rsp_next.nends = adv_nends_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_rsp_valid_q <= 1'b0;
+      deq_rsp_q       <= '0;
+    end else begin
+      deq_rsp_valid_q <= adv_q;
+      if (adv_q) begin
+        deq_rsp_q <= deq_rsp_next;
+      end
+    end
+  end
+
+  assign deq_rsp_valid  = deq_rsp_valid_q;
+  assign deq_rsp        = deq_rsp_q;
+  assign queue_nonempty = nonempty_q;
+
+  // Admission, one cycle behind the queue counts
+  logic [Queues-1:0] queue_over_q;
+  logic              free_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_over_q <= '0;
+      free_low_q   <= 1'b1;
+    end else begin
+      for (int q = 0; q < Queues; q++) begin
+        queue_over_q[q] <= LBS_THRESH_W'(count_now[q]) >= ctrl.class_thresh[q%Classes];
+      end
+      free_low_q <= LBS_THRESH_W'(free_total) < ctrl.reserve_cells;
+    end
+  end
+
+  assign queue_over = queue_over_q;
+  assign free_low   = free_low_q;
+  assign free_count = LBS_CELL_CNT_W'(free_total);
+
+  // Events
+  lbs_voq_ev_t ev_q;
+  count_t      trunc_leaked;
+
+  assign trunc_leaked = step_trunc ? count_now[step_queue_q] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_q <= '0;
+    end else begin
+      ev_q.cbuf_sec <= cbuf_sec;
+      ev_q.cbuf_ded <= cbuf_ded;
+      ev_q.link_sec <= link_sec;
+      ev_q.link_ded <= link_ded;
+      ev_q.free_sec <= free_sec;
+      ev_q.free_ded <= free_ded;
+      ev_q.leaked <= LBS_CELL_CNT_W'(trunc_leaked) + LBS_CELL_CNT_W'(reclaim_leaked)
+          + LBS_CELL_CNT_W'(free_ded);
+      ev_q.flushed <= splice_valid && splice_ready ? LBS_CELL_CNT_W'(splice_count) : '0;
+      ev_q.flushed_pkts <= splice_valid && splice_ready ? LBS_CELL_CNT_W'(splice_ends) : '0;
+    end
+  end
+
+  assign ev = ev_q;
+
+  // Truncation skip, the cycle after the truncation
+  logic                   trunc_skip_valid_q;
+  logic [LBS_QUEUE_W-1:0] trunc_skip_queue_q;
+  logic [  LBS_SEQ_W-1:0] trunc_skip_cells_q;
+  logic [ LBS_ENDS_W-1:0] trunc_skip_ends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_skip_valid_q <= 1'b0;
+    end else begin
+      trunc_skip_valid_q <= step_trunc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_trunc) begin
+      trunc_skip_queue_q <= queue_id(step_queue_q);
+      trunc_skip_cells_q <= seq_skip(count_now[step_queue_q]);
+      trunc_skip_ends_q  <= LBS_ENDS_W'(ends_current[step_queue_q]);
+    end
+  end
+
+  assign trunc_skip_valid = trunc_skip_valid_q;
+  assign trunc_skip_queue = trunc_skip_queue_q;
+  assign trunc_skip_cells = trunc_skip_cells_q;
+  assign trunc_skip_ends  = trunc_skip_ends_q;
+
+  // Only the admission and flush fields of the configuration are used here
+  logic unused_ctrl;
+
+  assign unused_ctrl = ^ctrl;
+
+`ifndef SYNTHESIS
+  a_enq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && enq_valid && !enq_ready |=> enq_valid);
+  a_enq_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_ready |-> !wbuf_full && (|avail));
+  a_deq_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && deq_valid |-> ##LBS_DEQ_LAT deq_rsp_valid);
+  a_cbuf_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cbuf_req_valid && cbuf_req.read |-> ##LBS_CBUF_RD_LAT cbuf_rsp_valid);
+
+  a_enq_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_fire |-> init_done);
+  a_deq_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |=> !deq_valid);
+  a_cbuf_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cbuf_req_valid |=> !cbuf_req_valid);
+  a_deq_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_rsp_valid && deq_rsp.ok |-> deq_rsp.ptr < LBS_PTR_W'(CFG.voq_cells));
+  a_link_no_same_queue_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_link && deq_link |-> tail_q[append_queue_q] != deq_head);
+  a_ok_visible :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_ok |-> count_live[deq_queue] != '0);
+  for (genvar q = 0; q < Queues; q++) begin : gen_assert
+    a_multi_count :
+    assert property (@(posedge clk) disable iff (!rst_n) multi_q[q] == (count_now[q] > count_t'(1)));
+    a_nonempty_count :
+    assert property (@(posedge clk) disable iff (!rst_n) nonempty_q[q] == (count_now[q] != '0));
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count_now[q] <= count_t'(CFG.voq_cells));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,190 @@
+// Flush commands of the VOQ: pending flags per destination, the detach decision, the detached
+// queues waiting to be spliced onto the reclaim chain, and the flow skips for the transmitter.
+module lbs_voq_flush #(
+    parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
+    localparam int unsigned Nodes = CFG.nodes,
+    localparam int unsigned Classes = CFG.classes,
+    localparam int unsigned NodeW = $clog2(CFG.nodes),
+    localparam int unsigned PtrW = lbs_pkg::cell_ptr_bits(CFG),
+    localparam int unsigned CountW = PtrW + 1,
+    localparam int unsigned EndsW = CountW + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Command and the dequeue request of this cycle
+    input logic             flush,
+    input logic [NodeW-1:0] flush_dst,
+    input logic             deq_valid,
+    input logic [NodeW-1:0] deq_dst,
+
+    // Detach in this cycle, and what it takes from each class of the destination
+    output logic [  NodeW-1:0]             detach_dst,
+    output logic [  Nodes-1:0]             detach_onehot,
+    input  logic [Classes-1:0][CountW-1:0] class_count,
+    input  logic [Classes-1:0][ EndsW-1:0] class_ends,
+    input  logic [Classes-1:0][  PtrW-1:0] class_head,
+    input  logic [Classes-1:0][  PtrW-1:0] class_tail,
+
+    // Splices onto the reclaim chain
+    output logic              splice_valid,
+    output logic [  PtrW-1:0] splice_head,
+    output logic [  PtrW-1:0] splice_tail,
+    output logic [CountW-1:0] splice_count,
+    output logic [ EndsW-1:0] splice_ends,
+    input  logic              splice_ready,
+    output logic              busy,
+
+    // Flow skips
+    output logic                                                         skip_valid,
+    output logic [     lbs_pkg::LBS_NODE_W-1:0]                          skip_dst,
+    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][ lbs_pkg::LBS_SEQ_W-1:0] skip_cells,
+    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] skip_ends
+);
+
+  import lbs_pkg::*;
+
+  // Sequence numbers skipped for n removed cells: never a multiple of 4,096 unless n is zero, so
+  // that the gap stays visible at the output
+  function automatic logic [LBS_SEQ_W-1:0] seq_skip(logic [CountW-1:0] n);
+    logic [LBS_SEQ_W-1:0] low;
+    low = LBS_SEQ_W'(n);
+    return (n != '0 && low == '0) ? LBS_SEQ_W'(1) : low;
+  endfunction
+
+  // Pending flags and the detach decision, made a cycle ahead and registered because the detach
+  // fans out to every queue
+  logic [  Nodes-1:0] pending_q;
+  logic [  Nodes-1:0] pending_next;
+  logic [  NodeW-1:0] next_dst;
+  logic               next_wait;
+  logic               detach_next;
+  logic               detach_q;
+  logic [  NodeW-1:0] detach_dst_q;
+  logic [  Nodes-1:0] detach_onehot_q;
+  logic [Classes-1:0] segment_valid_q;
+
+  always_comb begin
+    next_dst = '0;
+    for (int n = Nodes - 1; n >= 0; n--) begin
+      pending_next[n] = (flush && (flush_dst == NodeW'(n))) || (pending_q[n] && !detach_onehot_q[n]);
+      if (pending_next[n]) next_dst = NodeW'(n);
+    end
+  end
+
+  // A dequeue request to the destination in this cycle would leave its new head in the link
+  // RAM until after the detach, so the detach waits one more cycle for it. Segments still to be
+  // spliced, or a detach in this cycle, hold the next one off.
+  assign next_wait   = deq_valid && (deq_dst == next_dst);
+  assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && !detach_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= '0;
+      detach_q        <= 1'b0;
+      detach_dst_q    <= '0;
+      detach_onehot_q <= '0;
+    end else begin
+      pending_q       <= pending_next;
+      detach_q        <= detach_next;
+      detach_dst_q    <= next_dst;
+      detach_onehot_q <= detach_next ? Nodes'(1) << next_dst : '0;
+    end
+  end
+
+  assign detach_dst    = detach_dst_q;
+  assign detach_onehot = detach_onehot_q;
+
+  // Detached segments, one per class, spliced lowest class first
+  logic [Classes-1:0][  PtrW-1:0] segment_head_q;
+  logic [Classes-1:0][  PtrW-1:0] segment_tail_q;
+  logic [Classes-1:0][CountW-1:0] segment_count_q;
+  logic [Classes-1:0][ EndsW-1:0] segment_ends_q;
+  logic [Classes-1:0]             splice_sel;
+  logic [Classes-1:0]             segment_take;
+
+  always_comb begin
+    splice_sel   = '0;
+    splice_head  = '0;
+    splice_tail  = '0;
+    splice_count = '0;
+    splice_ends  = '0;
+    for (int c = Classes - 1; c >= 0; c--) begin
+      if (segment_valid_q[c]) begin
+        splice_sel    = '0;
+        splice_sel[c] = 1'b1;
+        splice_head   = segment_head_q[c];
+        splice_tail   = segment_tail_q[c];
+        splice_count  = segment_count_q[c];
+        splice_ends   = segment_ends_q[c];
+      end
+    end
+  end
+
+  assign splice_valid = |segment_valid_q;
+  assign segment_take = splice_ready ? splice_sel : '0;
+  assign busy         = detach_q || (|segment_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_valid_q <= '0;
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        if (detach_q) begin
+          segment_valid_q[c] <= class_count[c] != '0;
+        end else if (segment_take[c]) begin
+          segment_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detach_q) begin
+      segment_head_q  <= class_head;
+      segment_tail_q  <= class_tail;
+      segment_count_q <= class_count;
+      segment_ends_q  <= class_ends;
+    end
+  end
+
+  // Flow skips, the cycle after the detach
+  logic                                       skip_valid_q;
+  logic [     LBS_NODE_W-1:0]                 skip_dst_q;
+  logic [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] skip_cells_q;
+  logic [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] skip_ends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_valid_q <= 1'b0;
+    end else begin
+      skip_valid_q <= detach_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detach_q) begin
+      skip_dst_q   <= LBS_NODE_W'(detach_dst_q);
+      skip_cells_q <= '0;
+      skip_ends_q  <= '0;
+      for (int c = 0; c < Classes; c++) begin
+        skip_cells_q[c] <= seq_skip(class_count[c]);
+        skip_ends_q[c]  <= LBS_ENDS_W'(class_ends[c]);
+      end
+    end
+  end
+
+  assign skip_valid = skip_valid_q;
+  assign skip_dst   = skip_dst_q;
+  assign skip_cells = skip_cells_q;
+  assign skip_ends  = skip_ends_q;
+
+`ifndef SYNTHESIS
+  a_one_detach_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) detach_q |-> !(|segment_valid_q));
+  a_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detach_onehot_q == (detach_q ? Nodes'(1) << detach_dst_q : '0));
+`endif
+
+endmodule
