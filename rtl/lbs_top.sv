@@ -1,0 +1,494 @@
+// Endpoint of the load-balanced cell fabric: input, intermediate and output roles of one node.
+// Two reset domains share clk. The datapath reset covers every unit but the register block, which
+// has its own. Each domain is isolated while its reset is sequenced, so the other one never
+// samples a value that changes between clock edges, and the configuration seen by the datapath
+// holds until the register block is out of reset.
+module lbs_top
+  import lbs_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic preset_n,
+
+    // host ingress
+    input  logic [    LBS_BEAT_W-1:0] s_axis_tdata,
+    input  logic [    LBS_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                      s_axis_tlast,
+    input  logic [LBS_TUSER_IN_W-1:0] s_axis_tuser,
+    input  logic                      s_axis_tvalid,
+    output logic                      s_axis_tready,
+
+    // host egress
+    output logic [     LBS_BEAT_W-1:0] m_axis_tdata,
+    output logic [     LBS_KEEP_W-1:0] m_axis_tkeep,
+    output logic                       m_axis_tlast,
+    output logic [LBS_TUSER_OUT_W-1:0] m_axis_tuser,
+    output logic                       m_axis_tvalid,
+    input  logic                       m_axis_tready,
+
+    // fabric
+    output logic [LBS_CELL_W-1:0] fab_tx_data,
+    output logic                  fab_tx_valid,
+    output logic                  fab_tx_sos,
+    input  logic [LBS_CELL_W-1:0] fab_rx_data,
+    input  logic                  fab_rx_valid,
+    input  logic                  fab_rx_sos,
+
+    // registers
+    input  logic [LBS_APB_ADDR_W-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [LBS_APB_DATA_W-1:0] pwdata,
+    input  logic [               3:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic [LBS_APB_DATA_W-1:0] prdata,
+    output logic                      pready,
+    output logic                      pslverr,
+
+    output logic irq
+);
+
+  localparam int unsigned Queues = num_queues(CFG);
+  localparam int unsigned Lanes = 6;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset domains
+  // ---------------------------------------------------------------------------------------------
+
+  logic por_n;
+  logic dp_rst_n;
+  logic dp_iso;
+  logic reg_rst_n;
+  logic reg_iso;
+
+  // Both resets low together is power-on; nothing is running that needs isolating
+  assign por_n = rst_n | preset_n;
+
+  lbs_reset_ctrl u_dp_reset (
+      .clk      (clk),
+      .por_n    (por_n),
+      .rst_req_n(rst_n),
+      .rst_out_n(dp_rst_n),
+      .iso      (dp_iso)
+  );
+
+  lbs_reset_ctrl u_reg_reset (
+      .clk      (clk),
+      .por_n    (por_n),
+      .rst_req_n(preset_n),
+      .rst_out_n(reg_rst_n),
+      .iso      (reg_iso)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration into the datapath
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_ctrl_t csr_ctrl;
+  lbs_ctrl_t ctrl;
+  logic tbl_wr_valid_csr;
+  lbs_tbl_wr_t tbl_wr;
+
+  // Hold the last configuration while the register block is isolated. Command pulses are not
+  // held, or a pulse caught at isolation would repeat every cycle.
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      ctrl <= '0;
+    end else if (reg_iso) begin
+      ctrl.voq_flush   <= 1'b0;
+      ctrl.fence_clear <= '0;
+      ctrl.fence_set   <= '0;
+    end else begin
+      ctrl <= csr_ctrl;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Unit interconnect
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_time_t slot_time;
+  lbs_peer_state_e peer_state[LBS_MAX_NODES];
+  logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES];
+  logic [LBS_MAX_NODES-1:0] fence_vec;
+
+  logic pack_tvalid;
+  logic pack_tready;
+  logic enq_valid;
+  logic enq_ready;
+  lbs_enq_req_t enq;
+  logic [Queues-1:0] queue_over;
+  logic free_low;
+  logic [Queues-1:0] queue_nonempty;
+
+  logic match_valid;
+  lbs_match_t match;
+  logic active_table;
+  logic active_valid;
+
+  logic deq_valid;
+  lbs_deq_req_t deq;
+  logic deq_rsp_valid;
+  lbs_deq_rsp_t deq_rsp;
+  logic launch_valid;
+  lbs_launch_t launch;
+
+  logic flush_skip_valid;
+  logic [LBS_NODE_W-1:0] flush_skip_dst;
+  logic [LBS_MAX_CLASSES-1:0][LBS_SEQ_W-1:0] flush_skip_cells;
+  logic [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends;
+  logic trunc_skip_valid;
+  logic [LBS_QUEUE_W-1:0] trunc_skip_queue;
+  logic [LBS_SEQ_W-1:0] trunc_skip_cells;
+  logic [LBS_ENDS_W-1:0] trunc_skip_ends;
+
+  logic cbuf_req_valid;
+  lbs_cbuf_req_t cbuf_req;
+  logic cbuf_rsp_valid;
+  lbs_cbuf_rsp_t cbuf_rsp;
+
+  logic mid_wr_valid;
+  lbs_mid_wr_t mid_wr;
+  logic mid_rd_valid;
+  lbs_mid_rd_t mid_rd;
+
+  logic rx_valid;
+  logic rx_sos;
+  logic out_valid;
+  lbs_out_cell_t out_cell;
+  logic rx_good_valid;
+  lbs_rx_good_t rx_good;
+  logic purge_valid;
+  lbs_purge_t purge;
+  logic misalign;
+
+  logic [Lanes-1:0] chunk_valid;
+  lbs_chunk_t [Lanes-1:0] chunk;
+  logic src_purge_valid;
+  logic [LBS_NODE_W-1:0] src_purge;
+
+  logic tx_valid;
+  logic egress_tvalid;
+  logic egress_tready;
+
+  logic voq_init_done;
+  logic tx_init_done;
+  logic egress_init_done;
+  logic init_done;
+  logic [LBS_CELL_CNT_W-1:0] voq_free;
+  logic [LBS_CHUNK_PTR_W-1:0] egress_free;
+
+  lbs_pack_ev_t pack_ev;
+  lbs_voq_ev_t voq_ev;
+  lbs_sched_ev_t sched_ev;
+  lbs_tx_ev_t tx_ev;
+  lbs_rx_ev_t rx_ev;
+  lbs_mid_ev_t mid_ev;
+  lbs_timer_ev_t timer_ev;
+  lbs_reasm_ev_t reasm_ev;
+  lbs_egress_ev_t egress_ev;
+
+  // No port takes a transfer while the logic behind it is in reset or initializing
+  assign init_done = voq_init_done && tx_init_done && egress_init_done && !dp_iso;
+  assign pack_tvalid = s_axis_tvalid && init_done;
+  assign s_axis_tready = pack_tready && init_done;
+  assign m_axis_tvalid = egress_tvalid && !dp_iso;
+  assign egress_tready = m_axis_tready && !dp_iso;
+  assign fab_tx_valid = tx_valid && !dp_iso;
+  assign rx_valid = fab_rx_valid && !dp_iso;
+  assign rx_sos = fab_rx_sos && !dp_iso;
+
+  // ---------------------------------------------------------------------------------------------
+  // Input side
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_pack #(
+      .CFG(CFG)
+  ) u_pack (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .ctrl         (ctrl),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tvalid(pack_tvalid),
+      .s_axis_tready(pack_tready),
+      .queue_over   (queue_over),
+      .free_low     (free_low),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq          (enq),
+      .ev           (pack_ev)
+  );
+
+  lbs_voq #(
+      .CFG(CFG)
+  ) u_voq (
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .ctrl            (ctrl),
+      .init_done       (voq_init_done),
+      .enq_valid       (enq_valid),
+      .enq_ready       (enq_ready),
+      .enq             (enq),
+      .queue_over      (queue_over),
+      .free_low        (free_low),
+      .queue_nonempty  (queue_nonempty),
+      .deq_valid       (deq_valid),
+      .deq             (deq),
+      .deq_rsp_valid   (deq_rsp_valid),
+      .deq_rsp         (deq_rsp),
+      .cbuf_req_valid  (cbuf_req_valid),
+      .cbuf_req        (cbuf_req),
+      .cbuf_rsp_valid  (cbuf_rsp_valid),
+      .cbuf_rsp        (cbuf_rsp),
+      .free_count      (voq_free),
+      .flush_skip_valid(flush_skip_valid),
+      .flush_skip_dst  (flush_skip_dst),
+      .flush_skip_cells(flush_skip_cells),
+      .flush_skip_ends (flush_skip_ends),
+      .trunc_skip_valid(trunc_skip_valid),
+      .trunc_skip_queue(trunc_skip_queue),
+      .trunc_skip_cells(trunc_skip_cells),
+      .trunc_skip_ends (trunc_skip_ends),
+      .ev              (voq_ev)
+  );
+
+  lbs_sched_tbl #(
+      .CFG(CFG)
+  ) u_sched_tbl (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .slot_time   (slot_time),
+      .ctrl        (ctrl),
+      .peer_state  (peer_state),
+      .fence_view  (fence_view),
+      .tbl_wr_valid(tbl_wr_valid_csr && !reg_iso),
+      .tbl_wr      (tbl_wr),
+      .match_valid (match_valid),
+      .match       (match),
+      .active_table(active_table),
+      .active_valid(active_valid),
+      .ev          (sched_ev)
+  );
+
+  lbs_slot_sel #(
+      .CFG(CFG)
+  ) u_slot_sel (
+      .clk           (clk),
+      .rst_n         (dp_rst_n),
+      .ctrl          (ctrl),
+      .match_valid   (match_valid),
+      .match         (match),
+      .queue_nonempty(queue_nonempty),
+      .deq_valid     (deq_valid),
+      .deq           (deq),
+      .deq_rsp_valid (deq_rsp_valid),
+      .deq_rsp       (deq_rsp),
+      .launch_valid  (launch_valid),
+      .launch        (launch)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fabric side
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_slot_timer #(
+      .CFG(CFG)
+  ) u_slot_timer (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .ctrl         (ctrl),
+      .init_done    (init_done),
+      .fab_rx_sos   (rx_sos),
+      .rx_good_valid(rx_good_valid),
+      .rx_good      (rx_good),
+      .misalign     (misalign),
+      .slot_time    (slot_time),
+      .ev           (timer_ev)
+  );
+
+  lbs_fab_rx #(
+      .CFG(CFG)
+  ) u_fab_rx (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .ctrl         (ctrl),
+      .slot_time    (slot_time),
+      .fab_rx_data  (fab_rx_data),
+      .fab_rx_valid (rx_valid),
+      .mid_wr_valid (mid_wr_valid),
+      .mid_wr       (mid_wr),
+      .out_valid    (out_valid),
+      .out_cell     (out_cell),
+      .rx_good_valid(rx_good_valid),
+      .rx_good      (rx_good),
+      .purge_valid  (purge_valid),
+      .purge        (purge),
+      .misalign     (misalign),
+      .peer_state   (peer_state),
+      .fence_view   (fence_view),
+      .fence_vec    (fence_vec),
+      .ev           (rx_ev)
+  );
+
+  lbs_mid #(
+      .CFG(CFG)
+  ) u_mid (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .slot_time   (slot_time),
+      .ctrl        (ctrl),
+      .peer_state  (peer_state),
+      .mid_wr_valid(mid_wr_valid),
+      .mid_wr      (mid_wr),
+      .mid_rd_valid(mid_rd_valid),
+      .mid_rd      (mid_rd),
+      .ev          (mid_ev)
+  );
+
+  lbs_fab_tx #(
+      .CFG(CFG)
+  ) u_fab_tx (
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .ctrl            (ctrl),
+      .slot_time       (slot_time),
+      .peer_state      (peer_state),
+      .launch_valid    (launch_valid),
+      .launch          (launch),
+      .cbuf_req_valid  (cbuf_req_valid),
+      .cbuf_req        (cbuf_req),
+      .cbuf_rsp_valid  (cbuf_rsp_valid),
+      .cbuf_rsp        (cbuf_rsp),
+      .mid_rd_valid    (mid_rd_valid),
+      .mid_rd          (mid_rd),
+      .flush_skip_valid(flush_skip_valid),
+      .flush_skip_dst  (flush_skip_dst),
+      .flush_skip_cells(flush_skip_cells),
+      .flush_skip_ends (flush_skip_ends),
+      .trunc_skip_valid(trunc_skip_valid),
+      .trunc_skip_queue(trunc_skip_queue),
+      .trunc_skip_cells(trunc_skip_cells),
+      .trunc_skip_ends (trunc_skip_ends),
+      .fab_tx_data     (fab_tx_data),
+      .fab_tx_valid    (tx_valid),
+      .fab_tx_sos      (fab_tx_sos),
+      .init_done       (tx_init_done),
+      .ev              (tx_ev)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Output side
+  // ---------------------------------------------------------------------------------------------
+
+  lbs_reasm #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) u_reasm (
+      .clk            (clk),
+      .rst_n          (dp_rst_n),
+      .out_valid      (out_valid),
+      .out_cell       (out_cell),
+      .purge_valid    (purge_valid),
+      .purge          (purge),
+      .chunk_valid    (chunk_valid),
+      .chunk          (chunk),
+      .src_purge_valid(src_purge_valid),
+      .src_purge      (src_purge),
+      .ev             (reasm_ev)
+  );
+
+  lbs_egress #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (dp_rst_n),
+      .init_done      (egress_init_done),
+      .chunk_valid    (chunk_valid),
+      .chunk          (chunk),
+      .src_purge_valid(src_purge_valid),
+      .src_purge      (src_purge),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tvalid  (egress_tvalid),
+      .m_axis_tready  (egress_tready),
+      .free_chunks    (egress_free),
+      .ev             (egress_ev)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+
+  // Events cross into the register block only while the datapath is not isolated
+  lbs_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk         (clk),
+      .preset_n    (reg_rst_n),
+      .iso         (reg_iso),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .ctrl        (csr_ctrl),
+      .tbl_wr_valid(tbl_wr_valid_csr),
+      .tbl_wr      (tbl_wr),
+      .active_table(active_table),
+      .active_valid(active_valid),
+      .pack_ev     (dp_iso ? '0 : pack_ev),
+      .voq_ev      (dp_iso ? '0 : voq_ev),
+      .sched_ev    (dp_iso ? '0 : sched_ev),
+      .tx_ev       (dp_iso ? '0 : tx_ev),
+      .rx_ev       (dp_iso ? '0 : rx_ev),
+      .mid_ev      (dp_iso ? '0 : mid_ev),
+      .timer_ev    (dp_iso ? '0 : timer_ev),
+      .reasm_ev    (dp_iso ? '0 : reasm_ev),
+      .egress_ev   (dp_iso ? '0 : egress_ev),
+      .slot_time   (slot_time),
+      .peer_state  (peer_state),
+      .fence_vec   (fence_vec),
+      .voq_free    (voq_free),
+      .egress_free (egress_free),
+      .init_done   (init_done),
+      .irq         (irq)
+  );
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+
+  // nothing accepted or sent while the datapath is isolated
+  assert property (@(posedge clk) dp_iso |-> !s_axis_tready && !m_axis_tvalid && !fab_tx_valid);
+  // ingress data held while stalled
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      s_axis_tvalid && !s_axis_tready && !dp_iso |=> s_axis_tvalid || dp_iso);
+  // egress beat held until taken
+  assert property (@(posedge clk) disable iff (!dp_rst_n || dp_iso)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
+  // slot start only on a first-stage cycle
+  assert property (@(posedge clk) disable iff (!dp_rst_n) fab_tx_sos |-> !slot_time.odd);
+`endif
+
+endmodule
