@@ -14,7 +14,7 @@ module lbs_fab_rx_peer
     input logic clk,
     input logic rst_n,
 
-    // Only the fence commands, and the frame, parity and node state of the time, are used
+    // Only the node id, the fence commands, and the frame, parity and node state of the time, are used
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t ctrl,
     input time_t slot_time,
@@ -205,9 +205,12 @@ module lbs_fab_rx_peer
   always_comb begin
     down_new = '0;
     up_new   = '0;
+    // The node tracks its own loopback like a peer but never counts itself
     for (int p = 0; p < N; p++) begin
-      down_new = down_new + EVENT_W'(went_down[p]);
-      up_new   = up_new + EVENT_W'(went_up[p]);
+      if (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p)) begin
+        down_new = down_new + EVENT_W'(went_down[p]);
+        up_new   = up_new + EVENT_W'(went_up[p]);
+      end
     end
   end
 

@@ -324,11 +324,14 @@ module lbs_fab_tx
 
   // Timing fields describe the cell's own slot, and are zero unless in service
   always_comb begin
-    ahead_peer        = node + ahead.slot[NODE_BITS-1:0];
-    status            = '0;
-    status.fence_vec  = report_vec;
+    ahead_peer = node + ahead.slot[NODE_BITS-1:0];
+    status = '0;
+    status.fence_vec = report_vec;
     status.reset_flag = slot_time.reset_flag;
-    status.node_state = slot_time.node_state;
+    // An unlocked node sends only as a timing master waiting for its first loopback cell,
+    // which the specification calls syncing
+    status.node_state = (slot_time.node_state == LBS_NODE_UNLOCKED) ?
+        LBS_NODE_SYNCING : slot_time.node_state;
     if (in_service) begin
       status.rejoin_frame = slot_time.rejoin_frame;
       status.rejoin_valid = slot_time.rejoin_valid;
@@ -461,7 +464,7 @@ module lbs_fab_tx
       ev           <= '0;
     end else begin
       fab_tx_valid     <= out_valid;
-      fab_tx_sos       <= slot_time.odd && (slot_time.node_state != LBS_NODE_UNLOCKED);
+      fab_tx_sos       <= slot_time.odd && slot_time.tx_enable;
       ev.data_sent     <= send_data;
       ev.mid_sent      <= send_mid;
       ev.status_sent   <= send_status;

@@ -694,7 +694,9 @@ module tb_lbs_fab;
         $error("node %0d: cell sent with transmission off", n);
         errors++;
       end
-      if (tx_sos[n] != (!tm[n].odd && (prev_node_state[n] != LBS_NODE_UNLOCKED))) begin
+      // The marker runs whenever transmission is on: syncing, in service, or a timing master
+      // waiting for its first loopback cell (syncing in the specification)
+      if (tx_sos[n] != (!tm[n].odd && prev_tx_enable[n])) begin
         $error("node %0d: marker on the wrong cycle", n);
         errors++;
       end
