@@ -115,7 +115,8 @@ module lbs_fab_rx
                                                                 AGE_W'(age_full[LBS_MSLOT_W-1:0]);
       epoch_q <= slot_time.epoch;
       prev_epoch_q <= slot_time.prev_epoch;
-      state_q <= slot_time.node_state;
+      // A node being disabled is treated as unlocked from the cycle its node id may change
+      state_q <= ctrl.enable ? slot_time.node_state : LBS_NODE_UNLOCKED;
       locked_q <= slot_time.locked;
       offset_q <= offset_d(CFG, ctrl.lambda, ctrl.node_id);
       node_q <= ctrl.node_id[NODE_BITS-1:0];

@@ -78,7 +78,6 @@ module lbs_slot_timer
   logic                              odd_next;
   logic                              boundary;
   logic                              drift;
-  logic                              lock_lost;
   logic                              relocked;
 
   // Quiet time after reset, syncing and listening
@@ -139,7 +138,6 @@ module lbs_slot_timer
     lost_next   = lost_q;
     odd_next    = !cur_q.odd;
     drift       = 1'b0;
-    lock_lost   = 1'b0;
     relocked    = 1'b0;
     if (!locked_q) begin
       if (fab_rx_sos) begin
@@ -153,7 +151,6 @@ module lbs_slot_timer
       drift       = !marker_even_q || fab_rx_sos;
       faulty_next = drift;
       if (drift && faulty_q) begin
-        lock_lost   = 1'b1;
         locked_next = 1'b0;
         faulty_next = 1'b0;
         lost_next   = 1'b1;
@@ -395,7 +392,8 @@ module lbs_slot_timer
                          LBS_SLOT_W'(cur_q.frame_len - LBS_FLEN_W'(cur_q.pos))) >= min_epoch_len;
       switch_seen_q <= switch_ctrl;
       ev.drift <= drift;
-      ev.lock_lost <= lock_lost;
+      // Every move to unlocked from service or syncing, whatever the cause
+      ev.lock_lost <= go_unlocked && (state_q != LBS_NODE_UNLOCKED);
       ev.relocked <= relocked;
       ev.in_service <= in_service_event;
       ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && skipped_live) ||
