@@ -1,0 +1,8 @@
+// Testbench pieces shared with the fabric testbench, without its reference model
+`timescale 1ps / 1ps
+package lbs_tb_top_pkg;
+  import lbs_pkg::*;
+
+  `include "lbs_tb_util.svh"
+  `include "lbs_tb_apb.svh"
+endpackage

@@ -1,0 +1,2478 @@
+// One lbs_top on a looped-back fabric: resets, port gating, registers and schedule tables
+`timescale 1ps / 1ps
+
+`ifndef LBS_TB_CFG
+`define LBS_TB_CFG LBS_CFG_N4
+`endif
+
+module tb_lbs_top;
+  import lbs_pkg::*;
+  import lbs_reg_pkg::*;
+  import lbs_tb_top_pkg::*;
+
+  localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
+  localparam int unsigned N = CFG.nodes;
+  localparam int unsigned C = CFG.classes;
+  localparam int unsigned BEAT = LBS_BEAT_BYTES;
+  localparam longint PERIOD = 2350;
+  localparam longint HALF = PERIOD / 2;
+  localparam longint FOREVER = 64'h7fff_ffff_ffff_ffff;
+
+  // Reset and pipeline timing
+  localparam int unsigned L_SLOTS = 6;
+  localparam int unsigned M_SLOTS = 1;
+  localparam int unsigned ISOLATED_AFTER = 4;
+  localparam int unsigned LIFT_MIN = 5;
+  localparam int unsigned LIFT_MAX = 6;
+  localparam int unsigned INIT_LIMIT = CFG.voq_cells / 2;
+  localparam int unsigned FIRST_READY_SLACK = 2;
+  localparam int unsigned FENCE_SETTLE = 16;
+
+  // Admission counts may trail the beat, as a closing beat reaches the cell buffer 4 cycles on
+  localparam int unsigned COUNT_LAG = 8;
+
+  logic clk = 1'b0;
+  always #HALF clk = !clk;
+
+  // Cycle k ends at the k-th rising edge, so at an edge this is the cycle just ended
+  function automatic longint cyc();
+    if ($time < HALF) return -1;
+    return ($time - HALF) / PERIOD;
+  endfunction
+
+  logic rst_n;
+  logic preset_n;
+  logic [LBS_CELL_W-1:0] fab_tx_data;
+  logic fab_tx_valid;
+  logic fab_tx_sos;
+  logic [LBS_CELL_W-1:0] fab_rx_data;
+  logic fab_rx_valid;
+  logic fab_rx_sos;
+  logic irq;
+
+  lbs_tb_axis_if #(LBS_TUSER_IN_W) ingress_if (.clk(clk));
+  lbs_tb_axis_if #(LBS_TUSER_OUT_W) egress_if (.clk(clk));
+  lbs_tb_apb_if apb_if (.clk(clk));
+
+  lbs_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .preset_n(preset_n),
+      .s_axis_tdata(ingress_if.tdata),
+      .s_axis_tkeep(ingress_if.tkeep),
+      .s_axis_tlast(ingress_if.tlast),
+      .s_axis_tuser(ingress_if.tuser),
+      .s_axis_tvalid(ingress_if.tvalid),
+      .s_axis_tready(ingress_if.tready),
+      .m_axis_tdata(egress_if.tdata),
+      .m_axis_tkeep(egress_if.tkeep),
+      .m_axis_tlast(egress_if.tlast),
+      .m_axis_tuser(egress_if.tuser),
+      .m_axis_tvalid(egress_if.tvalid),
+      .m_axis_tready(egress_if.tready),
+      .fab_tx_data(fab_tx_data),
+      .fab_tx_valid(fab_tx_valid),
+      .fab_tx_sos(fab_tx_sos),
+      .fab_rx_data(fab_rx_data),
+      .fab_rx_valid(fab_rx_valid),
+      .fab_rx_sos(fab_rx_sos),
+      .paddr(apb_if.paddr),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pprot(apb_if.pprot),
+      .prdata(apb_if.prdata),
+      .pready(apb_if.pready),
+      .pslverr(apb_if.pslverr),
+      .irq(irq)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Settings and shared state
+  // ---------------------------------------------------------------------------------------------
+
+  string test_name;
+  longint unsigned seed;
+  lbs_tb_rand rng;
+  lbs_tb_rand traffic_rng;
+  lbs_tb_rand sink_rng;
+  lbs_tb_apb_driver apb;
+  bit objects_ready = 0;
+
+  int unsigned node_id = 0;
+  int unsigned fab_lambda = 1;
+  int unsigned frame_len = 16;
+  int unsigned cold_epoch = 0;
+  int unsigned hold_min = 4;
+  int unsigned hold_max = 60;
+
+  // Reset history, as first low and first high cycles
+  longint dp_fall = -1;
+  longint dp_rise = -1;
+  longint reg_fall = -1;
+  longint reg_rise = -1;
+  longint dp_isolations[$];
+  bit dp_init_open = 0;
+  longint dp_init_seen = -1;
+  longint dp_first_high[3];
+  string dp_port_names[3] = '{"s_axis_tready", "m_axis_tvalid", "fab_tx_valid"};
+
+  // Fabric transmit expectations
+  longint quiet_from = ISOLATED_AFTER;
+  longint quiet_to = FOREVER;
+  longint sos_quiet_from = ISOLATED_AFTER;
+  longint full_from = FOREVER;
+  longint full_to = FOREVER;
+  bit exp_reset_flag = 1;
+  logic [31:0] exp_fence = '0;
+  longint fence_settle = 0;
+  longint sync_first = -1;
+  longint service_first = -1;
+  int unsigned exp_cold_len = 16;
+  int unsigned exp_cold_epoch = 0;
+  bit cold_check_pending = 0;
+
+  // Interrupt line expectation
+  int irq_expect = -1;
+  longint irq_expect_from = 0;
+
+  function automatic int era_of(longint c);
+    int era;
+    era = 0;
+    foreach (dp_isolations[n]) if (dp_isolations[n] <= c) era++;
+    return era;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Fabric loopback, carrying only the slots that connect the node to itself
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned LINE = 64;
+  bit fab_loop = 0;
+  bit fab_marker = 0;
+  logic [LBS_CELL_W-1:0] line_data[LINE];
+  bit line_valid[LINE];
+  longint rx_s1_count = 0;
+  longint rx_s2_count = 0;
+
+  initial begin
+    foreach (line_valid[n]) line_valid[n] = 1'b0;
+    fab_rx_data  = '0;
+    fab_rx_valid = 1'b0;
+    fab_rx_sos   = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    longint now;
+    longint arrival;
+    longint next;
+    now = cyc();
+    arrival = now + 2 * fab_lambda;
+    next = now + 1;
+    line_data[arrival%LINE] = fab_tx_data;
+    line_valid[arrival%LINE] = fab_loop && fab_tx_valid === 1'b1 && (arrival / 2) % N == 0;
+    if (fab_rx_valid === 1'b1 && fab_rx_data[0]) begin
+      if (now % 2 == 0) rx_s1_count++;
+      else rx_s2_count++;
+    end
+    fab_rx_valid <= line_valid[next%LINE];
+    fab_rx_data  <= line_valid[next%LINE] ? line_data[next%LINE] : '0;
+    line_valid[next%LINE] = 1'b0;
+    fab_rx_sos <= fab_marker && next % 2 == 0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Host packets
+  // ---------------------------------------------------------------------------------------------
+
+  // Every beat starts with a tag naming its packet and beat, so that a packet cut by a datapath
+  // reset can still be recognized by its tail
+  typedef struct {
+    int unsigned cls;
+    int unsigned dst;
+    int unsigned length;
+    int unsigned src;
+  } offer_t;
+  offer_t offers[int unsigned];
+  int unsigned next_id = 1;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned first_beat;
+    int unsigned flow;
+    int era;
+    longint first_cycle;
+    longint last_cycle;
+    bit complete;
+    bit malformed;
+    bit delivered;
+    longint delivered_cycle;
+  } npkt_t;
+  npkt_t npkts[$];
+  int npkt_of[longint];
+  bit node_in_packet = 0;
+  int node_current = -1;
+
+  function automatic byte unsigned pkt_byte(int unsigned id, int unsigned index);
+    int unsigned offset;
+    offset = index % BEAT;
+    case (offset)
+      0: return 8'hc3;
+      1: return id[7:0];
+      2: return id[15:8];
+      3: return id[23:16];
+      4: return 8'(index / BEAT);
+      5: return 8'h3c ^ id[7:0];
+      default: return 8'((id * 167 + index * 31) ^ (index >> 3) ^ (id >> 5));
+    endcase
+  endfunction
+
+  function automatic int unsigned effective_class(int unsigned cls);
+    return (C > 1) ? cls : 0;
+  endfunction
+
+  // Lengths keep at least six bytes in the last beat for its tag
+  function automatic int unsigned pick_length(int unsigned low, int unsigned high);
+    int unsigned length;
+    length = traffic_rng.range(low, high);
+    if (length % BEAT != 0 && length % BEAT < 6) length += 6;
+    return length;
+  endfunction
+
+  function automatic int unsigned new_packet(int unsigned dst, int unsigned cls,
+                                             int unsigned length);
+    offer_t offer;
+    int unsigned id;
+    id = next_id++;
+    offer.cls = cls;
+    offer.dst = dst;
+    offer.length = length;
+    offer.src = node_id;
+    offers[id] = offer;
+    return id;
+  endfunction
+
+  // Ingress driver
+  int unsigned send_queue[$];
+  bit ingress_busy = 0;
+
+  task automatic ingress_idle();
+    ingress_if.tvalid <= 1'b0;
+    ingress_if.tdata  <= '0;
+    ingress_if.tkeep  <= '0;
+    ingress_if.tlast  <= 1'b0;
+    ingress_if.tuser  <= '0;
+  endtask
+
+  task automatic send_beats(int unsigned id);
+    offer_t offer;
+    int unsigned beats;
+    offer = offers[id];
+    beats = (offer.length + BEAT - 1) / BEAT;
+    for (int beat = 0; beat < beats; beat++) begin
+      logic [LBS_BEAT_W-1:0] data;
+      logic [LBS_KEEP_W-1:0] keep;
+      data = '0;
+      keep = '0;
+      for (int b = 0; b < BEAT; b++) begin
+        int unsigned index;
+        index = beat * BEAT + b;
+        if (index < offer.length) begin
+          data[8*b+:8] = pkt_byte(id, index);
+          keep[b] = 1'b1;
+        end
+      end
+      ingress_if.tdata  <= data;
+      ingress_if.tkeep  <= keep;
+      ingress_if.tlast  <= (beat == beats - 1);
+      ingress_if.tuser  <= {3'(offer.cls), 5'(offer.dst)};
+      ingress_if.tvalid <= 1'b1;
+      do @(posedge clk); while (ingress_if.tready !== 1'b1);
+    end
+    ingress_idle();
+  endtask
+
+  task automatic ingress_run();
+    forever begin
+      @(posedge clk);
+      if (send_queue.size() != 0) begin
+        int unsigned id;
+        id = send_queue.pop_front();
+        ingress_busy = 1;
+        send_beats(id);
+        ingress_busy = 0;
+      end
+    end
+  endtask
+
+  // Traffic toward this node itself, the only output that is up
+  bit traffic_on = 0;
+  int unsigned traffic_gap_max = 24;
+  int unsigned traffic_len_min = 6;
+  int unsigned traffic_len_max = 700;
+  bit traffic_classes = 1;
+
+  task automatic traffic_run();
+    int unsigned gap;
+    gap = 0;
+    forever begin
+      @(posedge clk);
+      if (traffic_on && send_queue.size() < 2) begin
+        if (gap != 0) gap--;
+        else begin
+          int unsigned cls;
+          cls = traffic_classes ? traffic_rng.below(8) : 0;
+          send_queue.push_back(new_packet(
+                               node_id, cls, pick_length(traffic_len_min, traffic_len_max)));
+          gap = traffic_rng.below(traffic_gap_max + 1);
+        end
+      end
+    end
+  endtask
+
+  task automatic queue_packet(int unsigned dst, int unsigned cls, int unsigned length);
+    send_queue.push_back(new_packet(dst, cls, length));
+  endtask
+
+  // Egress sink
+  int unsigned sink_ready = 90;
+  longint sink_stall_until = -1;
+
+  always @(posedge clk) begin
+    if (objects_ready) begin
+      egress_if.tready <= (cyc() + 1 <= sink_stall_until) ? 1'b0 : sink_rng.percent(sink_ready);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Port monitors
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void fail(string kind, string message);
+    lbs_tb_log::fail(kind, $sformatf("cycle %0d: %s", cyc(), message));
+  endfunction
+
+  // Ingress packets as the node sees them
+  longint ingress_beats = 0;
+
+  function automatic void ingress_beat(longint c);
+    logic [LBS_BEAT_W-1:0] data;
+    int unsigned id;
+    int unsigned beat;
+    int era;
+    ingress_beats++;
+    data = ingress_if.tdata;
+    id   = {data[31:24], data[23:16], data[15:8]};
+    beat = data[39:32];
+    if (data[7:0] != 8'hc3 || data[47:40] != (8'h3c ^ data[15:8]) || !offers.exists(id)) begin
+      fail("tb", "ingress beat without a tag");
+      return;
+    end
+    era = era_of(c);
+    if (node_in_packet && npkts[node_current].era != era) node_in_packet = 0;
+    if (!node_in_packet) begin
+      npkt_t entry;
+      entry.id = id;
+      entry.first_beat = beat;
+      entry.flow = effective_class(offers[id].cls);
+      entry.era = era;
+      entry.first_cycle = c;
+      entry.last_cycle = -1;
+      entry.complete = 0;
+      entry.malformed = offers[id].dst >= N;
+      entry.delivered = 0;
+      entry.delivered_cycle = -1;
+      npkts.push_back(entry);
+      node_current = npkts.size() - 1;
+      npkt_of[longint'(id)*256+beat] = node_current;
+      node_in_packet = 1;
+    end
+    if (ingress_if.tlast === 1'b1) begin
+      npkts[node_current].complete = 1;
+      npkts[node_current].last_cycle = c;
+      node_in_packet = 0;
+    end
+  endfunction
+
+  // Egress scoreboard
+  bit egress_open = 0;
+  int egress_era = 0;
+  byte unsigned egress_bytes[$];
+  logic [8:0] egress_user;
+  bit egress_error = 0;
+  int unsigned egress_cut = 0;
+  longint delivered_total = 0;
+  longint last_order[int];
+  bit egress_held = 0;
+  logic [LBS_BEAT_W-1:0] held_data;
+  logic [LBS_KEEP_W-1:0] held_keep;
+  logic [8:0] held_user;
+  logic held_last;
+
+  function automatic void finish_delivery(longint c);
+    int unsigned id;
+    int unsigned beat;
+    longint key;
+    int index;
+    offer_t offer;
+    int unsigned expected_length;
+    if (egress_bytes.size() < 6 || egress_bytes[0] != 8'hc3 ||
+        egress_bytes[5] != (8'h3c ^ egress_bytes[1])) begin
+      fail("egress_unknown", $sformatf(
+           "delivered %0d bytes without a valid tag", egress_bytes.size()));
+      return;
+    end
+    id   = {egress_bytes[3], egress_bytes[2], egress_bytes[1]};
+    beat = egress_bytes[4];
+    key  = longint'(id) * 256 + beat;
+    if (!npkt_of.exists(key)) begin
+      fail("egress_unknown", $sformatf(
+           "packet %0d from beat %0d was never taken on ingress", id, beat));
+      return;
+    end
+    index = npkt_of[key];
+    offer = offers[id];
+    if (npkts[index].delivered) begin
+      fail("egress_duplicate", $sformatf("packet %0d (beat %0d) delivered twice", id, beat));
+      return;
+    end
+    if (!npkts[index].complete || npkts[index].malformed) begin
+      fail("egress_unexpected", $sformatf("packet %0d was not taken whole or was malformed", id));
+    end
+    if (npkts[index].era != era_of(c)) begin
+      fail("egress_after_reset", $sformatf(
+           "packet %0d accepted in cycle %0d came out after a datapath reset",
+           id,
+           npkts[index].first_cycle
+           ));
+    end
+    expected_length = offer.length - beat * BEAT;
+    if (egress_bytes.size() != expected_length) begin
+      fail("egress_length", $sformatf(
+           "packet %0d: %0d bytes delivered, %0d expected", id, egress_bytes.size(), expected_length
+           ));
+    end else begin
+      for (int b = 0; b < expected_length; b++) begin
+        if (egress_bytes[b] != pkt_byte(id, beat * BEAT + b)) begin
+          fail("egress_data", $sformatf(
+               "packet %0d: byte %0d is %h, expected %h",
+               id,
+               b,
+               egress_bytes[b],
+               pkt_byte(
+                   id, beat * BEAT + b
+               )
+               ));
+          break;
+        end
+      end
+    end
+    if (egress_user[4:0] != 5'(offer.src) || egress_user[7:5] != 3'(effective_class(
+            offer.cls
+        )) || egress_user[8] || egress_error) begin
+      fail("egress_user", $sformatf(
+           "packet %0d: tuser %h, expected source %0d class %0d",
+           id,
+           egress_user,
+           offer.src,
+           effective_class(
+               offer.cls
+           )
+           ));
+    end
+    if (last_order.exists(
+            npkts[index].flow
+        ) && npkts[index].first_cycle <= last_order[npkts[index].flow]) begin
+      fail("egress_order", $sformatf(
+           "packet %0d of class %0d overtook an earlier packet", id, npkts[index].flow));
+    end
+    last_order[npkts[index].flow] = npkts[index].first_cycle;
+    npkts[index].delivered = 1;
+    npkts[index].delivered_cycle = c;
+    delivered_total++;
+  endfunction
+
+  function automatic void egress_sample(longint c);
+    bit valid;
+    bit ready;
+    int unsigned count;
+    bit contiguous;
+    valid = egress_if.tvalid === 1'b1;
+    ready = egress_if.tready === 1'b1;
+
+    // A beat on offer stays until it is taken, unless a datapath reset intervened
+    if (egress_held && era_of(
+            c
+        ) == era_of(
+            c - 1
+        ) && !(valid && egress_if.tdata === held_data && egress_if.tkeep === held_keep &&
+               egress_if.tuser === held_user && egress_if.tlast === held_last)) begin
+      fail("axis_hold", "m_axis beat changed or withdrawn before tready");
+    end
+    egress_held = valid && !ready;
+    held_data   = egress_if.tdata;
+    held_keep   = egress_if.tkeep;
+    held_user   = egress_if.tuser;
+    held_last   = egress_if.tlast;
+    if (!(valid && ready)) return;
+
+    if ($isunknown({egress_if.tdata, egress_if.tkeep, egress_if.tlast, egress_if.tuser})) begin
+      fail("axis_x", "unknown bits in an m_axis beat");
+      return;
+    end
+    if (egress_open && egress_era != era_of(c)) begin
+      egress_cut++;
+      egress_open = 0;
+    end
+    count = 0;
+    contiguous = 1;
+    for (int b = 0; b < BEAT; b++) begin
+      if (egress_if.tkeep[b]) begin
+        if (count != b) contiguous = 0;
+        count++;
+      end
+    end
+    if (!contiguous || count == 0 || (!egress_if.tlast && count != BEAT)) begin
+      fail("axis_keep", $sformatf("m_axis tkeep %h with tlast %0b", egress_if.tkeep, egress_if.tlast
+           ));
+    end
+    if (!egress_open) begin
+      egress_open = 1;
+      egress_era  = era_of(c);
+      egress_bytes.delete();
+      egress_user  = egress_if.tuser;
+      egress_error = 0;
+    end else if (egress_if.tuser[7:0] !== egress_user[7:0]) begin
+      fail("axis_user", "m_axis tuser changed inside a packet");
+    end
+    if (egress_if.tuser[8]) egress_error = 1;
+    for (int b = 0; b < count; b++) egress_bytes.push_back(egress_if.tdata[8*b+:8]);
+    if (egress_if.tlast) begin
+      finish_delivery(c);
+      egress_open = 0;
+    end
+  endfunction
+
+  // Fabric transmit checks
+  longint tx_status_count = 0;
+  longint tx_s1_count = 0;
+  longint tx_s2_count = 0;
+  longint tx_words_after = 0;
+  longint tx_words_from = FOREVER;
+  bit tl_valid = 0;
+  longint tl_cycle;
+  longint tl_slot;
+  longint tl_epoch_slot;
+  longint tl_len;
+  int tl_epoch;
+  longint tl_frame0;
+  bit tl_prev_valid = 0;
+  longint tl_prev_epoch_slot;
+  longint tl_prev_len;
+  int tl_prev_epoch;
+
+  // First-stage cells by match slot
+  typedef struct {
+    int era;
+    int period;
+    int unsigned flow;
+    longint t;
+    int unsigned seq;
+    int unsigned ends;
+    int unsigned cell_ends;
+  } launch_t;
+  launch_t launches[$];
+  lbs_tb_word_t launched_word[longint];
+  int service_period = 0;
+  int era_first_period[int];
+  bit flow_flushed[int unsigned];
+
+  // Expected schedule tables, as loaded over APB
+  int unsigned exp_table[2][1024];
+  int exp_table_epoch[2] = '{0, 0};
+  bit exp_table_ready[2] = '{0, 0};
+  longint served[longint];
+
+  function automatic longint slot_of(longint c);
+    return tl_slot + ((c - c % 2) - tl_cycle) / 2;
+  endfunction
+
+  function automatic int table_for_epoch(int epoch);
+    if (exp_table_ready[0] && exp_table_epoch[0] == epoch) return 0;
+    if (exp_table_ready[1] && exp_table_epoch[1] == epoch) return 1;
+    return -1;
+  endfunction
+
+  function automatic int unsigned offset_of(int unsigned k);
+    int unsigned h;
+    h = L_SLOTS + N - 1 + fab_lambda + M_SLOTS;
+    return h + ((k + 64 * N - h) % N);
+  endfunction
+
+  function automatic bit self_position(int unsigned pos);
+    return (pos + node_id) % N == 0;
+  endfunction
+
+  function automatic void status_word(longint c, lbs_tb_word_t word, lbs_tb_hdr_t hdr);
+    lbs_tb_status_t st;
+    longint even_cycle;
+    st = lbs_tb_status(word);
+    even_cycle = c - c % 2;
+    tx_status_count++;
+    if (hdr.valid_bytes != 0 || hdr.starts_pkt || hdr.aborted || hdr.seq != 0 || hdr.ends != 0 ||
+        hdr.cls != 0 || hdr.end_off != '1 || !lbs_tb_status_tail_clear(
+            word
+        )) begin
+      fail("status_fields", $sformatf("status cell with data fields set: header %h", word[127:0]));
+    end
+    if (hdr.dst >= N) fail("status_fields", $sformatf("status cell to node %0d", hdr.dst));
+    if (st.node_state == LBS_TB_SYNCING) begin
+      if (sync_first < 0) sync_first = c;
+      tl_valid = 0;
+      if (hdr.epoch != 0 || st.slot != 0 || st.frame != 0 || st.pos != 0 || st.frame_len != 0 ||
+          st.epoch != 0 || st.switch_armed || st.switch_frame != 0 || st.switch_epoch != 0 ||
+          st.switch_len != 0 || st.prev_epoch != 0 || st.epoch_slot != 0 || st.rejoin_valid ||
+          st.rejoin_frame != 0) begin
+        fail("status_sync", "syncing status cell with timing fields set");
+      end
+      if (st.reset_flag != exp_reset_flag) begin
+        fail("status_reset_flag", $sformatf(
+             "syncing status cell with reset_flag %0b, expected %0b", st.reset_flag, exp_reset_flag
+             ));
+      end
+      if (c >= fence_settle && st.fence_vec != exp_fence) begin
+        fail("status_fence", $sformatf("fence_vec %h, expected %h", st.fence_vec, exp_fence));
+      end
+      return;
+    end
+    if (st.node_state != LBS_TB_IN_SERVICE) begin
+      fail("status_state", $sformatf("status cell with node_state %0d", st.node_state));
+      return;
+    end
+    if (service_first < 0) service_first = c;
+    if (st.reset_flag) fail("status_reset_flag", "reset_flag set in service");
+
+    // The slot count runs on without a jump while the node stays in service
+    if (tl_valid && st.slot != slot_of(c)) begin
+      fail("status_slot", $sformatf("slot %0d, expected %0d", st.slot, slot_of(c)));
+    end
+    if (cold_check_pending) begin
+      cold_check_pending = 0;
+      if (st.epoch_slot != 0 || st.frame_len != exp_cold_len || st.epoch != exp_cold_epoch ||
+          st.frame != st.slot / exp_cold_len || st.slot >= 8 * N + 2 * fab_lambda) begin
+        fail("cold_start", $sformatf(
+             "first status cell in service: slot %0d, frame %0d, T %0d, epoch %0d from slot %0d",
+             st.slot,
+             st.frame,
+             st.frame_len,
+             st.epoch,
+             st.epoch_slot
+             ));
+      end
+    end
+    if (tl_valid && st.epoch_slot != tl_epoch_slot) begin
+      tl_prev_valid = 1;
+      tl_prev_epoch_slot = tl_epoch_slot;
+      tl_prev_len = tl_len;
+      tl_prev_epoch = tl_epoch;
+    end else if (tl_valid && st.frame_len != 0 &&
+                 st.frame - (st.slot - st.epoch_slot) / st.frame_len != tl_frame0) begin
+      fail("status_frame", $sformatf(
+           "frame %0d at slot %0d breaks the frame count", st.frame, st.slot));
+    end
+    tl_valid = 1;
+    tl_cycle = even_cycle;
+    tl_slot = st.slot;
+    tl_epoch_slot = st.epoch_slot;
+    tl_len = st.frame_len;
+    tl_epoch = st.epoch;
+    if (st.frame_len != 0) tl_frame0 = st.frame - (st.slot - st.epoch_slot) / st.frame_len;
+
+    if (hdr.mslot != st.slot[11:0]) fail("status_stamp", "mslot differs from the status slot");
+    if (hdr.dst != (node_id + st.slot) % N) begin
+      fail("status_dst", $sformatf("status cell of slot %0d to node %0d", st.slot, hdr.dst));
+    end
+    if (hdr.epoch != st.epoch) fail("status_epoch", "header epoch differs from the payload");
+    if (st.frame_len == 0 || st.frame_len % N != 0 || st.frame_len > CFG.max_frame) begin
+      fail("status_frame_len", $sformatf("frame length %0d", st.frame_len));
+    end else if (st.slot >= st.epoch_slot &&
+                 st.pos != (st.slot - st.epoch_slot) % st.frame_len) begin
+      fail("status_pos", $sformatf("position %0d at slot %0d", st.pos, st.slot));
+    end
+    if (c >= fence_settle) begin
+      int unsigned pair;
+      pair = (st.slot / N) % (N / 2);
+      if (st.fence_vec != exp_fence || hdr.fence_peer != pair ||
+          hdr.fence_bit != exp_fence[2*pair+:2]) begin
+        fail("status_fence", $sformatf(
+             "fence_vec %h, report pair %0d bits %b; expected %h, pair %0d",
+             st.fence_vec,
+             hdr.fence_peer,
+             hdr.fence_bit,
+             exp_fence,
+             pair
+             ));
+      end
+      if (exp_fence[hdr.dst])
+        fail("tx_to_down", $sformatf("status cell to down peer %0d", hdr.dst));
+    end
+  endfunction
+
+  function automatic void data_word(longint c, lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+    longint slot;
+    longint t;
+    longint distance;
+    int unsigned last_end;
+    if (hdr.dst != node_id) begin
+      fail("tx_masked", $sformatf("data cell toward node %0d, which is not up", hdr.dst));
+    end
+    if (hdr.valid_bytes == 0 || hdr.valid_bytes > LBS_PAYLOAD_BYTES) begin
+      fail("data_fields", $sformatf("valid_bytes %0d", hdr.valid_bytes));
+    end
+    last_end = 0;
+    for (int n = 0; n < LBS_MAX_ENDS; n++) begin
+      if (hdr.end_off[n] != 8'hff) begin
+        if ((n > 0 && hdr.end_off[n-1] == 8'hff) || hdr.end_off[n] >= hdr.valid_bytes ||
+            (n > 0 && hdr.end_off[n] <= hdr.end_off[n-1])) begin
+          fail("data_fields", $sformatf(
+               "end offsets %h with %0d valid bytes", hdr.end_off, hdr.valid_bytes));
+        end
+      end
+    end
+    if (c % 2 == 0) tx_s1_count++;
+    else tx_s2_count++;
+    if (!tl_valid) begin
+      fail("data_not_in_service", "data cell before any status cell in service");
+      return;
+    end
+    slot = slot_of(c);
+    if (c % 2 == 0 && c >= fence_settle) begin
+      int unsigned pair;
+      pair = (slot / N) % (N / 2);
+      if (hdr.fence_peer != pair || hdr.fence_bit != exp_fence[2*pair+:2]) begin
+        fail("data_fence", $sformatf(
+             "data cell in slot %0d reports pair %0d bits %b, expected pair %0d",
+             slot,
+             hdr.fence_peer,
+             hdr.fence_bit,
+             pair
+             ));
+      end
+    end
+    if (c % 2 == 0) begin
+      distance = (slot - hdr.mslot) & 12'hfff;
+      t = slot - distance;
+      if (distance < L_SLOTS || distance > L_SLOTS + N - 1 || (slot + t + node_id) % N != 0) begin
+        fail("launch_slot", $sformatf("launch in slot %0d of match slot %0d", slot, t));
+        return;
+      end
+      begin
+        launch_t entry;
+        int unsigned used;
+        used = 0;
+        for (int n = 0; n < LBS_MAX_ENDS; n++) if (hdr.end_off[n] != 8'hff) used++;
+        entry.era = era_of(c);
+        entry.period = service_period;
+        entry.flow = effective_class(hdr.cls);
+        entry.t = t;
+        entry.seq = hdr.seq;
+        entry.ends = hdr.ends;
+        entry.cell_ends = used;
+        launches.push_back(entry);
+        launched_word[t] = word;
+      end
+      if (t >= tl_epoch_slot) begin
+        check_entry(t, tl_epoch, (t - tl_epoch_slot) % tl_len, (t - tl_epoch_slot) / tl_len, hdr);
+      end else if (tl_prev_valid && t >= tl_prev_epoch_slot) begin
+        check_entry(t, tl_prev_epoch, (t - tl_prev_epoch_slot) % tl_prev_len,
+                    (t - tl_prev_epoch_slot) / tl_prev_len, hdr);
+      end
+    end else begin
+      distance = (slot - hdr.mslot) & 12'hfff;
+      t = slot - distance;
+      if (distance != offset_of(hdr.dst) || ((64 * N - t) % N) != node_id) begin
+        fail("drain_slot", $sformatf(
+             "second-stage cell in slot %0d of match slot %0d for %0d", slot, t, hdr.dst));
+      end else if (!launched_word.exists(t)) begin
+        fail("forward", $sformatf("second-stage cell of match slot %0d was never launched", t));
+      end else begin
+        if (launched_word[t] != word) begin
+          fail("forward", $sformatf(
+               "second-stage cell of match slot %0d differs from the one launched", t));
+        end
+        launched_word.delete(t);
+      end
+    end
+  endfunction
+
+  function automatic void check_entry(longint t, int epoch, longint pos, longint frame,
+                                      lbs_tb_hdr_t hdr);
+    int table_index;
+    int unsigned entry;
+    if (hdr.epoch != epoch) begin
+      fail("data_epoch", $sformatf(
+           "match slot %0d carries epoch %0d, expected %0d", t, hdr.epoch, epoch));
+      return;
+    end
+    table_index = table_for_epoch(epoch);
+    if (table_index < 0) begin
+      fail("data_table", $sformatf(
+           "match slot %0d served under epoch %0d with no ready table", t, epoch));
+      return;
+    end
+    entry = exp_table[table_index][pos];
+    if (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst) begin
+      fail("data_table", $sformatf(
+           "match slot %0d (table %0d position %0d, entry %h) served %0d",
+           t,
+           table_index,
+           pos,
+           entry,
+           hdr.dst
+           ));
+    end
+    if (served.exists((longint'(epoch) << 40) | frame)) served[(longint'(epoch)<<40)|frame]++;
+    else served[(longint'(epoch)<<40)|frame] = 1;
+  endfunction
+
+  function automatic void tx_sample(longint c);
+    bit even;
+    lbs_tb_word_t word;
+    lbs_tb_hdr_t hdr;
+    even = c % 2 == 0;
+    if (c < ISOLATED_AFTER) return;
+    if ($isunknown({fab_tx_valid, fab_tx_sos})) fail("tx_x", "fab_tx_valid or sos unknown");
+    if (fab_tx_sos === 1'b1 && !even) fail("tx_sos", "fab_tx_sos high in an odd cycle");
+    if (c >= quiet_from && c <= quiet_to && fab_tx_valid !== 1'b0) begin
+      fail("tx_quiet", "fab_tx_valid high while the node must be silent");
+    end
+    if (c >= sos_quiet_from && c >= quiet_from && c <= quiet_to && fab_tx_sos !== 1'b0) begin
+      fail("tx_quiet", "fab_tx_sos high while the node is unlocked");
+    end
+    if (c >= full_from && c <= full_to &&
+        (fab_tx_valid !== 1'b1 || (even && fab_tx_sos !== 1'b1))) begin
+      fail("tx_gap", $sformatf("fab_tx_valid %b fab_tx_sos %b in service", fab_tx_valid, fab_tx_sos
+           ));
+    end
+    if (dp_rise > dp_fall && c < dp_rise + LIFT_MIN + 2 * (2 * N + fab_lambda + 4) &&
+        c >= dp_fall + ISOLATED_AFTER && fab_tx_valid === 1'b1) begin
+      fail("tx_quiet_time", "transmit within the quiet time after a datapath reset");
+    end
+    if (fab_tx_valid !== 1'b1) return;
+    if (c >= tx_words_from) tx_words_after++;
+    word = fab_tx_data;
+    if ($isunknown(word)) begin
+      fail("tx_x", "unknown bits in a transmitted word");
+      return;
+    end
+    if (word[127:96] != lbs_tb_crc::of_cell(word)) begin
+      fail("tx_crc", "transmitted word with a bad CRC");
+      return;
+    end
+    hdr = lbs_tb_header(word);
+    if (hdr.src != node_id) fail("tx_src", $sformatf("word with source %0d", hdr.src));
+    if (!hdr.is_data) status_word(c, word, hdr);
+    else data_word(c, hdr, word);
+  endfunction
+
+  // Datapath and register ports gated by their resets
+  function automatic void gating_sample(longint c);
+    bit high[3];
+    high[0] = ingress_if.tready !== 1'b0;
+    high[1] = egress_if.tvalid !== 1'b0;
+    high[2] = fab_tx_valid !== 1'b0;
+    if (dp_fall >= 0 && c >= dp_fall + ISOLATED_AFTER) begin
+      for (int k = 0; k < 3; k++) begin
+        if (high[k] && dp_first_high[k] < 0) dp_first_high[k] = c;
+        if (high[k] && (dp_rise < dp_fall || c <= dp_rise + LIFT_MIN - 1)) begin
+          fail("dp_gating", $sformatf("%s high during the datapath reset", dp_port_names[k]));
+        end
+      end
+    end
+    if (reg_fall >= 0 && c >= reg_fall + ISOLATED_AFTER &&
+        (reg_rise < reg_fall || c <= reg_rise + LIFT_MIN - 1) && apb_if.pready !== 1'b0) begin
+      fail("reg_gating", "pready high during the register reset");
+    end
+    if (reg_rise > reg_fall && c > reg_rise + LIFT_MAX && $isunknown({apb_if.pready, irq})) begin
+      fail("apb_x", "pready or irq unknown");
+    end
+    if (apb_if.psel === 1'b1 && apb_if.penable === 1'b1 && apb_if.pready === 1'b1 && $isunknown(
+            {apb_if.prdata, apb_if.pslverr}
+        )) begin
+      fail("apb_x", "prdata or pslverr unknown in a completed transfer");
+    end
+    if (irq_expect >= 0 && c >= irq_expect_from && irq !== 1'(irq_expect)) begin
+      fail("irq", $sformatf("irq %b, expected %0d", irq, irq_expect));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (objects_ready) begin
+      longint c;
+      c = cyc();
+      gating_sample(c);
+      if (c >= ISOLATED_AFTER) begin
+        if (ingress_if.tvalid === 1'b1 && ingress_if.tready === 1'b1) ingress_beat(c);
+        egress_sample(c);
+        tx_sample(c);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------------------------
+
+  longint apb_setup_cycle;
+  longint apb_done_cycle;
+  logic [31:0] shadow[int];
+  longint unsigned counters[8][LBS_NUM_COUNTERS];
+
+  // Called right after a rising edge, so the setup phase is the next cycle
+  task automatic apb_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                            output logic [31:0] rdata, output logic slverr);
+    apb_setup_cycle = cyc() + 1;
+    apb.transfer(write, addr, wdata, strb, rdata, slverr);
+    apb_done_cycle = cyc();
+  endtask
+
+  function automatic int reg_index(logic [15:0] addr);
+    for (int n = 0; n < LBS_NUM_REGS; n++) if (LBS_REG_ADDRS[n] == addr) return n;
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] build_value(logic [15:0] addr);
+    case (addr)
+      LBS_REG_BUILD:
+      return (32'(N) << LBS_BUILD_NODES_LSB) | (32'(C) << LBS_BUILD_CLASSES_LSB) |
+          (32'(CFG.secded) << LBS_BUILD_SECDED_LSB) | (32'(CFG.packing) << LBS_BUILD_PACKING_LSB);
+      LBS_REG_BUILD_VOQ: return 32'(CFG.voq_cells);
+      LBS_REG_BUILD_FRAME: return 32'(CFG.max_frame);
+      LBS_REG_BUILD_EGRESS: return 32'(CFG.egress_chunks);
+      LBS_REG_MAX_PKT: return 32'(CFG.max_packet);
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] reset_of(int index);
+    return LBS_REG_BUILD_DEP[index] ? build_value(LBS_REG_ADDRS[index]) : LBS_REG_RESETS[index];
+  endfunction
+
+  function automatic void shadow_reset();
+    for (int n = 0; n < LBS_NUM_REGS; n++) if (LBS_REG_KINDS[n] == 1) shadow[n] = reset_of(n);
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data, input bit expect_error = 0);
+    logic slverr;
+    apb_access(0, addr, 32'h0, 4'h0, data, slverr);
+    if (slverr !== expect_error) begin
+      fail("apb_slverr", $sformatf(
+           "read of %h gave pslverr %b, expected %b", addr, slverr, expect_error));
+    end
+    if (expect_error && data !== 32'h0) begin
+      fail("apb_error_data", $sformatf("refused read of %h returned %h", addr, data));
+    end
+  endtask
+
+  task automatic reg_check(logic [15:0] addr, logic [31:0] expected,
+                           logic [31:0] mask = 32'hffff_ffff);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (expected & mask)) begin
+      fail("reg_value", $sformatf("%h reads %h, expected %h (mask %h)", addr, data, expected, mask
+           ));
+    end
+  endtask
+
+  // Write, tracking RW registers and tables unless refused
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error = 0,
+                           logic [3:0] strb = 4'hf);
+    logic [31:0] unused;
+    logic slverr;
+    int index;
+    apb_access(1, addr, data, strb, unused, slverr);
+    if (slverr !== expect_error) begin
+      fail("apb_slverr", $sformatf(
+           "write %h to %h gave pslverr %b, expected %b", data, addr, slverr, expect_error));
+    end
+    index = reg_index(addr);
+    if (slverr !== 1'b0 || index < 0 || LBS_REG_KINDS[index] != 1 || addr == LBS_REG_SWITCH_CFG)
+    begin
+      @(posedge clk);
+    end
+    if (slverr !== 1'b0) return;
+    if (index >= 0 && LBS_REG_KINDS[index] == 1) begin
+      logic [31:0] keep;
+      keep = strobe_mask(strb) & LBS_REG_MASKS[index];
+      shadow[index] = (shadow[index] & ~keep) | (data & keep);
+      if (addr == LBS_REG_SWITCH_CFG) shadow[index][LBS_SWITCH_CFG_ARMED_LSB] = 1'b0;
+      if (addr == LBS_REG_TABLE0_CFG || addr == LBS_REG_TABLE1_CFG) begin
+        int table_index;
+        table_index = (addr == LBS_REG_TABLE0_CFG) ? 0 : 1;
+        exp_table_epoch[table_index] = shadow[index][LBS_TABLE0_CFG_EPOCH_LSB+:4];
+        exp_table_ready[table_index] = shadow[index][LBS_TABLE0_CFG_READY_LSB];
+      end
+    end
+    if (addr >= LBS_TABLE0_BASE && addr < LBS_TABLE0_BASE + 16'(4 * CFG.max_frame)) begin
+      exp_table[0][(addr-LBS_TABLE0_BASE)/4] = data & 32'h11f;
+    end
+    if (addr >= LBS_TABLE1_BASE && addr < LBS_TABLE1_BASE + 16'(4 * CFG.max_frame)) begin
+      exp_table[1][(addr-LBS_TABLE1_BASE)/4] = data & 32'h11f;
+    end
+  endtask
+
+  function automatic logic [15:0] counter_addr(int unsigned index);
+    return LBS_CNT_BASE + 16'(4 * index);
+  endfunction
+
+  task automatic read_counters(int which);
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      logic [31:0] value;
+      reg_read(counter_addr(n), value);
+      counters[which][n] = value;
+    end
+  endtask
+
+  task automatic read_counter(int unsigned index, output longint unsigned value);
+    logic [31:0] data;
+    reg_read(counter_addr(index), data);
+    value = data;
+  endtask
+
+  task automatic counter_check(int unsigned index, longint unsigned expected, string why);
+    longint unsigned value;
+    read_counter(index, value);
+    if (value != expected) begin
+      fail("counter", $sformatf(
+           "counter %0d reads %0d, expected %0d (%s)", index, value, expected, why));
+    end
+  endtask
+
+  // NODE_STATUS read with the initialization checks
+  task automatic read_node_status(output logic [31:0] value);
+    longint setup;
+    reg_read(LBS_REG_NODE_STATUS, value);
+    setup = apb_setup_cycle;
+    if (!value[LBS_NODE_STATUS_INIT_DONE_LSB]) begin
+      if (dp_init_open) begin
+        for (int k = 0; k < 3; k++) begin
+          if (dp_first_high[k] >= 0 && dp_first_high[k] < setup) begin
+            fail("dp_gating", $sformatf(
+                 "%s high in cycle %0d, before INIT_DONE (0 in cycle %0d)",
+                 dp_port_names[k],
+                 dp_first_high[k],
+                 setup
+                 ));
+          end
+        end
+      end
+      if (dp_rise > dp_fall && setup >= dp_rise + LIFT_MAX + INIT_LIMIT + 1) begin
+        fail("init_time", $sformatf(
+             "INIT_DONE still 0 %0d cycles after the datapath reset", setup - dp_rise));
+      end
+    end else begin
+      if (dp_fall >= 0 && setup >= dp_fall + ISOLATED_AFTER &&
+          (dp_rise < dp_fall || setup < dp_rise + LIFT_MIN)) begin
+        fail("init_done", "INIT_DONE reads 1 during the datapath reset");
+      end else if (dp_init_open) begin
+        dp_init_open = 0;
+        dp_init_seen = setup;
+      end
+    end
+  endtask
+
+  task automatic wait_init_done(int unsigned limit);
+    logic [31:0] status;
+    longint start;
+    start = cyc();
+    do begin
+      read_node_status(status);
+      if (cyc() - start > limit) $fatal(1, "INIT_DONE not seen within %0d cycles", limit);
+    end while (!status[LBS_NODE_STATUS_INIT_DONE_LSB]);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void clear_first_high();
+    for (int k = 0; k < 3; k++) dp_first_high[k] = -1;
+  endfunction
+
+  // Each is called right after a rising edge and takes effect from the next cycle
+  task automatic dp_reset_assert();
+    rst_n <= 1'b0;
+    dp_fall = cyc() + 1;
+    dp_isolations.push_back(dp_fall + ISOLATED_AFTER);
+    dp_init_open = 1;
+    clear_first_high();
+  endtask
+
+  task automatic dp_reset_release();
+    rst_n <= 1'b1;
+    dp_rise = cyc() + 1;
+  endtask
+
+  task automatic reg_reset_assert();
+    preset_n <= 1'b0;
+    reg_fall = cyc() + 1;
+  endtask
+
+  task automatic reg_reset_release();
+    preset_n <= 1'b1;
+    reg_rise = cyc() + 1;
+    shadow_reset();
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until(longint c);
+    while (cyc() < c) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Bring-up
+  // ---------------------------------------------------------------------------------------------
+
+  int unsigned thresholds[8];
+  int unsigned flush_timeout = 64;
+  logic [31:0] irq_enable = '0;
+
+  task automatic configure();
+    reg_write(LBS_REG_NODE_ID, node_id);
+    reg_write(LBS_REG_LAMBDA, fab_lambda);
+    reg_write(LBS_REG_COLD_FRAME, (cold_epoch << LBS_COLD_FRAME_EPOCH_LSB) | frame_len);
+    for (int c = 0; c < 8; c++) reg_write(LBS_REG_THRESH0 + 16'(4 * c), thresholds[c]);
+    reg_write(LBS_REG_FLUSH_TIMEOUT, flush_timeout);
+    reg_write(LBS_REG_CLASS_STRICT, 8'(rng.below(256)));
+    reg_write(LBS_REG_QUANTUM_LO, {
+              8'(rng.range(1, 4)), 8'(rng.range(1, 4)), 8'(rng.range(1, 4)), 8'(rng.range(1, 4))});
+    reg_write(LBS_REG_QUANTUM_HI, {
+              8'(rng.range(1, 4)), 8'(rng.range(1, 4)), 8'(rng.range(1, 4)), 8'(rng.range(1, 4))});
+    reg_write(LBS_REG_IRQ_ENABLE, irq_enable);
+    exp_cold_len   = frame_len;
+    exp_cold_epoch = cold_epoch;
+  endtask
+
+  // Random row, with entries this node serves as its own intermediate and entries that must stay
+  // masked because their output or intermediate is not up
+  task automatic load_table(int table_index, int unsigned length, int unsigned epoch,
+                            bit mark_ready);
+    int unsigned count;
+    count = 0;
+    for (int p = 0; p < length; p++) begin
+      int unsigned entry;
+      if (self_position(p) && (rng.percent(70) || (count == 0 && p + N >= length))) begin
+        entry = (1 << LBS_TABLE_VALID_LSB) | node_id;
+        count++;
+      end else if (rng.percent(60)) begin
+        entry = (1 << LBS_TABLE_VALID_LSB) | rng.below(N);
+      end else begin
+        entry = rng.below(N);
+      end
+      reg_write((table_index == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * p), entry);
+    end
+    reg_write(table_index == 0 ? LBS_REG_TABLE0_CFG : LBS_REG_TABLE1_CFG,
+              (32'(mark_ready) << LBS_TABLE0_CFG_READY_LSB) | epoch);
+  endtask
+
+  function automatic int unsigned self_entries(int table_index, int unsigned length);
+    int unsigned count;
+    count = 0;
+    for (int p = 0; p < length; p++) begin
+      if (self_position(
+              p
+          ) && exp_table[table_index][p][LBS_TABLE_VALID_LSB] &&
+              exp_table[table_index][p][4:0] == node_id) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Cold start as timing master
+  task automatic cold_start(bit reset_flag);
+    logic [31:0] status;
+    longint limit;
+    longint base;
+    exp_reset_flag = reset_flag;
+    sync_first = -1;
+    service_first = -1;
+    tl_valid = 0;
+    tl_prev_valid = 0;
+    cold_check_pending = 1;
+    served.delete();
+    launched_word.delete();
+    service_period++;
+    if (!era_first_period.exists(era_of(cyc()))) era_first_period[era_of(cyc())] = service_period;
+    fab_marker = 1;
+    fab_loop   = 1;
+    reg_write(LBS_REG_CTRL, (1 << LBS_CTRL_ENABLE_LSB) | (1 << LBS_CTRL_MASTER_LSB));
+    quiet_to = apb_done_cycle;
+    base = apb_done_cycle;
+    if (dp_rise > dp_fall && dp_rise + LIFT_MAX + INIT_LIMIT + 2 * (2 * N + fab_lambda + 4) > base)
+    begin
+      base = dp_rise + LIFT_MAX + INIT_LIMIT + 2 * (2 * N + fab_lambda + 4);
+    end
+    // Generous, since the time to marker lock has no stated bound
+    limit = base + 2 * (6 * N + 2 * fab_lambda + 32);
+    while (service_first < 0) begin
+      @(posedge clk);
+      if (cyc() > limit) begin
+        fail("cold_start", $sformatf(
+             "not in service by cycle %0d (syncing from %0d)", limit, sync_first));
+        report_status();
+        $fatal(1, "bring-up failed");
+      end
+    end
+    if (sync_first < 0 || service_first - sync_first < 2 * N) begin
+      fail("cold_start", $sformatf(
+           "syncing from cycle %0d, in service from %0d", sync_first, service_first));
+    end
+    wait_cycles(4);
+    shadow[reg_index(LBS_REG_CTRL)] = 1 << LBS_CTRL_ENABLE_LSB;
+    reg_check(LBS_REG_CTRL, 1 << LBS_CTRL_ENABLE_LSB);
+    read_node_status(status);
+    if (status[1:0] != 2 || !status[LBS_NODE_STATUS_INIT_DONE_LSB] ||
+        !status[LBS_NODE_STATUS_TX_ENABLE_LSB]) begin
+      fail("node_status", $sformatf("NODE_STATUS %h in service", status));
+    end
+    $display("cycle %0d: in service (syncing from %0d, in service from %0d)", cyc(), sync_first,
+             service_first);
+  endtask
+
+  // The input role starts at a frame boundary after the entry to service
+  task automatic wait_input_enable();
+    logic [31:0] status;
+    longint limit;
+    limit = cyc() + 2 * frame_len * (8 + (fab_lambda + 16) / N);
+    do begin
+      read_node_status(status);
+      if (cyc() > limit) begin
+        fail("input_enable", $sformatf("NODE_STATUS %h: input role not on", status));
+        return;
+      end
+    end while (!status[LBS_NODE_STATUS_INPUT_ENABLE_LSB]);
+  endtask
+
+  task automatic report_status();
+    logic [31:0] value;
+    reg_read(LBS_REG_NODE_STATUS, value);
+    $display("NODE_STATUS %h", value);
+    reg_read(LBS_REG_TABLE_STATUS, value);
+    $display("TABLE_STATUS %h", value);
+  endtask
+
+  task automatic run_traffic(int unsigned cycles);
+    traffic_on = 1;
+    wait_cycles(cycles);
+    traffic_on = 0;
+  endtask
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (npkts[n]) begin
+      if (npkts[n].era == era_of(
+              cyc()
+          ) && npkts[n].complete && !npkts[n].malformed && !npkts[n].delivered) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Stops the traffic and waits until nothing more comes out
+  task automatic drain(int unsigned quiet_cycles, int unsigned limit);
+    longint last;
+    int unsigned idle;
+    longint start;
+    traffic_on = 0;
+    start = cyc();
+    while (send_queue.size() != 0 || ingress_busy) begin
+      @(posedge clk);
+      if (cyc() - start > limit) begin
+        fail("ingress_stuck", "ingress did not drain");
+        return;
+      end
+    end
+    sink_ready = 100;
+    sink_stall_until = -1;
+    idle = 0;
+    last = delivered_total;
+    while (outstanding() != 0 && idle < quiet_cycles && cyc() - start < limit) begin
+      @(posedge clk);
+      if (delivered_total != last) begin
+        last = delivered_total;
+        idle = 0;
+      end else idle++;
+    end
+    wait_cycles(2 * flush_timeout + 64);
+  endtask
+
+  // Every packet taken from cycle from on must be delivered or counted as dropped or lost
+  task automatic account(int base, int final_index, longint from, string where, bit loss_only = 0);
+    longint unsigned delta[LBS_NUM_COUNTERS];
+    longint taken;
+    longint missing;
+    longint delivered;
+    longint counted;
+    logic [31:0] free;
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      delta[n] = counters[final_index][n];
+      if (base >= 0) delta[n] -= counters[base][n];
+    end
+    taken = 0;
+    missing = 0;
+    delivered = 0;
+    foreach (npkts[n]) begin
+      if (npkts[n].era == era_of(cyc()) && npkts[n].complete && npkts[n].first_cycle >= from) begin
+        taken++;
+        if (!npkts[n].delivered) missing++;
+        else delivered++;
+      end
+    end
+    counted = delta[LBS_CNT_DROP_THRESH] + delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED] +
+        delta[LBS_CNT_LOST_PKTS] + delta[LBS_CNT_PURGED] + delta[LBS_CNT_ABORTED] +
+        delta[LBS_CNT_OVERFLOW_DROP];
+    if (!loss_only && taken != delta[LBS_CNT_PKT_ACCEPTED] + delta[LBS_CNT_DROP_THRESH] +
+        delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED]) begin
+      fail("account_ingress", $sformatf(
+           "%s: %0d packets taken, counters account for %0d",
+           where,
+           taken,
+           delta[LBS_CNT_PKT_ACCEPTED] +
+                                        delta[LBS_CNT_DROP_THRESH] + delta[LBS_CNT_DROP_RESERVE] +
+                                        delta[LBS_CNT_MALFORMED]
+           ));
+    end
+    if (missing != counted) begin
+      fail("account_loss", $sformatf(
+           "%s: %0d packets missing at egress, counters account for %0d", where, missing, counted));
+    end
+    if (!loss_only && delivered != delta[LBS_CNT_PKT_SENT]) begin
+      fail("account_egress", $sformatf(
+           "%s: %0d packets delivered, PKT_SENT counts %0d",
+           where,
+           delivered,
+           delta[LBS_CNT_PKT_SENT]
+           ));
+    end
+    reg_read(LBS_REG_VOQ_FREE, free);
+    if (free != CFG.voq_cells) fail("account_voq", $sformatf("%s: VOQ_FREE %0d", where, free));
+    reg_read(LBS_REG_EGRESS_FREE, free);
+    if (free != CFG.egress_chunks) begin
+      fail("account_egress_free", $sformatf("%s: EGRESS_FREE %0d", where, free));
+    end
+    $display("%s: %0d packets taken, %0d delivered, %0d dropped or lost and counted", where, taken,
+             delivered, missing);
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (delta[n] != 0) $display("  counter %0d: %0d", n, delta[n]);
+    end
+  endtask
+
+  // Every whole frame of match slots in [from, to] serves the table's own entries exactly once
+  task automatic check_service(int epoch, int unsigned expected, longint from, longint to,
+                               int unsigned length, longint epoch_slot);
+    int frames;
+    frames = 0;
+    for (longint frame = 0; epoch_slot + (frame + 1) * length <= to; frame++) begin
+      longint key;
+      longint count;
+      if (epoch_slot + frame * length < from) continue;
+      key   = (longint'(epoch) << 40) | frame;
+      count = served.exists(key) ? served[key] : 0;
+      frames++;
+      if (count != expected) begin
+        fail("backlog_service", $sformatf(
+             "epoch %0d frame %0d served %0d cells, the table has %0d entries for this node",
+             epoch,
+             frame,
+             count,
+             expected
+             ));
+      end
+    end
+    if (frames < 3) fail("backlog_service", $sformatf("only %0d whole frames checked", frames));
+    $display("epoch %0d: %0d backlogged frames served %0d cells each", epoch, frames, expected);
+  endtask
+
+  // Per flow in match order, sequence numbers step by one and end counts by the cell's ends. Both
+  // start at 0 after a datapath reset, and a flush or a stay out of service may skip ahead.
+  task automatic check_sequences();
+    launch_t by_flow[int unsigned][$];
+    int checked;
+    checked = 0;
+    foreach (launches[n]) by_flow[launches[n].flow].push_back(launches[n]);
+    foreach (by_flow[flow]) begin
+      launch_t list[$];
+      list = by_flow[flow];
+      list.sort() with (item.era * 64'h1_0000_0000_0000 + item.period * 64'h1_0000_0000 + item.t);
+      for (int n = 0; n < list.size(); n++) begin
+        bit first_of_era;
+        bit first_of_period;
+        int unsigned want_seq;
+        int unsigned want_ends;
+        first_of_era = n == 0 || list[n].era != list[n-1].era;
+        first_of_period = !first_of_era && list[n].period != list[n-1].period;
+        checked++;
+        if (first_of_era) begin
+          // Cells dropped from the launch table on leaving service use up numbers
+          if ((list[n].seq != 0 || list[n].ends != 0) &&
+              list[n].period == era_first_period[list[n].era]) begin
+            fail("seq_start", $sformatf(
+                 "class %0d: first cell after reset has seq %0d ends %0d",
+                 flow,
+                 list[n].seq,
+                 list[n].ends
+                 ));
+          end
+          continue;
+        end
+        want_seq  = (list[n-1].seq + 1) % 4096;
+        want_ends = (list[n-1].ends + list[n-1].cell_ends) % 64;
+        if (list[n].seq == want_seq && list[n].ends == want_ends) continue;
+        if ((first_of_period || flow_flushed.exists(
+                flow
+            )) && ((list[n].seq - want_seq) % 4096) < 2048)
+          continue;
+        fail("seq_order", $sformatf(
+             "class %0d: match slot %0d has seq %0d ends %0d after seq %0d ends %0d (+%0d ends)",
+             flow,
+             list[n].t,
+             list[n].seq,
+             list[n].ends,
+             list[n-1].seq,
+             list[n-1].ends,
+             list[n-1].cell_ends
+             ));
+      end
+    end
+    $display("sequence numbers: %0d launched cells checked", checked);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------------------------
+
+  // Expected reads of a node that is initialized, unlocked and has never been in service
+  function automatic bit idle_value(int index, logic [31:0] irq_status,
+                                    output logic [31:0] expected, output logic [31:0] mask);
+    logic [15:0] addr;
+    logic [31:0] others;
+    int unsigned programmed_id;
+    addr = LBS_REG_ADDRS[index];
+    programmed_id = shadow[reg_index(LBS_REG_NODE_ID)] % N;
+    others = ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)) & ~(32'h1 << programmed_id);
+    mask = LBS_REG_MASKS[index];
+    case (LBS_REG_KINDS[index])
+      1: expected = shadow[index];
+      2: expected = 32'h0;
+      default: expected = reset_of(index);
+    endcase
+    case (addr)
+      LBS_REG_NODE_STATUS: begin
+        expected = 32'h1 << LBS_NODE_STATUS_INIT_DONE_LSB;
+        mask = ~(32'h1 << LBS_NODE_STATUS_LOCKED_LSB);
+      end
+      LBS_REG_PEER_UP: mask = others;
+      LBS_REG_SLOT_LO, LBS_REG_SLOT_HI, LBS_REG_FRAME, LBS_REG_POS_EPOCH: mask = 32'h0;
+      LBS_REG_PEER_JOINING: begin
+        expected = others;
+        mask = others;
+      end
+      LBS_REG_VOQ_FREE: expected = CFG.voq_cells;
+      LBS_REG_EGRESS_FREE: expected = CFG.egress_chunks;
+      LBS_REG_IRQ_STATUS: expected = irq_status;
+      default: ;
+    endcase
+    return 1;
+  endfunction
+
+  task automatic check_idle_map(string where, logic [31:0] irq_status = 32'h0);
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      logic [31:0] expected;
+      logic [31:0] mask;
+      logic [31:0] data;
+      void'(idle_value(n, irq_status, expected, mask));
+      reg_read(LBS_REG_ADDRS[n], data);
+      if ((data & mask) !== (expected & mask)) begin
+        fail("reg_reset", $sformatf(
+             "%s: register %h reads %h, expected %h (mask %h)",
+             where,
+             LBS_REG_ADDRS[n],
+             data,
+             expected,
+             mask
+             ));
+      end
+      if ((data & ~LBS_REG_MASKS[n]) !== 32'h0) begin
+        fail("reg_undefined", $sformatf(
+             "%s: register %h reads %h outside its fields %h",
+             where,
+             LBS_REG_ADDRS[n],
+             data,
+             LBS_REG_MASKS[n]
+             ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+
+  bit pending_done;
+  bit release_done;
+
+  // Power-on, with an access and a beat waiting through the reset
+  task automatic test_power_on();
+    int unsigned hold;
+    int unsigned skew;
+    bit regs_first;
+    logic [31:0] data;
+    logic slverr;
+    logic [31:0] value;
+    longint first_beat;
+    int first_packet;
+
+    hold = rng.range(16, 40);
+    skew = rng.below(3);
+    regs_first = rng.below(2);
+    irq_expect = 0;
+    irq_expect_from = ISOLATED_AFTER;
+    wait_until(ISOLATED_AFTER);
+    queue_packet(node_id, rng.below(8), pick_length(6, 600));
+    first_packet = 0;
+    pending_done = 0;
+    fork
+      begin
+        apb_access(0, LBS_REG_ID, 32'h0, 4'h0, data, slverr);
+        pending_done = 1;
+      end
+    join_none
+    wait_until(hold - 1);
+    if (skew == 0) begin
+      dp_reset_release();
+      reg_reset_release();
+    end else begin
+      if (regs_first) reg_reset_release();
+      else dp_reset_release();
+      wait_cycles(skew);
+      if (regs_first) dp_reset_release();
+      else reg_reset_release();
+    end
+    $display("resets released: registers in cycle %0d, datapath in cycle %0d", reg_rise, dp_rise);
+    while (!pending_done) @(posedge clk);
+    $display("first access completed in cycle %0d", apb_done_cycle);
+    if (apb_done_cycle < reg_rise + LIFT_MIN ||
+        apb_done_cycle > reg_rise + LIFT_MAX + FIRST_READY_SLACK) begin
+      fail("first_access", $sformatf(
+           "access waiting through the reset completed in cycle %0d", apb_done_cycle));
+    end
+    if (slverr !== 1'b0 || data !== LBS_RST_ID) begin
+      fail("first_access", $sformatf("ID read %h with pslverr %b", data, slverr));
+    end
+
+    // Write and read back at once
+    value = rng.next();
+    reg_write(LBS_REG_THRESH5, value);
+    reg_check(LBS_REG_THRESH5, value, LBS_REG_MASKS[reg_index(LBS_REG_THRESH5)]);
+
+    wait_init_done(INIT_LIMIT + 200);
+    wait_until(cyc() + 2);
+    if (npkts.size() == 0) fail("first_beat", "the beat offered during the reset was never taken");
+    else begin
+      first_beat = npkts[first_packet].first_cycle;
+      $display("first ingress beat taken in cycle %0d, INIT_DONE seen in cycle %0d", first_beat,
+               dp_init_seen);
+      if (first_beat != dp_first_high[0] || first_beat < dp_rise + LIFT_MIN) begin
+        fail("first_beat", $sformatf(
+             "beat held through the reset taken in cycle %0d, tready first high in %0d",
+             first_beat,
+             dp_first_high[0]
+             ));
+      end
+    end
+
+    // Reset values
+    wait_cycles(2 * flush_timeout);
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      logic [31:0] expected;
+      logic [31:0] mask;
+      void'(idle_value(n, 32'h0, expected, mask));
+      if (LBS_REG_ADDRS[n] == LBS_REG_VOQ_FREE) begin
+        reg_read(LBS_REG_VOQ_FREE, data);
+        if (data > CFG.voq_cells || data + 4 < CFG.voq_cells) begin
+          fail("reg_reset", $sformatf("VOQ_FREE %0d with one packet queued", data));
+        end
+      end else begin
+        reg_check(LBS_REG_ADDRS[n], expected, mask);
+      end
+    end
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      longint unsigned count;
+      read_counter(n, count);
+      if (n == LBS_CNT_PKT_ACCEPTED) begin
+        if (count != 1) fail("counter", $sformatf("PKT_ACCEPTED %0d after one packet", count));
+      end else if (n != LBS_CNT_CELL_CLOSED && n != LBS_CNT_CELL_FLUSHED && count != 0) begin
+        fail("counter", $sformatf("counter %0d reads %0d after power-on", n, count));
+      end
+    end
+
+    // Traffic
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    run_traffic(3000);
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "power-on");
+    if (!npkts[first_packet].delivered) fail("first_beat", "the held packet was not delivered");
+    if (counters[1][LBS_CNT_IN_SERVICE] != 1) fail("counter", "IN_SERVICE is not 1");
+  endtask
+
+  // Register map of an idle node
+  task automatic test_reg_map();
+    logic [31:0] data;
+    logic [15:0] unmapped[$];
+    node_id = 0;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    check_idle_map("after power-on");
+
+    // Table windows read 0
+    for (int p = 0; p < CFG.max_frame; p += (p < 4 ? 1 : CFG.max_frame / 4)) begin
+      reg_check(LBS_TABLE0_BASE + 16'(4 * p), 32'h0);
+      reg_check(LBS_TABLE1_BASE + 16'(4 * p), 32'h0);
+    end
+    reg_check(LBS_TABLE0_BASE + 16'(4 * (CFG.max_frame - 1)), 32'h0);
+    reg_check(LBS_TABLE1_BASE + 16'(4 * (CFG.max_frame - 1)), 32'h0);
+
+    // RW fields and byte strobes
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      logic [15:0] addr;
+      logic [31:0] value;
+      addr = LBS_REG_ADDRS[n];
+      if (LBS_REG_KINDS[n] != 1) continue;
+      for (int round = 0; round < 4; round++) begin
+        logic [3:0] strb;
+        value = rng.next();
+        strb  = (round < 2) ? 4'hf : 4'(rng.below(16));
+        if (addr == LBS_REG_SWITCH_CFG) value[LBS_SWITCH_CFG_ARMED_LSB] = 1'b0;
+        if (round == 0) value = 32'hffff_ffff & ~(addr == LBS_REG_SWITCH_CFG ? 32'h8000_0000 : 0);
+        reg_write(addr, value, 0, strb);
+        reg_check(addr, shadow[n]);
+      end
+      reg_write(addr, reset_of(n));
+      reg_check(addr, reset_of(n));
+    end
+
+    // An arm while the node is not in service is refused and changes nothing
+    reg_write(LBS_REG_SWITCH_CFG, 32'h0003_0010);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8005_0020, 1);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h0003_0010);
+    counter_check(LBS_CNT_WRITE_REFUSED, 1, "refused arm");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_WRITE_REFUSED);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h0);
+
+    // RO and WO registers
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      logic [15:0] addr;
+      logic [31:0] expected;
+      logic [31:0] mask;
+      addr = LBS_REG_ADDRS[n];
+      if (LBS_REG_KINDS[n] != 0) continue;
+      reg_read(addr, expected);
+      reg_write(addr, ~expected);
+      mask = 32'hffff_ffff;
+      if (addr == LBS_REG_NODE_STATUS) mask = ~(32'h1 << LBS_NODE_STATUS_LOCKED_LSB);
+      if (addr == LBS_REG_SLOT_LO || addr == LBS_REG_SLOT_HI || addr == LBS_REG_FRAME ||
+          addr == LBS_REG_POS_EPOCH) begin
+        mask = 32'h0;
+      end
+      reg_check(addr, expected, mask);
+    end
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      reg_write(counter_addr(n), 32'h1234_5678);
+    end
+    counter_check(LBS_CNT_PKT_ACCEPTED, 0, "write to a counter");
+    counter_check(LBS_CNT_WRITE_REFUSED, 1, "write to a counter");
+    reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
+    reg_write(LBS_REG_FENCE_SET, 32'h0);
+    reg_write(LBS_REG_FENCE_CLEAR, 32'h0);
+    reg_write(LBS_REG_COUNTER_CLEAR, 32'h0);
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      if (LBS_REG_KINDS[n] == 2) reg_check(LBS_REG_ADDRS[n], 32'h0);
+    end
+    counter_check(LBS_CNT_FLUSHED, 0, "flush of an empty destination");
+    counter_check(LBS_CNT_WRITE_REFUSED, 1, "COUNTER_CLEAR written with 0");
+
+    // Unmapped addresses
+    unmapped = '{
+        16'h0014,
+        16'h001c,
+        16'h0044,
+        16'h004c,
+        16'h0088,
+        16'h009c,
+        16'h00b0,
+        16'h00bc,
+        16'h00c8,
+        16'h00fc,
+        16'h012c,
+        16'h0200,
+        16'h03fc,
+        16'h0800,
+        16'h1ffc,
+        16'h2ffc,
+        16'h3ffc,
+        16'h4000,
+        16'h8000,
+        16'hfffc
+    };
+    unmapped.push_back(counter_addr(LBS_NUM_COUNTERS));
+    unmapped.push_back(LBS_TABLE0_BASE + 16'(4 * CFG.max_frame));
+    unmapped.push_back(LBS_TABLE1_BASE + 16'(4 * CFG.max_frame));
+    foreach (unmapped[n]) begin
+      reg_read(unmapped[n], data, 1);
+      reg_write(unmapped[n], 32'hffff_ffff, 1);
+    end
+    check_idle_map("after the writes", 32'h1 << LBS_IRQ_WRITE_REFUSED);
+
+    // Interrupt causes and line
+    queue_packet(N + rng.below(32 - N), 0, 100);
+    wait_cycles(40);
+    counter_check(LBS_CNT_MALFORMED, 1, "packet to a node past N");
+    reg_check(LBS_REG_IRQ_STATUS, (32'h1 << LBS_IRQ_WRITE_REFUSED) | (32'h1 << LBS_IRQ_TAIL_DROP));
+    reg_write(LBS_REG_IRQ_ENABLE, 32'h1 << LBS_IRQ_TAIL_DROP);
+    irq_expect = 1;
+    irq_expect_from = apb_done_cycle + 3;
+    wait_cycles(4);
+    reg_write(LBS_REG_IRQ_ENABLE, 32'h1 << LBS_IRQ_CONFLICT);
+    irq_expect = 0;
+    irq_expect_from = apb_done_cycle + 3;
+    wait_cycles(4);
+    reg_write(LBS_REG_IRQ_ENABLE, 32'hffff);
+    irq_expect = 1;
+    irq_expect_from = apb_done_cycle + 3;
+    wait_cycles(4);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_WRITE_REFUSED);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TAIL_DROP);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h0);
+    reg_write(LBS_REG_IRQ_STATUS, 32'hffff_0000 | ~(32'h1 << LBS_IRQ_TAIL_DROP));
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TAIL_DROP);
+    irq_expect = -1;
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TAIL_DROP, 0, 4'h0);
+    irq_expect = 0;
+    irq_expect_from = apb_done_cycle + 3;
+    reg_check(LBS_REG_IRQ_STATUS, 32'h0);
+    wait_cycles(4);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h0);
+    reg_check(LBS_REG_IRQ_ENABLE, 32'hffff);
+
+    // Counter clear
+    queue_packet(node_id, 0, 300);
+    queue_packet(node_id, 1, 50);
+    wait_cycles(40);
+    counter_check(LBS_CNT_PKT_ACCEPTED, 2, "two packets");
+    counter_check(LBS_CNT_MALFORMED, 1, "before the clear");
+    reg_write(LBS_REG_COUNTER_CLEAR, 32'h1);
+    wait_cycles(1);
+    counter_check(LBS_CNT_PKT_ACCEPTED, 0, "right after the clear");
+    wait_cycles(2 * 256 + 32);
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (n != LBS_CNT_CELL_FLUSHED && n != LBS_CNT_CELL_CLOSED) counter_check(n, 0, "after clear");
+    end
+    irq_expect = -1;
+    queue_packet(N + rng.below(32 - N), 0, 20);
+    wait_cycles(40);
+    counter_check(LBS_CNT_MALFORMED, 1, "counting after the clear");
+    irq_expect = 1;
+    irq_expect_from = cyc();
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TAIL_DROP);
+  endtask
+
+  // Commands in service, with the counters against the ports
+  task automatic test_reg_commands();
+    logic [31:0] value;
+    int unsigned peer;
+    longint start;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    full_from = cyc() + 2;
+    run_traffic(2000);
+
+    // Fence one peer, then clear it
+    peer = (node_id + 1 + rng.below(N - 1)) % N;
+    full_to = cyc();
+    reg_write(LBS_REG_FENCE_SET, 32'h1 << peer);
+    exp_fence = 32'h1 << peer;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h1 << peer, ~(32'h1 << node_id));
+    reg_check(LBS_REG_FENCE_VEC, 32'h1 << peer);
+    reg_check(LBS_REG_PEER_JOINING, 32'h0, 32'h1 << peer);
+    run_traffic(1500);
+    reg_write(LBS_REG_FENCE_CLEAR, 32'h1 << peer);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0, ~(32'h1 << node_id));
+    reg_check(LBS_REG_PEER_JOINING, 32'h1 << peer, 32'h1 << peer);
+    reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    full_from = cyc() + 8;
+    full_to   = FOREVER;
+    run_traffic(1000);
+
+    // Flush of a backlog, whose gaps count the loss
+    traffic_gap_max = 0;
+    traffic_len_min = 200;
+    traffic_len_max = 900;
+    run_traffic(1200);
+    reg_write(LBS_REG_VOQ_FLUSH, node_id);
+    for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
+    traffic_gap_max = 8;
+    traffic_len_max = 400;
+    run_traffic(600);
+    for (int c = 0; c < C; c++) queue_packet(node_id, c, 60);
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "commands");
+    $display("flush removed %0d cells holding %0d packet ends", counters[1][LBS_CNT_FLUSHED],
+             counters[1][LBS_CNT_FLUSHED_PKTS]);
+    if (counters[1][LBS_CNT_FLUSHED] == 0)
+      fail("flush", "VOQ_FLUSH removed nothing from a backlog");
+    if (counters[1][LBS_CNT_LOST_CELLS] != counters[1][LBS_CNT_FLUSHED]) begin
+      fail("flush", $sformatf(
+           "%0d cells flushed, the output lost %0d",
+           counters[1][LBS_CNT_FLUSHED],
+           counters[1][LBS_CNT_LOST_CELLS]
+           ));
+    end
+
+    // Counters against the ports
+    start = cyc();
+    if (counters[1][LBS_CNT_DATA_SENT] != tx_s1_count) begin
+      fail("counter", $sformatf(
+           "DATA_SENT %0d, %0d first-stage cells seen", counters[1][LBS_CNT_DATA_SENT], tx_s1_count
+           ));
+    end
+    if (counters[1][LBS_CNT_MID_SENT] != tx_s2_count) begin
+      fail("counter", $sformatf(
+           "MID_SENT %0d, %0d second-stage cells seen", counters[1][LBS_CNT_MID_SENT], tx_s2_count
+           ));
+    end
+    if (counters[1][LBS_CNT_DATA_S1] != rx_s1_count || counters[1][LBS_CNT_DATA_S2] != rx_s2_count)
+    begin
+      fail("counter", $sformatf(
+           "DATA_S1 %0d DATA_S2 %0d, %0d and %0d received",
+           counters[1][LBS_CNT_DATA_S1],
+           counters[1][LBS_CNT_DATA_S2],
+           rx_s1_count,
+           rx_s2_count
+           ));
+    end
+    if (counters[1][LBS_CNT_PKT_DONE] != counters[1][LBS_CNT_PKT_SENT]) begin
+      fail("counter", "PKT_DONE differs from PKT_SENT with no egress drop");
+    end
+
+    // Clear while status cells keep flowing
+    reg_write(LBS_REG_COUNTER_CLEAR, 32'h1);
+    read_counters(2);
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (n != LBS_CNT_STATUS_SENT && counters[2][n] != 0) begin
+        fail("counter_clear", $sformatf("counter %0d reads %0d after the clear", n, counters[2][n]
+             ));
+      end
+    end
+    if (counters[2][LBS_CNT_STATUS_SENT] == 0 ||
+        counters[2][LBS_CNT_STATUS_SENT] > 2 * (cyc() - start)) begin
+      fail("counter_clear", $sformatf(
+           "STATUS_SENT %0d after the clear", counters[2][LBS_CNT_STATUS_SENT]));
+    end
+    wait_cycles(50);
+    read_counter(LBS_CNT_STATUS_SENT, counters[3][LBS_CNT_STATUS_SENT]);
+    if (counters[3][LBS_CNT_STATUS_SENT] <= counters[2][LBS_CNT_STATUS_SENT]) begin
+      fail("counter_clear", "STATUS_SENT stopped after the clear");
+    end
+    read_node_status(value);
+  endtask
+
+  // Table loading, refusal and the switch registers
+  task automatic test_tables();
+    logic [31:0] value;
+    int unsigned position;
+    int unsigned frame;
+    int unsigned new_len;
+    int unsigned new_epoch;
+    longint unsigned refused;
+    longint from;
+    longint to;
+    longint switch_slot;
+    int unsigned expected_old;
+    int unsigned expected_new;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    irq_enable = (1 << LBS_IRQ_WRITE_REFUSED) | (1 << LBS_IRQ_EPOCH_SWITCH);
+    configure();
+
+    // Table 0 is written freely until it is picked
+    load_table(0, frame_len, cold_epoch, 1);
+    reg_check(LBS_REG_TABLE_STATUS, 32'h0);
+    cold_start(1);
+    wait_input_enable();
+    wait_cycles(4 * frame_len);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    reg_check(LBS_REG_POS_EPOCH, 32'(cold_epoch) << LBS_POS_EPOCH_EPOCH_LSB,
+              32'hf << LBS_POS_EPOCH_EPOCH_LSB);
+
+    // Refused writes to the active table, flipping an entry so that a change would show
+    position = (N - node_id) % N;
+    value = exp_table[0][position] ^ (1 << LBS_TABLE_VALID_LSB);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * position), value, 1);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * (frame_len - 1)), 32'h0, 1);
+    counter_check(LBS_CNT_WRITE_REFUSED, 2, "writes to the active table");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_WRITE_REFUSED, 32'h1 << LBS_IRQ_WRITE_REFUSED);
+    irq_expect = 1;
+    irq_expect_from = cyc();
+
+    // Table 1 loads while table 0 runs
+    new_len = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
+    new_epoch = (cold_epoch + 3) % 16;
+    load_table(1, new_len, new_epoch, 1);
+    expected_old = self_entries(0, frame_len);
+    expected_new = self_entries(1, new_len);
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    traffic_on = 1;
+    wait_cycles(8 * frame_len);
+    from = slot_of(cyc()) + 2;
+    wait_cycles(16 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Refused arms
+    reg_read(LBS_REG_FRAME, value);
+    frame = value;
+    reg_write(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
+    refused = 2;
+    reg_write(LBS_REG_SWITCH_FRAME, frame + 1);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 1);
+    reg_write(LBS_REG_SWITCH_FRAME, frame + 6);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | (new_len + 2), 1);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | (CFG.max_frame + N), 1);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16), 1);
+    refused += 4;
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "refused arms");
+
+    // Arm and switch
+    reg_read(LBS_REG_FRAME, value);
+    frame = value + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, frame);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    wait_cycles(8);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 1);
+    refused++;
+    do reg_read(LBS_REG_FRAME, value); while (value < frame + 1);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << 16) | new_len);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+    reg_check(LBS_REG_POS_EPOCH,
+              (32'(new_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+              (32'(cold_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+              32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "one switch");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_EPOCH_SWITCH, 32'h1 << LBS_IRQ_EPOCH_SWITCH);
+    switch_slot = tl_epoch_slot;
+
+    // Table 1 now active
+    reg_write(LBS_TABLE1_BASE, 32'h0, 1);
+    refused++;
+    reg_write(LBS_TABLE0_BASE, 32'h0);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "after the switch");
+    wait_cycles(20 * new_len);
+    traffic_on = 0;
+    check_service(cold_epoch, expected_old, from, to, frame_len, 0);
+    check_service(new_epoch, expected_new, switch_slot, slot_of(cyc()) - L_SLOTS - N - 1, new_len,
+                  switch_slot);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "tables");
+    if (counters[1][LBS_CNT_TABLE_MISS] != 0) fail("counter", "TABLE_MISS with a ready table");
+  endtask
+
+  // Datapath reset alone, with ingress traffic offered
+  task automatic test_dp_alone();
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] irq_status;
+    int unsigned hold;
+    longint unsigned refused;
+    longint fall_at;
+    longint from;
+    longint snapshot;
+    longint early;
+    int unsigned errors_kept[$];
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    irq_enable = (1 << LBS_IRQ_IN_SERVICE) | (1 << LBS_IRQ_TAIL_DROP);
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    load_table(1, frame_len, (cold_epoch + 1) % 16, 1);
+    cold_start(1);
+    full_from = cyc() + 2;
+    queue_packet(N + rng.below(32 - N), 0, 64);
+    run_traffic(1500);
+    reg_check(LBS_REG_IRQ_STATUS, irq_enable, irq_enable);
+    irq_expect = 1;
+    irq_expect_from = cyc();
+    traffic_on = 1;
+    wait_cycles(rng.range(400, 900));
+    reg_read(LBS_REG_IRQ_STATUS, irq_status);
+    read_counters(0);
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      if (LBS_REG_KINDS[n] == 1) reg_check(LBS_REG_ADDRS[n], shadow[n]);
+    end
+
+    // The packet on the port stays on offer, and those not yet offered are given up
+    hold = rng.range(hold_min, hold_max);
+    wait_cycles(rng.below(8));
+    dp_reset_assert();
+    fall_at = dp_fall;
+    traffic_on = 0;
+    send_queue.delete();
+    quiet_from = dp_fall + ISOLATED_AFTER;
+    quiet_to = FOREVER;
+    sos_quiet_from = FOREVER;
+    full_to = dp_fall - 1;
+    release_done = 0;
+    $display("datapath reset from cycle %0d for %0d cycles", dp_fall, hold);
+    fork
+      begin
+        wait_until(fall_at + hold - 1);
+        dp_reset_release();
+        sos_quiet_from = dp_rise + 3;
+        release_done   = 1;
+      end
+    join_none
+
+    // Register access during the reset
+    wait_until(fall_at + ISOLATED_AFTER);
+    apb.timeout_cycles = 16;
+    refused = counters[0][LBS_CNT_WRITE_REFUSED];
+    read_node_status(status);
+    if (hold >= 24) begin
+      reg_write(LBS_REG_FENCE_SET, 32'h1 << ((node_id + 1) % N), 1);
+      reg_write(LBS_REG_VOQ_FLUSH, node_id, 1);
+      reg_write(LBS_REG_FENCE_CLEAR, 32'h1 << ((node_id + 2) % N), 1);
+      refused += 3;
+    end
+    value = rng.next();
+    reg_write(LBS_REG_THRESH6, value);
+    reg_check(LBS_REG_THRESH6, value, 32'hffff);
+    reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    while (!release_done) read_node_status(status);
+
+    // First command after INIT_DONE
+    wait_init_done(INIT_LIMIT + 200);
+    reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
+    apb.timeout_cycles = 1000;
+    $display("datapath released in cycle %0d, INIT_DONE seen in cycle %0d, tready first in %0d",
+             dp_rise, dp_init_seen, dp_first_high[0]);
+    while (ingress_busy) @(posedge clk);
+    wait_cycles(2 * flush_timeout + 16);
+
+    // Kept over the reset
+    snapshot = cyc();
+    read_counters(1);
+    shadow[reg_index(LBS_REG_CTRL)] = 1 << LBS_CTRL_ENABLE_LSB;
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      if (LBS_REG_KINDS[n] == 1) reg_check(LBS_REG_ADDRS[n], shadow[n]);
+    end
+    reg_check(LBS_REG_IRQ_STATUS,
+              irq_status | (refused != counters[0][LBS_CNT_WRITE_REFUSED] ?
+                                                (32'h1 << LBS_IRQ_WRITE_REFUSED) : 32'h0),
+              ~(32'h1 << LBS_IRQ_LOCK_LOST));
+    read_node_status(status);
+    if (status[1:0] != 0 || status[LBS_NODE_STATUS_TX_ENABLE_LSB] ||
+        status[LBS_NODE_STATUS_INPUT_ENABLE_LSB] || !status[LBS_NODE_STATUS_INIT_DONE_LSB]) begin
+      fail("node_status", $sformatf("NODE_STATUS %h after the datapath reset", status));
+    end
+    reg_check(LBS_REG_PEER_JOINING, ((32'h1 << N) - 1) & ~(32'h1 << node_id), ~(32'h1 << node_id));
+    reg_check(LBS_REG_PEER_DOWN, 32'h0, ~(32'h1 << node_id));
+    reg_check(LBS_REG_PEER_UP, 32'h0, ~(32'h1 << node_id));
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (counters[1][n] < counters[0][n]) begin
+        fail("counter_kept", $sformatf(
+             "counter %0d went from %0d to %0d over the datapath reset",
+             n,
+             counters[0][n],
+             counters[1][n]
+             ));
+      end
+    end
+    if (counters[1][LBS_CNT_WRITE_REFUSED] != refused) begin
+      fail("counter_kept", $sformatf(
+           "WRITE_REFUSED %0d, expected %0d", counters[1][LBS_CNT_WRITE_REFUSED], refused));
+    end
+    wait_cycles(2 * (4 * N + fab_lambda + 8));
+    read_counters(2);
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (counters[2][n] != counters[1][n]) begin
+        fail("counter_frozen", $sformatf(
+             "counter %0d moved from %0d to %0d on a silent node", n, counters[1][n], counters[2][n]
+             ));
+      end
+    end
+
+    // Table 0 served exactly after the return
+    cold_start(1);
+    full_from = cyc() + 2;
+    full_to   = FOREVER;
+    wait_input_enable();
+    from = slot_of(cyc()) + 2 * frame_len;
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    run_traffic(80 * frame_len);
+    check_service(cold_epoch, self_entries(0, frame_len), from, slot_of(cyc()) - L_SLOTS - N - 1,
+                  frame_len, 0);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    run_traffic(1500);
+    drain(3000, 40000);
+    read_counters(3);
+
+    // Packets taken between the reset and the first snapshot were all accepted
+    early = 0;
+    foreach (npkts[n]) begin
+      if (npkts[n].era == era_of(cyc()) && npkts[n].first_cycle < snapshot) early++;
+    end
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) counters[4][n] = counters[2][n];
+    counters[4][LBS_CNT_PKT_ACCEPTED] -= early;
+    account(4, 3, dp_rise, "after the datapath reset");
+    if (counters[3][LBS_CNT_IN_SERVICE] != counters[2][LBS_CNT_IN_SERVICE] + 1) begin
+      fail("counter", "IN_SERVICE did not count the return to service");
+    end
+    errors_kept = '{
+        LBS_CNT_CRC_ERR_S1,
+        LBS_CNT_CRC_ERR_S2,
+        LBS_CNT_STAMP_ERR,
+        LBS_CNT_EPOCH_ERR,
+        LBS_CNT_DST_ERR,
+        LBS_CNT_CONFLICT,
+        LBS_CNT_GAP,
+        LBS_CNT_LOST_CELLS,
+        LBS_CNT_LOST_PKTS,
+        LBS_CNT_PURGED,
+        LBS_CNT_NOT_IN_SERVICE,
+        LBS_CNT_MISALIGN,
+        LBS_CNT_LEAKED,
+        LBS_CNT_CBUF_DED,
+        LBS_CNT_LINK_DED,
+        LBS_CNT_FREE_DED,
+        LBS_CNT_MID_DED,
+        LBS_CNT_CTX_DED,
+        LBS_CNT_EGRESS_DED
+    };
+    foreach (errors_kept[n]) begin
+      if (counters[3][errors_kept[n]] != counters[2][errors_kept[n]]) begin
+        fail("counter_after_reset", $sformatf(
+             "error counter %0d went from %0d to %0d",
+             errors_kept[n],
+             counters[2][errors_kept[n]],
+             counters[3][errors_kept[n]]
+             ));
+      end
+    end
+  endtask
+
+  // Register reset alone in mid-traffic
+  task automatic test_reg_alone();
+    logic [31:0] value;
+    logic [31:0] data;
+    logic slverr;
+    logic [31:0] status;
+    int unsigned hold;
+    longint fall_at;
+    longint lift;
+    longint beats_at_isolation;
+    longint delivered_unlocked;
+    longint counted;
+    longint sent_early;
+    longint sent_late;
+    longint taken_early;
+    longint taken_late;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = (1 << LBS_IRQ_IN_SERVICE);
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    full_from = cyc() + 2;
+    irq_expect = 1;
+    irq_expect_from = cyc();
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500);
+
+    // Egress held back so that packets wait in its buffer over the reset
+    traffic_on = 1;
+    sink_stall_until = cyc() + 100_000;
+    wait_cycles(rng.range(300, 500));
+    read_counters(0);
+    if (counters[0][LBS_CNT_DROP_THRESH] + counters[0][LBS_CNT_DROP_RESERVE] +
+        counters[0][LBS_CNT_LOST_PKTS] + counters[0][LBS_CNT_PURGED] != 0) begin
+      fail("tb", "packets lost before the register reset");
+    end
+
+    // The reset, with a read issued around the fall and a write waiting through it
+    hold = rng.range(hold_min, hold_max);
+    fall_at = cyc() + 8;
+    release_done = 0;
+    fork
+      begin
+        wait_until(fall_at - 1);
+        reg_reset_assert();
+        irq_expect = -1;
+        wait_until(fall_at + ISOLATED_AFTER);
+        beats_at_isolation = ingress_beats;
+        wait_until(fall_at + hold - 1);
+        reg_reset_release();
+        full_to = reg_rise + LIFT_MIN - 1;
+        sos_quiet_from = 0;
+        quiet_from = reg_rise + LIFT_MAX + 4;
+        quiet_to = FOREVER;
+        tx_words_from = reg_rise + LIFT_MAX + 1;
+        irq_expect = 0;
+        irq_expect_from = reg_rise + 3;
+        wait_until(reg_rise + LIFT_MIN - 1);
+        if (hold > 16 && ingress_beats == beats_at_isolation) begin
+          fail("ingress_stopped", "no ingress beat taken during the register reset");
+        end
+        release_done = 1;
+      end
+    join_none
+    wait_until(fall_at - 3 + rng.below(7));
+    apb_access(0, LBS_REG_ID, 32'h0, 4'h0, data, slverr);
+    if (slverr !== 1'b0 || data !== LBS_RST_ID) fail("apb_across_reset", "ID read failed");
+    if (apb_done_cycle >= fall_at + ISOLATED_AFTER &&
+        (apb_done_cycle < reg_rise + LIFT_MIN ||
+         apb_done_cycle > reg_rise + LIFT_MAX + FIRST_READY_SLACK)) begin
+      fail("first_access", $sformatf(
+           "read waiting through the reset completed in cycle %0d", apb_done_cycle));
+    end
+    if (apb_done_cycle < fall_at + ISOLATED_AFTER) wait_until(fall_at + ISOLATED_AFTER);
+    value = 32'(rng.range(2000, 4000));
+    reg_write(LBS_REG_THRESH3, value);
+    while (!release_done) @(posedge clk);
+    $display("register reset from cycle %0d to %0d; write waiting through it done in cycle %0d",
+             reg_fall, reg_rise, apb_done_cycle);
+    if (apb_done_cycle < reg_rise + LIFT_MIN ||
+        apb_done_cycle > reg_rise + LIFT_MAX + FIRST_READY_SLACK + 4) begin
+      fail("first_access", $sformatf("write completed in cycle %0d", apb_done_cycle));
+    end
+    lift = reg_rise + LIFT_MAX;
+    sink_stall_until = lift + 40;
+    reg_check(LBS_REG_THRESH3, value, 32'hffff);
+
+    // Reset values, with the node unlocked and silent
+    for (int n = 0; n < LBS_NUM_REGS; n++) begin
+      if (LBS_REG_KINDS[n] == 1) reg_check(LBS_REG_ADDRS[n], shadow[n]);
+    end
+    wait_cycles(200);
+    traffic_on = 0;
+    while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    wait_cycles(2 * 256 + 64);
+    read_node_status(status);
+    if (status[1:0] != 0 || !status[LBS_NODE_STATUS_INIT_DONE_LSB]) begin
+      fail("node_status", $sformatf("NODE_STATUS %h after the register reset", status));
+    end
+    read_counters(1);
+    delivered_unlocked = 0;
+    sent_early = 0;
+    sent_late = 0;
+    taken_early = 0;
+    taken_late = 0;
+    foreach (npkts[n]) begin
+      if (npkts[n].delivered && npkts[n].delivered_cycle > lift + 8) delivered_unlocked++;
+      if (npkts[n].delivered && npkts[n].delivered_cycle >= reg_rise + LIFT_MIN - 1) sent_early++;
+      if (npkts[n].delivered && npkts[n].delivered_cycle > lift + 1) sent_late++;
+      if (npkts[n].last_cycle >= reg_rise + LIFT_MIN - 1 - COUNT_LAG) taken_early++;
+      if (npkts[n].first_cycle > lift + 1) taken_late++;
+    end
+    $display("%0d packets delivered while unlocked", delivered_unlocked);
+    if (delivered_unlocked == 0) fail("egress_stopped", "egress did not drain after the reset");
+    if (counters[1][LBS_CNT_PKT_SENT] < sent_late || counters[1][LBS_CNT_PKT_SENT] > sent_early)
+    begin
+      fail("counter", $sformatf(
+           "PKT_SENT %0d, %0d to %0d packets delivered after the lift",
+           counters[1][LBS_CNT_PKT_SENT],
+           sent_late,
+           sent_early
+           ));
+    end
+    counted = counters[1][LBS_CNT_PKT_ACCEPTED] + counters[1][LBS_CNT_DROP_THRESH] +
+        counters[1][LBS_CNT_DROP_RESERVE] + counters[1][LBS_CNT_MALFORMED];
+    if (counted < taken_late || counted > taken_early) begin
+      fail("counter", $sformatf(
+           "%0d packets counted at ingress, %0d to %0d taken after the lift",
+           counted,
+           taken_late,
+           taken_early
+           ));
+    end
+    counted = counters[1][LBS_CNT_STATUS_SENT] + counters[1][LBS_CNT_DATA_SENT] +
+        counters[1][LBS_CNT_MID_SENT];
+    if (counted > tx_words_after + 4) begin
+      fail("counter", $sformatf(
+           "%0d words counted after the lift, %0d seen", counted, tx_words_after));
+    end
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if ((n == LBS_CNT_IN_SERVICE || n == LBS_CNT_EPOCH_SWITCH || n == LBS_CNT_PEER_UP ||
+           n == LBS_CNT_PEER_DOWN || n == LBS_CNT_WRITE_REFUSED || n == LBS_CNT_CRC_ERR_S1 ||
+           n == LBS_CNT_CRC_ERR_S2 || n == LBS_CNT_CONFLICT || n == LBS_CNT_TABLE_MISS ||
+           n == LBS_CNT_SWITCH_SKIPPED || n == LBS_CNT_MISALIGN) && counters[1][n] != 0) begin
+        fail("counter", $sformatf(
+             "counter %0d reads %0d after the register reset", n, counters[1][n]));
+      end
+    end
+    for (int n = 0; n < LBS_NUM_COUNTERS; n++) begin
+      if (counters[1][n] != 0) $display("  after the lift, counter %0d: %0d", n, counters[1][n]);
+    end
+    if (counters[1][LBS_CNT_LOCK_LOST] != 1) begin
+      fail("counter", $sformatf(
+           "LOCK_LOST %0d: leaving service at the lift counts once", counters[1][LBS_CNT_LOCK_LOST]
+           ));
+    end
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST, 32'h1 << LBS_IRQ_LOCK_LOST);
+
+    // Programmed again, it rejoins and the kept packets come out
+    irq_expect = -1;
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(0);
+    run_traffic(1500);
+    drain(4000, 60000);
+    read_counters(2);
+    account(-1, 2, 0, "after the register reset", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------------------------
+
+  longint unsigned watchdog_cycles = 200_000;
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, watchdog_cycles);
+  end
+
+  initial begin
+    // Both resets from time 0
+    rst_n = 1'b0;
+    preset_n = 1'b0;
+    dp_fall = 0;
+    reg_fall = 0;
+    dp_isolations.push_back(ISOLATED_AFTER);
+    dp_init_open = 1;
+    clear_first_high();
+    apb_if.psel = 1'b0;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite = 1'b0;
+    apb_if.paddr = '0;
+    apb_if.pwdata = '0;
+    apb_if.pstrb = '0;
+    apb_if.pprot = '0;
+    ingress_if.tvalid = 1'b0;
+    ingress_if.tdata = '0;
+    ingress_if.tkeep = '0;
+    ingress_if.tlast = 1'b0;
+    ingress_if.tuser = '0;
+    egress_if.tready = 1'b0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "power_on";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
+    void'($value$plusargs("lambda=%d", fab_lambda));
+    void'($value$plusargs("frame=%d", frame_len));
+    void'($value$plusargs("hold_min=%d", hold_min));
+    void'($value$plusargs("hold_max=%d", hold_max));
+    rng = new(seed);
+    traffic_rng = new(seed * 7 + 1);
+    sink_rng = new(seed * 13 + 2);
+    apb = new(apb_if, "apb");
+    node_id = rng.below(N);
+    cold_epoch = rng.below(16);
+    void'($value$plusargs("node=%d", node_id));
+    for (int c = 0; c < 8; c++) thresholds[c] = rng.range(64, 1000);
+    shadow_reset();
+    $display("test %s: %0d nodes, %0d classes, node %0d, T = %0d, lambda %0d, seed %0d", test_name,
+             N, C, node_id, frame_len, fab_lambda, seed);
+    objects_ready = 1;
+    fork
+      ingress_run();
+      traffic_run();
+    join_none
+
+    case (test_name)
+      "power_on": test_power_on();
+      "reg_map": test_reg_map();
+      "reg_commands": test_reg_commands();
+      "tables": test_tables();
+      "dp_alone": test_dp_alone();
+      "reg_alone": test_reg_alone();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    wait_cycles(10);
+    check_sequences();
+    $display("ports: %0d status, %0d first-stage and %0d second-stage words sent", tx_status_count,
+             tx_s1_count, tx_s2_count);
+    lbs_tb_log::summary();
+    if (lbs_tb_log::errors == 0) $display("TEST PASSED %s", test_name);
+    else $error("TEST FAILED %s with %0d errors", test_name, lbs_tb_log::errors);
+    $finish;
+  end
+
+endmodule
