@@ -14,31 +14,8 @@ module lbs_secded_dec #(
   localparam int unsigned HammingW = lbs_pkg::secded_check_bits(DATA_W) - 1;
   localparam int unsigned LastPosition = DATA_W + HammingW;
 
-  localparam int unsigned PaddedW = 32 * ((DATA_W + 31) / 32);
-
-  // Data bits covered by check bit j. Data bit i sits at the i-th number from 3 up that is not a
-  // power of two. The mask is filled a word at a time, which keeps elaboration fast in tools that
-  // copy the whole vector on every write.
-  function automatic logic [PaddedW-1:0] check_mask(int unsigned j);
-    logic [PaddedW-1:0] mask;
-    logic [31:0] mask_word;
-    int unsigned position;
-    position = 3;
-    for (int unsigned i = 0; i < PaddedW; i += 32) begin
-      for (int unsigned b = 0; b < 32; b++) begin
-        if ((position & (position - 1)) == 0) begin
-          position++;
-        end
-        mask_word[b] = ((position >> j) & 1) != 0;
-        position++;
-      end
-      mask[i+:32] = mask_word;
-    end
-    return mask;
-  endfunction
-
   // Hamming position of one data bit
-  function automatic int unsigned position(int unsigned index);
+  function automatic int unsigned hamming_position(int unsigned index);
     int unsigned result;
     result = index + 3;
     for (int unsigned bit_index = 2; bit_index < 32; bit_index++) begin
@@ -59,18 +36,27 @@ module lbs_secded_dec #(
   assign stored_data  = code[DATA_W-1:0];
   assign stored_check = code[DATA_W+:HammingW];
 
-  // Syndrome
-  for (genvar j = 0; j < HammingW; j++) begin : gen_syndrome
-    localparam logic [PaddedW-1:0] Mask = check_mask(j);
-    assign syndrome[j] = stored_check[j] ^ (^(stored_data & Mask[DATA_W-1:0]));
-  end
+  // Syndrome, from the check bits the encoder gives the stored data. The recoded data and parity
+  // bits are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CODE_W-1:0] recoded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign parity_odd  = ^code;
+  lbs_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_recode (
+      .data(stored_data),
+      .code(recoded)
+  );
+
+  assign syndrome = stored_check ^ recoded[DATA_W+:HammingW];
+
+  assign parity_odd = ^code;
   assign correctable = 32'(syndrome) <= LastPosition;
 
   // Correction
   for (genvar i = 0; i < DATA_W; i++) begin : gen_flip
-    localparam logic [HammingW-1:0] Syndrome = HammingW'(position(i));
+    localparam logic [HammingW-1:0] Syndrome = HammingW'(hamming_position(i));
     assign flip[i] = parity_odd && (syndrome == Syndrome);
   end
 
