@@ -177,6 +177,28 @@ def run_one(test, args):
     return True, "", elapsed
 
 
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+KNOWN_LINE = re.compile(r"^\*\s+``([A-Za-z0-9_.-]+)``\s*[:,-]?\s*(\S.*)$")
+
+
+def known_failures():
+    """Tests listed under the heading "Failing tests" of the known-issues list, with reasons."""
+    known = {}
+    if not KNOWN_ISSUES.is_file():
+        return known
+    lines = KNOWN_ISSUES.read_text().splitlines()
+    inside = False
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and re.fullmatch(r"[-=~^]{3,}", lines[number + 1])
+        if underline:
+            inside = line.strip() == "Failing tests"
+            continue
+        match = KNOWN_LINE.match(line.strip()) if inside else None
+        if match:
+            known[match.group(1)] = match.group(2)
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", "--filter", default="",
@@ -219,7 +241,8 @@ def main():
             print(test.name)
         return 0
 
-    passed = failed = 0
+    known = known_failures()
+    passed = failed = expected = 0
     lock = threading.Lock()
     width = max((len(t.name) for t in tests), default=10)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -230,7 +253,13 @@ def main():
             with lock:
                 if ok:
                     passed += 1
-                    print(f"PASS  {test.name:<{width}}  {elapsed:6.1f} s", flush=True)
+                    note = "  (listed as failing in the known issues)" if test.name in known else ""
+                    print(f"PASS  {test.name:<{width}}  {elapsed:6.1f} s{note}", flush=True)
+                elif test.name in known and not test.error:
+                    # A listed failure runs every time and is reported, but does not fail the run
+                    expected += 1
+                    print(f"KNOWN {test.name:<{width}}  {elapsed:6.1f} s  {reason}  "
+                          f"(known issue: {known[test.name]})", flush=True)
                 else:
                     failed += 1
                     log = args.work_root / test.name / "sim.log"
@@ -241,6 +270,8 @@ def main():
                     if args.verbose:
                         print((ROOT / log).read_text(errors="replace"), flush=True)
 
+    if expected:
+        print(f"{expected} failing as listed in doc/known_issues.rst", flush=True)
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed or passed == 0 else 0
 
