@@ -1,10 +1,12 @@
 # Cuttyhunk-LBS
 
 include tools/flow.mk
+include tools/synth.mk
 include model/model.mk
 include dv/sched/sched.mk
+include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab sim help regs regs-check
+.PHONY: all lint test elab sim synth help regs regs-check
 .DEFAULT_GOAL := help
 
 all: lint test elab
@@ -14,6 +16,7 @@ help:
 	@echo "make test [T=re]    unit and top-level tests, or those whose name matches re"
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
+	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
 	@echo "make regs           regenerate the register package, header and table"
@@ -43,3 +46,6 @@ sim:
 
 elab:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target elab-all
+
+synth:
+	@$(MAKE) --no-print-directory synth-top
