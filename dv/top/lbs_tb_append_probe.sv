@@ -11,7 +11,8 @@ module lbs_tb_append_probe
 
   always @(posedge clk) begin
     if (enq_valid && enq_ready) begin
-      lbs_tb_pkg::lbs_tb_append_log::record($sformatf("%m"), tb_lbs_fabric.cycle_count, enq.qid);
+      lbs_tb_pkg::lbs_tb_append_log::record($sformatf("%m"), lbs_tb_pkg::lbs_tb_append_log::cycle,
+                                            enq.qid);
     end
   end
 

@@ -106,6 +106,7 @@ class lbs_tb_axis_driver;
   // follow without an idle cycle
   task send(lbs_tb_packet packet);
     int unsigned total;
+    busy  = 1;
     total = packet.beats();
     packet.beat_cycle.delete();
     for (int beat = 0; beat < total; beat++) begin
@@ -136,6 +137,7 @@ class lbs_tb_axis_driver;
       packet.beat_cycle.push_back(clock.cycle);
     end
     idle();
+    busy = 0;
   endtask
 endclass
 
@@ -186,10 +188,24 @@ class lbs_tb_axis_monitor;
   logic [8:0] held_user;
   bit held = 0;
 
+  // Set while the node behind the port is being reset, which may withdraw a beat
+  bit hold_exempt = 0;
+
   function new(string name, int unsigned node, bit egress);
     this.name   = name;
     this.node   = node;
     this.egress = egress;
+  endfunction
+
+  // The node behind the port was reset: a partial packet is dropped, and the next beat starts a
+  // new one. Returns whether there was a partial packet.
+  function bit abandon();
+    bit partial;
+    partial = current != null;
+    current = null;
+    held = 0;
+    hold_exempt = 0;
+    return partial;
   endfunction
 
   // Called once per cycle with the values of the cycle that just ended
@@ -199,7 +215,7 @@ class lbs_tb_axis_monitor;
     bit contiguous;
 
     // Valid must hold its beat until it is taken
-    if (held && !(valid && data === held_data && keep === held_keep && last === held_last &&
+    if (held && !hold_exempt && !(valid && data === held_data && keep === held_keep && last === held_last &&
         user === held_user)) begin
       lbs_tb_log::fail("axis_hold", $sformatf("%s: beat changed or withdrawn before tready", name));
     end

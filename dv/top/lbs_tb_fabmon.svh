@@ -22,6 +22,52 @@ class lbs_tb_fabric_monitor;
   // link, both cycles
   bit links_full = 0;
 
+  // Links that may stay silent while links_full is set, and cycles from which a node must not
+  // send toward a peer that it holds down (-1 for none)
+  bit link_quiet[longint];
+  longint quiet_from[longint];
+  longint sent_after_down = 0;
+
+  // Fence vector each node must report in its headers, -1 when a test does not know it
+  longint expected_fence[];
+
+  // Last valid word each node sent on each link, and the first cycle after a given one in
+  // which it sent nothing there
+  longint last_sent[longint];
+  longint watch_from[longint];
+  longint first_silent[longint];
+
+  // A node whose slot count is knowingly off; what it sends is not held to the timing rules
+  bit unchecked[];
+
+  // First slot of the rejoin frame each node announced, -1 before any announcement
+  longint rejoin_start[];
+  longint early_up = 0;
+
+  // Nodes that keep peer states; the behavioral stand-ins send to everyone
+  bit keeps_peers[];
+
+  // Highest sequence number launched on every flow, unwrapped
+  longint last_seq[int];
+
+  // Entries into service seen in each node's status cells
+  longint service_entries[];
+
+  // Syncing status cells: whether a node ever set the reset flag in one, and the first one
+  // from a given cycle on
+  bit reset_flag_sent[];
+  longint syncing_since[];
+  longint first_syncing[];
+
+  // Cells that never reached their output, by intermediate and output
+  longint lost_by_path[longint];
+  longint lost_match_max[longint];
+
+  // Delay of the cells that involve the nodes under test, as input, intermediate or output
+  bit focus[];
+  longint focus_delay_max = 0;
+  longint focus_delay_count = 0;
+
   logic [1:0] node_state[];
   bit node_reported[];
   bit rejoin_pending[];
@@ -63,6 +109,15 @@ class lbs_tb_fabric_monitor;
     this.schedule = schedule;
     this.model = model;
     node_state = new[nodes];
+    expected_fence = new[nodes];
+    reset_flag_sent = new[nodes];
+    unchecked = new[nodes];
+    service_entries = new[nodes];
+    rejoin_start = new[nodes];
+    keeps_peers = new[nodes];
+    syncing_since = new[nodes];
+    first_syncing = new[nodes];
+    focus = new[nodes];
     node_reported = new[nodes];
     rejoin_pending = new[nodes];
     launched_by = new[nodes];
@@ -72,6 +127,15 @@ class lbs_tb_fabric_monitor;
     delivered_to = new[nodes];
     foreach (node_state[i]) begin
       node_state[i] = LBS_TB_UNLOCKED;
+      expected_fence[i] = 0;
+      reset_flag_sent[i] = 0;
+      unchecked[i] = 0;
+      service_entries[i] = 0;
+      rejoin_start[i] = -1;
+      keeps_peers[i] = 1;
+      syncing_since[i] = -1;
+      first_syncing[i] = -1;
+      focus[i] = 0;
       node_reported[i] = 0;
       rejoin_pending[i] = 1;
       launched_by[i] = 0;
@@ -94,6 +158,32 @@ class lbs_tb_fabric_monitor;
     return 1;
   endfunction
 
+  static function longint link_key(int unsigned src, int unsigned dst);
+    return longint'(src) * 64 + dst;
+  endfunction
+
+  // Starts watching the link for its first silent cycle from the given cycle on
+  function void watch_silence(int unsigned src, int unsigned dst, longint from_cycle);
+    watch_from[link_key(src, dst)] = from_cycle;
+    first_silent.delete(link_key(src, dst));
+  endfunction
+
+  function longint last_sent_on(int unsigned src, int unsigned dst);
+    return last_sent.exists(link_key(src, dst)) ? last_sent[link_key(src, dst)] : -1;
+  endfunction
+
+  // Counts of what the monitor saw, for a new account after a quiet spell
+  function void clear_counts();
+    foreach (launched_by[i]) begin
+      launched_by[i] = 0;
+      forwarded_by[i] = 0;
+      held_at[i] = 0;
+      delivered_to[i] = 0;
+    end
+    lost_by_path.delete();
+    lost_match_max.delete();
+  endfunction
+
   static function longint flight_key(int unsigned src, int unsigned dst, int unsigned cls,
                                      int unsigned seq);
     return (longint'(lbs_tb_model::key(src, dst, cls)) << 12) | seq;
@@ -106,12 +196,40 @@ class lbs_tb_fabric_monitor;
     int unsigned link_dst;
     bit odd;
     odd = cycle[0];
+    link_dst = int'((longint'(node) + cycle / 2) % nodes);
+    if (valid === 1'b1) begin
+      last_sent[link_key(node, link_dst)] = cycle;
+      if (quiet_from.exists(
+              link_key(node, link_dst)
+          ) && cycle >= quiet_from[link_key(
+              node, link_dst
+          )]) begin
+        sent_after_down++;
+        lbs_tb_log::fail("tx_to_down", $sformatf(
+                         "node %0d sent to %0d in cycle %0d, which it must hold down from cycle %0d",
+                         node,
+                         link_dst,
+                         cycle,
+                         quiet_from[link_key(
+                             node, link_dst
+                         )]
+                         ));
+      end
+    end else if (watch_from.exists(
+            link_key(node, link_dst)
+        ) && cycle >= watch_from[link_key(
+            node, link_dst
+        )] && !first_silent.exists(
+            link_key(node, link_dst)
+        )) begin
+      first_silent[link_key(node, link_dst)] = cycle;
+    end
     if (odd && sos === 1'b1) begin
       lbs_tb_log::fail("tx_sos", $sformatf("node %0d: fab_tx_sos high in odd cycle %0d", node, cycle
                        ));
     end
     if (valid !== 1'b1) begin
-      if (links_full) begin
+      if (links_full && !link_quiet.exists(link_key(node, link_dst))) begin
         lbs_tb_log::fail("tx_gap", $sformatf(
                          "node %0d sent nothing in cycle %0d toward an up peer", node, cycle));
       end
@@ -119,7 +237,6 @@ class lbs_tb_fabric_monitor;
     end
     fabric_words++;
     words_by[node]++;
-    link_dst = int'((longint'(node) + cycle / 2) % nodes);
     if (sos !== !odd) begin
       lbs_tb_log::fail(
           "tx_sos", $sformatf(
@@ -143,6 +260,24 @@ class lbs_tb_fabric_monitor;
                        ));
       return;
     end
+    // Every peer brings a returning node up at its announced rejoin frame, so no data cell goes
+    // toward it before then
+    if (hdr.is_data && timebase.known && keeps_peers[node] && link_dst != node &&
+        rejoin_start[link_dst] >= 0 &&
+        timebase.slot_of_cycle(
+            cycle
+        ) < rejoin_start[link_dst]) begin
+      early_up++;
+      lbs_tb_log::fail("early_up", $sformatf(
+                       "node %0d sent a data cell to %0d in slot %0d, before its rejoin frame starts in slot %0d",
+                       node,
+                       link_dst,
+                       timebase.slot_of_cycle(
+                           cycle
+                       ),
+                       rejoin_start[link_dst]
+                       ));
+    end
     if (!hdr.is_data) status_cell(cycle, node, link_dst, hdr, word);
     else if (!timebase.known) begin
       lbs_tb_log::fail("data_early", $sformatf("node %0d: data cell before any status cell", node));
@@ -164,7 +299,8 @@ class lbs_tb_fabric_monitor;
     status_cells++;
     // A syncing node knows its slot only modulo N, or not at all as a cold-start master, so the
     // link it names is checked once it is in service
-    if (hdr.src != node || (status.node_state == LBS_TB_IN_SERVICE && hdr.dst != link_dst)) begin
+    if (hdr.src != node || (status.node_state == LBS_TB_IN_SERVICE && hdr.dst != link_dst &&
+                            !unchecked[node])) begin
       lbs_tb_log::fail("status_header", $sformatf(
                        "node %0d sent a status cell from %0d to %0d on its link to %0d",
                        node,
@@ -191,10 +327,19 @@ class lbs_tb_fabric_monitor;
                        cycle
                        ));
     end
+    if (status.node_state == LBS_TB_SYNCING) begin
+      if (status.reset_flag) reset_flag_sent[node] = 1;
+      if (syncing_since[node] >= 0 && cycle >= syncing_since[node] && first_syncing[node] < 0) begin
+        first_syncing[node] = cycle;
+      end
+    end
+    if (status.node_state == LBS_TB_IN_SERVICE && node_state[node] != LBS_TB_IN_SERVICE) begin
+      service_entries[node]++;
+    end
     node_state[node] = status.node_state;
     node_reported[node] = 1;
     rejoin_pending[node] = status.rejoin_valid;
-    if (status.node_state != LBS_TB_IN_SERVICE) return;
+    if (status.node_state != LBS_TB_IN_SERVICE || unchecked[node]) return;
 
     if (!timebase.known) begin
       timebase.slot_offset = longint'(status.slot) - cycle / 2;
@@ -206,9 +351,13 @@ class lbs_tb_fabric_monitor;
       timebase.epoch = status.epoch;
       timebase.frame_known = 1;
     end
+    if (status.rejoin_valid)
+      rejoin_start[node] = timebase.frame_start(longint'(status.rejoin_frame));
     if (hdr.mslot != 12'(status.slot) || hdr.epoch != status.epoch ||
         hdr.fence_peer != 4'((status.slot / nodes) % (nodes / 2)) ||
-        (!allow_loss && (hdr.fence_bit != 0 || status.fence_vec != 0))) begin
+        (!allow_loss && expected_fence[node] >= 0 && (hdr.fence_bit != fence_pair_bits(
+            expected_fence[node], hdr.fence_peer
+        ) || status.fence_vec != 32'(expected_fence[node])))) begin
       lbs_tb_log::fail("status_stamp", $sformatf(
                        "node %0d: status cell of slot %0d has mslot %0d, epoch %0d, fence report %0d:%b",
                        node,
@@ -240,8 +389,25 @@ class lbs_tb_fabric_monitor;
                        (node + status.slot) % nodes
                        ));
     end
-    if (status.frame_len == timebase.frame_len && status.epoch == timebase.epoch &&
-        (status.pos != timebase.pos_of(
+    if (status.epoch != timebase.epoch_at(
+            status.slot
+        ) || status.frame_len != timebase.frame_len_at(
+            status.slot
+        )) begin
+      lbs_tb_log::fail("status_epoch", $sformatf(
+                       "node %0d: slot %0d in epoch %0d with frame length %0d, expected %0d and %0d",
+                       node,
+                       status.slot,
+                       status.epoch,
+                       status.frame_len,
+                       timebase.epoch_at(
+                           status.slot
+                       ),
+                       timebase.frame_len_at(
+                           status.slot
+                       )
+                       ));
+    end else if ((status.pos != timebase.pos_of(
             status.slot
         ) || longint'(status.frame) != timebase.frame_of(
             status.slot
@@ -260,6 +426,10 @@ class lbs_tb_fabric_monitor;
                        )
                        ));
     end
+  endfunction
+
+  static function logic [1:0] fence_pair_bits(longint vector, int unsigned pair);
+    return {vector[2*pair+1], vector[2*pair]};
   endfunction
 
   function void first_stage(longint cycle, int unsigned node, int unsigned link_dst,
@@ -281,8 +451,30 @@ class lbs_tb_fabric_monitor;
         s1
     );
     first_stage_cells++;
+    begin
+      int flow;
+      longint number;
+      flow   = lbs_tb_model::key(hdr.src, hdr.dst, hdr.cls);
+      number = last_seq.exists(flow) ? lbs_tb_unwrap(hdr.seq, LBS_SEQ_W, last_seq[flow]) : hdr.seq;
+      if (!last_seq.exists(flow) || number > last_seq[flow]) last_seq[flow] = number;
+    end
+    if (unchecked[node]) begin
+      flight = new();
+      flight.word = word;
+      flight.launch_slot = s1;
+      flight.match_slot = t;
+      flight.launch_cycle = cycle;
+      flight.item = null;
+      flights[flight_key(hdr.src, hdr.dst, hdr.cls, hdr.seq)] = flight;
+      return;
+    end
 
-    // Launch rule
+    // Launch rule; the input role of a returning node starts at its rejoin frame
+    if (rejoin_start[node] >= 0 && t < rejoin_start[node]) begin
+      lbs_tb_log::fail(
+          "early_input", $sformatf(
+          "%s before the node's rejoin frame starts in slot %0d", what, rejoin_start[node]));
+    end
     if (hdr.src != node) lbs_tb_log::fail("s1_src", $sformatf("%s by node %0d", what, node));
     if (link_dst != timebase.intermediate(t)) begin
       lbs_tb_log::fail(
@@ -298,8 +490,16 @@ class lbs_tb_fabric_monitor;
     if (hdr.fence_peer != 4'(lbs_tb_mod(s1 / nodes, nodes / 2))) begin
       lbs_tb_log::fail("s1_fence_report", $sformatf("%s reports pair %0d", what, hdr.fence_peer));
     end
-    if (hdr.fence_bit != 0 && !allow_loss) begin
-      lbs_tb_log::fail("s1_fence_report", $sformatf("%s reports a peer down", what));
+    if (!allow_loss && expected_fence[node] >= 0 && hdr.fence_bit != fence_pair_bits(
+            expected_fence[node], hdr.fence_peer
+        )) begin
+      lbs_tb_log::fail("s1_fence_report", $sformatf(
+                       "%s reports %b for pair %0d, expected vector %h",
+                       what,
+                       hdr.fence_bit,
+                       hdr.fence_peer,
+                       expected_fence[node]
+                       ));
     end
     if (hdr.valid_bytes == 0 || hdr.valid_bytes > LBS_PAYLOAD_BYTES) begin
       lbs_tb_log::fail("s1_header", $sformatf("%s has %0d valid bytes", what, hdr.valid_bytes));
@@ -308,18 +508,22 @@ class lbs_tb_fabric_monitor;
       lbs_tb_log::fail("s1_header", what);
       return;
     end
-    if (hdr.epoch != timebase.epoch) begin
+    if (hdr.epoch != timebase.epoch_at(t)) begin
       lbs_tb_log::fail("s1_epoch", $sformatf(
-                       "%s carries epoch %0d, expected %0d", what, hdr.epoch, timebase.epoch));
+                       "%s carries epoch %0d, expected %0d", what, hdr.epoch, timebase.epoch_at(t)
+                       ));
     end
 
     // The schedule and the matching rule
     if (check_schedule) begin
       int unsigned pos;
+      lbs_tb_schedule in_force;
       pos = timebase.pos_of(t);
-      if (!schedule.valid(node, pos) || schedule.out(node, pos) != hdr.dst) begin
+      in_force = timebase.schedule_at(t);
+      if (in_force == null) in_force = schedule;
+      if (!in_force.valid(node, pos) || in_force.out(node, pos) != hdr.dst) begin
         lbs_tb_log::fail("s1_schedule", $sformatf(
-                         "%s: position %0d holds %h", what, pos, schedule.entry[node][pos]));
+                         "%s: position %0d holds %h", what, pos, in_force.entry[node][pos]));
       end
     end
     if (launched_by_input.exists(t * 64 + node)) begin
@@ -369,6 +573,12 @@ class lbs_tb_fabric_monitor;
         node
     );
     second_stage_cells++;
+    if (unchecked[node]) begin
+      // Sent from a slot count that is off, so it reaches the wrong output and is dropped there
+      flights.delete(flight_key(hdr.src, hdr.dst, hdr.cls, hdr.seq));
+      lost_cells++;
+      return;
+    end
     if (hdr.dst != link_dst) begin
       lbs_tb_log::fail("s2_link", $sformatf("%s went to %0d", what, link_dst));
     end
@@ -424,12 +634,20 @@ class lbs_tb_fabric_monitor;
       delay_sum += delay;
       delay_count++;
       if (delay > delay_max) delay_max = delay;
+      if (focus[hdr.src] || focus[node] || focus[link_dst]) begin
+        focus_delay_count++;
+        if (delay > focus_delay_max) focus_delay_max = delay;
+      end
       if (flight.item.conforming) begin
         if (delay > delay_max_conforming) delay_max_conforming = delay;
         if (target_cycles != 0 && delay > target_cycles) begin
           delay_over_target++;
           lbs_tb_log::fail("delay_target", $sformatf(
-                           "%s: %0d cycles from VOQ append, target %0d", what, delay, target_cycles
+                           "%s: %0d cycles from VOQ append in slot %0d, target %0d",
+                           what,
+                           delay,
+                           flight.item.append_slot,
+                           target_cycles
                            ));
         end
       end
@@ -449,8 +667,15 @@ class lbs_tb_fabric_monitor;
     end
     foreach (lost[n]) begin
       lbs_tb_hdr_t hdr;
+      longint path;
       hdr = lbs_tb_header(flights[lost[n]].word);
       lost_cells++;
+      path = link_key(timebase.intermediate(flights[lost[n]].match_slot), hdr.dst);
+      if (lost_by_path.exists(path)) lost_by_path[path]++;
+      else lost_by_path[path] = 1;
+      if (!lost_match_max.exists(path) || flights[lost[n]].match_slot > lost_match_max[path]) begin
+        lost_match_max[path] = flights[lost[n]].match_slot;
+      end
       if (!allow_loss) begin
         lbs_tb_log::fail("lost_cell", $sformatf(
                          "cell %0d->%0d class %0d seq %0d of match slot %0d never reached its output",
@@ -473,6 +698,11 @@ class lbs_tb_fabric_monitor;
     end
   endfunction
 
+  function longint lost_on_path(int unsigned intermediate, int unsigned dst);
+    return lost_by_path.exists(link_key(intermediate, dst)) ?
+        lost_by_path[link_key(intermediate, dst)] : 0;
+  endfunction
+
   function longint served_in_frame(int unsigned src, int unsigned dst, longint frame);
     longint key;
     key = (longint'(src * 32 + dst) << 32) | frame;
@@ -488,6 +718,13 @@ class lbs_tb_fabric_monitor;
           "delay: %0d cells, mean %0d cycles, worst %0d cycles (%0d within Psi), target %0d cycles, longest transit %0d slots",
           delay_count, delay_sum / delay_count, delay_max, delay_max_conforming, target_cycles,
           transit_max);
+      foreach (focus[i]) begin
+        if (focus[i]) begin
+          $display("delay through node %0d: %0d cells, worst %0d cycles, target %0d cycles", i,
+                   focus_delay_count, focus_delay_max, target_cycles);
+          break;
+        end
+      end
     end else if (delay_count != 0) begin
       $display(
           "delay with %s, not held to the target: %0d cells, mean %0d cycles, worst %0d cycles, longest transit %0d slots",

@@ -21,6 +21,7 @@ module lbs_tb_fabric #(
 );
 
   localparam int unsigned DEPTH = 2 * MAX_LAMBDA + 2;
+  localparam int unsigned HISTORY = 8;
 
   // Settings, changed by the testbench between cycles
   int unsigned lambda = 1;
@@ -29,6 +30,10 @@ module lbs_tb_fabric #(
   int marker_shift[NODES];
   int marker_drop_slots[NODES];
   bit hold_reset[NODES];
+  int rx_delay[NODES];
+
+  // Data words lost on cut links, by receiving node and cycle parity
+  longint cut_data_words[NODES][2];
 
   // One pending bit flip
   bit corrupt_armed = 0;
@@ -36,12 +41,17 @@ module lbs_tb_fabric #(
   int corrupt_dst;
   int corrupt_stage;
   bit corrupt_data_only;
+  int corrupt_min_ends = 0;
+  bit corrupt_mid_packet = 0;
   int corrupt_bit;
   bit corrupt_done = 0;
   longint unsigned corrupt_cycle;
 
   logic [WORD_W-1:0] line_data[NODES][DEPTH];
   logic line_valid[NODES][DEPTH];
+  logic [WORD_W-1:0] seen_data[NODES][HISTORY];
+  logic seen_valid[NODES][HISTORY];
+  logic seen_sos[NODES][HISTORY];
   longint unsigned cycle;
 
   initial begin
@@ -49,6 +59,9 @@ module lbs_tb_fabric #(
       marker_shift[i] = 0;
       marker_drop_slots[i] = 0;
       hold_reset[i] = 0;
+      rx_delay[i] = 0;
+      cut_data_words[i][0] = 0;
+      cut_data_words[i][1] = 0;
       for (int k = 0; k < NODES; k++) cut[i][k] = 0;
     end
   end
@@ -72,8 +85,22 @@ module lbs_tb_fabric #(
     corrupt_stage = stage;
     corrupt_bit = bit_index;
     corrupt_data_only = data_only;
+    corrupt_min_ends = 0;
+    corrupt_mid_packet = 0;
     corrupt_done = 0;
     corrupt_armed = 1;
+  endtask
+
+  // Narrows the next corruption to data cells with at least this many packet ends, or to cells
+  // inside a packet (no start, no end)
+  task automatic corrupt_filter(int min_ends, bit mid_packet);
+    corrupt_min_ends   = min_ends;
+    corrupt_mid_packet = mid_packet;
+  endtask
+
+  // The receiver of the node sees every word and marker this many slots late
+  task automatic delay_rx(int node, int slots);
+    rx_delay[node] = slots;
   endtask
 
   task automatic shift_marker(int node, int cycles);
@@ -91,6 +118,19 @@ module lbs_tb_fabric #(
   always_comb begin
     for (int i = 0; i < NODES; i++) node_rst_n[i] = rst_n && !hold_reset[i];
   end
+
+  function automatic int unsigned ends_in(logic [WORD_W-1:0] word);
+    int unsigned count;
+    count = 0;
+    for (int e = 0; e < 4; e++) if (word[64+8*e+:8] != 8'hff) count++;
+    return count;
+  endfunction
+
+  function automatic bit corrupt_match(logic [WORD_W-1:0] word);
+    if (corrupt_min_ends > 0 && (!word[0] || ends_in(word) < corrupt_min_ends)) return 0;
+    if (corrupt_mid_packet && (!word[0] || word[62] || ends_in(word) != 0)) return 0;
+    return 1;
+  endfunction
 
   assign cycle_count = cycle;
 
@@ -117,7 +157,9 @@ module lbs_tb_fabric #(
         word = tx_data[src];
         if (corrupt_armed && tx_valid[src] && !cut[src][k] && src == corrupt_src &&
             k == corrupt_dst && (corrupt_stage < 0 || corrupt_stage == int'(cycle % 2)) &&
-            (!corrupt_data_only || word[0])) begin
+            (!corrupt_data_only || word[0]) && corrupt_match(
+                word
+            )) begin
           word[corrupt_bit] = !word[corrupt_bit];
           corrupt_armed = 0;
           corrupt_done = 1;
@@ -125,17 +167,27 @@ module lbs_tb_fabric #(
         end
         line_data[k][arrival%DEPTH]  = word;
         line_valid[k][arrival%DEPTH] = tx_valid[src] && !cut[src][k];
+        if (tx_valid[src] === 1'b1 && cut[src][k] && word[0]) cut_data_words[k][cycle%2]++;
       end
 
       // Words and markers seen in the next cycle
       for (int k = 0; k < NODES; k++) begin
         longint shifted;
-        rx_data[k]  <= line_data[k][next%DEPTH];
-        rx_valid[k] <= line_valid[k][next%DEPTH];
+        int unsigned late;
+        seen_data[k][next%HISTORY] = line_data[k][next%DEPTH];
+        seen_valid[k][next%HISTORY] = line_valid[k][next%DEPTH];
         line_valid[k][next%DEPTH] = 1'b0;
         shifted = longint'(next) - marker_shift[k];
-        rx_sos[k] <= (shifted >= 0) && (shifted % 2 == 0) && (marker_drop_slots[k] == 0);
+        seen_sos[k][next%HISTORY] = (shifted >= 0) && (shifted % 2 == 0) &&
+            (marker_drop_slots[k] == 0);
         if (next % 2 == 0 && marker_drop_slots[k] > 0) marker_drop_slots[k]--;
+
+        // A delayed receiver reads the history, which is why the delay is kept below its depth
+        late = (next - 2 * rx_delay[k]) % HISTORY;
+        if (rx_delay[k] == 0 || next < 2 * rx_delay[k]) late = next % HISTORY;
+        rx_data[k]  <= seen_data[k][late];
+        rx_valid[k] <= seen_valid[k][late];
+        rx_sos[k]   <= seen_sos[k][late];
       end
       cycle <= next;
     end

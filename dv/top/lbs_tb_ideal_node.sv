@@ -61,6 +61,9 @@ module lbs_tb_ideal_node
     void'($value$plusargs("pack_lat=%d", core.pack_latency));
     void'($value$plusargs("ideal_late=%d", core.late_every));
     void'($value$plusargs("ideal_skip_seq=%d", core.skip_seq_every));
+    if ($value$plusargs("ideal_base=%d", core.base)) core.epoch_slot = core.base;
+    void'($value$plusargs("ideal_epoch_slot=%d", core.epoch_slot));
+    void'($value$plusargs("epoch=%d", core.epoch));
   end
 
   assign prdata = '0;

@@ -20,6 +20,8 @@ package lbs_tb_ideal_pkg;
     int unsigned frame_len;
     int unsigned lambda = 1;
     longint base;
+    longint epoch_slot;
+    int unsigned epoch = 0;
     int unsigned pack_latency = 0;
     bit packing = 1;
     bit [5:0] table_row[];
@@ -47,6 +49,9 @@ package lbs_tb_ideal_pkg;
     lbs_tb_word_t mid[longint];
     byte unsigned partial[int][$];
     bit in_packet[int];
+    int unsigned next_seq[int];
+    bit hunting[int];
+    bit reset_flag_seen[int];
     lbs_tb_packet egress[$];
     longint conflicts = 0;
 
@@ -62,6 +67,7 @@ package lbs_tb_ideal_pkg;
       this.classes = classes;
       this.frame_len = frame_len;
       this.base = base;
+      this.epoch_slot = base;
       table_row = new[frame_len];
     endfunction
 
@@ -143,7 +149,7 @@ package lbs_tb_ideal_pkg;
       int unsigned k;
       int chosen;
       bit [7:0] weighted;
-      pos = lbs_tb_mod(t - base, frame_len);
+      pos = lbs_tb_mod(t - epoch_slot, frame_len);
       if (!table_row[pos][5]) return;
       k = table_row[pos][4:0];
       if (!current.exists(k)) begin
@@ -196,7 +202,7 @@ package lbs_tb_ideal_pkg;
       hdr.src = LBS_NODE_W'(node);
       hdr.dst = LBS_NODE_W'(k);
       hdr.cls = LBS_CLASS_W'(c);
-      hdr.epoch = '0;
+      hdr.epoch = LBS_EPOCH_W'(epoch);
       hdr.mslot = LBS_MSLOT_W'(t);
       hdr.seq = LBS_SEQ_W'(seq[flow]);
       hdr.ends = LBS_ENDS_W'(end_count[flow]);
@@ -236,10 +242,13 @@ package lbs_tb_ideal_pkg;
       status = '0;
       status.node_state = LBS_TB_IN_SERVICE;
       status.slot = LBS_SLOT_W'(slot);
-      status.frame = LBS_FRAME_W'((slot - base) / frame_len);
-      status.pos = LBS_POS_W'(lbs_tb_mod(slot - base, frame_len));
+      status.frame = LBS_FRAME_W'((slot - epoch_slot) / frame_len);
+      status.pos = LBS_POS_W'(lbs_tb_mod(slot - epoch_slot, frame_len));
       status.frame_len = LBS_FLEN_W'(frame_len);
-      status.epoch_slot = LBS_SLOT_W'(base);
+      status.epoch = 4'(epoch);
+      status.prev_epoch = 4'(epoch);
+      status.epoch_slot = LBS_SLOT_W'(epoch_slot);
+      hdr.epoch = LBS_EPOCH_W'(epoch);
       word = '0;
       word[LBS_HDR_W-1:0] = hdr;
       word[LBS_HDR_W+:LBS_TB_STATUS_BITS] = status;
@@ -271,7 +280,20 @@ package lbs_tb_ideal_pkg;
       lbs_tb_hdr_t hdr;
       longint rx_slot;
       hdr = lbs_tb_header(word);
-      if (!hdr.is_data || hdr.crc != lbs_tb_crc::of_cell(word)) return;
+      if (!hdr.is_data) begin
+        // Only a change of the reset flag matters, so most status cells skip the CRC
+        lbs_tb_status_t status;
+        status = lbs_tb_status(word);
+        if ((status.reset_flag || (reset_flag_seen.exists(
+                int'(hdr.src)
+            ) && reset_flag_seen[hdr.src])) && hdr.crc == lbs_tb_crc::of_cell(
+                word
+            )) begin
+          status_cell(hdr, word);
+        end
+        return;
+      end
+      if (hdr.crc != lbs_tb_crc::of_cell(word)) return;
       rx_slot = slot_of(cycle) - lambda;
       if (cycle % 2 == 0) begin
         longint t;
@@ -286,14 +308,53 @@ package lbs_tb_ideal_pkg;
       end
     endfunction
 
-    // Reassembly from the packet starts and ends in the header
+    // A node that was reset restarts its flows, so its contexts start over here
+    function void status_cell(lbs_tb_hdr_t hdr, lbs_tb_word_t word);
+      lbs_tb_status_t status;
+      int src;
+      status = lbs_tb_status(word);
+      src = int'(hdr.src);
+      if (status.reset_flag && !(reset_flag_seen.exists(src) && reset_flag_seen[src])) begin
+        for (int c = 0; c < 8; c++) begin
+          partial.delete(src * 8 + c);
+          next_seq.delete(src * 8 + c);
+          hunting.delete(src * 8 + c);
+        end
+      end
+      reset_flag_seen[src] = status.reset_flag;
+    endfunction
+
+    // Reassembly from the packet starts and ends in the header. After a gap the partial packet
+    // is dropped and bytes are skipped up to the next packet start.
     function void output_cell(lbs_tb_hdr_t hdr, lbs_tb_word_t word);
       int context_id;
       int e;
+      bit skip;
       context_id = int'(hdr.src * 8 + hdr.cls);
       if (!in_packet.exists(context_id)) in_packet[context_id] = 0;
+      if (!next_seq.exists(context_id)) begin
+        hunting[context_id] = !hdr.starts_pkt;
+        partial[context_id].delete();
+      end else if (next_seq[context_id] != hdr.seq) begin
+        hunting[context_id] = !hdr.starts_pkt;
+        partial[context_id].delete();
+      end
+      if (hdr.starts_pkt) begin
+        hunting[context_id] = 0;
+        partial[context_id].delete();
+      end
+      next_seq[context_id] = (int'(hdr.seq) + 1) % 4096;
+      skip = hunting[context_id];
       e = 0;
       for (int b = 0; b < hdr.valid_bytes; b++) begin
+        if (skip) begin
+          if (e < LBS_MAX_ENDS && hdr.end_off[e] == b) begin
+            e++;
+            skip = 0;
+            hunting[context_id] = 0;
+          end
+          continue;
+        end
         partial[context_id].push_back(lbs_tb_payload_byte(word, b));
         if (e < LBS_MAX_ENDS && hdr.end_off[e] == b) begin
           lbs_tb_packet packet;

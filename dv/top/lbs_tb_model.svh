@@ -1,6 +1,17 @@
 // Reference model: cell formation from the accepted host bytes and the shadow input-queued
 // crossbar that predicts every cell's match slot
 
+typedef class lbs_tb_schedule;
+
+// An epoch after a switch: its first slot and frame, frame length, number and schedule
+class lbs_tb_epoch;
+  longint start_slot;
+  longint first_frame;
+  int unsigned frame_len;
+  int unsigned epoch;
+  lbs_tb_schedule schedule;
+endclass
+
 // Node slot numbering against the fabric's cycle count, learned from status cells
 class lbs_tb_timebase;
   int unsigned nodes;
@@ -11,9 +22,60 @@ class lbs_tb_timebase;
   longint epoch_slot = 0;
   int unsigned frame_len = 0;
   int unsigned epoch = 0;
+  lbs_tb_schedule schedule;
+
+  // Later epochs in slot order; the fields above describe the first one
+  lbs_tb_epoch switches[$];
 
   function new(int unsigned nodes);
     this.nodes = nodes;
+  endfunction
+
+  // Index into switches of the epoch in force at a slot, -1 for the first epoch
+  function int epoch_index(longint slot);
+    int found;
+    found = -1;
+    foreach (switches[n]) if (slot >= switches[n].start_slot) found = n;
+    return found;
+  endfunction
+
+  function int unsigned epoch_at(longint slot);
+    int n;
+    n = epoch_index(slot);
+    return n < 0 ? epoch : switches[n].epoch;
+  endfunction
+
+  function int unsigned frame_len_at(longint slot);
+    int n;
+    n = epoch_index(slot);
+    return n < 0 ? frame_len : switches[n].frame_len;
+  endfunction
+
+  function lbs_tb_schedule schedule_at(longint slot);
+    int n;
+    n = epoch_index(slot);
+    return n < 0 ? schedule : switches[n].schedule;
+  endfunction
+
+  function longint frame_start(longint frame);
+    int n;
+    n = -1;
+    foreach (switches[m]) if (frame >= switches[m].first_frame) n = m;
+    if (n < 0) return epoch_slot + frame * frame_len;
+    return switches[n].start_slot + (frame - switches[n].first_frame) * switches[n].frame_len;
+  endfunction
+
+  // A switch at the first slot of the given frame
+  function void add_switch(longint frame, int unsigned new_len, int unsigned new_epoch,
+                           lbs_tb_schedule new_schedule);
+    lbs_tb_epoch item;
+    item = new();
+    item.start_slot = frame_start(frame);
+    item.first_frame = frame;
+    item.frame_len = new_len;
+    item.epoch = new_epoch;
+    item.schedule = new_schedule;
+    switches.push_back(item);
   endfunction
 
   function longint slot_of_cycle(longint cycle);
@@ -25,11 +87,18 @@ class lbs_tb_timebase;
   endfunction
 
   function int unsigned pos_of(longint slot);
+    int n;
+    n = epoch_index(slot);
+    if (n >= 0) return lbs_tb_mod(slot - switches[n].start_slot, switches[n].frame_len);
     return lbs_tb_mod(slot - epoch_slot, frame_len);
   endfunction
 
   function longint frame_of(longint slot);
     longint diff;
+    int n;
+    n = epoch_index(slot);
+    if (n >= 0)
+      return switches[n].first_frame + (slot - switches[n].start_slot) / switches[n].frame_len;
     diff = slot - epoch_slot;
     return diff >= 0 ? diff / frame_len : -((-diff + frame_len - 1) / frame_len);
   endfunction
@@ -167,6 +236,7 @@ class lbs_tb_model;
   // Appends seen on the packer-to-buffer handshake; without probes they are taken as the closing
   // beat plus pack_latency
   bit observe_appends = 0;
+  bit observe_node[];
   int trace_node = -1;
   int unsigned append_lag_limit = 4;
   longint append_lag_max = 0;
@@ -181,6 +251,20 @@ class lbs_tb_model;
   longint flushed_of[];
   longint cells_matched = 0;
   longint cells_launched = 0;
+
+  // Cells appended in [exempt_from, exempt_to), or from an exempt input, are reported but not
+  // held to the delay bound
+  longint exempt_from = 0;
+  longint exempt_to = 0;
+  bit exempt_source[int];
+
+  // A pair that had an arrival over Psi stays out of the bound until its queue has emptied,
+  // because the extra cell delays the ones behind it
+  bit tainted[int];
+
+  // Slots in which an input matches nothing, [from, to) per node, for a node without a table
+  longint masked_from[int][$];
+  longint masked_to[int][$];
 
   function new(int unsigned nodes, int unsigned classes, lbs_tb_timebase timebase,
                lbs_tb_schedule schedule);
@@ -225,8 +309,13 @@ class lbs_tb_model;
     s.waiting.push_back(item);
     cells_formed++;
     cells_of[src]++;
-    if (!observe_appends) set_append(item, cycle);
+    if (!observed(src)) set_append(item, cycle);
     else if (s.probe_cycles.size() != 0) set_append(item, s.probe_cycles.pop_front());
+  endfunction
+
+  // Appends of this input come from its probe; a stand-in node appends at the closing beat
+  function bit observed(int unsigned src);
+    return observe_appends && (observe_node.size() == 0 || observe_node[src]);
   endfunction
 
   function void set_append(lbs_tb_cell item, longint cycle);
@@ -238,7 +327,7 @@ class lbs_tb_model;
     if (!item.timing_known) return;
     lag = cycle - item.close_cycle;
     if (lag > append_lag_max) append_lag_max = lag;
-    if (observe_appends && lag < 0) begin
+    if (observed(item.src) && lag < 0) begin
       lbs_tb_log::fail("append_early", $sformatf(
                        "cell %0d of %0d->%0d class %0d appended in cycle %0d, before its last byte in %0d",
                        item.index,
@@ -274,17 +363,23 @@ class lbs_tb_model;
     int unsigned limit;
     int sliding;
     int aligned;
-    pair  = int'(item.src * 32 + item.dst);
-    limit = schedule.psi[item.src][item.dst];
+    lbs_tb_schedule in_force;
+    pair = int'(item.src * 32 + item.dst);
+    in_force = timebase.schedule_at(item.append_slot);
+    if (in_force == null) in_force = schedule;
+    limit = in_force.psi[item.src][item.dst];
     history[pair].push_back(item.append_slot);
-    while (history[pair][0] <= item.append_slot - schedule.frame_len)
+    while (history[pair][0] <= item.append_slot - in_force.frame_len)
     void'(history[pair].pop_front());
     sliding = history[pair].size();
     aligned = 0;
     for (int n = 0; n < history[pair].size(); n++) begin
       if (timebase.frame_of(history[pair][n]) == timebase.frame_of(item.append_slot)) aligned++;
     end
-    item.conforming = sliding <= limit && !backlogged_pair.exists(pair);
+    if (sliding > limit) tainted[pair] = 1;
+    item.conforming = sliding <= limit && !tainted.exists(pair) && !backlogged_pair.exists(pair) &&
+        !(item.append_slot >= exempt_from && item.append_slot < exempt_to) &&
+        !exempt_source.exists(item.src);
     item.aligned_conforming = aligned <= limit;
     if (!item.conforming) nonconforming++;
   endfunction
@@ -411,13 +506,16 @@ class lbs_tb_model;
       while (next_match[i] <= now_slot) begin
         longint t;
         int unsigned pos;
+        lbs_tb_schedule in_force;
         t = next_match[i]++;
-        if (t < input_start[i]) continue;
+        if (t < input_start[i] || input_masked(i, t)) continue;
         pos = timebase.pos_of(t);
-        if (schedule.valid(i, pos)) begin
+        in_force = timebase.schedule_at(t);
+        if (in_force == null) in_force = schedule;
+        if (in_force.valid(i, pos)) begin
           int unsigned k;
           int c;
-          k = schedule.out(i, pos);
+          k = in_force.out(i, pos);
           c = pick_class(i, k, t);
           if (c >= 0) begin
             lbs_tb_stream s;
@@ -427,6 +525,8 @@ class lbs_tb_model;
             item.match_slot = t;
             s.launched.push_back(item);
             cells_matched++;
+            if (tainted.exists(int'(i * 32 + k)) && pair_empty(i, k))
+              tainted.delete(int'(i * 32 + k));
             if (i == trace_node) begin
               $display("trace: model matches cell %0d of %0d->%0d class %0d in slot %0d, %0d left",
                        item.index, i, k, c, t, s.waiting.size());
@@ -534,6 +634,7 @@ class lbs_tb_model;
 
   // Cells matched by the model that the fabric has not launched in time
   function void check_launch_deadlines(longint now_slot);
+    if (!exact) return;
     foreach (streams[k]) begin
       lbs_tb_stream s;
       s = streams[k];
@@ -549,6 +650,98 @@ class lbs_tb_model;
                          item.cls,
                          item.match_slot
                          ));
+      end
+    end
+  endfunction
+
+  function bit pair_empty(int unsigned src, int unsigned dst);
+    for (int c = 0; c < int'(classes); c++) begin
+      int k;
+      k = key(src, dst, c);
+      if (streams.exists(k) && streams[k].waiting.size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Cells closed by a flush that the node never appended
+  function int unsigned unappended(int unsigned src);
+    int unsigned count;
+    count = 0;
+    foreach (streams[k]) begin
+      if ((k >> 8) != src) continue;
+      foreach (streams[k].waiting[n]) if (!streams[k].waiting[n].append_seen) count++;
+    end
+    return count;
+  endfunction
+
+  function bit input_masked(int unsigned node, longint t);
+    if (!masked_from.exists(node)) return 0;
+    for (int n = 0; n < masked_from[node].size(); n++) begin
+      if (t >= masked_from[node][n] && t < masked_to[node][n]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void mask_input(int unsigned node, longint from_slot, longint to_slot);
+    masked_from[node].push_back(from_slot);
+    masked_to[node].push_back(to_slot);
+  endfunction
+
+  // Ends the latest mask of the node
+  function void unmask_input(int unsigned node, longint to_slot);
+    masked_to[node][masked_to[node].size()-1] = to_slot;
+  endfunction
+
+  // A datapath reset numbers the node's flows from zero again
+  function void restart_source(int unsigned src);
+    int gone[$];
+    foreach (streams[k]) if ((k >> 8) == src) gone.push_back(k);
+    foreach (gone[n]) streams.delete(gone[n]);
+    for (int k = 0; k < int'(nodes); k++) history.delete(int'(src * 32 + k));
+  endfunction
+
+  // After a quiet spell with nothing in flight the model starts over from empty queues. Cells
+  // still listed were lost with a fault; their sequence numbers stay used.
+  function longint resync();
+    longint dropped;
+    dropped = 0;
+    foreach (streams[k]) begin
+      dropped += streams[k].waiting.size() + streams[k].launched.size();
+      streams[k].waiting.delete();
+      streams[k].launched.delete();
+      streams[k].probe_cycles.delete();
+      streams[k].open_start = streams[k].total;
+      streams[k].open_ends  = 0;
+      streams[k].trim();
+    end
+    history.delete();
+    tainted.delete();
+    foreach (next_match[i]) next_match[i] = -1;
+    exact = 1;
+    return dropped;
+  endfunction
+
+  // The open cells of one input, closed by its flush timeout
+  function void close_open_cells_of(int unsigned src);
+    foreach (streams[k]) begin
+      lbs_tb_stream s;
+      s = streams[k];
+      if ((k >> 8) == src && s.total > s.open_start) begin
+        lbs_tb_cell item;
+        item = new();
+        item.src = src;
+        item.dst = (k >> 3) & 31;
+        item.cls = k & 7;
+        item.index = s.cells++;
+        item.start = s.open_start;
+        item.length = int'(s.total - s.open_start);
+        item.timing_known = 0;
+        s.open_start = s.total;
+        s.open_ends = 0;
+        s.waiting.push_back(item);
+        cells_formed++;
+        cells_of[item.src]++;
+        flushed_of[item.src]++;
       end
     end
   endfunction

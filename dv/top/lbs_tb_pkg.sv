@@ -11,5 +11,6 @@ package lbs_tb_pkg;
   `include "lbs_tb_model.svh"
   `include "lbs_tb_fabmon.svh"
   `include "lbs_tb_scoreboard.svh"
+  `include "lbs_tb_reasm.svh"
   `include "lbs_tb_traffic.svh"
 endpackage

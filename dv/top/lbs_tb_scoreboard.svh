@@ -10,10 +10,75 @@ class lbs_tb_scoreboard;
   longint lost_packets = 0;
   longint error_packets = 0;
 
+  // Per node, for the account of a fabric in which only some nodes keep counters
+  longint accepted_from[int];
+  longint accepted_to[int];
+  longint lost_from[int];
+  longint lost_to[int];
+  longint delivered_to[int];
+
+  // Packets written off: toward a node that died, or outstanding when a new account starts
+  longint forgotten = 0;
+
   function void accepted(lbs_tb_packet packet);
     expected[lbs_tb_model::key(packet.src, packet.dst, packet.cls)].push_back(packet);
     accepted_packets++;
     accepted_bytes += packet.data.size();
+    bump(accepted_from, packet.src, 1);
+    bump(accepted_to, packet.dst, 1);
+  endfunction
+
+  static function void bump(ref longint counts[int], input int key, input longint amount);
+    if (counts.exists(key)) counts[key] += amount;
+    else counts[key] = amount;
+  endfunction
+
+  static function longint get(longint counts[int], int key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
+  // Outstanding packets of the flows that match, -1 for any source or destination
+  function longint outstanding_of(int src, int dst);
+    longint count;
+    count = 0;
+    foreach (expected[k]) begin
+      if ((src < 0 || (k >> 8) == src) && (dst < 0 || ((k >> 3) & 31) == dst)) begin
+        count += expected[k].size();
+      end
+    end
+    return count;
+  endfunction
+
+  // Writes off the outstanding packets of the matching flows and returns how many there were
+  function longint forget(int src, int dst);
+    longint count;
+    count = 0;
+    foreach (expected[k]) begin
+      if ((src < 0 || (k >> 8) == src) && (dst < 0 || ((k >> 3) & 31) == dst)) begin
+        count += expected[k].size();
+        expected[k].delete();
+      end
+    end
+    forgotten += count;
+    return count;
+  endfunction
+
+  // A new account: every count starts from zero and nothing is outstanding
+  function longint restart();
+    longint count;
+    count = forget(-1, -1);
+    accepted_packets = 0;
+    accepted_bytes = 0;
+    delivered_packets = 0;
+    delivered_bytes = 0;
+    lost_packets = 0;
+    error_packets = 0;
+    accepted_from.delete();
+    accepted_to.delete();
+    lost_from.delete();
+    lost_to.delete();
+    delivered_to.delete();
+    return count;
   endfunction
 
   static function bit same_bytes(lbs_tb_packet a, lbs_tb_packet b);
@@ -33,6 +98,8 @@ class lbs_tb_scoreboard;
     end
     if (packet.err) begin
       error_packets++;
+      bump(lost_from, packet.src, 1);
+      bump(lost_to, packet.dst, 1);
       if (!allow_loss)
         lbs_tb_log::fail("packet_error", $sformatf("%s flagged in error", packet.describe()));
       void'(expected[k].pop_front());
@@ -59,8 +126,11 @@ class lbs_tb_scoreboard;
     end
     for (int n = 0; n < found; n++) void'(expected[k].pop_front());
     lost_packets += found;
+    bump(lost_from, packet.src, found);
+    bump(lost_to, packet.dst, found);
     void'(expected[k].pop_front());
     delivered_packets++;
+    bump(delivered_to, packet.dst, 1);
     delivered_bytes += packet.data.size();
   endfunction
 

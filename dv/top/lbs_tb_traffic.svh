@@ -20,6 +20,7 @@ class lbs_tb_traffic;
   int unsigned max_length = 1518;
   int unsigned class_set[$];
   bit backlogged[];
+  bit dst_enabled[];
   int unsigned backlog_limit = 16;
   lbs_tb_model model;
 
@@ -49,10 +50,12 @@ class lbs_tb_traffic;
     next_class = new[nodes];
     history = new[nodes];
     backlogged = new[nodes];
+    dst_enabled = new[nodes];
     class_set.push_back(0);
     foreach (credit[k]) begin
       credit[k] = 0;
       backlogged[k] = 0;
+      dst_enabled[k] = 1;
     end
   endfunction
 
@@ -132,7 +135,7 @@ class lbs_tb_traffic;
       last_slot++;
       for (int unsigned k = 0; k < nodes; k++) begin
         int unsigned rate;
-        if (!enabled || schedule.psi[node][k] == 0) continue;
+        if (!enabled || !dst_enabled[k] || schedule.psi[node][k] == 0) continue;
         rate = schedule.psi[node][k] * boost_percent * 10_000 / schedule.frame_len;
         if (rng.ppm(rate)) credit[k] += LBS_PAYLOAD_BYTES;
         // Keep no more than a frame's worth of unused credit, so that a quiet spell is not
@@ -147,6 +150,20 @@ class lbs_tb_traffic;
         end
       end
     end
+  endfunction
+
+  // The node closed or lost its open cells (flush timeout, reset), so the next packet of every
+  // queue starts a new cell
+  function void forget_open_cells();
+    open_fill.delete();
+    open_ends.delete();
+  endfunction
+
+  // A new schedule from the given slot on; arrivals keep to its Psi from then on
+  function void use_schedule(lbs_tb_schedule new_schedule);
+    schedule = new_schedule;
+    foreach (credit[k]) credit[k] = 0;
+    foreach (next_length[k]) next_length[k] = 0;
   endfunction
 
   function longint backlog_of(int unsigned dst);
@@ -171,6 +188,7 @@ class lbs_tb_traffic;
       longint beat_cycle[$];
       longint slots[$];
       k = (start + n) % nodes;
+      if (!dst_enabled[k] || schedule.psi[node][k] == 0) continue;
       if (next_length[k] == 0) choose_next(k);
       if (next_length[k] == 0) continue;
       if (backlogged[k]) begin

@@ -197,6 +197,9 @@ class lbs_tb_append_log;
   } append_t;
   static append_t pending[$];
 
+  // The fabric cycle, written by the testbench in the middle of every cycle
+  static longint cycle = 0;
+
   static function void record(string path, longint cycle, int unsigned qid);
     append_t entry;
     int start;

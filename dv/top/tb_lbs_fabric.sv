@@ -17,6 +17,15 @@ module `LBS_TB_MODULE;
   localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
   localparam int unsigned N = CFG.nodes;
 
+  // Nodes below REAL_NODES are lbs_top, the others behavioral stand-ins
+`ifdef LBS_TB_IDEAL_NODES
+  localparam int unsigned REAL_NODES = 0;
+`elsif LBS_TB_MIXED
+  localparam int unsigned REAL_NODES = 1;
+`else
+  localparam int unsigned REAL_NODES = N;
+`endif
+
   logic clk = 1'b0;
   logic rst_n;
   logic preset_n;
@@ -68,92 +77,51 @@ module `LBS_TB_MODULE;
       apb_vif[i] = apb_if;
     end
 
-`ifdef LBS_TB_IDEAL_NODES
-    initial begin
-      wait (objects_ready);
-      node.core.frame_len = schedule.frame_len;
-      node.core.strict = strict_classes;
-      node.core.quantum = quantum;
-      node.core.table_row = new[schedule.frame_len];
-      for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
+`ifndef LBS_TB_IDEAL_NODES
+    if (i < REAL_NODES) begin : gen_real
+      lbs_top #(
+          .CFG(CFG)
+      ) node (
+          .clk(clk),
+          .rst_n(node_rst_n[i]),
+          .preset_n(preset_n),
+          .s_axis_tdata(ingress_if.tdata),
+          .s_axis_tkeep(ingress_if.tkeep),
+          .s_axis_tlast(ingress_if.tlast),
+          .s_axis_tuser(ingress_if.tuser),
+          .s_axis_tvalid(ingress_if.tvalid),
+          .s_axis_tready(ingress_if.tready),
+          .m_axis_tdata(egress_if.tdata),
+          .m_axis_tkeep(egress_if.tkeep),
+          .m_axis_tlast(egress_if.tlast),
+          .m_axis_tuser(egress_if.tuser),
+          .m_axis_tvalid(egress_if.tvalid),
+          .m_axis_tready(egress_if.tready),
+          .fab_tx_data(tx_data[i]),
+          .fab_tx_valid(tx_valid[i]),
+          .fab_tx_sos(tx_sos[i]),
+          .fab_rx_data(rx_data[i]),
+          .fab_rx_valid(rx_valid[i]),
+          .fab_rx_sos(rx_sos[i]),
+          .paddr(apb_if.paddr),
+          .psel(apb_if.psel),
+          .penable(apb_if.penable),
+          .pwrite(apb_if.pwrite),
+          .pwdata(apb_if.pwdata),
+          .pstrb(apb_if.pstrb),
+          .pprot(apb_if.pprot),
+          .prdata(apb_if.prdata),
+          .pready(apb_if.pready),
+          .pslverr(apb_if.pslverr),
+          .irq(irq[i])
+      );
+    end else begin : gen_ideal
+      `include "tb_lbs_fabric_ideal.svh"
     end
-
-    lbs_tb_ideal_node #(
-        .CFG (CFG),
-        .NODE(i)
-    ) node (
-        .fabric_cycle(cycle_count),
-        .flush_request(flush_request),
-        .clk(clk),
-        .rst_n(node_rst_n[i]),
-        .preset_n(preset_n),
-        .s_axis_tdata(ingress_if.tdata),
-        .s_axis_tkeep(ingress_if.tkeep),
-        .s_axis_tlast(ingress_if.tlast),
-        .s_axis_tuser(ingress_if.tuser),
-        .s_axis_tvalid(ingress_if.tvalid),
-        .s_axis_tready(ingress_if.tready),
-        .m_axis_tdata(egress_if.tdata),
-        .m_axis_tkeep(egress_if.tkeep),
-        .m_axis_tlast(egress_if.tlast),
-        .m_axis_tuser(egress_if.tuser),
-        .m_axis_tvalid(egress_if.tvalid),
-        .m_axis_tready(egress_if.tready),
-        .fab_tx_data(tx_data[i]),
-        .fab_tx_valid(tx_valid[i]),
-        .fab_tx_sos(tx_sos[i]),
-        .fab_rx_data(rx_data[i]),
-        .fab_rx_valid(rx_valid[i]),
-        .fab_rx_sos(rx_sos[i]),
-        .paddr(apb_if.paddr),
-        .psel(apb_if.psel),
-        .penable(apb_if.penable),
-        .pwrite(apb_if.pwrite),
-        .pwdata(apb_if.pwdata),
-        .pstrb(apb_if.pstrb),
-        .pprot(apb_if.pprot),
-        .prdata(apb_if.prdata),
-        .pready(apb_if.pready),
-        .pslverr(apb_if.pslverr),
-        .irq(irq[i])
-    );
 `else
-    lbs_top #(
-        .CFG(CFG)
-    ) node (
-        .clk(clk),
-        .rst_n(node_rst_n[i]),
-        .preset_n(preset_n),
-        .s_axis_tdata(ingress_if.tdata),
-        .s_axis_tkeep(ingress_if.tkeep),
-        .s_axis_tlast(ingress_if.tlast),
-        .s_axis_tuser(ingress_if.tuser),
-        .s_axis_tvalid(ingress_if.tvalid),
-        .s_axis_tready(ingress_if.tready),
-        .m_axis_tdata(egress_if.tdata),
-        .m_axis_tkeep(egress_if.tkeep),
-        .m_axis_tlast(egress_if.tlast),
-        .m_axis_tuser(egress_if.tuser),
-        .m_axis_tvalid(egress_if.tvalid),
-        .m_axis_tready(egress_if.tready),
-        .fab_tx_data(tx_data[i]),
-        .fab_tx_valid(tx_valid[i]),
-        .fab_tx_sos(tx_sos[i]),
-        .fab_rx_data(rx_data[i]),
-        .fab_rx_valid(rx_valid[i]),
-        .fab_rx_sos(rx_sos[i]),
-        .paddr(apb_if.paddr),
-        .psel(apb_if.psel),
-        .penable(apb_if.penable),
-        .pwrite(apb_if.pwrite),
-        .pwdata(apb_if.pwdata),
-        .pstrb(apb_if.pstrb),
-        .pprot(apb_if.pprot),
-        .prdata(apb_if.prdata),
-        .pready(apb_if.pready),
-        .pslverr(apb_if.pslverr),
-        .irq(irq[i])
-    );
+    if (1) begin : gen_ideal
+      `include "tb_lbs_fabric_ideal.svh"
+    end
 `endif
   end
 
@@ -174,15 +142,31 @@ module `LBS_TB_MODULE;
   bit aligned = 0;
   bit all_classes = 0;
   int unsigned fault_corrupt = 0;
+  int unsigned corrupt_min_ends = 0;
+  bit corrupt_mid_packet = 0;
   int unsigned queue_threshold = 16'hffff;
   bit lossy = 0;
   int unsigned bringup_limit = 20_000;
   bit expect_cut_through = 0;
   longint traffic_stop_slot = 0;
 
-  // Counter totals over all nodes that a fault test expects, -1 for any amount
+  // Counter totals over all nodes that a fault test expects, -1 for any amount, and exact
+  // values of single nodes, keyed node * 1024 + counter
   longint expected_totals[int];
+  longint expected_node_counts[int];
   int unsigned max_length = 1518;
+  int unsigned min_length = 64;
+  int unsigned initial_epoch = 0;
+
+  // Nodes that take part in the account; a node that died is left out
+  bit live[N];
+
+  // Outputs whose gap and purge counters are held to the reference
+  bit reasm_checked[N];
+
+  // Good-cell counters are held to the fabric monitor's count unless a fault misroutes cells
+  bit cell_counts_checked = 1;
+  lbs_tb_reasm_ref reasm_ref;
 
   // Testbench objects
   string test_name;
@@ -207,6 +191,9 @@ module `LBS_TB_MODULE;
       .enq_ready(enq_ready),
       .enq(enq)
   );
+
+  // The probes read the cycle at the clock edge, so it is set half a cycle earlier
+  always @(negedge clk) lbs_tb_append_log::cycle = longint'(cycle_count);
 `endif
 
   // Port trace of one node over a window of cycles, for reading a failure
@@ -229,6 +216,13 @@ module `LBS_TB_MODULE;
                ingress_vif[n].tuser, count, ingress_vif[n].tlast);
     end else if (ingress_vif[n].tvalid) begin
       $display("trace %0d: ingress beat waiting, tready low", cycle);
+    end
+    if (tx_valid[n] !== 1'b1) $display("trace %0d: sends nothing", cycle);
+    if (tx_valid[n] && !tx_data[n][0]) begin
+      lbs_tb_status_t status;
+      status = lbs_tb_status(tx_data[n]);
+      $display("trace %0d: sends a status cell, state %0d, slot %0d", cycle, status.node_state,
+               status.slot);
     end
     if (tx_valid[n] && tx_data[n][0]) begin
       lbs_tb_hdr_t hdr;
@@ -273,6 +267,7 @@ module `LBS_TB_MODULE;
         model.observed_append(entry.node, entry.qid >> 3, entry.qid & 7, entry.cycle);
       end
       for (int i = 0; i < N; i++) fabmon.sample_tx(cycle, i, tx_valid[i], tx_sos[i], tx_data[i]);
+      if (timebase.known) for (int k = 0; k < REAL_NODES; k++) feed_reassembly(cycle, k);
       if (timebase.known) begin
         longint slot;
         slot = timebase.slot_of_cycle(cycle);
@@ -285,13 +280,46 @@ module `LBS_TB_MODULE;
     end
   end
 
+  // What reaches the reassembly of node k: a good second-stage cell that passes the receive
+  // checks, and the reset flag of status cells. A receiver that is out of step is not followed.
+  function automatic void feed_reassembly(longint cycle, int k);
+    lbs_tb_hdr_t hdr;
+    longint receive_slot;
+    int unsigned sender;
+    if (rx_valid[k] !== 1'b1 || fabric.rx_delay[k] != 0) return;
+    hdr = lbs_tb_header(rx_data[k]);
+    if (!hdr.is_data) begin
+      lbs_tb_status_t status;
+      status = lbs_tb_status(rx_data[k]);
+      if ((status.reset_flag || (reasm_ref.reset_flag_seen.exists(
+              int'(k * 32 + hdr.src)
+          ) && reasm_ref.reset_flag_seen[k*32+hdr.src])) && hdr.crc == lbs_tb_crc::of_cell(
+              rx_data[k]
+          )) begin
+        reasm_ref.status(k, hdr.src, status.reset_flag);
+      end
+      return;
+    end
+    if (cycle % 2 == 0 || fabmon.node_state[k] != LBS_TB_IN_SERVICE) return;
+    if (hdr.crc != lbs_tb_crc::of_cell(rx_data[k])) return;
+    receive_slot = timebase.slot_of_cycle(cycle) - timebase.lambda;
+    sender = lbs_tb_mod(longint'(k) - longint'(fabric.slot_of_cycle(cycle - 2 * fabric.lambda)), N);
+    if (lbs_tb_mod(-longint'(hdr.mslot), N) != sender) return;
+    if (lbs_tb_mod(receive_slot - longint'(hdr.mslot), 4096) != timebase.offset_d(k)) return;
+    if (hdr.dst != k) return;
+    reasm_ref.accept(k, hdr);
+  endfunction
+
   // Test files sit in dv/tests/cases of the repository; tests run a few folders below it
   function automatic string case_file(string name);
     string candidates[$];
     string dir;
     if ($value$plusargs("cases=%s", dir)) candidates.push_back({dir, "/"});
-    candidates.push_back("dv/tests/cases/");
-    candidates.push_back("../../../dv/tests/cases/");
+    dir = "";
+    for (int up = 0; up < 6; up++) begin
+      candidates.push_back({dir, "dv/tests/cases/"});
+      dir = {dir, "../"};
+    end
     foreach (candidates[n]) begin
       int fd;
       fd = $fopen({candidates[n], name}, "r");
@@ -304,19 +332,26 @@ module `LBS_TB_MODULE;
     return "";
   endfunction
 
-  task automatic load_schedule(string pattern, int unsigned frame_len);
+  // A schedule file and its Psi, e.g. uniform at T = 16, or "uniform_x2" without node 2
+  function automatic lbs_tb_schedule read_schedule(string pattern, int unsigned frame_len);
     bit [5:0] rows[N*1024];
     bit [11:0] psi_words[N*N];
     string stem;
+    lbs_tb_schedule loaded;
     stem = $sformatf("n%0d_t%0d_%s", N, frame_len, pattern);
     $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * frame_len - 1);
     $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
-    schedule = new(N, frame_len);
+    loaded = new(N, frame_len);
     for (int i = 0; i < N; i++) begin
-      for (int p = 0; p < frame_len; p++) schedule.entry[i][p] = rows[i*frame_len+p];
-      for (int k = 0; k < N; k++) schedule.psi[i][k] = psi_words[i*N+k];
+      for (int p = 0; p < frame_len; p++) loaded.entry[i][p] = rows[i*frame_len+p];
+      for (int k = 0; k < N; k++) loaded.psi[i][k] = psi_words[i*N+k];
     end
-    schedule.check_against_psi();
+    loaded.check_against_psi();
+    return loaded;
+  endfunction
+
+  task automatic load_schedule(string pattern, int unsigned frame_len);
+    schedule = read_schedule(pattern, frame_len);
   endtask
 
   // Watchdog
@@ -384,9 +419,24 @@ module `LBS_TB_MODULE;
 
   task automatic after_bringup();
   endtask
+
+  task automatic run_scenario();
+    traffic_for(traffic_cycles);
+  endtask
 `else
   `include "tb_lbs_fabric_regs.svh"
+  `include "tb_lbs_fabric_faults.svh"
 `endif
+
+  // Traffic for a number of cycles, with the egress stalled now and then when the test asks
+  task automatic traffic_for(int unsigned cycles);
+    for (int unsigned elapsed = 0; elapsed < cycles; elapsed += 1000) begin
+      wait_cycles(cycles - elapsed < 1000 ? cycles - elapsed : 1000);
+      if (stall_every != 0 && elapsed % stall_every == 0) begin
+        foreach (sink[i]) sink[i].stall(stall_length);
+      end
+    end
+  endtask
 
   // Stops the traffic and waits until every accepted packet has left or the limit passes
   task automatic drain(int unsigned limit);
@@ -502,10 +552,13 @@ module `LBS_TB_MODULE;
         backlog_src = 0;
         backlog_dst = 1;
       end
-      "crc_s2": begin
-        // One second-stage data cell of small packets is damaged on its way to output 2
+      "crc_s2", "crc_small", "crc_mid": begin
+        // One second-stage data cell of small packets is damaged on its way to output 2: any
+        // cell, one that holds at least three packet ends, or one inside a long packet
         fault_corrupt = 1;
-        max_length = 200;
+        max_length = test_name == "crc_mid" ? 1518 : test_name == "crc_small" ? 100 : 200;
+        corrupt_min_ends = test_name == "crc_small" ? 3 : 0;
+        corrupt_mid_packet = test_name == "crc_mid";
         lossy = 1;
 `ifndef LBS_TB_IDEAL_NODES
         expected_totals[lbs_reg_pkg::LBS_CNT_CRC_ERR_S2] = 1;
@@ -515,25 +568,43 @@ module `LBS_TB_MODULE;
         expected_totals[lbs_reg_pkg::LBS_CNT_PURGED] = -1;
 `endif
       end
+      "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
+          "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
+          "egress_stall":
+      ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    void'($value$plusargs("epoch=%d", initial_epoch));
+    void'($value$plusargs("min_length=%d", min_length));
+    void'($value$plusargs("max_length=%d", max_length));
     $display("test %s: %0d nodes, %s schedule, T = %0d, seed %0d", test_name, N, pattern,
              frame_len, seed);
 
     // Objects
     load_schedule(pattern, frame_len);
     timebase = new(N);
+    timebase.schedule = schedule;
+    reasm_ref = new(N);
+    foreach (live[i]) begin
+      live[i] = 1;
+      reasm_checked[i] = i < REAL_NODES;
+    end
     model = new(N, CFG.classes, timebase, schedule);
     model.packing = CFG.packing;
     model.pack_latency = pack_latency;
 `ifndef LBS_TB_IDEAL_NODES
     model.observe_appends = 1;
 `endif
+    model.observe_node = new[N];
+    foreach (model.observe_node[i]) model.observe_node[i] = i < REAL_NODES;
     model.strict_classes = strict_classes;
     model.trace_node = trace_node;
     model.quantum = quantum;
     void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
     fabmon = new(N, timebase, schedule, model);
+    // With one lbs_top among stand-ins, the cells through it are reported on their own
+    if (REAL_NODES != 0 && REAL_NODES < N) for (int i = 0; i < REAL_NODES; i++) fabmon.focus[i] = 1;
+    foreach (fabmon.keeps_peers[i]) fabmon.keeps_peers[i] = i < REAL_NODES;
     // The bound holds for arrivals within Psi over every window, and per output pair, so tests
     // with aligned frames or several classes report the delay without holding it to the target
     fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
@@ -556,6 +627,7 @@ module `LBS_TB_MODULE;
       traffic[i].aligned = aligned;
       traffic[i].boost_percent = boost;
       traffic[i].max_length = max_length;
+      traffic[i].min_length = min_length;
       traffic[i].model = model;
       if (all_classes) begin
         traffic[i].class_set.delete();
@@ -595,18 +667,14 @@ module `LBS_TB_MODULE;
       fork
         begin
           wait_cycles(traffic_cycles / 2);
-          fabric.corrupt_next(1, 2, 1, 128 + 8 * 100 + 3, 1);
+          #1 fabric.corrupt_next(1, 2, 1, 128 + 8 * 100 + 3, 1);
+          fabric.corrupt_filter(corrupt_min_ends, corrupt_mid_packet);
         end
       join_none
     end
     $display("traffic starts at cycle %0d", cycle_count);
     foreach (traffic[i]) traffic[i].enabled = 1;
-    for (int unsigned elapsed = 0; elapsed < traffic_cycles; elapsed += 1000) begin
-      wait_cycles(1000);
-      if (stall_every != 0 && elapsed % stall_every == 0) begin
-        foreach (sink[i]) sink[i].stall(stall_length);
-      end
-    end
+    run_scenario();
     $display("traffic stops at cycle %0d", cycle_count);
     traffic_stop_slot = timebase.slot_of_cycle(cycle_count);
     drain(40_000);

@@ -44,16 +44,16 @@ task automatic configure_node(int unsigned node);
             (32'(schedule.entry[node][p][4:0]) << lbs_reg_pkg::LBS_TABLE_OUT_LSB);
     apb[node].write(lbs_reg_pkg::LBS_TABLE0_BASE + 16'(4 * p), entry);
   end
-  apb[node].write(
-      lbs_reg_pkg::LBS_REG_TABLE0_CFG,
-      (1 << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) | (0 << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
+  apb[node].write(lbs_reg_pkg::LBS_REG_TABLE0_CFG,
+                  (1 << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) |
+                  (initial_epoch << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
 
   apb[node].write(lbs_reg_pkg::LBS_REG_IRQ_ENABLE, '1);
   apb[node].write(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
 
-  // Node 0 starts the fabric's time
+  // Node 0 starts the fabric's time, unless stand-ins already keep it
   ctrl = 1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB;
-  if (node == 0) ctrl |= 1 << lbs_reg_pkg::LBS_CTRL_MASTER_LSB;
+  if (node == 0 && REAL_NODES == N) ctrl |= 1 << lbs_reg_pkg::LBS_CTRL_MASTER_LSB;
   apb[node].write(lbs_reg_pkg::LBS_REG_CTRL, ctrl);
 endtask
 
@@ -61,7 +61,7 @@ endtask
 task automatic configure_nodes();
   fork
     begin
-      for (int i = 0; i < N; i++) begin
+      for (int i = 0; i < REAL_NODES; i++) begin
         automatic int unsigned node = i;
         fork
           configure_node(node);
@@ -75,13 +75,24 @@ endtask
 // Flush timeout on, so the last open cells leave; a flush comes within the timeout plus
 // 2 N C + 8 cycles
 task automatic close_partial_cells();
+  write_all(lbs_reg_pkg::LBS_REG_FLUSH_TIMEOUT, 16);
+  @(posedge clk);
+  flush_request <= 1'b1;
+  @(posedge clk);
+  flush_request <= 1'b0;
+endtask
+
+// The same register write to every lbs_top that takes part, all at once
+task automatic write_all(logic [15:0] addr, logic [31:0] data, bit expect_error = 0);
   fork
     begin
-      for (int i = 0; i < N; i++) begin
+      for (int i = 0; i < REAL_NODES; i++) begin
         automatic int unsigned node = i;
-        fork
-          apb[node].write(lbs_reg_pkg::LBS_REG_FLUSH_TIMEOUT, 16);
-        join_none
+        if (live[node]) begin
+          fork
+            apb[node].write(addr, data, expect_error);
+          join_none
+        end
       end
       wait fork;
     end
@@ -138,15 +149,23 @@ task automatic conservation();
   longint unsigned total_accepted;
   longint unsigned total_out;
   longint unsigned totals[int];
+  bit whole_fabric;
   foreach (clean_counters[n]) totals[clean_counters[n]] = 0;
   total_accepted = 0;
   total_out = 0;
-  for (int i = 0; i < N; i++) begin
+  whole_fabric = REAL_NODES == N;
+  for (int i = 0; i < REAL_NODES; i++) begin
     logic [31:0] count[lbs_reg_pkg::LBS_NUM_COUNTERS];
     logic [31:0] voq_free;
     logic [31:0] egress_free;
     longint unsigned admitted;
+    longint unsigned out;
+    longint unsigned losses;
     string where;
+    if (!live[i]) begin
+      whole_fabric = 0;
+      continue;
+    end
     where = $sformatf("node %0d", i);
     for (int n = 0; n < lbs_reg_pkg::LBS_NUM_COUNTERS; n++) apb[i].read(cnt_addr(n), count[n]);
     apb[i].read(lbs_reg_pkg::LBS_REG_VOQ_FREE, voq_free);
@@ -171,24 +190,61 @@ task automatic conservation();
                        count[lbs_reg_pkg::LBS_CNT_PKT_SENT]
                        ));
     end
+    losses = count[lbs_reg_pkg::LBS_CNT_ABORTED] + count[lbs_reg_pkg::LBS_CNT_LOST_PKTS] +
+             count[lbs_reg_pkg::LBS_CNT_PURGED] + count[lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP];
+    out = count[lbs_reg_pkg::LBS_CNT_PKT_SENT] + losses;
     total_accepted += count[lbs_reg_pkg::LBS_CNT_PKT_ACCEPTED];
-    total_out += count[lbs_reg_pkg::LBS_CNT_PKT_SENT] + count[lbs_reg_pkg::LBS_CNT_ABORTED] +
-                 count[lbs_reg_pkg::LBS_CNT_LOST_PKTS] + count[lbs_reg_pkg::LBS_CNT_PURGED] +
-                 count[lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP];
+    total_out += out;
+
+    // Each output on its own: every packet sent toward it left, or was lost and counted there
+    if (out != scoreboard.get(scoreboard.accepted_to, i)) begin
+      lbs_tb_log::fail("conservation", $sformatf(
+                       "%s: %0d packets were sent toward it, %0d left or were counted lost there",
+                       where,
+                       scoreboard.get(
+                           scoreboard.accepted_to, i
+                       ),
+                       out
+                       ));
+    end
+    if (scoreboard.allow_loss && losses != scoreboard.get(scoreboard.lost_to, i)) begin
+      lbs_tb_log::fail("loss_account", $sformatf(
+                       "%s: %0d packets toward it are missing, its counters account for %0d",
+                       where,
+                       scoreboard.get(
+                           scoreboard.lost_to, i
+                       ),
+                       losses
+                       ));
+    end
+
+    // Gaps, purges and finished packets against the reference reassembly
+    if (reasm_checked[i]) begin
+      check_count(where, "GAP", count[lbs_reg_pkg::LBS_CNT_GAP], reasm_ref.gaps[i]);
+      check_count(where, "LOST_CELLS", count[lbs_reg_pkg::LBS_CNT_LOST_CELLS],
+                  reasm_ref.lost_cells[i]);
+      check_count(where, "LOST_PKTS", count[lbs_reg_pkg::LBS_CNT_LOST_PKTS],
+                  reasm_ref.lost_packets[i]);
+      check_count(where, "PURGED", count[lbs_reg_pkg::LBS_CNT_PURGED], reasm_ref.purged[i]);
+      check_count(where, "ABORTED", count[lbs_reg_pkg::LBS_CNT_ABORTED], reasm_ref.aborted[i]);
+      check_count(where, "PKT_DONE (reference)", count[lbs_reg_pkg::LBS_CNT_PKT_DONE],
+                  reasm_ref.done[i]);
+    end
 
     // Cells, against what the fabric monitor saw
     check_count(where, "DATA_SENT", count[lbs_reg_pkg::LBS_CNT_DATA_SENT], fabmon.launched_by[i]);
     check_count(where, "MID_SENT", count[lbs_reg_pkg::LBS_CNT_MID_SENT], fabmon.forwarded_by[i]);
-    // A word the fabric damaged fails the CRC at its receiver and is not counted there
-    begin
+    // A word the fabric damaged fails the CRC at its receiver, and one on a cut link never
+    // arrives, so neither is counted there
+    if (cell_counts_checked && reasm_checked[i]) begin
       longint damaged_s1;
       longint damaged_s2;
       damaged_s1 = fabric.corrupt_done && fabric.corrupt_dst == i && fabric.corrupt_cycle % 2 == 0;
       damaged_s2 = fabric.corrupt_done && fabric.corrupt_dst == i && fabric.corrupt_cycle % 2 == 1;
       check_count(where, "DATA_S1", count[lbs_reg_pkg::LBS_CNT_DATA_S1],
-                  fabmon.held_at[i] - damaged_s1);
+                  fabmon.held_at[i] - damaged_s1 - fabric.cut_data_words[i][0]);
       check_count(where, "DATA_S2", count[lbs_reg_pkg::LBS_CNT_DATA_S2],
-                  fabmon.delivered_to[i] - damaged_s2);
+                  fabmon.delivered_to[i] - damaged_s2 - fabric.cut_data_words[i][1]);
     end
     check_count(where, "CELL_CLOSED", count[lbs_reg_pkg::LBS_CNT_CELL_CLOSED], model.cells_of[i]);
     check_count(where, "CELL_FLUSHED", count[lbs_reg_pkg::LBS_CNT_CELL_FLUSHED],
@@ -210,6 +266,12 @@ task automatic conservation();
                          "%s: counter %0d reads %0d", where, index, count[index]));
       end
     end
+    foreach (expected_node_counts[key]) begin
+      if (key / 1024 == i) begin
+        check_count(where, $sformatf("counter %0d", key % 1024), count[key%1024],
+                    expected_node_counts[key]);
+      end
+    end
   end
   foreach (expected_totals[index]) begin
     if (expected_totals[index] >= 0 && totals[index] != expected_totals[index]) begin
@@ -220,8 +282,11 @@ task automatic conservation();
                        expected_totals[index]
                        ));
     end
+    if (expected_totals[index] < 0) begin
+      $display("counter %0d totals %0d over all nodes", index, totals[index]);
+    end
   end
-  if (scoreboard.allow_loss) begin
+  if (scoreboard.allow_loss && whole_fabric) begin
     longint unsigned counted;
     counted = totals[lbs_reg_pkg::LBS_CNT_LOST_PKTS] + totals[lbs_reg_pkg::LBS_CNT_PURGED] +
               totals[lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP] + totals[lbs_reg_pkg::LBS_CNT_ABORTED];
@@ -233,15 +298,17 @@ task automatic conservation();
                        ));
     end
   end
-  if (total_accepted != total_out) begin
+  if (whole_fabric && total_accepted != total_out) begin
     lbs_tb_log::fail("conservation", $sformatf(
                      "%0d packets accepted, %0d sent, aborted, lost, purged or dropped at egress",
                      total_accepted,
                      total_out
                      ));
   end
-  $display("conservation: %0d packets accepted over all nodes, %0d accounted for at the outputs",
-           total_accepted, total_out);
+  if (whole_fabric) begin
+    $display("conservation: %0d packets accepted over all nodes, %0d accounted for at the outputs",
+             total_accepted, total_out);
+  end
 endtask
 
 function automatic void check_count(string where, string name, longint unsigned seen,
@@ -254,7 +321,7 @@ endfunction
 
 // Node status registers, for a test that stalls in bring-up
 task automatic report_node_status();
-  for (int i = 0; i < N; i++) begin
+  for (int i = 0; i < REAL_NODES; i++) begin
     logic [31:0] status;
     logic [31:0] up;
     logic [31:0] joining;
@@ -271,7 +338,7 @@ endtask
 // After bring-up: what the nodes counted while the fabric came up, then a clean start for the
 // account of the traffic
 task automatic after_bringup();
-  for (int i = 0; i < N; i++) begin
+  for (int i = 0; i < REAL_NODES; i++) begin
     logic [31:0] in_service;
     logic [31:0] peer_up;
     string noted;

@@ -1,0 +1,49 @@
+// Behavioral stand-in node i, inside the node generate loop
+initial begin
+  wait (objects_ready);
+  node.core.frame_len = schedule.frame_len;
+  node.core.strict = strict_classes;
+  node.core.quantum = quantum;
+  node.core.table_row = new[schedule.frame_len];
+  for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
+end
+
+lbs_tb_ideal_node #(
+    .CFG (CFG),
+    .NODE(i)
+) node (
+    .fabric_cycle(cycle_count),
+    .flush_request(flush_request),
+    .clk(clk),
+    .rst_n(node_rst_n[i]),
+    .preset_n(preset_n),
+    .s_axis_tdata(ingress_if.tdata),
+    .s_axis_tkeep(ingress_if.tkeep),
+    .s_axis_tlast(ingress_if.tlast),
+    .s_axis_tuser(ingress_if.tuser),
+    .s_axis_tvalid(ingress_if.tvalid),
+    .s_axis_tready(ingress_if.tready),
+    .m_axis_tdata(egress_if.tdata),
+    .m_axis_tkeep(egress_if.tkeep),
+    .m_axis_tlast(egress_if.tlast),
+    .m_axis_tuser(egress_if.tuser),
+    .m_axis_tvalid(egress_if.tvalid),
+    .m_axis_tready(egress_if.tready),
+    .fab_tx_data(tx_data[i]),
+    .fab_tx_valid(tx_valid[i]),
+    .fab_tx_sos(tx_sos[i]),
+    .fab_rx_data(rx_data[i]),
+    .fab_rx_valid(rx_valid[i]),
+    .fab_rx_sos(rx_sos[i]),
+    .paddr(apb_if.paddr),
+    .psel(apb_if.psel),
+    .penable(apb_if.penable),
+    .pwrite(apb_if.pwrite),
+    .pwdata(apb_if.pwdata),
+    .pstrb(apb_if.pstrb),
+    .pprot(apb_if.pprot),
+    .prdata(apb_if.prdata),
+    .pready(apb_if.pready),
+    .pslverr(apb_if.pslverr),
+    .irq(irq[i])
+);
