@@ -3,8 +3,7 @@ Design review
 
 The architecture was reviewed before design work began. Reviewers who had no part in the plan worked
 concrete cases through it and recomputed its budgets, and every fault they could show is listed
-below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 from a second one. A
-test marked "planned" is named as it will appear in the test lists but does not exist yet.
+below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 from a second one. Tests named here are in the test lists under ``dv/``; a test marked "planned" does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +21,7 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - high
      - A cell is written to a bank that is not being read in that cycle and has room (the emptier one
        when both qualify), through a two-entry write buffer. Ingress is held while the buffer is full.
-     - voq_bank_fill (planned)
+     - voq_bank_fill
    * - R2
      - With a cap per aligned frame the delay target fails. At T = 64 with ψ = 2 at positions 10 and
        40, two cells arriving late in one frame take both positions of the next, and a cell arriving
@@ -30,22 +29,24 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - high
      - Arrivals keep to ψ_ik in every window of T slots, which is the paper's assumption. The aligned
        process is still run and its worst delay reported, but it is not held to the target.
-     - top_delay_uniform_t64, top_delay_uniform_t320, top_delay_diag_t64, top_delay_diag_t320
-       (planned)
+     - top_n4_uniform_t8, top_n4_uniform_t16, top_n4_diagonal_t8, top_n4_diagonal_t16 (held to the
+       target), top_n4_aligned (reported only); top_delay_uniform_t64, top_delay_uniform_t320,
+       top_delay_diag_t64, top_delay_diag_t320 at N = 32
    * - R3
      - The pipeline budget counted the fabric latency once, although slot numbering hides it on both
        hops, and left out the eligibility wait and the output checks.
      - high
      - The allowance is E + L + 2λ + M + R − 1 slots in absolute time, each term a fixed number in
        the specification, with the input stage on the transmit slot count.
-     - the delay tests above, top_exact_offset (planned)
+     - the delay tests above, which check every cell at exactly t + D(k)
    * - R4
      - With L = 8, λ = 1 and M = 2, input 24 launches its cell of match slot 0 in slot 8 and output 9
        receives it in slot 73, which is 65 slots and more than 2N.
      - medium
      - M = 1. A cell whose drain slot is the first one it can make is cut through in three cycles
        instead of being stored.
-     - transit assertion on every delivered cell in the top testbench, top_cut_through (planned)
+     - transit check on every delivered cell in the top testbench; mid_timing (every drain distance,
+       cut-through included); top_n4_uniform_t16 requires a cut-through
    * - R5
      - A packet starts on a queue just as its open cell times out. The scanner flushes the bytes from
        the RAM while the same bytes sit in the working register, so they are sent twice. Separately,
@@ -54,7 +55,7 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - high
      - Valid, fill and age of each queue are kept in flops. The scanner skips the queue in the working
        register and the one being read, and a flush takes a reserved cycle with ingress ready low.
-     - pack_flush_race, pack_flush_starve (planned)
+     - pack_flush_race, pack_flush_starve
    * - R6
      - A node that loses lock stops transmitting, so every peer fences it within 2N + 2 slots. It then
        hears nothing and can never relearn the slot number without software.
@@ -62,35 +63,35 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - Node states unlocked, syncing and in service. A syncing node sends flagged status cells at
        once and peers hold it as joining, which is never fenced before its first good cell. Relock
        has a bound well inside 2N slots.
-     - top_lock_loss_short, top_lock_loss_long (planned)
+     - fabric_marker, top_lock_loss_short, top_lock_loss_long
    * - R7
      - After a datapath reset a node cannot recover the frame phase from a 16-bit stamp. At slot
        70,000 with T = 320 the stamp points to frame position 304 instead of 240.
      - high
      - Status cells carry the full slot and frame numbers, the frame position and length, the epoch
        and the pending switch, and one good status cell sets the whole timing.
-     - top_reset_rejoin_wrap (planned)
+     - fabric_learn_t320, top_reset_rejoin_wrap
    * - R8
      - The timing master comes out of reset, hears no peer because all have fenced it, starts again
        at slot 0 and knocks every other node out of alignment.
      - high
      - The master bit acts only at a cold start commanded by software and clears when the node first
        enters service. A node declares its own loss only when most peers disagree with it.
-     - top_reset_master (planned)
+     - fabric_reset_master, top_reset_master
    * - R9
      - The link from node 3 to node 1 fails in one direction. Nodes 1 and 3 fence each other, but
        nodes 0 and 2 keep sending cells for node 3 through intermediate 1, which drops all of them.
      - medium
      - Every header carries one rotating entry of the sender's fence vector. An input masks schedule
        entry (t, k) while intermediate j(t) reports k as fenced, and drops before that are counted.
-     - top_link_cut_oneway (planned)
+     - fabric_fence, fabric_oneway, top_link_cut_oneway
    * - R10
      - A cell holding the end of packet A and all of packets B, C and D fails its CRC. The gap purges
        A, but B, C and D are counted nowhere.
      - medium
      - The header carries the flow's count of packet ends modulo 64, so the output counts exactly how
        many packets a gap took.
-     - top_crc_small_pkts (planned)
+     - output_r10, output_gap_small, top_crc_small_pkts
    * - R11
      - A node whose next table is not ready at a switch keeps the old epoch. It drops everyone's
        cells passing through it as epoch mismatches, and with a new frame length its later switches
@@ -99,7 +100,7 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - The switch registers hold the new epoch and frame length, and every node moves its epoch and
        frame count at the switch frame. Only the input stage of a node without a table stops
        matching.
-     - top_switch_missing_table (planned)
+     - sched_switch, fabric_switch, top_switch_missing_table
    * - R12
      - The egress buffer was too small and had too few ports. A cell of packets of 64 bytes or more
        can need five chunk writes (six with smaller packets), and a 4,096-cycle stall at full load
@@ -107,7 +108,7 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - high
      - 6,144 chunks and six chunk writes per slot. Host egress carries one packet per beat, so
        sustained small packets overflow it by design and are dropped whole.
-     - top_egress_stall, top_egress_small_overload (planned)
+     - output_stall, output_overload, top_egress_stall
    * - C1
      - Node 3 loses alignment in frame 999 and relearns its timing in frame 1000, after the switch
        slot. It takes the new epoch number but keeps matching from the old table, and its cells meet
@@ -116,7 +117,8 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - Each table stores its epoch number. At every frame start the input stage uses the ready table
        whose epoch is the one in force. If there is none it matches nothing and raises the
        missing-table cause.
-     - top_switch_during_relock (planned), fabric protocol model
+     - sched_switch (relearn after the switch frame), fabric protocol model;
+       top_switch_during_relock (planned)
    * - C2
      - Asserting one reset alone clears flops between clock edges, and the other domain, still
        running, samples configuration, table addresses or counter events while they change.
@@ -124,7 +126,8 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - A lone reset is synchronized as a request. The domain's outputs and RAM enables are first held
        by clocked isolation, the internal reset asserts a few cycles later, and isolation lasts until
        after the release.
-     - top_reset_dp_alone, top_reset_regs_alone (planned), assertions in the reset sequencer
+     - top_rst_dp_alone, top_rst_reg_alone, top_rst_iso_dp_short, top_rst_iso_reg_short,
+       assertions in the reset sequencer
    * - C3
      - Node 3's slot counter slips by one. Each peer sees mismatches from a single peer, and a rule
        that fences a peer after repeated mismatches has every peer fence node 3 before node 3 has
@@ -133,7 +136,7 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - A node declares its own loss after mismatching cells from a majority of the slots of one
        round. Stamp mismatches never fence a peer, only the 2N timeout does, and relock completes
        within N slots of the slip.
-     - top_slot_slip (planned)
+     - fabric_slip, fabric_slip_n32, top_slot_slip
    * - C4
      - Node A is reset and numbers a flow from zero again while node B expects 100. B counts a false
        gap of 3,996 cells. Had A sent exactly 4,096 cells, B would see no gap and could join A's new
@@ -142,14 +145,14 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - Status cells of a node syncing after a datapath reset carry a reset flag, and a receiver purges
        every context of that source. After that purge or its own reset a context takes the sequence
        number and end count of its next cell as the new baseline.
-     - top_reset_source_seq, top_reset_dest_seq (planned)
+     - fabric_reset, output_purge, output_reset, top_reset_dp_alone
    * - C5
      - Peer B relocks, sends one syncing status cell and then loses power. As a joining peer it is
        never timed out, so it is never declared down and cells toward it stay held for good.
      - high
      - A joining peer is spared the timeout only until its first good cell after the local reset or
        the fence clear. From then on the 2N timeout applies.
-     - top_peer_dies_joining (planned), fabric protocol model
+     - fabric_dies_joining, fabric protocol model
    * - C6
      - Node B returns to service 16 slots before frame F. About half of its peers bring it up at F and
        the rest at F + 1, so for a frame inputs send cells toward B through intermediates that still
@@ -157,4 +160,5 @@ test marked "planned" is named as it will appear in the test lists but does not 
      - medium
      - B announces one rejoin frame in its status cells, far enough ahead for every peer to hear it,
        and every node brings B up at that frame.
-     - top_rejoin_frame (planned), fabric protocol model
+     - fabric_reset (every node brings the node up at its announced frame), fabric protocol
+       model

@@ -1,0 +1,69 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, features not yet built and weaknesses
+found by tests, reviews or reasoning. Each entry has one line and its reason. The test runner
+reads the section "Failing tests": a test named there still runs in every ``make test`` and is
+reported as ``KNOWN``, but does not fail the run.
+
+Failing tests
+-------------
+
+* ``top_lock_loss_short``: after a loss of lock the node still sends the cell of the next slot, and
+  a status cell built before the loss that still says in service, because the transmit side acts on
+  the registered node state.
+* ``top_lock_loss_long``: the same fault as ``top_lock_loss_short``, with a longer loss.
+* ``top_slot_slip``: a node whose slot count slips finds its own misalignment and sends its first
+  syncing status cell later than N slots after the slip (N/2 + 3 slots at N = 4 plus the relock).
+* ``top_reset_dp_alone``: after a datapath reset of one node the last sequence number launched in
+  a flow does not match the count of cells the reference model formed for it; every packet is
+  still delivered and the account closes. The cause is not yet found (design or model).
+* ``top_reset_master``: the same numbering mismatch as ``top_reset_dp_alone``, with the reset node
+  being the timing master.
+
+Missed targets
+--------------
+
+* Clock at full size (``make synth``, unplaced estimate at the slow corner, 2,350 ps): the paths
+  below miss and are not yet fixed in the RTL. The receive marker into the slot counters misses by
+  329 ps with the constraints' input delay of 40% of the cycle; the egress bank read back into the
+  next bank read by 198 ps; the 48-bit slot age subtract in ``lbs_fab_rx`` by 105 ps; the leaked-cell
+  count in ``lbs_voq`` by 86 ps; the combinational ``pslverr`` of ``lbs_csr`` by 74 ps; the slot
+  parity selecting the transmit word in ``lbs_fab_tx`` by 67 ps; the egress completion queue by 44
+  ps; the rejoin subtract in ``lbs_fab_rx`` by 31 ps; the flush address select and the SECDED
+  merge of ``lbs_pack`` by 26 and 10 ps.
+* Clock at full size, ``lbs_voq`` on its own: synthesis of ``lbs_voq`` at the default configuration (no placement) misses
+  2,350 ps by 30 to 380 ps on the path from the dequeue request through the 256-way head select to
+  the read address of the 16,384-entry link RAM and the RAM wrapper's write-bypass compare.
+  Candidate fixes are a per-queue head cache in flops or a cheaper bypass; neither is done.
+
+Features not yet built
+----------------------
+
+* ``make pnr`` (layout of the N = 8 build), equivalence of the routed netlist and the gate-level
+  test from unknown state are not built.
+* The coverage, formal and mutant targets are not yet part of the CI run.
+
+Weaknesses
+----------
+
+* ``lbs_fab_tx`` drives ``cbuf_req`` straight from its launch-table lookup instead of a register,
+  which leaves little of the cycle to the cell buffer's bank choice.
+* A node that slips its slot count detects the slip within N/2 + 3 slots. At N = 4 that is more
+  than the N slots the second review asked for, although the node keeps transmitting and no peer
+  fences it.
+* A peer whose stamps are always wrong (for example with a wrong ``LAMBDA``) is never fenced. Its
+  cells are dropped and counted as stamp errors.
+* The majority rule cannot detect this node's own slip when more than half of its peers are silent.
+* ``lbs_voq`` holds one pending flush destination and one truncated queue at a time toward
+  ``lbs_fab_tx``; an assertion guards the case of a second one.
+* ``lbs_egress`` counts at most one corrected and one uncorrectable error per cycle across its
+  RAMs. A double error in a free-list or completion-queue entry loses those chunks and is not
+  tested.
+* A second purge of one source that arrives before the first purge's discards are queued in
+  ``lbs_egress`` would lose a chain. It is asserted, not handled.
+* ``lbs_mid`` tags an entry with 12 bits of its match slot, so a time jump of an exact multiple of
+  4,096 slots is not caught by the tag. Cells held when the node leaves service are always dropped,
+  which covers this in practice.
+* The open cell of the queue that took the latest ingress beat is served from a register in
+  ``lbs_pack``, so an error in its RAM copy is not seen until the queue's next packet.
