@@ -15,11 +15,6 @@ Failing tests
 * ``top_lock_loss_long``: the same fault as ``top_lock_loss_short``, with a longer loss.
 * ``top_slot_slip``: a node whose slot count slips finds its own misalignment and sends its first
   syncing status cell later than N slots after the slip (N/2 + 3 slots at N = 4 plus the relock).
-* ``top_reset_dp_alone``: after a datapath reset of one node the last sequence number launched in
-  a flow does not match the count of cells the reference model formed for it; every packet is
-  still delivered and the account closes. The cause is not yet found (design or model).
-* ``top_reset_master``: the same numbering mismatch as ``top_reset_dp_alone``, with the reset node
-  being the timing master.
 
 Missed targets
 --------------

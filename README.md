@@ -65,6 +65,17 @@ acceptance at the output; the target is T + 2N − 1 slots plus 32 cycles.
 | `top_n4_diagonal_t16` | diagonal, T = 16, load 0.9 | 66 cycles | 78 cycles |
 | `top_n4_min` | uniform, T = 16, minimal build | 67 cycles | 78 cycles |
 
+The full-size node (`LBS_CFG_DEFAULT`, N = 32) runs against 31 behavioral peers written from the
+specification's timing rules. Figures are for the cells that pass through the full-size node as
+input, intermediate or output.
+
+| Test | Traffic | Worst delay | Target |
+|---|---|---|---|
+| `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 275 cycles | 286 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 767 cycles | 798 cycles |
+| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 242 cycles | 286 cycles |
+| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 634 cycles | 798 cycles |
+
 In every one of these tests each second-stage cell arrived at exactly its shadow crossbar's
 departure slot plus the output's fixed offset, within 2N slots of its launch, every packet was
 delivered byte-exact and in order, and the conservation account closed. `top_n4_backlog` checks
@@ -73,11 +84,11 @@ that a continuously backlogged pair is served exactly ψ_ik cells in every frame
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Payload bytes carrying packet data, 64 to 1,518-byte packets | 99.88% | at least 95% | `make test T=pack_efficiency` |
-| Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=output_stall` |
+| Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
 | Dead peer declared after its last good cell | 2N + 1 slots | within 2N + 2 | `make test T=fabric_dead` |
 
-Not yet measured on the design: the delay at N = 32 with T = 64 and T = 320, timing closure at
-full size, and layout. See `doc/known_issues.rst`.
+Not yet met or measured: timing closure at full size (`make synth` reports the paths that miss)
+and layout. See `doc/known_issues.rst`.
 
 ## Build and test
 
