@@ -6,7 +6,7 @@ include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab sim synth help regs regs-check
+.PHONY: all lint test elab sim synth help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
 
 all: lint test elab
@@ -49,3 +49,9 @@ elab:
 
 synth:
 	@$(MAKE) --no-print-directory synth-top
+
+# Units whose every mutant is caught run their share of the mutants in CI
+MUTANTS_CI_UNITS := reasm csr
+
+mutants-ci:
+	@$(MAKE) --no-print-directory mutants UNITS="$(MUTANTS_CI_UNITS)"

@@ -37,7 +37,13 @@ Features not yet built
 
 * ``make pnr`` (layout of the N = 8 build), equivalence of the routed netlist and the gate-level
   test from unknown state are not built.
-* The coverage, formal and mutant targets are not yet part of the CI run.
+* Line and branch coverage (``make coverage``) and the formal proofs (``make formal``) are not yet
+  built.
+* Mutants (``make mutants``): in the first run 14 of the 30 were caught and 16 survived their
+  named test (m02, m03, m09, m13, m14, m15, m17, m18, m19, m20, m22, m25, m26, m27, m29, m30). Each
+  survivor still needs a stronger test or a proof of equivalence; m02 (``classes > 2`` for
+  ``classes > 1``) is equivalent for every build, whose classes are 1 or 8. Only the shares of
+  ``lbs_reasm`` and ``lbs_csr``, all caught, run in CI.
 
 Weaknesses
 ----------

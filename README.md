@@ -95,10 +95,11 @@ and layout. See `doc/known_issues.rst`.
 The tools are those listed in `tools/README.rst`, on PATH. The test command, which CI runs, is:
 
 ```
-make lint test elab
+make lint mutants-ci test elab
 ```
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make model` runs the protocol models, `make schedules` regenerates the frame schedules,
 `make regs` regenerates the register package, header and table, and `make mutants` runs the
-deliberate test bugs of `dv/mutants/mutants.tsv` against their tests.
+deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (`mutants-ci` runs the share
+of the units listed in the Makefile, whose every mutant is caught).
