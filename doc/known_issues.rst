@@ -13,6 +13,8 @@ Failing tests
   a status cell built before the loss that still says in service, because the transmit side acts on
   the registered node state.
 * ``top_lock_loss_long``: the same fault as ``top_lock_loss_short``, with a longer loss.
+* ``top_rejoin_frame``: the same fault as ``top_lock_loss_short``, at N = 8; the rejoin-frame
+  checks themselves pass.
 * ``top_slot_slip``: a node whose slot count slips finds its own misalignment and sends its first
   syncing status cell later than N slots after the slip (N/2 + 3 slots at N = 4 plus the relock).
 

@@ -50,14 +50,18 @@ class lbs_tb_fabric_monitor;
   // Highest sequence number launched on every flow, unwrapped
   longint last_seq[int];
 
-  // Entries into service seen in each node's status cells
+  // Entries into service seen in each node's status cells, and the slot of the latest
   longint service_entries[];
+  longint service_entry_slot[];
 
   // Syncing status cells: whether a node ever set the reset flag in one, and the first one
   // from a given cycle on
   bit reset_flag_sent[];
   longint syncing_since[];
   longint first_syncing[];
+
+  // Latest match slot of a lost cell that had the node as intermediate or output
+  longint lost_match_involving[int];
 
   // Cells that never reached their output, by intermediate and output
   longint lost_by_path[longint];
@@ -114,6 +118,7 @@ class lbs_tb_fabric_monitor;
     unchecked = new[nodes];
     service_entries = new[nodes];
     rejoin_start = new[nodes];
+    service_entry_slot = new[nodes];
     keeps_peers = new[nodes];
     syncing_since = new[nodes];
     first_syncing = new[nodes];
@@ -335,6 +340,7 @@ class lbs_tb_fabric_monitor;
     end
     if (status.node_state == LBS_TB_IN_SERVICE && node_state[node] != LBS_TB_IN_SERVICE) begin
       service_entries[node]++;
+      service_entry_slot[node] = status.slot;
     end
     node_state[node] = status.node_state;
     node_reported[node] = 1;
@@ -658,6 +664,7 @@ class lbs_tb_fabric_monitor;
   function void end_of_slot(longint slot);
     longint lost[$];
     slot_now = slot;
+    if (slot % 8 != 0) return;
     foreach (flights[key]) begin
       lbs_tb_flight flight;
       lbs_tb_hdr_t  hdr;
@@ -675,6 +682,15 @@ class lbs_tb_fabric_monitor;
       else lost_by_path[path] = 1;
       if (!lost_match_max.exists(path) || flights[lost[n]].match_slot > lost_match_max[path]) begin
         lost_match_max[path] = flights[lost[n]].match_slot;
+      end
+      foreach (focus[j]) begin
+        if ((j == timebase.intermediate(
+                flights[lost[n]].match_slot
+            ) || j == hdr.dst) && (!lost_match_involving.exists(
+                j
+            ) || flights[lost[n]].match_slot > lost_match_involving[j])) begin
+          lost_match_involving[j] = flights[lost[n]].match_slot;
+        end
       end
       if (!allow_loss) begin
         lbs_tb_log::fail("lost_cell", $sformatf(

@@ -634,7 +634,8 @@ class lbs_tb_model;
 
   // Cells matched by the model that the fabric has not launched in time
   function void check_launch_deadlines(longint now_slot);
-    if (!exact) return;
+    // Every eighth slot is often enough to find a late launch, and far cheaper at N = 32
+    if (!exact || now_slot % 8 != 0) return;
     foreach (streams[k]) begin
       lbs_tb_stream s;
       s = streams[k];

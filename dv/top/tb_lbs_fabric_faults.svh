@@ -764,6 +764,7 @@ task automatic lock_loss(bit long_loss);
   longint took;
   longint entries;
   int unsigned bad_slots;
+  int unsigned loss_pos;
   others_than(victim, peers);
   bad_slots = long_loss ? 8 * N : 2;
   void'($value$plusargs("bad_slots=%d", bad_slots));
@@ -773,8 +774,13 @@ task automatic lock_loss(bit long_loss);
     foreach (traffic[i]) traffic[i].dst_enabled[victim] = 0;
   end
 
-  // No marker for a few slots, from an even cycle on
+  // No marker for a few slots, from an even cycle on, at a chosen frame position if asked
   entries = fabmon.service_entries[victim];
+  if ($value$plusargs("loss_pos=%d", loss_pos)) begin
+    while (timebase.pos_of(timebase.slot_of_cycle(longint'(cycle_count))) !=
+           loss_pos) begin @(posedge clk);
+        end
+  end
   while (cycle_count % 2 != 1) @(posedge clk);
   between_edges();
   start = longint'(cycle_count) + 1;
@@ -828,6 +834,9 @@ task automatic lock_loss(bit long_loss);
   wait_rejoin(victim, entries, 20_000, took);
   $display("node %0d back in service and past its rejoin frame %0d cycles after the marker fault",
            victim, longint'(cycle_count) - start);
+  $display("node %0d entered service %0d slots before its rejoin frame, which starts in slot %0d",
+           victim, fabmon.rejoin_start[victim] - fabmon.service_entry_slot[victim],
+           fabmon.rejoin_start[victim]);
   expected_node_counts[victim*1024+lbs_reg_pkg::LBS_CNT_LOCK_LOST] = 1;
   expected_node_counts[victim*1024+lbs_reg_pkg::LBS_CNT_MISALIGN]  = 0;
   if (!long_loss) expected_node_counts[victim*1024+lbs_reg_pkg::LBS_CNT_DRIFT] = bad_slots;
@@ -837,6 +846,19 @@ task automatic lock_loss(bit long_loss);
   foreach (traffic[i]) traffic[i].dst_enabled[victim] = 1;
   traffic_for(recovery_cycles);
   quiesce(40_000);
+
+  // Every node brought it up at its rejoin frame, so no cell through or toward it was lost after
+  // that frame began (design review C6)
+  if (fabmon.lost_match_involving.exists(
+          victim
+      ) && fabmon.lost_match_involving[victim] >= fabmon.rejoin_start[victim]) begin
+    lbs_tb_log::fail("late_up", $sformatf(
+                     "a cell through or toward node %0d of match slot %0d was lost, after its rejoin frame began in slot %0d",
+                     victim,
+                     fabmon.lost_match_involving[victim],
+                     fabmon.rejoin_start[victim]
+                     ));
+  end
   foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
   fabmon.quiet_from.delete();
   resume_exact();
