@@ -21,14 +21,11 @@ Failing tests
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, unplaced estimate at the slow corner, 2,350 ps): the paths
-  below miss and are not yet fixed in the RTL. The receive marker into the slot counters misses by
-  329 ps with the constraints' input delay of 40% of the cycle; the egress bank read back into the
-  next bank read by 198 ps; the 48-bit slot age subtract in ``lbs_fab_rx`` by 105 ps; the leaked-cell
-  count in ``lbs_voq`` by 86 ps; the combinational ``pslverr`` of ``lbs_csr`` by 74 ps; the slot
-  parity selecting the transmit word in ``lbs_fab_tx`` by 67 ps; the egress completion queue by 44
-  ps; the rejoin subtract in ``lbs_fab_rx`` by 31 ps; the flush address select and the SECDED
-  merge of ``lbs_pack`` by 26 and 10 ps.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement): lbs_top misses by
+  275 ps in the timing report and by 115 ps in the layout estimate. The failing paths are listed in
+  ``syn/README.rst``; the worst are the receive marker port into the slot counters (-275 ps with
+  40% of the cycle as input delay), the packer's queue-state repair (-196 ps), its partial-cell
+  write word (-116 ps) and flush request (-111 ps), and the egress context table (-107 ps).
 * Clock at full size, ``lbs_voq`` on its own: synthesis of ``lbs_voq`` at the default configuration (no placement) misses
   2,350 ps by 30 to 380 ps on the path from the dequeue request through the 256-way head select to
   the read address of the 16,384-entry link RAM and the RAM wrapper's write-bypass compare.

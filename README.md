@@ -47,6 +47,7 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
 - `doc/architecture.rst`: the design as a new colleague should learn it.
 - `doc/design_review.rst`: the faults found in the plan and what covers each.
 - `doc/known_issues.rst`: failing tests, missed targets, features not yet built and weaknesses.
+- `syn/README.rst`: synthesis constraints and the timing results of `make synth`.
 - `sw/lbs_regs.h`: the register header for software.
 - `tools/README.rst`: the simulator, synthesis, layout and equivalence tools and which step uses
   which.
