@@ -35,7 +35,10 @@ Features not yet built
 ----------------------
 
 * ``make pnr`` (layout of the N = 8 build), equivalence of the routed netlist and the gate-level
-  test from unknown state are not built.
+  test from unknown state are not built. A trial layout stopped at hold repair: the port delays of
+  the constraints are on the real clock with a 20 ps minimum, so input registers see the whole
+  clock-tree latency as hold violations; the port delays must count from the clock at the
+  registers before a layout can close.
 * Line and branch coverage (``make coverage``) and the formal proofs (``make formal``) are not yet
   built.
 * Mutants (``make mutants``): in the first run 14 of the 30 were caught and 16 survived their
@@ -47,6 +50,11 @@ Features not yet built
 Weaknesses
 ----------
 
+* ``lbs_csr`` has functions that read the configuration, the time base and the switch registers
+  without taking them as arguments (synthesis warns about it). Synthesis follows them at once and
+  simulation may not, so the netlist and the RTL can disagree there.
+* ``lbs_ram_1p`` can index its row read data past the end of a one-row macro tiling (synthesis
+  warning); no test builds such a tiling.
 * ``lbs_fab_tx`` drives ``cbuf_req`` straight from its launch-table lookup instead of a register,
   which leaves little of the cycle to the cell buffer's bank choice.
 * A node that slips its slot count detects the slip within N/2 + 3 slots. At N = 4 that is more
