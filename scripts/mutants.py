@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import json
+import os
 import random
 import re
 import shlex
@@ -48,8 +50,10 @@ TOPICS = {
 }
 BROAD = ("random", "all")
 
-# Status words of a surviving row that has been proved equivalent or waived with a reason
-ACCEPTED = ("equivalent", "waived")
+# A surviving row whose status starts with "equivalent" is proved equal to the RTL; one whose
+# status starts with "waived" gives its reason after the word. The proofs run at N = 4 with
+# and without the optional features, because the full-size builds are too large for them.
+PROOF_CONFIGS = ("N4", "N4_MIN")
 
 # Names of flags and flag vectors, for targets whose width alone does not tell
 CONTROL_NAMES = re.compile(
@@ -995,6 +999,15 @@ def run(args):
             others = [t for t in args.search_tests(row) if t != row["test"]]
             reason = (f"{len(others)} more tests of the file run; " +
                       ("killed by " + ", ".join(killers) if killers else "none kills it"))
+        status = row["status"].split()[0].rstrip(":").lower() if row["status"].strip() else ""
+        if verdict == "SURVIVED" and status == "equivalent":
+            failed = [c for c in PROOF_CONFIGS if not prove(row, c, folder, 2)]
+            if failed:
+                reason = f"no proof of equivalence for {', '.join(failed)} ({folder / 'eqy'})"
+            else:
+                verdict, reason = "EQUIVALENT", f"proved for {', '.join(PROOF_CONFIGS)}"
+        elif verdict == "SURVIVED" and status == "waived":
+            verdict, reason = "WAIVED", row["status"].split(None, 1)[-1]
         return verdict, "; ".join(x for x in (note, reason) if x)
 
     if args.search:
@@ -1016,29 +1029,123 @@ def run(args):
             print(f"{verdict:<11}  {row['id']}  {row['unit']:<10}  {row['test']:<22}  {reason}",
                   flush=True)
 
-    # A survivor whose row records a proof of equivalence or a waiver is accepted
-    accepted = {r["id"] for r in selected if r["status"].split(" ")[0] in ACCEPTED
-                and results[r["id"]][0] == "SURVIVED"}
-    killed = sum(1 for v, _ in results.values() if v == "KILLED")
-    failed = len(results) - killed - len(accepted)
+    passed = sum(1 for v, _ in results.values() if v in ("KILLED", "EQUIVALENT", "WAIVED"))
+    failed = len(results) - passed
     counts = {}
-    for key, (verdict, _) in results.items():
-        verdict = "ACCEPTED" if key in accepted else verdict
+    for verdict, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
     print("")
     for row in selected:
-        verdict = "ACCEPTED" if row["id"] in accepted else results[row["id"]][0]
+        verdict = results[row["id"]][0]
         print(f"{row['id']}  {verdict:<11}  {row['file']}:{row['line']}  {row['old']}  ->  "
               f"{row['new']}")
     print("")
     print("  ".join(f"{k} {v}" for k, v in sorted(counts.items())))
     if args.record:
         for row in rows:
-            if row["id"] in results and row["id"] not in accepted:
+            if row["id"] in results and results[row["id"]][0] not in ("EQUIVALENT", "WAIVED"):
                 row["status"] = results[row["id"]][0]
         write_table(table, rows)
-    print(f"{killed + len(accepted)} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
+
+
+# Equivalence proofs
+
+def rtl_sources(root):
+    """Every RTL file of the design, in compile order, under root."""
+    sources = []
+    for name in ("lbs_common.f", "lbs.f"):
+        for token in (ROOT / "rtl" / name).read_text().split():
+            if token.startswith("rtl/") and token.endswith(".sv"):
+                sources.append(str(root / token))
+    return sources
+
+
+def state_and_ports(script, work):
+    """Names of the ports and register outputs of the design that script reads."""
+    netlist = work / "gold.json"
+    try:
+        result = subprocess.run(["yosys", "-q", "-p", f"{script}; write_json {netlist}"],
+                                cwd=work, capture_output=True, text=True,
+                                env={**os.environ, "TMPDIR": "/tmp"})
+    except OSError as error:
+        (work / "gold.log").write_text(f"{error}\n")
+        return None
+    if result.returncode != 0:
+        (work / "gold.log").write_text(result.stdout + result.stderr)
+        return None
+    modules = json.loads(netlist.read_text())["modules"].values()
+    module = next(m for m in modules if int(m.get("attributes", {}).get("top", "0"), 2))
+    names = set(module["ports"])
+    state_bits = set()
+    for cell in module["cells"].values():
+        if re.search(r"dff|ff$|latch", cell["type"]):
+            state_bits.update(b for b in cell["connections"]["Q"] if isinstance(b, int))
+    for name, net in module["netnames"].items():
+        if not net.get("hide_name") and state_bits.intersection(net["bits"]):
+            names.add(name)
+    return sorted(names)
+
+
+def prove(row, config, folder, jobs):
+    """Prove the mutant equal to the RTL at the unit's ports with eqy, in one configuration.
+
+    Only ports and registers are matched, so a changed value that no register or port ever
+    takes in does not count as a difference.
+    """
+    top = f"lbs_{row['unit']}"
+    models = " ".join(str(p) for p in sorted((ROOT / "dv" / "models").glob("*.sv")))
+    work = folder / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    scripts = {}
+    for side, root in (("gold", ROOT), ("gate", folder)):
+        scripts[side] = (f"read_slang -D SYNTHESIS {' '.join(rtl_sources(root))} {models} "
+                         f"--top {top} -G CFG=lbs_pkg::LBS_CFG_{config}\n"
+                         f"prep -flatten -top {top}\nmemory_map\nopt_clean\n")
+    sections = [f"[{side}]\n{script}" for side, script in scripts.items()]
+    names = state_and_ports(scripts["gold"].replace("\n", "; "), work)
+    if names is None:
+        message = f"reading the RTL failed: {work / 'gold.log'}\n"
+        (work / f"{config.lower()}.log").write_text(message)
+        return False
+    sections.append(f"[match {top}]\nnodefault\n" +
+                    "".join(f"gold-match /{re.escape(name)}/\n" for name in names))
+    # One partition for the whole unit: a start of sby per net costs more than the proof
+    sections.append(f"[partition {top}]\nmerge *\n")
+    # The sat strategy of eqy passed a changed register input in a trial, so sby proves it
+    sections.append("[strategy formal]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    job = work / f"{config.lower()}.eqy"
+    job.write_text("\n".join(sections))
+    try:
+        result = subprocess.run(["eqy", "-f", "-k", "-j", str(jobs), job.name], cwd=work,
+                                capture_output=True, text=True,
+                                env={**os.environ, "TMPDIR": "/tmp"})
+    except OSError as error:
+        (work / f"{config.lower()}.log").write_text(f"{error}\n")
+        return False
+    (work / f"{config.lower()}.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def prove_rows(args):
+    ids = args.ids.replace(",", " ").split()
+    rows = [r for r in read_table(Path(args.table)) if r["id"] in ids]
+    failed = 0
+    for row in rows:
+        folder = Path(args.work) / "proofs" / row["id"]
+        number, note = prepare(row, folder)
+        if number is None:
+            print(f"FAIL  {row['id']}  line gone")
+            failed += 1
+            continue
+        for config in args.configs.replace(",", " ").split():
+            ok = prove(row, config, folder, args.jobs)
+            log = (folder / "eqy" / f"{config.lower()}.log").relative_to(ROOT)
+            print(f"{'PASS' if ok else 'FAIL'}  {row['id']}  {config}  ({log})", flush=True)
+            failed += not ok
+    print(f"{len(rows) * len(args.configs.split()) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -1068,8 +1175,16 @@ def main():
     run_parser.add_argument("--search", action="store_true",
                             help="run a survivor against every test that compiles its file")
 
+    prove_parser = commands.add_parser("prove", help="prove mutants equivalent with eqy")
+    prove_parser.add_argument("--table", default=str(TABLE))
+    prove_parser.add_argument("--ids", required=True)
+    prove_parser.add_argument("--configs", default=" ".join(PROOF_CONFIGS))
+    prove_parser.add_argument("-j", "--jobs", type=int, default=4)
+    prove_parser.add_argument("--work", default=str(WORK))
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    handlers = {"draw": draw, "run": run, "prove": prove_rows}
+    return handlers[args.command](args)
 
 
 if __name__ == "__main__":

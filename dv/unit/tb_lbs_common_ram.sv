@@ -72,9 +72,12 @@ module tb_lbs_common_ram;
       .wdata(wdata2)
   );
 
+  // Shifted in a word at a time because Verilator does not clip a part-select write that runs
+  // past the top bit, which leaves stray bits above Width that fail the read data compare
   function automatic word_t random_word();
     word_t word;
-    for (int i = 0; i < Width; i += 32) word[i+:32] = $urandom;
+    word = '0;
+    for (int i = 0; i < Width; i += 32) word = (word << 32) | word_t'($urandom);
     return word;
   endfunction
 

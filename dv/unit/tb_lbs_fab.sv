@@ -622,25 +622,29 @@ module tb_lbs_fab;
   int cnt_crc_s1[N], cnt_crc_s2[N], cnt_stamp[N], cnt_epoch[N], cnt_dst[N], cnt_nis[N];
   int cnt_down[N], cnt_up[N], cnt_misalign[N], cnt_lock_lost[N], cnt_in_service[N];
   int cnt_fenced[N], cnt_ded[N], cnt_data_sent[N], cnt_status_sent[N], cnt_mid_sent[N];
-  int                               purges         [N] [            N];
-  longint                           rejoin_of      [N];
-  bit                               rejoin_seen    [N];
-  lbs_peer_state_e                  prev_state     [N] [LBS_MAX_NODES];
-  logic                             prev_tx_enable [N];
-  longint                           last_alive     [N] [            N];
-  longint                           down_rx_slot   [N] [            N];
-  longint                           up_frame       [N] [            N];
-  longint                           up_pos         [N] [            N];
-  bit                               check_rejoin;
-  longint                           last_tx        [N];
-  longint                           max_tx_gap     [N];
-  longint                           first_misalign [N];
-  bit                               jumped         [N];
-  logic            [LBS_SLOT_W-1:0] prev_slot      [N];
-  lbs_node_state_e                  prev_node_state[N];
-  bit                               debug;
-  longint                           slip_changed   [N];
-  bit                               slip_prev      [N];
+  int                                  purges         [N] [            N];
+  longint                              rejoin_of      [N];
+  bit                                  rejoin_seen    [N];
+  lbs_peer_state_e                     prev_state     [N] [LBS_MAX_NODES];
+  logic            [LBS_MAX_NODES-1:0] fence_hist     [N] [            8];
+  longint                              prev_frame     [N];
+  longint                              rejoin_want    [N] [            2];
+  bit                                  rejoin_known   [N];
+  logic                                prev_tx_enable [N];
+  longint                              last_alive     [N] [            N];
+  longint                              down_rx_slot   [N] [            N];
+  longint                              up_frame       [N] [            N];
+  longint                              up_pos         [N] [            N];
+  bit                                  check_rejoin;
+  longint                              last_tx        [N];
+  longint                              max_tx_gap     [N];
+  longint                              first_misalign [N];
+  bit                                  jumped         [N];
+  logic            [   LBS_SLOT_W-1:0] prev_slot      [N];
+  lbs_node_state_e                     prev_node_state[N];
+  bit                                  debug;
+  longint                              slip_changed   [N];
+  bit                                  slip_prev      [N];
 
   task automatic monitor(int n);
     lbs_hdr_t h;
@@ -717,12 +721,29 @@ module tb_lbs_fab;
           if (st.rejoin_valid) begin
             rejoin_of[n]   = st.rejoin_frame;
             rejoin_seen[n] = 1'b1;
+            if (rejoin_known[n] && (longint'(st.rejoin_frame) != rejoin_want[n][0]) &&
+                (longint'(st.rejoin_frame) != rejoin_want[n][1])) begin
+              $error("node %0d: rejoin frame %0d, expected %0d from its entry to service", n,
+                     st.rejoin_frame, rejoin_want[n][1]);
+              errors++;
+            end
           end
         end
         if ((tm[n].node_state == LBS_NODE_IN_SERVICE) &&
             (h.fence_pair != 4'((s >> NB) % (N / 2)))) begin
           $error("node %0d: fence pair %0d in slot %0d", n, h.fence_pair, s);
           errors++;
+        end
+        // The whole fence vector, as the node held it in one of the last cycles because the
+        // cell is built ahead; peers beyond N are never held down
+        begin
+          bit vec_seen = 1'b0;
+          for (int k = 0; k < 8; k++) if (st.fence_vec == fence_hist[n][k]) vec_seen = 1'b1;
+          if (!vec_seen) begin
+            $error("node %0d: status fence vector %h, node holds %h", n, st.fence_vec,
+                   fence_vec[n]);
+            errors++;
+          end
         end
       end else if (h.is_data && !tm[n].odd) begin
         longint t;
@@ -842,6 +863,8 @@ module tb_lbs_fab;
     end
     prev_tx_enable[n] = tm[n].tx_enable;
     prev_slot[n] = tm[n].slot;
+    for (int k = 7; k > 0; k--) fence_hist[n][k] = fence_hist[n][k-1];
+    fence_hist[n][0] = fence_vec[n];
     if (debug && (tm[n].node_state != prev_node_state[n]))
       $display(
           "%0d: node %0d state %0d slot %0d frame %0d",
@@ -851,6 +874,16 @@ module tb_lbs_fab;
           tm[n].slot,
           tm[n].frame
       );
+    // Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f the frame of the entry to service;
+    // the entry can fall on a frame boundary, so the frames on both sides of it are allowed
+    if ((tm[n].node_state == LBS_NODE_IN_SERVICE) && (prev_node_state[n] != LBS_NODE_IN_SERVICE))
+    begin
+      longint lead = 3 + (longint'(ctrl[n].lambda) + 16 + N - 1) / N;
+      rejoin_want[n][0] = (prev_frame[n] + lead) % (longint'(1) << LBS_FRAME_W);
+      rejoin_want[n][1] = (longint'(tm[n].frame) + lead) % (longint'(1) << LBS_FRAME_W);
+      rejoin_known[n]   = 1'b1;
+    end
+    prev_frame[n] = longint'(tm[n].frame);
     prev_node_state[n] = tm[n].node_state;
   endtask
 

@@ -943,6 +943,13 @@ module tb_lbs_output;
     end else begin
       check_counts(1);
     end
+    // Memory errors are only ever counted where one was injected
+    if (test != "ctx_ecc" && test != "link_ecc" && test != "egress_ecc" &&
+        (sum_ctx_sec != 0 || sum_ctx_ded != 0 || sum_eg_sec != 0 || sum_eg_ded != 0)) begin
+      $error("memory errors counted with none injected: context %0d/%0d, egress %0d/%0d",
+             sum_ctx_sec, sum_ctx_ded, sum_eg_sec, sum_eg_ded);
+      errors++;
+    end
     if (test == "stall" && stall_cells < 2040) begin
       $error("only %0d cells arrived during the stall, not a full cell every slot", stall_cells);
       errors++;

@@ -98,6 +98,7 @@ module tb_lbs_sched;
   } serve_t;
 
   int errors = 0;
+  int empty_responses = 0;
   longint reset_done = -1;
   bit reset_request = 1'b1;  // applied at the start of the next cycle
   string test_name;
@@ -487,6 +488,7 @@ module tb_lbs_sched;
       next_ptr++;
       rsp_pipe[0].nends = $urandom_range(4);
       rsp_ok_pipe[0] = backlogged[q] || enq_count[q] > 0;
+      if (!rsp_ok_pipe[0]) empty_responses++;
       if (!backlogged[q] && enq_count[q] > 0) enq_count[q]--;
     end
     want_deq.delete(cycle);
@@ -886,6 +888,13 @@ module tb_lbs_sched;
     if (repeated == 0) fail("no odd cycle repeated");
   endtask
 
+  // Now and then, empty the queue that the coming dequeue was chosen from after its sample
+  task automatic empty_chosen();
+    if ($urandom_range(15) == 0 && want_deq.exists(cycle) && want_deq[cycle].valid) begin
+      enq_count[want_deq[cycle].out*C+want_deq[cycle].cls] = 0;
+    end
+  endtask
+
   // Class selection against the model, with flushed queues answering ok = 0
   task automatic test_classes();
     int e0[];
@@ -896,14 +905,17 @@ module tb_lbs_sched;
     for (int r = 0; r < 1500; r++) begin
       if (r % 200 == 0) random_classes();
       random_enqueues(6);
+      empty_chosen();
       step();
       if ($urandom_range(30) == 0) begin
         int q = $urandom_range(QUEUES - 1);
         enq_count[q] = 0;
       end
+      empty_chosen();
       step();
     end
     run_slots(8);
+    if (empty_responses == 0) fail("no dequeue was answered with ok = 0");
   endtask
 
   // Service per frame of continuously backlogged pairs, N = 4 and T = 8 at node 0
