@@ -74,6 +74,12 @@ module lbs_voq #(
   localparam int unsigned LinkW = PtrW + 3;
   localparam int unsigned DataW = LBS_PAYLOAD_W + $bits(lbs_desc_t);
 
+  // Cycles between two flow skips of one kind. The transmitter keeps one pending flush
+  // destination and one truncated queue, and writes a skip back within 2 cycles per class plus
+  // a few after the previous one.
+  localparam int unsigned SkipGap = 2 * Classes + 8;
+  localparam int unsigned GapW = $clog2(SkipGap + 1);
+
   typedef logic [QueueW-1:0] queue_t;
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
@@ -264,6 +270,7 @@ module lbs_voq #(
   logic                             flush_busy;
 
   // Dequeue request stage
+  logic                             trunc_block;
   queue_t                           deq_queue;
   logic                             deq_flushed;
   logic                             deq_ok;
@@ -277,7 +284,7 @@ module lbs_voq #(
   // The head advance of this cycle on the requested queue is applied after the 256-way
   // selection, to keep the bypass off the wide multiplexers
   assign deq_step = step_link_q && (step_queue_q == deq_queue);
-  assign deq_ok = deq_valid && nonempty_q[deq_queue] && !deq_flushed && !(deq_step && link_ded);
+  assign deq_ok = deq_valid && nonempty_q[deq_queue] && !deq_flushed && !trunc_block;
   assign deq_link = deq_ok && multi_q[deq_queue];
   assign deq_head = deq_step ? link_next_ptr : head_q[deq_queue];
   assign deq_head_nends = deq_step ? link_next_nends : head_nends_q[deq_queue];
@@ -344,6 +351,22 @@ module lbs_voq #(
   end
 
   assign step_trunc = step_link_q && link_ded;
+
+  // Truncation spacing. Every dequeue is refused from the truncation for SkipGap cycles, so that
+  // the next truncation skip cannot reach the transmitter before it has taken this one.
+  logic [GapW-1:0] trunc_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_gap_q <= '0;
+    end else if (step_trunc) begin
+      trunc_gap_q <= GapW'(SkipGap - 1);
+    end else if (trunc_gap_q != '0) begin
+      trunc_gap_q <= trunc_gap_q - 1'b1;
+    end
+  end
+
+  assign trunc_block = step_trunc || (trunc_gap_q != '0);
 
   // Per-queue next state
   for (genvar q = 0; q < Queues; q++) begin : gen_queue
@@ -456,7 +479,8 @@ module lbs_voq #(
   end
 
   lbs_voq_flush #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .SkipGap(SkipGap)
   ) u_flush (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -667,6 +691,9 @@ module lbs_voq #(
   a_link_no_same_queue_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       append_link && deq_link |-> tail_q[append_queue_q] != deq_head);
+  a_trunc_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_skip_valid |=> !trunc_skip_valid [* SkipGap - 1]);
   a_ok_visible :
   assert property (@(posedge clk) disable iff (!rst_n) deq_ok |-> count_live[deq_queue] != '0);
   for (genvar q = 0; q < Queues; q++) begin : gen_assert

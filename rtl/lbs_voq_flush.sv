@@ -1,13 +1,19 @@
-// Flush commands of the VOQ: pending flags per destination, the detach decision, the detached
-// queues waiting to be spliced onto the reclaim chain, and the flow skips for the transmitter.
+// Flush commands of the VOQ. A command sets its destination's pending flag in any cycle, and the
+// pending destinations are detached one at a time, in turn from the one after the destination
+// served last. The detached queues wait
+// here to be spliced onto the reclaim chain, and each detach sends the transmitter one flow skip.
+// Detaches are spaced SkipGap cycles apart, because the transmitter holds the skips of a single
+// destination and needs that long to write them back.
 module lbs_voq_flush #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
+    parameter int unsigned SkipGap = 2 * CFG.classes + 8,
     localparam int unsigned Nodes = CFG.nodes,
     localparam int unsigned Classes = CFG.classes,
     localparam int unsigned NodeW = $clog2(CFG.nodes),
     localparam int unsigned PtrW = lbs_pkg::cell_ptr_bits(CFG),
     localparam int unsigned CountW = PtrW + 1,
-    localparam int unsigned EndsW = CountW + 2
+    localparam int unsigned EndsW = CountW + 2,
+    localparam int unsigned GapW = $clog2(SkipGap + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,26 +63,39 @@ module lbs_voq_flush #(
   logic [  Nodes-1:0] pending_q;
   logic [  Nodes-1:0] pending_next;
   logic [  NodeW-1:0] next_dst;
+  logic [  NodeW-1:0] next_low;
+  logic [  NodeW-1:0] next_high;
+  logic               high_any;
+  logic [  NodeW-1:0] served_q;
   logic               next_wait;
   logic               detach_next;
   logic               detach_q;
   logic [  NodeW-1:0] detach_dst_q;
   logic [  Nodes-1:0] detach_onehot_q;
   logic [Classes-1:0] segment_valid_q;
+  logic [   GapW-1:0] gap_q;
 
+  // Round robin over the pending flags
   always_comb begin
-    next_dst = '0;
+    next_low  = '0;
+    next_high = '0;
+    high_any  = 1'b0;
     for (int n = Nodes - 1; n >= 0; n--) begin
       pending_next[n] = (flush && (flush_dst == NodeW'(n))) || (pending_q[n] && !detach_onehot_q[n]);
-      if (pending_next[n]) next_dst = NodeW'(n);
+      if (pending_next[n]) next_low = NodeW'(n);
+      if (pending_next[n] && NodeW'(n) > served_q) begin
+        next_high = NodeW'(n);
+        high_any  = 1'b1;
+      end
     end
+    next_dst = high_any ? next_high : next_low;
   end
 
   // A dequeue request to the destination in this cycle would leave its new head in the link
   // RAM until after the detach, so the detach waits one more cycle for it. Segments still to be
-  // spliced, or a detach in this cycle, hold the next one off.
+  // spliced, or the spacing after the previous detach, hold the next one off.
   assign next_wait   = deq_valid && (deq_dst == next_dst);
-  assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && !detach_q;
+  assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && (gap_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +103,15 @@ module lbs_voq_flush #(
       detach_q        <= 1'b0;
       detach_dst_q    <= '0;
       detach_onehot_q <= '0;
+      gap_q           <= '0;
+      served_q        <= '1;
     end else begin
+      if (detach_next) begin
+        gap_q    <= GapW'(SkipGap - 1);
+        served_q <= next_dst;
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
       pending_q       <= pending_next;
       detach_q        <= detach_next;
       detach_dst_q    <= next_dst;
@@ -182,6 +209,10 @@ module lbs_voq_flush #(
 `ifndef SYNTHESIS
   a_one_detach_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) detach_q |-> !(|segment_valid_q));
+  a_skip_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |=> !skip_valid [* SkipGap - 1]);
+  a_gap_covers_splices :
+  assert property (@(posedge clk) disable iff (!rst_n) detach_next |-> !(|segment_valid_q));
   a_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
       detach_onehot_q == (detach_q ? Nodes'(1) << detach_dst_q : '0));

@@ -2,9 +2,11 @@
 //
 // The model keeps every queue as a list of cells in handshake order and applies the interface
 // rules: a cell is visible (and can be dequeued) from the second cycle after its handshake, a
-// flush command in cycle c empties the queues of its destination in cycle c + 1 (c + 2 when a
-// dequeue to that destination came in c), and a dequeue response gives the head of the visible
-// queue or ok = 0. Pointers are learned from dequeue responses only, every cell read back is
+// flush command in cycle c marks its destination pending, and a pending destination is detached
+// (its queues emptied) in the cycle after the one in which it is picked. Pending destinations are
+// picked in turn after the one picked last, in the first cycle that is SkipGap cycles past the
+// previous pick and has no dequeue request to the destination. A dequeue response gives the head of the visible queue, or ok = 0
+// when the queue is empty or a truncation happened less than SkipGap cycles before. Pointers are learned from dequeue responses only, every cell read back is
 // compared with what was enqueued, and at the end of each test the whole buffer is filled once
 // more so that a pointer handed out twice shows up.
 //
@@ -42,6 +44,8 @@ module tb_lbs_voq;
 
   // A cell may be read E + L slots after its handshake at the earliest
   localparam int ReadLead = 2 * (2 + 6);
+  // Spacing of flush detaches and of truncations
+  localparam int SkipGap = 2 * Classes + 8;
   localparam longint Watchdog = 2_000_000;
 
   logic clk = 1'b0;
@@ -210,19 +214,24 @@ module tb_lbs_voq;
   int inject_pct;  // chance of an injected error on a cell read
   int inject_kind;  // 1 single, 2 double, 3 two singles in different words
   bit check_over;
-  bit loose_flush;  // flush commands close together: content checked afterwards
-  int loose_skips;
 
   // Offered cell
   bit offer;
   logic [LBS_PAYLOAD_W-1:0] offer_payload;
   lbs_desc_t offer_desc;
   int offer_q;
-  bit flush_cmd;
-  int flush_dst;
+  int flush_cmds[$];  // destinations, one command per cycle
+  bit flush_pending[Nodes];
+  longint flush_cmd_time[Nodes];
+  longint last_pick;
   longint flush_effect;
   int flush_effect_dst;
   longint last_flush;
+  longint last_trunc;
+  longint flip_time;  // cycle of the last bit flips in every link entry
+  longint n_link_flipped;  // dequeues that read a link entry older than flip_time
+  longint n_flush_picks;
+  int last_served;
 
   int errors;
 
@@ -337,7 +346,11 @@ module tb_lbs_voq;
     out_hs.delete();
     out_ptrs.delete();
     offer = 1'b0;
-    flush_cmd = 1'b0;
+    flush_cmds.delete();
+    foreach (flush_pending[d]) flush_pending[d] = 1'b0;
+    last_pick = -1000;
+    last_served = Nodes - 1;
+    last_trunc = -1000;
     flush_effect = -1;
   endtask
 
@@ -392,7 +405,7 @@ module tb_lbs_voq;
 
     // Visibility
     for (int q = 0; q < Queues; q++) begin
-      if (!loose_flush && queue_nonempty[q] != (vis[q].size() > 0)) begin
+      if (queue_nonempty[q] != (vis[q].size() > 0)) begin
         tb_error($sformatf(
                  "cycle %0d: queue %0d nonempty %0d, model %0d cells",
                  cyc,
@@ -401,7 +414,7 @@ module tb_lbs_voq;
                  vis[q].size()
                  ));
       end
-      if (check_over && !loose_flush && queue_over[q] != (prev_vis[q] >= int'(prev_thresh[q%Classes]))) begin
+      if (check_over && queue_over[q] != (prev_vis[q] >= int'(prev_thresh[q%Classes]))) begin
         tb_error($sformatf(
                  "cycle %0d: queue %0d over %0d, model %0d of %0d",
                  cyc,
@@ -447,8 +460,6 @@ module tb_lbs_voq;
           end
         end
       end
-    end else if (flush_skip_valid && loose_flush) begin
-      loose_skips++;
     end else if (flush_skip_valid) begin
       tb_error($sformatf("cycle %0d: unexpected flush skip", cyc));
     end
@@ -490,6 +501,7 @@ module tb_lbs_voq;
         n_leaked_model += vis[q].size();
         vis[q].delete();
         trunc_at[q] = -1;
+        last_trunc  = cyc;
       end
     end
 
@@ -521,15 +533,14 @@ module tb_lbs_voq;
 
     // Flush command
     ctrl.voq_flush = 1'b0;
-    if (flush_cmd) begin
+    if (flush_cmds.size() > 0) begin
+      int dst;
+      dst = flush_cmds.pop_front();
       ctrl.voq_flush = 1'b1;
-      ctrl.voq_flush_dst = LBS_NODE_W'(flush_dst);
-      if (!loose_flush) begin
-        flush_effect = cyc + 1;
-        flush_effect_dst = flush_dst;
-      end
+      ctrl.voq_flush_dst = LBS_NODE_W'(dst);
+      if (!flush_pending[dst]) flush_cmd_time[dst] = cyc;
+      flush_pending[dst] = 1'b1;
       last_flush = cyc;
-      flush_cmd  = 1'b0;
     end
 
     // Dequeue
@@ -555,11 +566,13 @@ module tb_lbs_voq;
         deq.qid = qid_of(q);
         e.due = cyc + LBS_DEQ_LAT;
         e.q = q;
-        e.ok = vis[q].size() > 0;
+        e.ok = vis[q].size() > 0 && cyc - last_trunc >= SkipGap;
         e.id = -1;
         if (e.ok) begin
           e.id = vis[q].pop_front();
           n_deq_ok++;
+          // The head's link entry was written when the next cell was appended
+          if (vis[q].size() > 0 && cells[vis[q][0]].hs + 1 < flip_time) n_link_flipped++;
           if (trunc_armed[q]) begin
             trunc_armed[q] = 1'b0;
             if (vis[q].size() > 0) trunc_at[q] = int'(cyc + 2);
@@ -570,9 +583,31 @@ module tb_lbs_voq;
         deq_exp.push_back(e);
       end
       if (deq_every_slot && !deq_valid) slots_missed++;
-      // A flush waits one cycle for a dequeue request to its destination in its own cycle
-      if (deq_valid && ctrl.voq_flush && !loose_flush && q / Classes == flush_effect_dst) begin
-        flush_effect = cyc + 2;
+    end
+
+    // Pick of a pending flush, which waits for a dequeue request to its destination
+    if (cyc - last_pick >= SkipGap) begin
+      int next;
+      next = -1;
+      for (int k = 1; k <= Nodes && next < 0; k++) begin
+        if (flush_pending[(last_served+k)%Nodes]) next = (last_served + k) % Nodes;
+      end
+      if (next >= 0 && !(deq_valid && int'(deq.qid >> LBS_CLASS_W) == next)) begin
+        // Bound of the specification: the detach follows the command within N (2C + 8) + 1 cycles
+        if (cyc - flush_cmd_time[next] > Nodes * SkipGap) begin
+          tb_error($sformatf(
+                   "cycle %0d: flush of %0d commanded in cycle %0d picked too late",
+                   cyc,
+                   next,
+                   flush_cmd_time[next]
+                   ));
+        end
+        flush_pending[next] = 1'b0;
+        flush_effect = cyc + 1;
+        flush_effect_dst = next;
+        last_served = next;
+        last_pick = cyc;
+        n_flush_picks++;
       end
     end
 
@@ -837,10 +872,15 @@ module tb_lbs_voq;
 
   task automatic issue_flush(int dst);
     while (cyc - last_flush < 6 * Classes + 20) cycles(1);
-    flush_dst = dst;
-    flush_cmd = 1'b1;
+    flush_cmds.push_back(dst);
     cycles(2);
   endtask
+
+  function automatic bit flush_busy();
+    if (flush_cmds.size() > 0 || flush_effect >= cyc || flush_skip_exp.size() > 0) return 1'b1;
+    foreach (flush_pending[d]) if (flush_pending[d]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Tests
@@ -1132,12 +1172,10 @@ module tb_lbs_voq;
         to_parity(0);
         deq_force_q = q;
         cycles(-offset);
-        flush_cmd = 1'b1;
-        flush_dst = dst;
+        flush_cmds.push_back(dst);
       end else begin
         to_parity(offset % 2);
-        flush_cmd = 1'b1;
-        flush_dst = dst;
+        flush_cmds.push_back(dst);
         if (offset > 0) cycles(offset);
         deq_force_q = q;
       end
@@ -1148,35 +1186,62 @@ module tb_lbs_voq;
     end
     enq_dst = -1;
 
-    // Commands in three consecutive cycles, the third repeating the first destination. The
-    // second and third wait for the splices of the first, so only the content is checked.
+    // Commands in three consecutive cycles, the third repeating the first destination after
+    // its detach was picked, so that it is served again
     if (Nodes > 1) begin
-      int skips_expected;
+      longint picks0;
       enq_pct = 100;
       cycles(Cells / 4);
       quiet();
       wait_idle();
       while (cyc - last_flush < 6 * Classes + 20) cycles(1);
-      loose_flush = 1'b1;
-      loose_skips = 0;
-      for (int k = 0; k < 3; k++) begin
-        flush_dst = (k == 1) ? 1 : 0;
-        flush_cmd = 1'b1;
-        cycles(1);
+      picks0 = n_flush_picks;
+      for (int k = 0; k < 3; k++) flush_cmds.push_back((k == 1) ? 1 : 0);
+      cycles(1);
+      while (flush_busy()) cycles(1);
+      if (n_flush_picks - picks0 != 3) begin
+        tb_error($sformatf("flush race: %0d detaches for 3 commands", n_flush_picks - picks0));
       end
-      cycles(6 * Classes + 40);
-      for (int d = 0; d < 2; d++) begin
-        for (int c = 0; c < Classes; c++) begin
-          n_flushed_model += vis[d*Classes+c].size();
-          n_flushed_ends_model += ends_of(d * Classes + c);
-          vis[d*Classes+c].delete();
-          prev_vis[d*Classes+c] = 0;
-        end
-      end
-      loose_flush = 1'b0;
-      if (loose_skips != 3) tb_error($sformatf("flush race: %0d flushes done of 3", loose_skips));
     end
     drain_and_check("flush race");
+  endtask
+
+  // Flush commands in consecutive cycles under traffic: first two destinations, then count
+  // commands, which name every destination once before any repeats
+  task automatic test_flush_b2b(int count);
+    int order[$];
+    longint picks0;
+    enq_pct  = 60;
+    deq_pct  = 70;
+    read_pct = 80;
+    free_pct = 85;
+    drop_pct = 5;
+    cycles(Cells / 2);
+    for (int round = 0; round < 2; round++) begin
+      int n;
+      n = (round == 0) ? 2 : count;
+      order.delete();
+      while (order.size() < n) begin
+        int perm[$];
+        for (int d = 0; d < Nodes; d++) perm.push_back(d);
+        perm.shuffle();
+        foreach (perm[i]) if (order.size() < n) order.push_back(perm[i]);
+      end
+      if (round == 0 && order[0] == order[1]) order[1] = (order[0] + 1) % Nodes;
+      picks0 = n_flush_picks;
+      foreach (order[i]) flush_cmds.push_back(order[i]);
+      cycles(1);
+      while (flush_busy()) cycles(1);
+      // A repeat that comes after its destination was picked is served again
+      if (n_flush_picks - picks0 < ((n < Nodes) ? n : Nodes) || n_flush_picks - picks0 > n) begin
+        tb_error($sformatf("flush b2b: %0d detaches for %0d commands", n_flush_picks - picks0, n));
+      end
+      $display("flush b2b: %0d commands, %0d detaches, done %0d cycles after the first", n,
+               n_flush_picks - picks0, cyc - last_flush + n - 1);
+      cycles(Cells / 4);
+    end
+    quiet();
+    drain_and_check("flush b2b");
   endtask
 
   task automatic test_ecc_cbuf();
@@ -1315,21 +1380,97 @@ module tb_lbs_voq;
     end
     drain_and_check("ecc free single");
 
-    // Double errors in bank 0: each bad entry loses its cell, and nothing else is lost
-    free0 = int'(free_count);
-    flip_all_rings(0, 2);
-    enq_start = n_enq;
-    fill_until_full(8 * Cells);
-    if (ev_free_ded == 0) tb_error($sformatf("ecc free: no double error counted"));
-    if (ev_leaked != ev_free_ded)
-      tb_error($sformatf("ecc free: %0d leaked, %0d double errors", ev_leaked, ev_free_ded));
-    if (n_enq - enq_start + ev_leaked != free0) begin
-      tb_error(
-          $sformatf(
-          "ecc free: %0d accepted and %0d leaked of %0d free", n_enq - enq_start, ev_leaked, free0
-          ));
+    // Double errors in each bank's ring: each bad entry loses its cell, and nothing else is lost
+    for (int b = 0; b < 2; b++) begin
+      longint ded0;
+      longint leaked0;
+      ded0 = ev_free_ded;
+      leaked0 = ev_leaked;
+      free0 = int'(free_count);
+      flip_all_rings(b, 2);
+      enq_start = n_enq;
+      fill_until_full(8 * Cells);
+      // Ingress may have given up while the ring was still reading bad entries
+      cycles(BankCells + 20);
+      if (ev_free_ded == ded0) tb_error($sformatf("ecc free: no double error in bank %0d", b));
+      if (ev_leaked - leaked0 != ev_free_ded - ded0) begin
+        tb_error($sformatf(
+                 "ecc free: bank %0d: %0d leaked, %0d double errors",
+                 b,
+                 ev_leaked - leaked0,
+                 ev_free_ded - ded0
+                 ));
+      end
+      if (n_enq - enq_start + ev_leaked - leaked0 != free0) begin
+        tb_error($sformatf(
+                 "ecc free: bank %0d: %0d accepted and %0d leaked of %0d free",
+                 b,
+                 n_enq - enq_start,
+                 ev_leaked - leaked0,
+                 free0
+                 ));
+      end
+      drain_and_check("ecc free double");
     end
-    drain_and_check("ecc free double");
+  endtask
+
+  // Single errors in the link RAM, both free rings and the cells, read back under traffic: every
+  // event is counted, also in cycles where two RAMs report one
+  task automatic test_ecc_two();
+    int live;
+    int multi;
+    int free_at_flip;
+    longint flipped_reads;
+    longint link0;
+    longint both;
+    longint reads0;
+    if (!CFG.secded) return;
+    load_queues(live, multi);
+    free_at_flip = int'(free_count);
+    flip_all_links(1);
+    flip_all_rings(0, 1);
+    flip_all_rings(1, 1);
+    flip_time = cyc;
+    link0 = ev_link_sec;
+    reads0 = n_read;
+    both = 0;
+    n_link_flipped = 0;
+    inject_kind = 1;
+    inject_pct = 100;
+    enq_pct = 40;
+    deq_pct = 100;
+    read_pct = 100;
+    free_pct = 100;
+    drop_pct = 0;
+    for (int k = 0; k < 4000; k++) begin
+      cycles(1);
+      if (int'(ev.cbuf_sec) + int'(ev.link_sec) + int'(ev.free_sec) >= 2) both++;
+    end
+    quiet();
+    inject_pct = 0;
+    wait_idle();
+    if (ev_link_sec - link0 != n_link_flipped || n_link_flipped == 0) begin
+      tb_error($sformatf(
+               "ecc two: %0d link errors counted, %0d flipped entries read",
+               ev_link_sec - link0,
+               n_link_flipped
+               ));
+    end
+    if (ev_cbuf_sec != n_read - reads0 || ev_cbuf_ded != 0) begin
+      tb_error($sformatf(
+               "ecc two: %0d cell errors counted for %0d reads", ev_cbuf_sec, n_read - reads0));
+    end
+    if (ev_free_sec == 0 || ev_free_sec > free_at_flip || ev_free_ded != 0) begin
+      tb_error($sformatf(
+               "ecc two: %0d single and %0d double free-list errors, %0d entries flipped",
+               ev_free_sec,
+               ev_free_ded,
+               free_at_flip
+               ));
+    end
+    if (both == 0) tb_error("ecc two: no cycle with errors from two RAMs");
+    $display("ecc two: %0d cycles with errors from two RAMs", both);
+    drain_and_check("ecc two");
   endtask
 
   task automatic test_reset();
@@ -1366,8 +1507,10 @@ module tb_lbs_voq;
   initial begin
     string test;
     int length;
+    int flushes;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("cycles=%d", length)) length = 20000;
+    if (!$value$plusargs("flushes=%d", flushes)) flushes = Nodes;
     ctrl = '0;
     for (int c = 0; c < LBS_MAX_CLASSES; c++) ctrl.class_thresh[c] = 16'(8 + c);
     ctrl.reserve_cells = 16'(Cells / 8);
@@ -1380,13 +1523,13 @@ module tb_lbs_voq;
     next_id = 0;
     cyc = 0;
     last_flush = -1000;
+    flip_time = -1000;
     enq_queue = -1;
     enq_dst = -1;
     deq_only = -1;
     deq_force_q = -1;
     deq_every_slot = 1'b0;
     check_over = 1'b1;
-    loose_flush = 1'b0;
     deq_any_pct = 0;
     anchor_bank = -1;
     free_pct = 100;
@@ -1409,9 +1552,11 @@ module tb_lbs_voq;
       "backlog": test_backlog();
       "same_cycle": test_same_cycle();
       "flush_race": test_flush_race();
+      "flush_b2b": test_flush_b2b(flushes);
       "ecc_cbuf": test_ecc_cbuf();
       "ecc_link": test_ecc_link();
       "ecc_free": test_ecc_free();
+      "ecc_two": test_ecc_two();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
