@@ -503,15 +503,37 @@ There is one queue per destination and class (*N* · *C* queues), each a FIFO of
 buffer. The banks and free lists inside lbs_voq are not visible at the ports, apart from the free
 count in ``VOQ_FREE``.
 
-Software can flush all queues of one destination with ``VOQ_FLUSH``. The flush takes effect in the
-second cycle after the register write, or as soon as a previous flush has finished (within *C* + 2
-cycles). It removes the cells appended at least two cycles before it takes effect, counting them in
+Software can flush all queues of one destination with ``VOQ_FLUSH``. Every write is accepted, one
+per cycle, and marks its destination as pending. The pending destinations are flushed one at a time,
+in turn starting from the destination after the one flushed last, with at least *G* = 2 · *C* + 8
+cycles between two flushes (24 cycles at *C* = 8). A flush takes effect in the second cycle after
+its register write when nothing else is pending and the previous flush was at least *G* cycles
+earlier, and in every case within *N* · *G* + 2 cycles of the write (770 cycles at *N* = 32). It
+takes one cycle longer when the selector dequeues from that destination in the cycle it would be
+picked. A write for a destination that is already pending and not yet picked is merged with the
+pending flush, so the one flush serves both writes. A write that comes after its destination was
+picked is served again later.
+
+A flush removes the cells appended at least two cycles before it takes effect, counting them in
 ``CNT_FLUSHED`` and their packet ends in ``CNT_FLUSHED_PKTS``, and keeps later ones. Cells already
-dequeued are not affected. Ingress may stall for up to *C* + 3 cycles while the queues are emptied,
-and ``VOQ_FREE`` recovers the removed cells gradually. For each flushed queue the flow's next
-sequence number and end count are advanced by the number of cells and packet ends removed, so the
-output sees the flush as a gap and discards the packets concerned. If the number of removed cells is
-a multiple of 4,096, the sequence number is advanced by one more so that the gap cannot be hidden.
+dequeued are not affected. Ingress may stall for up to *C* + 3 cycles per flush while the queues
+are emptied, and ``VOQ_FREE`` recovers the removed cells gradually. For each flushed queue the
+flow's next sequence number and end count are advanced by the number of cells and packet ends
+removed, so the output sees the flush as a gap and discards the packets concerned. If the number of
+removed cells is a multiple of 4,096, the sequence number is advanced by one more so that the gap
+cannot be hidden.
+
+A fence never flushes. Cells queued for a fenced peer stay in their queues until the fence is
+cleared or software flushes them. For example, software that fences node 5 and then flushes it
+(``FENCE_SET`` and ``VOQ_FLUSH`` in consecutive writes) gets the same result in either order: no cell
+is sent toward node 5, and every cell queued for it by the time the flush takes effect is removed
+and counted.
+
+The cells of the buffer are always accounted for. ``VOQ_FREE`` plus the cells in the queues, the
+cells dequeued and not yet sent or dropped, the flushed cells not yet returned and the cells
+counted in ``CNT_LEAKED`` since the last datapath reset equal the buffer size. Once traffic has
+stopped and about three cycles per flushed cell have passed, ``VOQ_FREE`` equals the buffer size
+less those leaked cells.
 
 Class selection
 ~~~~~~~~~~~~~~~
@@ -964,10 +986,20 @@ as a sequence gap at their output, which is where their packets are counted.
      - deliver with the error flag
      - ``CNT_EGRESS_DED``
      - ``ECC_DATA``
-   * - SECDED double-bit error in a link or free-list pointer
+   * - SECDED double-bit error in a link pointer of a queue
      - lbs_voq
-     - truncate the queue or free list, count the unreachable cells
-     - ``CNT_LINK_DED``, ``CNT_FREE_DED``, ``CNT_LEAKED``
+     - cut the queue after its head, count the cut cells as leaked
+     - ``CNT_LINK_DED``, ``CNT_LEAKED``
+     - ``ECC_FATAL``
+   * - SECDED double-bit error in a link pointer of flushed cells
+     - lbs_voq
+     - drop the rest of the flushed cells, count them as leaked
+     - ``CNT_LINK_DED``, ``CNT_LEAKED``
+     - ``ECC_FATAL``
+   * - SECDED double-bit error in a free-list entry
+     - lbs_voq
+     - skip the entry, count its cell as leaked
+     - ``CNT_FREE_DED``, ``CNT_LEAKED``
      - ``ECC_FATAL``
    * - SECDED double-bit error in a context
      - lbs_reasm
@@ -1023,9 +1055,27 @@ as a sequence gap at their output, which is where their packets are counted.
 Recovery follows from the rules above. A gap heals at the next packet start. A dead peer stays
 fenced until software clears it, normally after loading a degraded schedule, and it then rejoins
 through the joining state. A node that lost alignment rejoins by itself at its announced rejoin
-frame. A truncated queue or free list leaves the leaked cells unusable until the next datapath
-reset, and after such a fatal error the lost-packet counts are no longer exact. When the build
-leaves SECDED out, its counters read zero.
+frame. When the build leaves SECDED out, its counters read zero.
+
+Pointer errors in the cell buffer. The link RAM holds the successor of every queued or flushed cell,
+and each bank of the buffer keeps its free cells in a ring. A double-bit error in any of these
+entries loses the cells that can only be reached through it. They are counted in ``CNT_LEAKED``,
+stay unusable until the next datapath reset (the documented recovery), and keep the account of
+buffer cells above closed. The three cases are:
+
+- A dequeue reads the link entry of the queue's head to find the next cell. If that entry is bad,
+  the head cell is still sent, and every other cell of the queue at that time is cut off and leaked.
+  The flow's sequence number and end count are advanced as for a flush, so the output sees a gap
+  and counts the lost packets in ``CNT_LOST_PKTS``, and the packet account stays exact. Cells
+  appended later start the queue afresh. From the cycle of the cut, every dequeue is answered
+  empty for *G* cycles, so the input stage sends no data cell from its queues for up to *C* + 4
+  slots.
+- The flushed cells are returned to the free rings by following their links. A bad entry there
+  loses the flushed cells still behind it. They were already counted in ``CNT_FLUSHED``.
+- A bad free-ring entry loses the one free cell it named. No packet is lost.
+
+Each of the cell buffer, the link RAM and the free rings reports at most one error per cycle, and
+errors of several RAMs in one cycle are each counted in their own counter.
 
 Resets
 ------
@@ -1104,6 +1154,14 @@ Concurrent requests
    * - ``VOQ_FLUSH`` and packets arriving for that destination
      - Cells appended before the flush takes effect are removed, later ones are kept. A packet in the
        packer is not affected, so its tail may follow in a cell that the output discards after the gap.
+   * - ``VOQ_FLUSH`` writes in consecutive cycles, for different destinations
+     - Every write takes effect. The destinations are flushed one at a time, *G* cycles apart, in
+       turn after the destination flushed last.
+   * - ``VOQ_FLUSH`` for a destination already pending
+     - Merged with the pending flush, which takes effect once. A write after the pending flush was
+       picked causes a second flush.
+   * - ``VOQ_FLUSH`` and a fence of the same destination
+     - Both take effect in either order. A fence never flushes, and a flush never changes a fence.
    * - ``FENCE_SET`` or ``FENCE_CLEAR`` and a timeout or good cell of the same peer in one slot
      - The software command wins.
    * - Good cell and liveness timeout of the same peer in one slot
