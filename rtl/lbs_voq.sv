@@ -1,12 +1,13 @@
 // Virtual output queues: a shared cell buffer in two banks with one linked list per
 // (destination, class) queue.
 //
-// Head, tail and count of every queue live in flops, and the link RAM entry of a cell holds the
-// pointer and end count of its successor, so a dequeue answers from flops and reads the link RAM
-// only to advance the head. An enqueue is applied to its queue in the cycle after the handshake
-// and a dequeue request in its own cycle, which gives the fixed append and dequeue latencies. A
-// flush detaches every queue of one destination in a single cycle and splices them onto the
-// reclaim chain, from which the cells drain back to the free rings.
+// Head, second cell, tail and count of every queue live in flops, and the link RAM entry of a
+// cell holds the pointer and end count of its successor. A dequeue answers from flops and moves
+// the second cell up, and the link RAM is read a cycle later to fetch the new second cell, so
+// the read address never depends on the request. An enqueue is applied to its queue in the cycle
+// after the handshake and a dequeue request in its own cycle, which gives the fixed append and
+// dequeue latencies. A flush detaches every queue of one destination in a single cycle and
+// splices them onto the reclaim chain, from which the cells drain back to the free rings.
 module lbs_voq #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
     parameter type enq_req_t = lbs_pkg::lbs_enq_req_t,
@@ -201,8 +202,12 @@ module lbs_voq #(
   ends_t  [Queues-1:0]      ends_q;
   logic   [Queues-1:0]      nonempty_q;
   logic   [Queues-1:0]      multi_q;
+  logic   [Queues-1:0]      three_q;
+  logic   [Queues-1:0]      taken_q;
   ptr_t   [Queues-1:0]      head_q;
   logic   [Queues-1:0][2:0] head_nends_q;
+  ptr_t   [Queues-1:0]      second_q;
+  logic   [Queues-1:0][2:0] second_nends_q;
   ptr_t   [Queues-1:0]      tail_q;
 
   // Link RAM ports and read data
@@ -217,12 +222,7 @@ module lbs_voq #(
   ptr_t                     link_next_ptr;
   logic   [       2:0]      link_next_nends;
 
-  // Head advance, when the link word arrives two cycles after the request
-  logic                     step_link_q;
-  queue_t                   step_queue_q;
-  logic                     step_trunc;
-
-  // Queue views after this cycle's head advance
+  // Queue views after this cycle's link word
   logic   [Queues-1:0]      append_hit;
   logic   [Queues-1:0]      append_empty;
   logic   [Queues-1:0]      detach_hit;
@@ -230,7 +230,6 @@ module lbs_voq #(
   ends_t  [Queues-1:0]      ends_live;
   ends_t  [Queues-1:0]      ends_current;
   ptr_t   [Queues-1:0]      head_live;
-  logic   [Queues-1:0][2:0] head_nends_live;
 
   // Append stage, the cycle after the handshake
   logic                     append_q;
@@ -269,55 +268,110 @@ module lbs_voq #(
   logic                             splice_ready;
   logic                             flush_busy;
 
+  // Refill reads. A dequeue that leaves two or more cells reads the link entry of its new head
+  // in the next cycle, from registers, and the word comes back two cycles later as the new
+  // second cell. If the queue is dequeued again before that, the word becomes its head instead
+  // and the next read takes its address straight from the word.
+  logic                             read_q;
+  queue_t                           read_queue_q;
+  ptr_t                             read_addr_q;
+  logic                             read_forward_q;
+  logic                             read_live_q;
+  logic                             flight_q;
+  queue_t                           flight_queue_q;
+  logic                             flight_live_q;
+  logic                             arrive_q;
+  queue_t                           arrive_queue_q;
+  logic                             arrive_live_q;
+  logic                             arrive;
+  logic                             step_trunc;
+  logic                             read_issue;
+
+  function automatic logic cleared(queue_t q, logic [Nodes-1:0] onehot, logic trunc,
+                                   queue_t trunc_queue);
+    return onehot[dst_of(q)] || (trunc && trunc_queue == q);
+  endfunction
+
+  assign arrive     = arrive_q && arrive_live_q;
+  assign step_trunc = arrive && link_ded;
+
   // Dequeue request stage
-  logic                             trunc_block;
-  queue_t                           deq_queue;
-  logic                             deq_flushed;
-  logic                             deq_ok;
-  logic                             deq_link;
-  logic                             deq_step;
-  ptr_t                             deq_head;
-  logic   [        2:0]             deq_head_nends;
+  logic   trunc_block;
+  queue_t deq_queue;
+  logic   deq_flushed;
+  logic   deq_ok;
+  logic   deq_read;
+  logic   deq_forward;
+  logic   deq_arrive;
+  ptr_t   deq_second;
 
-  assign deq_queue = queue_index(deq.qid);
+  assign deq_queue   = queue_index(deq.qid);
   assign deq_flushed = detach_onehot[dst_of(deq_queue)];
-  // The head advance of this cycle on the requested queue is applied after the 256-way
-  // selection, to keep the bypass off the wide multiplexers
-  assign deq_step = step_link_q && (step_queue_q == deq_queue);
-  assign deq_ok = deq_valid && nonempty_q[deq_queue] && !deq_flushed && !trunc_block;
-  assign deq_link = deq_ok && multi_q[deq_queue];
-  assign deq_head = deq_step ? link_next_ptr : head_q[deq_queue];
-  assign deq_head_nends = deq_step ? link_next_nends : head_nends_q[deq_queue];
+  assign deq_ok      = deq_valid && nonempty_q[deq_queue] && !deq_flushed && !trunc_block;
+  assign deq_read    = deq_ok && three_q[deq_queue];
+  assign deq_forward = flight_q && flight_live_q && (flight_queue_q == deq_queue);
+  assign deq_arrive  = arrive && (arrive_queue_q == deq_queue);
+  assign deq_second  = deq_arrive ? link_next_ptr : second_q[deq_queue];
 
-  // Head update stage, the cycle after the request
-  logic         adv_q;
-  logic         adv_link_q;
-  queue_t       adv_queue_q;
-  logic         adv_ok_q;
-  ptr_t         adv_ptr_q;
-  logic   [2:0] adv_nends_q;
+  // Response stage, the cycle after the request
+  logic       adv_q;
+  logic       adv_ok_q;
+  ptr_t       adv_ptr_q;
+  logic [2:0] adv_nends_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adv_q       <= 1'b0;
-      adv_link_q  <= 1'b0;
-      adv_queue_q <= '0;
       adv_ok_q    <= 1'b0;
       adv_ptr_q   <= '0;
       adv_nends_q <= '0;
     end else begin
-      adv_q      <= deq_valid;
-      adv_link_q <= deq_link;
-      adv_ok_q   <= deq_ok;
+      adv_q    <= deq_valid;
+      adv_ok_q <= deq_ok;
       if (deq_valid) begin
-        adv_queue_q <= deq_queue;
-        adv_ptr_q   <= deq_ok ? deq_head : '0;
-        adv_nends_q <= deq_ok ? deq_head_nends : '0;
+        adv_ptr_q   <= deq_ok ? head_q[deq_queue] : '0;
+        adv_nends_q <= deq_ok ? head_nends_q[deq_queue] : '0;
       end
     end
   end
 
-  // Link RAM
+  // Read pipeline. A read is dropped on its way when its queue is flushed or cut, and a
+  // forwarded read is not issued when the word it needs is bad.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q         <= 1'b0;
+      read_queue_q   <= '0;
+      read_addr_q    <= '0;
+      read_forward_q <= 1'b0;
+      read_live_q    <= 1'b0;
+      flight_q       <= 1'b0;
+      flight_queue_q <= '0;
+      flight_live_q  <= 1'b0;
+      arrive_q       <= 1'b0;
+      arrive_queue_q <= '0;
+      arrive_live_q  <= 1'b0;
+    end else begin
+      read_q      <= deq_read;
+      read_live_q <= deq_read;
+      if (deq_read) begin
+        read_queue_q   <= deq_queue;
+        read_addr_q    <= deq_second;
+        read_forward_q <= deq_forward;
+      end
+
+      flight_q <= read_issue;
+      flight_queue_q <= read_queue_q;
+      flight_live_q <= read_live_q && !cleared(
+          read_queue_q, detach_onehot, step_trunc, arrive_queue_q
+      );
+
+      arrive_q <= flight_q;
+      arrive_queue_q <= flight_queue_q;
+      arrive_live_q <= flight_live_q && !cleared(
+          flight_queue_q, detach_onehot, step_trunc, arrive_queue_q
+      );
+    end
+  end
 
   assign link_next_ptr   = link_rdata[3+:PtrW];
   assign link_next_nends = link_rdata[2:0];
@@ -337,55 +391,83 @@ module lbs_voq #(
       .rd_ded(link_ded)
   );
 
+  // Truncation skips wait here and leave SkipGap cycles apart. Every dequeue is refused from a
+  // truncation until its skip has left. One refill may already be on its way then and cut a
+  // second queue, so two entries are enough.
+  typedef struct packed {
+    logic [LBS_QUEUE_W-1:0] qid;
+    logic [LBS_SEQ_W-1:0]   cells;
+    logic [LBS_ENDS_W-1:0]  ends;
+  } trunc_skip_t;
 
-  // Head advance
+  trunc_skip_t            trunc_in;
+  trunc_skip_t            trunc_out;
+  logic                   trunc_room;
+  logic                   trunc_waiting;
+  logic                   trunc_emit;
+  logic        [     1:0] trunc_count;
+  logic        [GapW-1:0] trunc_gap_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_link_q  <= 1'b0;
-      step_queue_q <= '0;
-    end else begin
-      step_link_q  <= adv_link_q;
-      step_queue_q <= adv_queue_q;
-    end
-  end
+  assign trunc_in.qid   = queue_id(arrive_queue_q);
+  assign trunc_in.cells = seq_skip(count_now[arrive_queue_q]);
+  assign trunc_in.ends  = LBS_ENDS_W'(ends_current[arrive_queue_q]);
 
-  assign step_trunc = step_link_q && link_ded;
+  lbs_fifo #(
+      .T    (trunc_skip_t),
+      .DEPTH(2)
+  ) u_trunc_skip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (step_trunc),
+      .in_ready (trunc_room),
+      .in_data  (trunc_in),
+      .out_valid(trunc_waiting),
+      .out_ready(trunc_emit),
+      .out_data (trunc_out),
+      .count    (trunc_count)
+  );
 
-  // Truncation spacing. Every dequeue is refused from the truncation for SkipGap cycles, so that
-  // the next truncation skip cannot reach the transmitter before it has taken this one.
-  logic [GapW-1:0] trunc_gap_q;
+  assign trunc_emit = trunc_waiting && (trunc_gap_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trunc_gap_q <= '0;
-    end else if (step_trunc) begin
+    end else if (trunc_emit) begin
       trunc_gap_q <= GapW'(SkipGap - 1);
     end else if (trunc_gap_q != '0) begin
       trunc_gap_q <= trunc_gap_q - 1'b1;
     end
   end
 
-  assign trunc_block = step_trunc || (trunc_gap_q != '0);
+  assign trunc_block      = step_trunc || (trunc_count != '0);
+  assign trunc_skip_valid = trunc_emit;
+  assign trunc_skip_queue = trunc_out.qid;
+  assign trunc_skip_cells = trunc_out.cells;
+  assign trunc_skip_ends  = trunc_out.ends;
 
   // Per-queue next state
   for (genvar q = 0; q < Queues; q++) begin : gen_queue
     logic              deq_hit;
-    logic              step_hit;
+    logic              arrive_hit;
+    logic              trunc_hit;
     logic              clear;
-    logic              taken_q;
-    logic              at_least_3;
+    logic              at_least_4;
+    logic              one_left;
     count_t            count_next;
     logic              nonempty_next;
     logic              multi_next;
+    logic              three_next;
     logic        [2:0] append_ends;
     logic signed [3:0] ends_step;
     logic signed [3:0] ends_step_q;
     ends_t             ends_now;
 
+    // Local terms only, so that the 256-way selection of the request stays off these paths
     assign append_hit[q] = append_q && (append_queue_q == queue_t'(q));
-    assign deq_hit = deq_ok && (deq_queue == queue_t'(q));
-    assign step_hit = step_link_q && (step_queue_q == queue_t'(q));
+    assign deq_hit = deq_valid && (deq_queue == queue_t'(q)) && nonempty_q[q] && !detach_hit[q]
+        && !trunc_block;
+    assign arrive_hit = arrive && (arrive_queue_q == queue_t'(q));
+    assign trunc_hit = arrive_hit && link_ded;
     assign detach_hit[q] = detach_onehot[q/Classes];
 
     // The end count lags one cycle behind: ends_q plus the change of the previous cycle is the
@@ -393,33 +475,37 @@ module lbs_voq #(
     assign ends_now = ends_q[q] + ends_t'(ends_step_q);
     assign ends_current[q] = ends_now;
 
-    // The queue after the head advance of this cycle, as a dequeue or a flush sees it
-    assign count_live[q] = (step_hit && link_ded) ? '0 : count_now[q];
-    assign ends_live[q] = (step_hit && link_ded) ? '0 : ends_now;
-    assign head_live[q] = (step_hit && !link_ded) ? link_next_ptr : head_q[q];
-    assign head_nends_live[q] = (step_hit && !link_ded) ? link_next_nends : head_nends_q[q];
+    // The queue after the link word of this cycle, as a flush sees it
+    assign count_live[q] = trunc_hit ? '0 : count_now[q];
+    assign ends_live[q] = trunc_hit ? '0 : ends_now;
+    assign head_live[q] = (arrive_hit && taken_q[q]) ? link_next_ptr : head_q[q];
 
     // Counts: cleared by a flush or a truncation, then one dequeue and one append at most. Like
     // the end count, the count takes a dequeue one cycle late (count_q less taken_q is the count
     // now), and the flags are kept by their own logic, because the dequeue decision comes late.
-    assign count_now[q] = count_q[q] - count_t'(taken_q);
-    assign at_least_3 = count_now[q] > count_t'(2);
-    assign clear = detach_hit[q] || (step_hit && link_ded);
+    assign count_now[q] = count_q[q] - count_t'(taken_q[q]);
+    assign at_least_4 = count_now[q] > count_t'(3);
+    assign clear = detach_hit[q] || trunc_hit;
     assign append_empty[q] = clear || !nonempty_q[q] || (deq_hit && !multi_q[q]);
+    assign one_left = !clear && (deq_hit ? (multi_q[q] && !three_q[q]) : (nonempty_q[q] && !multi_q[q]));
     assign count_next = clear ? count_t'(append_hit[q]) : count_now[q] + count_t'(append_hit[q]);
 
     always_comb begin
       nonempty_next = nonempty_q[q];
       multi_next = multi_q[q];
+      three_next = three_q[q];
       if (clear) begin
         nonempty_next = append_hit[q];
         multi_next = 1'b0;
+        three_next = 1'b0;
       end else if (append_hit[q] && !deq_hit) begin
         nonempty_next = 1'b1;
         multi_next = nonempty_q[q];
+        three_next = multi_q[q];
       end else if (deq_hit && !append_hit[q]) begin
         nonempty_next = multi_q[q];
-        multi_next = at_least_3;
+        multi_next = three_q[q];
+        three_next = at_least_4;
       end
     end
 
@@ -427,7 +513,7 @@ module lbs_voq #(
     assign ends_step = (deq_hit && !clear) ? $signed(
         {1'b0, append_ends}
     ) - $signed(
-        {1'b0, head_nends_live[q]}
+        {1'b0, head_nends_q[q]}
     ) : $signed(
         {1'b0, append_ends}
     );
@@ -435,28 +521,46 @@ module lbs_voq #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[q]    <= '0;
-        taken_q       <= 1'b0;
+        taken_q[q]    <= 1'b0;
         multi_q[q]    <= 1'b0;
+        three_q[q]    <= 1'b0;
         ends_q[q]     <= '0;
         ends_step_q   <= '0;
         nonempty_q[q] <= 1'b0;
       end else begin
         count_q[q]    <= count_next;
-        taken_q       <= deq_hit;
+        taken_q[q]    <= deq_hit;
         multi_q[q]    <= multi_next;
+        three_q[q]    <= three_next;
         ends_q[q]     <= clear ? '0 : ends_now;
         ends_step_q   <= ends_step;
         nonempty_q[q] <= nonempty_next;
       end
     end
 
+    // Head: a new cell in an empty queue, else the second cell on a dequeue, else the word
+    // that arrives after a dequeue found the second cell still on its way
     always_ff @(posedge clk) begin
       if (append_hit[q] && append_empty[q]) begin
         head_q[q]       <= append_ptr_q;
         head_nends_q[q] <= append_nends_q;
-      end else if (step_hit && !link_ded) begin
+      end else if (deq_hit) begin
+        head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
+        head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
+      end else if (arrive_hit && taken_q[q]) begin
         head_q[q]       <= link_next_ptr;
         head_nends_q[q] <= link_next_nends;
+      end
+    end
+
+    // Second cell: a new cell behind a lone head, else the word of a refill
+    always_ff @(posedge clk) begin
+      if (append_hit[q] && one_left) begin
+        second_q[q]       <= append_ptr_q;
+        second_nends_q[q] <= append_nends_q;
+      end else if (arrive_hit && !taken_q[q] && !deq_hit) begin
+        second_q[q]       <= link_next_ptr;
+        second_nends_q[q] <= link_next_nends;
       end
       if (append_hit[q]) begin
         tail_q[q] <= append_ptr_q;
@@ -470,7 +574,6 @@ module lbs_voq #(
   // that cell leaves in this cycle (dequeued, flushed or cut off) the entry is dead anyway, and
   // the write enable stays clear of the late dequeue decision.
   assign append_link = append_q && nonempty_q[append_queue_q];
-
   for (genvar c = 0; c < Classes; c++) begin : gen_class
     assign class_count[c] = count_live[queue_of_class(detach_dst, queue_t'(c))];
     assign class_ends[c]  = ends_live[queue_of_class(detach_dst, queue_t'(c))];
@@ -531,7 +634,7 @@ module lbs_voq #(
       .link_wr_gnt (!append_q),
       .link_rd_req (reclaim_rd_req),
       .link_rd_addr(reclaim_rd_addr),
-      .link_rd_gnt (!deq_link),
+      .link_rd_gnt (!read_q),
       .link_rd_ptr (link_next_ptr),
       .link_rd_ded (link_ded),
       .push_valid  (reclaim_push_valid),
@@ -540,13 +643,15 @@ module lbs_voq #(
       .leaked      (reclaim_leaked)
   );
 
-  // Link RAM ports: appends and dequeues first. A splice waits for a cycle without an append, so that port selection does not depend on
-  // whether the append goes to an empty queue
+  // Link RAM ports: appends and refills first. A splice waits for a cycle without an append, so
+  // that port selection does not depend on whether the append goes to an empty queue. Every read
+  // address comes from a register, because the RAM wrapper compares it with its pending write.
+  assign read_issue = read_q && !(read_forward_q && link_ded);
   assign link_we    = append_link || (reclaim_wr_req && !append_q);
   assign link_waddr = append_q ? tail_q[append_queue_q] : reclaim_wr_addr;
   assign link_wdata = append_q ? {append_ptr_q, append_nends_q} : {reclaim_wr_ptr, 3'b000};
-  assign link_re    = deq_link || reclaim_rd_req;
-  assign link_raddr = deq_link ? deq_head : reclaim_rd_addr;
+  assign link_re    = read_issue || (reclaim_rd_req && !read_q);
+  assign link_raddr = !read_q ? reclaim_rd_addr : read_forward_q ? link_next_ptr : read_addr_q;
 
   // Ingress pauses while segments wait, so that splices find the link write port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -613,7 +718,7 @@ module lbs_voq #(
   lbs_voq_ev_t ev_q;
   count_t      trunc_leaked;
 
-  assign trunc_leaked = step_trunc ? count_now[step_queue_q] : '0;
+  assign trunc_leaked = step_trunc ? count_now[arrive_queue_q] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,33 +738,6 @@ module lbs_voq #(
   end
 
   assign ev = ev_q;
-
-  // Truncation skip, the cycle after the truncation
-  logic                   trunc_skip_valid_q;
-  logic [LBS_QUEUE_W-1:0] trunc_skip_queue_q;
-  logic [  LBS_SEQ_W-1:0] trunc_skip_cells_q;
-  logic [ LBS_ENDS_W-1:0] trunc_skip_ends_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trunc_skip_valid_q <= 1'b0;
-    end else begin
-      trunc_skip_valid_q <= step_trunc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_trunc) begin
-      trunc_skip_queue_q <= queue_id(step_queue_q);
-      trunc_skip_cells_q <= seq_skip(count_now[step_queue_q]);
-      trunc_skip_ends_q  <= LBS_ENDS_W'(ends_current[step_queue_q]);
-    end
-  end
-
-  assign trunc_skip_valid = trunc_skip_valid_q;
-  assign trunc_skip_queue = trunc_skip_queue_q;
-  assign trunc_skip_cells = trunc_skip_cells_q;
-  assign trunc_skip_ends  = trunc_skip_ends_q;
 
   // Only the admission and flush fields of the configuration are used here
   logic unused_ctrl;
@@ -688,9 +766,8 @@ module lbs_voq #(
   a_deq_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_rsp_valid && deq_rsp.ok |-> deq_rsp.ptr < LBS_PTR_W'(CFG.voq_cells));
-  a_link_no_same_queue_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      append_link && deq_link |-> tail_q[append_queue_q] != deq_head);
+  a_trunc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) step_trunc |-> trunc_room);
   a_trunc_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       trunc_skip_valid |=> !trunc_skip_valid [* SkipGap - 1]);
@@ -699,6 +776,8 @@ module lbs_voq #(
   for (genvar q = 0; q < Queues; q++) begin : gen_assert
     a_multi_count :
     assert property (@(posedge clk) disable iff (!rst_n) multi_q[q] == (count_now[q] > count_t'(1)));
+    a_three_count :
+    assert property (@(posedge clk) disable iff (!rst_n) three_q[q] == (count_now[q] > count_t'(2)));
     a_nonempty_count :
     assert property (@(posedge clk) disable iff (!rst_n) nonempty_q[q] == (count_now[q] != '0));
     a_count_bound :

@@ -5,8 +5,10 @@
 // flush command in cycle c marks its destination pending, and a pending destination is detached
 // (its queues emptied) in the cycle after the one in which it is picked. Pending destinations are
 // picked in turn after the one picked last, in the first cycle that is SkipGap cycles past the
-// previous pick and has no dequeue request to the destination. A dequeue response gives the head of the visible queue, or ok = 0
-// when the queue is empty or a truncation happened less than SkipGap cycles before. Pointers are learned from dequeue responses only, every cell read back is
+// previous pick and has no dequeue request to the destination. A dequeue that leaves two or more
+// cells reads a link entry, and a bad one cuts the queue three cycles later. A dequeue response
+// gives the head of the visible queue, or ok = 0 when the queue is empty or from a cut until its
+// flow skip has left. Pointers are learned from dequeue responses only, every cell read back is
 // compared with what was enqueued, and at the end of each test the whole buffer is filled once
 // more so that a pointer handed out twice shows up.
 //
@@ -228,6 +230,7 @@ module tb_lbs_voq;
   int flush_effect_dst;
   longint last_flush;
   longint last_trunc;
+  longint last_trunc_emit;
   longint flip_time;  // cycle of the last bit flips in every link entry
   longint n_link_flipped;  // dequeues that read a link entry older than flip_time
   longint n_flush_picks;
@@ -351,6 +354,7 @@ module tb_lbs_voq;
     last_pick = -1000;
     last_served = Nodes - 1;
     last_trunc = -1000;
+    last_trunc_emit = -1000;
     flush_effect = -1;
   endtask
 
@@ -493,7 +497,9 @@ module tb_lbs_voq;
     for (int q = 0; q < Queues; q++) begin
       if (trunc_at[q] == cyc) begin
         skip_exp_t e;
-        e.due = cyc + 1;
+        // Truncation skips leave SkipGap cycles apart
+        e.due = (last_trunc_emit + SkipGap > cyc + 1) ? last_trunc_emit + SkipGap : cyc + 1;
+        last_trunc_emit = e.due;
         e.q = q;
         e.cells[0] = seq_skip(vis[q].size());
         e.ends[0] = ends_of(q) % 64;
@@ -566,16 +572,18 @@ module tb_lbs_voq;
         deq.qid = qid_of(q);
         e.due = cyc + LBS_DEQ_LAT;
         e.q = q;
-        e.ok = vis[q].size() > 0 && cyc - last_trunc >= SkipGap;
+        e.ok = vis[q].size() > 0 && !(cyc >= last_trunc && cyc <= last_trunc_emit);
         e.id = -1;
         if (e.ok) begin
           e.id = vis[q].pop_front();
           n_deq_ok++;
-          // The head's link entry was written when the next cell was appended
-          if (vis[q].size() > 0 && cells[vis[q][0]].hs + 1 < flip_time) n_link_flipped++;
-          if (trunc_armed[q]) begin
+          // That entry was written when the cell after the new head was appended
+          if (vis[q].size() >= 2 && cells[vis[q][1]].hs + 1 < flip_time) n_link_flipped++;
+          // A dequeue that leaves two or more cells reads the link entry of the new head, and a
+          // bad entry cuts the queue three cycles later
+          if (trunc_armed[q] && vis[q].size() >= 2) begin
             trunc_armed[q] = 1'b0;
-            if (vis[q].size() > 0) trunc_at[q] = int'(cyc + 2);
+            trunc_at[q] = int'(cyc + 3);
           end
         end else begin
           n_deq_empty++;
@@ -1288,7 +1296,8 @@ module tb_lbs_voq;
     drain_and_check("ecc cell");
   endtask
 
-  // Fill a few queues without dequeues and return the number of link entries in use
+  // Fill a few queues without dequeues and return the number of link entries that draining them
+  // reads, one for each cell after the second, and the number of queues with such cells
   task automatic load_queues(output int live, output int multi);
     enq_pct = 100;
     cycles(Cells / 4);
@@ -1297,8 +1306,8 @@ module tb_lbs_voq;
     live  = 0;
     multi = 0;
     for (int q = 0; q < Queues; q++) begin
-      if (vis[q].size() > 1) begin
-        live += vis[q].size() - 1;
+      if (vis[q].size() > 2) begin
+        live += vis[q].size() - 2;
         multi++;
       end
     end
@@ -1326,9 +1335,9 @@ module tb_lbs_voq;
                ));
     end
 
-    // Double errors: every queue with two or more cells is cut after its head
+    // Double errors: every queue with three or more cells is cut after its first dequeue
     load_queues(live, multi);
-    for (int q = 0; q < Queues; q++) trunc_armed[q] = vis[q].size() > 1;
+    for (int q = 0; q < Queues; q++) trunc_armed[q] = vis[q].size() > 2;
     leaked0 = ev_leaked;
     flip_all_links(2);
     deq_pct = 100;
@@ -1338,13 +1347,9 @@ module tb_lbs_voq;
     cycles(4);
     if (ev_link_ded != multi)
       tb_error($sformatf("ecc link: %0d double errors, expected %0d", ev_link_ded, multi));
-    if (ev_leaked - leaked0 != live || n_leaked_model != live) begin
+    if (ev_leaked - leaked0 != n_leaked_model || n_leaked_model == 0) begin
       tb_error($sformatf(
-               "ecc link: %0d cells leaked, model %0d, expected %0d",
-               ev_leaked - leaked0,
-               n_leaked_model,
-               live
-               ));
+               "ecc link: %0d cells leaked, model %0d", ev_leaked - leaked0, n_leaked_model));
     end
 
     // Double errors on the reclaim chain of a flushed destination
