@@ -714,24 +714,31 @@ module lbs_voq #(
   assign free_low   = free_low_q;
   assign free_count = LBS_CELL_CNT_W'(free_total);
 
-  // Events
+  // Events. The leaked cells are added up a cycle later, because the count of a truncated
+  // queue comes out of a 256-way selection.
   lbs_voq_ev_t ev_q;
-  count_t      trunc_leaked;
-
-  assign trunc_leaked = step_trunc ? count_now[arrive_queue_q] : '0;
+  count_t      trunc_leaked_q;
+  count_t      reclaim_leaked_q;
+  logic        free_leaked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_q <= '0;
+      trunc_leaked_q   <= '0;
+      reclaim_leaked_q <= '0;
+      free_leaked_q    <= 1'b0;
+      ev_q             <= '0;
     end else begin
+      trunc_leaked_q <= step_trunc ? count_now[arrive_queue_q] : '0;
+      reclaim_leaked_q <= reclaim_leaked;
+      free_leaked_q <= free_ded;
       ev_q.cbuf_sec <= cbuf_sec;
       ev_q.cbuf_ded <= cbuf_ded;
       ev_q.link_sec <= link_sec;
       ev_q.link_ded <= link_ded;
       ev_q.free_sec <= free_sec;
       ev_q.free_ded <= free_ded;
-      ev_q.leaked <= LBS_CELL_CNT_W'(trunc_leaked) + LBS_CELL_CNT_W'(reclaim_leaked)
-          + LBS_CELL_CNT_W'(free_ded);
+      ev_q.leaked <= LBS_CELL_CNT_W'(trunc_leaked_q) + LBS_CELL_CNT_W'(reclaim_leaked_q)
+          + LBS_CELL_CNT_W'(free_leaked_q);
       ev_q.flushed <= splice_valid && splice_ready ? LBS_CELL_CNT_W'(splice_count) : '0;
       ev_q.flushed_pkts <= splice_valid && splice_ready ? LBS_CELL_CNT_W'(splice_ends) : '0;
     end
