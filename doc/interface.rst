@@ -1063,13 +1063,14 @@ entries loses the cells that can only be reached through it. They are counted in
 stay unusable until the next datapath reset (the documented recovery), and keep the account of
 buffer cells above closed. The three cases are:
 
-- A dequeue reads the link entry of the queue's head to find the next cell. If that entry is bad,
-  the head cell is still sent, and every other cell of the queue at that time is cut off and leaked.
-  The flow's sequence number and end count are advanced as for a flush, so the output sees a gap
-  and counts the lost packets in ``CNT_LOST_PKTS``, and the packet account stays exact. Cells
-  appended later start the queue afresh. From the cycle of the cut, every dequeue is answered
-  empty for *G* cycles, so the input stage sends no data cell from its queues for up to *C* + 4
-  slots.
+- A dequeue that leaves two or more cells in its queue reads the link entry of the new head to
+  find the cell after it. If that entry is bad, the queue is cut three cycles after the dequeue.
+  Cells dequeued before the cut are sent normally, and every cell still in the queue at the cut is
+  leaked. The flow's sequence number and end count are advanced as for a flush, so the output sees
+  a gap and counts the lost packets in ``CNT_LOST_PKTS``, and the packet account stays exact. Cells
+  appended later start the queue afresh. The transmitter is told of one cut at a time, *G* cycles
+  apart, and every dequeue is answered empty from a cut until it has been told. The input stage
+  therefore sends no data cell from its queues for up to 2 · *G* + 2 cycles after a cut.
 - The flushed cells are returned to the free rings by following their links. A bad entry there
   loses the flushed cells still behind it. They were already counted in ``CNT_FLUSHED``.
 - A bad free-ring entry loses the one free cell it named. No packet is lost.
