@@ -775,6 +775,14 @@ module tb_lbs_voq;
     #0.1;
   endtask
 
+  task automatic set_traffic(int enq, int deq, int read, int free, int drop);
+    enq_pct  = enq;
+    deq_pct  = deq;
+    read_pct = read;
+    free_pct = free;
+    drop_pct = drop;
+  endtask
+
   task automatic quiet();
     enq_pct = 0;
     enq_pattern.delete();
@@ -896,11 +904,7 @@ module tb_lbs_voq;
 
   task automatic test_random(int length);
     deq_any_pct = 3;
-    enq_pct = 60;
-    deq_pct = 70;
-    read_pct = 80;
-    free_pct = 85;
-    drop_pct = 5;
+    set_traffic(60, 70, 80, 85, 5);
     for (int k = 0; k < length / 2000; k++) begin
       cycles(1500);
       for (int c = 0; c < LBS_MAX_CLASSES; c++) ctrl.class_thresh[c] = 16'($urandom_range(1, 40));
@@ -1219,11 +1223,7 @@ module tb_lbs_voq;
   task automatic test_flush_b2b(int count);
     int order[$];
     longint picks0;
-    enq_pct  = 60;
-    deq_pct  = 70;
-    read_pct = 80;
-    free_pct = 85;
-    drop_pct = 5;
+    set_traffic(60, 70, 80, 85, 5);
     cycles(Cells / 2);
     for (int round = 0; round < 2; round++) begin
       int n;
@@ -1262,11 +1262,7 @@ module tb_lbs_voq;
       ded0 = ev_cbuf_ded;
       inject_kind = kind;
       inject_pct = 100;
-      enq_pct = 50;
-      deq_pct = 100;
-      read_pct = 100;
-      free_pct = 100;
-      drop_pct = 0;
+      set_traffic(50, 100, 100, 100, 0);
       reads0 = n_read;
       cycles(2000);
       quiet();
@@ -1442,11 +1438,7 @@ module tb_lbs_voq;
     n_link_flipped = 0;
     inject_kind = 1;
     inject_pct = 100;
-    enq_pct = 40;
-    deq_pct = 100;
-    read_pct = 100;
-    free_pct = 100;
-    drop_pct = 0;
+    set_traffic(40, 100, 100, 100, 0);
     for (int k = 0; k < 4000; k++) begin
       cycles(1);
       if (int'(ev.cbuf_sec) + int'(ev.link_sec) + int'(ev.free_sec) >= 2) both++;
