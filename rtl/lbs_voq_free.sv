@@ -197,16 +197,7 @@ module lbs_voq_free #(
     assign arrive[b] = decode_q[b] && !decode_ded_q;
   end
 
-  // Ring pointers, prefetch FIFOs and free counts. A returned cell and an allocation come late
-  // in the cycle, so they only select among sums made from registers.
-  bank_count_t [1:0] ring_less;
-  bank_count_t [1:0] free_base;
-
-  for (genvar b = 0; b < 2; b++) begin : gen_count
-    assign ring_less[b] = ring_count_q[b] - bank_count_t'(issue[b]);
-    assign free_base[b] = free_q[b] - bank_count_t'(decode_q[b] && decode_ded_q);
-  end
-
+  // Ring pointers, prefetch FIFOs and free counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_wr_q        <= '0;
@@ -231,14 +222,9 @@ module lbs_voq_free #(
         if (issue[b]) begin
           ring_rd_q[b] <= ring_rd_q[b] + 1'b1;
         end
-        ring_count_q[b] <= push[b] ? ring_less[b] + 1'b1 : ring_less[b];
-        if (push[b] == pop[b]) begin
-          free_q[b] <= free_base[b];
-        end else if (push[b]) begin
-          free_q[b] <= free_base[b] + 1'b1;
-        end else begin
-          free_q[b] <= free_base[b] - 1'b1;
-        end
+        ring_count_q[b] <= ring_count_q[b] + bank_count_t'(push[b]) - bank_count_t'(issue[b]);
+        free_q[b] <= free_q[b] + bank_count_t'(push[b]) - bank_count_t'(pop[b])
+            - bank_count_t'(decode_q[b] && decode_ded_q);
         prefetch_count_q[b] <= prefetch_count_q[b] + 3'(arrive[b]) - 3'(pop[b]);
       end
     end
