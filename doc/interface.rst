@@ -508,7 +508,7 @@ per cycle, and marks its destination as pending. The pending destinations are fl
 in turn starting from the destination after the one flushed last, with at least *G* = 2 · *C* + 8
 cycles between two flushes (24 cycles at *C* = 8). A flush takes effect in the second cycle after
 its register write when nothing else is pending and the previous flush was at least *G* cycles
-earlier, and in every case within *N* · *G* + 2 cycles of the write (770 cycles at *N* = 32). It
+earlier, and in every case within *N* · *G* + 2 cycles of the write (770 cycles at *N* = 32 and *C* = 8). It
 takes one cycle longer when the selector dequeues from that destination in the cycle it would be
 picked. A write for a destination that is already pending and not yet picked is merged with the
 pending flush, so the one flush serves both writes. A write that comes after its destination was
@@ -988,7 +988,7 @@ as a sequence gap at their output, which is where their packets are counted.
      - ``ECC_DATA``
    * - SECDED double-bit error in a link pointer of a queue
      - lbs_voq
-     - cut the queue after its head, count the cut cells as leaked
+     - cut the queue, count the cut cells as leaked
      - ``CNT_LINK_DED``, ``CNT_LEAKED``
      - ``ECC_FATAL``
    * - SECDED double-bit error in a link pointer of flushed cells
