@@ -1,7 +1,7 @@
 // APB4 register block: configuration, commands, table loading, status, counters and the
-// interrupt line. Accesses complete without wait states, except that pready stays low in reset
-// and while the block is isolated. Read data is registered in the cycles before the access phase,
-// and writes take effect at the end of the access phase, where refused ones get PSLVERR.
+// interrupt line. Every transfer takes one wait state. The first cycle of the access phase decodes
+// the address, checks a write and samples the read data into registers, and the second drives
+// them with pready. A write takes effect at the end of that second cycle.
 module lbs_csr
   import lbs_pkg::*;
   import lbs_reg_pkg::*;
@@ -91,6 +91,10 @@ module lbs_csr
   // ---------------------------------------------------------------------------------------------
 
   logic                      active_q;
+  logic                      respond;
+  logic                      ready_q;
+  logic                      error_q;
+  logic                      refused_q;
   logic                      access;
   logic                      write;
   logic                      aligned;
@@ -111,8 +115,12 @@ module lbs_csr
   word_t                     frame_ahead;
   word_t                     arm_len;
   word_t                     write_word;
+  word_t                     reg_value;
 
-  assign pready = active_q && !iso;
+  // The response is registered, so pready rises in the second cycle of the access phase
+  assign respond = psel && penable && !ready_q && active_q && !iso;
+  assign pready = ready_q && !iso;
+  assign pslverr = error_q;
   assign access = psel && penable && pready;
   assign write = access && pwrite;
   assign aligned = paddr[1:0] == 2'b00;
@@ -155,7 +163,7 @@ module lbs_csr
   assign mapped = reg_hit || counter_hit || table_hit;
 
   // Register value after a write with byte strobes
-  assign write_word = merge(reg_word(paddr), pwdata, pstrb);
+  assign write_word = merge(reg_value, pwdata, pstrb);
 
   // ---------------------------------------------------------------------------------------------
   // Refused writes
@@ -182,11 +190,11 @@ module lbs_csr
   assign dp_command = (paddr == LBS_REG_VOQ_FLUSH) || (paddr == LBS_REG_FENCE_SET) ||
       (paddr == LBS_REG_FENCE_CLEAR);
 
-  assign refused = write && ((table_hit && active_valid && (table_sel == active_table)) ||
-                             (dp_command && !init_done) || (arm_request && !arm_ok));
+  assign refused = pwrite && ((table_hit && active_valid && (table_sel == active_table)) ||
+                              (dp_command && !init_done) || (arm_request && !arm_ok));
 
-  assign write_ok = write && mapped && !refused;
-  assign pslverr = access && (!mapped || refused);
+  // A write is checked in the wait cycle and takes effect at the end of the access phase
+  assign write_ok = write && !error_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -376,62 +384,68 @@ module lbs_csr
   // Read data
   // ---------------------------------------------------------------------------------------------
 
-  function automatic word_t peer_vector(lbs_peer_state_e state);
-    word_t vector;
-    vector = '0;
-    for (int unsigned p = 0; p < CFG.nodes; p++) begin
-      vector[p] = peer_state[p] == state;
-    end
-    return vector;
-  endfunction
+  // Peer state as one bit per peer
+  word_t peer_up;
+  word_t peer_joining;
+  word_t peer_down;
 
-  // Current value of a register, as read and as the base of a partial write
-  function automatic word_t reg_word(logic [15:0] address);
-    word_t value;
-    value = '0;
-    case (address)
-      LBS_REG_ID: value = LBS_RST_ID;
+  always_comb begin
+    peer_up = '0;
+    peer_joining = '0;
+    peer_down = '0;
+    for (int unsigned p = 0; p < CFG.nodes; p++) begin
+      peer_up[p] = peer_state[p] == LBS_PEER_UP;
+      peer_joining[p] = peer_state[p] == LBS_PEER_JOINING;
+      peer_down[p] = peer_state[p] == LBS_PEER_DOWN;
+    end
+  end
+
+  // Current value of the addressed register, as read and as the base of a partial write
+  always_comb begin
+    reg_value = '0;
+    case (paddr)
+      LBS_REG_ID: reg_value = LBS_RST_ID;
       LBS_REG_BUILD: begin
-        value = field(LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes) |
+        reg_value = field(LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes) |
             field(LBS_BUILD_CLASSES_LSB, LBS_BUILD_CLASSES_W, CFG.classes) |
             field(LBS_BUILD_SECDED_LSB, LBS_BUILD_SECDED_W, word_t'(CFG.secded)) |
             field(LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, word_t'(CFG.packing));
       end
       LBS_REG_BUILD_VOQ:
-      value = field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
+      reg_value = field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
       LBS_REG_BUILD_FRAME:
-      value = field(LBS_BUILD_FRAME_SLOTS_LSB, LBS_BUILD_FRAME_SLOTS_W, CFG.max_frame);
+      reg_value = field(LBS_BUILD_FRAME_SLOTS_LSB, LBS_BUILD_FRAME_SLOTS_W, CFG.max_frame);
       LBS_REG_BUILD_EGRESS:
-      value = field(LBS_BUILD_EGRESS_CHUNKS_LSB, LBS_BUILD_EGRESS_CHUNKS_W, CFG.egress_chunks);
+      reg_value = field(LBS_BUILD_EGRESS_CHUNKS_LSB, LBS_BUILD_EGRESS_CHUNKS_W, CFG.egress_chunks);
       LBS_REG_CTRL: begin
-        value = field(LBS_CTRL_ENABLE_LSB, LBS_CTRL_ENABLE_W, word_t'(ctrl.enable)) |
+        reg_value = field(LBS_CTRL_ENABLE_LSB, LBS_CTRL_ENABLE_W, word_t'(ctrl.enable)) |
             field(LBS_CTRL_MASTER_LSB, LBS_CTRL_MASTER_W, word_t'(ctrl.master_start));
       end
-      LBS_REG_NODE_ID: value = field(LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W, word_t'(ctrl.node_id));
-      LBS_REG_LAMBDA: value = field(LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W, word_t'(ctrl.lambda));
+      LBS_REG_NODE_ID: reg_value = field(LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W, word_t'(ctrl.node_id));
+      LBS_REG_LAMBDA: reg_value = field(LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W, word_t'(ctrl.lambda));
       LBS_REG_COLD_FRAME: begin
-        value = field(LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W, word_t'(ctrl.cold_frame_len)) |
+        reg_value = field(LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W, word_t'(ctrl.cold_frame_len)) |
             field(LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W, word_t'(ctrl.cold_epoch));
       end
-      LBS_REG_SWITCH_FRAME: value = switch_frame_q;
+      LBS_REG_SWITCH_FRAME: reg_value = switch_frame_q;
       LBS_REG_SWITCH_CFG: begin
-        value = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, word_t'(switch_len_q)) | field(
+        reg_value = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, word_t'(switch_len_q)) | field(
             LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, word_t'(switch_epoch_q)) | field(
             LBS_SWITCH_CFG_ARMED_LSB, LBS_SWITCH_CFG_ARMED_W, word_t'(slot_time.switch_armed));
       end
       LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
-        value = field(
+        reg_value = field(
             LBS_TABLE0_CFG_EPOCH_LSB,
             LBS_TABLE0_CFG_EPOCH_W,
-            word_t'(ctrl.tbl_epoch[address==LBS_REG_TABLE1_CFG])
+            word_t'(ctrl.tbl_epoch[paddr==LBS_REG_TABLE1_CFG])
         ) | field(
             LBS_TABLE0_CFG_READY_LSB,
             LBS_TABLE0_CFG_READY_W,
-            word_t'(ctrl.tbl_ready[address==LBS_REG_TABLE1_CFG])
+            word_t'(ctrl.tbl_ready[paddr==LBS_REG_TABLE1_CFG])
         );
       end
       LBS_REG_TABLE_STATUS: begin
-        value = field(
+        reg_value = field(
             LBS_TABLE_STATUS_ACTIVE_LSB, LBS_TABLE_STATUS_ACTIVE_W, word_t'(active_table)
         ) | field(
             LBS_TABLE_STATUS_ACTIVE_VALID_LSB,
@@ -447,23 +461,23 @@ module lbs_csr
       end
       LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
       LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7:
-      value = word_t'(ctrl.class_thresh[3'((address-LBS_REG_THRESH0)>>2)]);
-      LBS_REG_RESERVE: value = word_t'(ctrl.reserve_cells);
-      LBS_REG_FLUSH_TIMEOUT: value = word_t'(ctrl.flush_timeout);
-      LBS_REG_MAX_PKT: value = word_t'(ctrl.max_pkt_bytes);
-      LBS_REG_CLASS_STRICT: value = word_t'(ctrl.class_strict);
+      reg_value = word_t'(ctrl.class_thresh[3'((paddr-LBS_REG_THRESH0)>>2)]);
+      LBS_REG_RESERVE: reg_value = word_t'(ctrl.reserve_cells);
+      LBS_REG_FLUSH_TIMEOUT: reg_value = word_t'(ctrl.flush_timeout);
+      LBS_REG_MAX_PKT: reg_value = word_t'(ctrl.max_pkt_bytes);
+      LBS_REG_CLASS_STRICT: reg_value = word_t'(ctrl.class_strict);
       LBS_REG_QUANTUM_LO:
-      value = {
+      reg_value = {
         ctrl.class_quantum[3], ctrl.class_quantum[2], ctrl.class_quantum[1], ctrl.class_quantum[0]
       };
       LBS_REG_QUANTUM_HI:
-      value = {
+      reg_value = {
         ctrl.class_quantum[7], ctrl.class_quantum[6], ctrl.class_quantum[5], ctrl.class_quantum[4]
       };
-      LBS_REG_IRQ_STATUS: value = word_t'(irq_status_q);
-      LBS_REG_IRQ_ENABLE: value = word_t'(irq_enable_q);
+      LBS_REG_IRQ_STATUS: reg_value = word_t'(irq_status_q);
+      LBS_REG_IRQ_ENABLE: reg_value = word_t'(irq_enable_q);
       LBS_REG_NODE_STATUS: begin
-        value = field(
+        reg_value = field(
             LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(slot_time.node_state)
         ) | field(
             LBS_NODE_STATUS_LOCKED_LSB, LBS_NODE_STATUS_LOCKED_W, word_t'(slot_time.locked)
@@ -477,37 +491,44 @@ module lbs_csr
             LBS_NODE_STATUS_INIT_DONE_LSB, LBS_NODE_STATUS_INIT_DONE_W, word_t'(init_done)
         );
       end
-      LBS_REG_SLOT_LO: value = slot_time.slot[31:0];
-      LBS_REG_SLOT_HI: value = word_t'(slot_high_q);
-      LBS_REG_FRAME: value = word_t'(slot_time.frame);
+      LBS_REG_SLOT_LO: reg_value = slot_time.slot[31:0];
+      LBS_REG_SLOT_HI: reg_value = word_t'(slot_high_q);
+      LBS_REG_FRAME: reg_value = word_t'(slot_time.frame);
       LBS_REG_POS_EPOCH: begin
-        value = field(LBS_POS_EPOCH_POS_LSB, LBS_POS_EPOCH_POS_W, word_t'(slot_time.pos)) |
+        reg_value = field(LBS_POS_EPOCH_POS_LSB, LBS_POS_EPOCH_POS_W, word_t'(slot_time.pos)) |
             field(LBS_POS_EPOCH_EPOCH_LSB, LBS_POS_EPOCH_EPOCH_W, word_t'(slot_time.epoch)) |
             field(LBS_POS_EPOCH_PREV_EPOCH_LSB, LBS_POS_EPOCH_PREV_EPOCH_W,
                   word_t'(slot_time.prev_epoch));
       end
-      LBS_REG_PEER_UP: value = peer_vector(LBS_PEER_UP);
-      LBS_REG_PEER_JOINING: value = peer_vector(LBS_PEER_JOINING);
-      LBS_REG_PEER_DOWN: value = peer_vector(LBS_PEER_DOWN);
-      LBS_REG_FENCE_VEC: value = word_t'(fence_vec) & field(0, CFG.nodes, '1);
-      LBS_REG_VOQ_FREE: value = word_t'(voq_free);
-      LBS_REG_EGRESS_FREE: value = word_t'(egress_free);
-      default: value = '0;
+      LBS_REG_PEER_UP: reg_value = peer_up;
+      LBS_REG_PEER_JOINING: reg_value = peer_joining;
+      LBS_REG_PEER_DOWN: reg_value = peer_down;
+      LBS_REG_FENCE_VEC: reg_value = word_t'(fence_vec) & field(0, CFG.nodes, '1);
+      LBS_REG_VOQ_FREE: reg_value = word_t'(voq_free);
+      LBS_REG_EGRESS_FREE: reg_value = word_t'(egress_free);
+      default: reg_value = '0;
     endcase
-    return value;
-  endfunction
+  end
 
-  assign read_word = counter_hit ? counter_value : reg_word(paddr);
+  assign read_word = counter_hit ? counter_value : reg_value;
 
-  // Read data and the high slot word are taken in the cycles before the access phase ends
+  // Response, read data and the high slot word, all taken in the wait cycle
   always_ff @(posedge clk or negedge preset_n) begin
     if (!preset_n) begin
+      ready_q     <= 1'b0;
+      error_q     <= 1'b0;
+      refused_q   <= 1'b0;
       prdata_q    <= '0;
       slot_high_q <= '0;
-    end else if (psel && !access) begin
-      prdata_q <= mapped && !pwrite ? read_word : '0;
-      if (paddr == LBS_REG_SLOT_LO) begin
-        slot_high_q <= slot_time.slot[47:32];
+    end else begin
+      ready_q   <= respond;
+      error_q   <= respond && (!mapped || refused);
+      refused_q <= respond && refused;
+      if (respond) begin
+        prdata_q <= mapped && !pwrite ? read_word : '0;
+        if (!pwrite && paddr == LBS_REG_SLOT_LO) begin
+          slot_high_q <= slot_time.slot[47:32];
+        end
       end
     end
   end
@@ -540,7 +561,7 @@ module lbs_csr
       .timer_ev     (timer_ev),
       .reasm_ev     (reasm_ev),
       .egress_ev    (egress_ev),
-      .write_refused(refused),
+      .write_refused(access && refused_q),
       .clear        (counter_clear),
       .read_index   (counter_index),
       .read_value   (counter_value),
@@ -577,8 +598,17 @@ module lbs_csr
   ) <= 1)
   else $error("two commands from one access");
 
-  assert property (@(posedge clk) disable iff (!preset_n) refused |-> pslverr)
+  assert property (@(posedge clk) disable iff (!preset_n) access && refused_q |-> pslverr)
   else $error("refused write answered without PSLVERR");
+
+  assert property (@(posedge clk) disable iff (!preset_n) psel && !penable |=> !pready)
+  else $error("transfer completed without its wait state");
+
+  assert property (@(posedge clk) disable iff (!preset_n) pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  assert property (@(posedge clk) disable iff (!preset_n) write_ok |-> !refused_q && mapped)
+  else $error("write taken that the wait cycle refused");
 `endif
 
 endmodule
