@@ -253,7 +253,7 @@ module lbs_sched_tbl
 
   always_comb begin
     ev_next = '0;
-    ev_next.table_miss = lookup_fire && ahead.frame_start && !pick_valid && in_service;
+    ev_next.table_miss = lookup_fire && ahead.frame_start && !pick_valid && in_service && ctrl.enable;
     ev_next.epoch_switch  = lookup_fire && in_service && ahead.frame_start &&
         (ahead.epoch_slot != slot_time.epoch_slot);
     ev_next.write_refused = wr_refused;
