@@ -515,6 +515,7 @@ module lbs_egress #(
         .WIDTH(WordW)
     ) u_bank (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (bank_re[b]),
         .raddr(bank_raddr),
         .rdata(bank_rdata[b]),

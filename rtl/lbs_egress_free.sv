@@ -59,6 +59,7 @@ module lbs_egress_free #(
       .WIDTH(CodeW)
   ) u_ring (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_re),
       .raddr(read_ptr_q),
       .rdata(ram_rcode_ram),

@@ -83,6 +83,7 @@ module lbs_egress_queue #(
         .WIDTH(CodeW)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (read_issue && (read_pos_q[1:0] == 2'(r))),
         .raddr(read_pos_q[PosW-1:2]),
         .rdata(lane_rcode_ram[r]),

@@ -173,6 +173,7 @@ module lbs_fab_tx_seq
       .WIDTH(COUNT_W)
   ) u_seq_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (seq_re),
       .raddr(seq_raddr),
       .rdata(seq_rdata),

@@ -250,6 +250,7 @@ module lbs_mid
       .WIDTH(CODE_W)
   ) u_store (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

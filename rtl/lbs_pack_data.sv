@@ -105,6 +105,7 @@ module lbs_pack_data
         .WIDTH(CodeW)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (ram_re),
         .raddr(read_qid[QueueW-1:0]),
         .rdata(ram_rcode),

@@ -140,6 +140,7 @@ module lbs_reasm #(
       .WIDTH(CtlCodeW)
   ) u_ctl_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (s0_valid),
       .raddr(s0_meta.ctx),
       .rdata(ctl_rcode_ram),
@@ -591,6 +592,7 @@ module lbs_reasm #(
       .WIDTH(PartialWords * WordCodeW)
   ) u_part_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (s5_valid),
       .raddr(s5_id.ctx),
       .rdata(part_rcode_ram),

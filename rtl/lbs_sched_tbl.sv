@@ -168,11 +168,14 @@ module lbs_sched_tbl
   assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
   assign ram_raddr = {read_table, read_pos};
 
+  // The tables outlive a datapath reset and take writes from the register file during one, so
+  // the RAM's pending-write flag must not see this unit's reset.
   lbs_ram_1r1w #(
       .DEPTH(2 * DEPTH),
       .WIDTH(ENTRY_W)
   ) u_table_ram (
       .clk  (clk),
+      .rst_n(1'b1),
       .re   (read_valid),
       .raddr(ram_raddr),
       .rdata(ram_rdata),

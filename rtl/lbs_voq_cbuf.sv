@@ -134,6 +134,7 @@ module lbs_voq_cbuf #(
         .WIDTH(CodeW)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (read_hit[b] || write),
         .we   (!read_hit[b]),
         .addr (addr),

@@ -131,6 +131,7 @@ module lbs_voq_free #(
         .WIDTH(RingW)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (issue[b]),
         .raddr(ring_rd_q[b]),
         .rdata(ring_rdata[b]),

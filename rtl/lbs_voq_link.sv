@@ -38,6 +38,7 @@ module lbs_voq_link #(
       .WIDTH(CodeW)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re),
       .raddr(raddr),
       .rdata(rcode),

@@ -1,5 +1,5 @@
 // RAM wrappers against an array model: random reads and writes, read data held between reads,
-// and reads of the word written in the same cycle
+// reads of the word written in the same cycle, and a reset between accesses
 module tb_lbs_common_ram;
 
 `ifndef RAM_DEPTH
@@ -17,6 +17,8 @@ module tb_lbs_common_ram;
   typedef logic [Width-1:0] word_t;
 
   logic                    clk;
+  logic                    rst_n;
+  bit                      idle;
 
   // Single port
   logic                    en;
@@ -52,6 +54,7 @@ module tb_lbs_common_ram;
       .WIDTH(Width)
   ) dut_1p (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -64,6 +67,7 @@ module tb_lbs_common_ram;
       .WIDTH(Width)
   ) dut_1r1w (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re2),
       .raddr(raddr2),
       .rdata(rdata2),
@@ -129,13 +133,13 @@ module tb_lbs_common_ram;
       written2[waddr2] = 1'b1;
     end
 
-    en     <= ($urandom_range(99) < 60);
+    en     <= !idle && ($urandom_range(99) < 60);
     we     <= ($urandom_range(99) < 40);
     addr   <= random_addr();
     wdata  <= random_word();
-    re2    <= ($urandom_range(99) < 60);
+    re2    <= !idle && ($urandom_range(99) < 60);
     raddr2 <= random_addr();
-    we2    <= ($urandom_range(99) < 50);
+    we2    <= !idle && ($urandom_range(99) < 50);
     waddr2 <= random_addr();
     wdata2 <= random_word();
   end
@@ -148,6 +152,8 @@ module tb_lbs_common_ram;
     known1 = 1'b0;
     known2 = 1'b0;
     hot_percent = 30;
+    idle = 1'b1;
+    rst_n = 1'b0;
     en = 1'b0;
     we = 1'b0;
     re2 = 1'b0;
@@ -162,14 +168,38 @@ module tb_lbs_common_ram;
       written2[i] = 1'b0;
     end
 
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    idle <= 1'b0;
+
+    // The read data of the last read must hold over a reset that comes between accesses
     for (int phase = 0; phase < 4; phase++) begin
       hot_percent = (phase == 0) ? 0 : (phase == 3) ? 90 : 30;
       repeat (Cycles / 4) @(posedge clk);
+      idle <= 1'b1;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      idle <= 1'b0;
     end
     en  <= 1'b0;
     re2 <= 1'b0;
     we2 <= 1'b0;
     repeat (3) @(posedge clk);
+
+`ifdef RAM_ROWS_1P
+    // The tiling of each wrapper, as the test list names it
+    if (dut_1p.gen_macros.Rows != `RAM_ROWS_1P || dut_1p.gen_macros.Cols != `RAM_COLS_1P ||
+        dut_1r1w.gen_macros.Rows != `RAM_ROWS_2P || dut_1r1w.gen_macros.Cols != `RAM_COLS_2P) begin
+      $error("tiling %0dx%0d and %0dx%0d macros, expected %0dx%0d and %0dx%0d",
+             dut_1p.gen_macros.Rows, dut_1p.gen_macros.Cols, dut_1r1w.gen_macros.Rows,
+             dut_1r1w.gen_macros.Cols, `RAM_ROWS_1P, `RAM_COLS_1P, `RAM_ROWS_2P, `RAM_COLS_2P);
+      errors++;
+    end
+`endif
 
     if (reads1 < Cycles / 20 || reads2 < Cycles / 20 || collisions < 10) begin
       $error("too few checks: %0d and %0d reads, %0d collisions", reads1, reads2, collisions);

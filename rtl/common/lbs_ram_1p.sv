@@ -6,6 +6,7 @@ module lbs_ram_1p #(
     parameter int unsigned WIDTH = 32
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -134,8 +135,12 @@ module lbs_ram_1p #(
   end
 
   if (!UseMacros) begin : gen_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] mem_q      [DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic             unused_rst;
+
+    // The flop array has no flags to reset
+    assign unused_rst = rst_n;
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -160,7 +165,6 @@ module lbs_ram_1p #(
 
     logic [MacroAddrW-1:0] local_addr;
     logic [      RowW-1:0] row;
-    logic [      RowW-1:0] row_q;
     logic                  read_q;
     logic [   PaddedW-1:0] padded_wdata;
     logic [   PaddedW-1:0] row_rdata    [Rows];
@@ -286,17 +290,37 @@ module lbs_ram_1p #(
     end
 
     // The macros' outputs are valid only after a read, so a copy keeps the word for later cycles
-    always_ff @(posedge clk) begin
-      read_q <= en && !we;
-      if (en && !we) begin
-        row_q <= row;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= en && !we;
       end
+    end
+
+    always_ff @(posedge clk) begin
       if (read_q) begin
         hold_q <= macro_rdata;
       end
     end
 
-    assign macro_rdata = row_rdata[row_q][WIDTH-1:0];
+    // Row of the last read
+    if (Rows > 1) begin : gen_row_select
+      logic [RowW-1:0] row_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_q <= '0;
+        end else if (en && !we) begin
+          row_q <= row;
+        end
+      end
+
+      assign macro_rdata = row_rdata[row_q][WIDTH-1:0];
+    end else begin : gen_row_only
+      assign macro_rdata = row_rdata[0][WIDTH-1:0];
+    end
+
     assign rdata = read_q ? macro_rdata : hold_q;
   end
 

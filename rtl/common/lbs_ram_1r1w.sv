@@ -8,6 +8,7 @@ module lbs_ram_1r1w #(
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             re,
     input  logic [   AW-1:0] raddr,
     output logic [WIDTH-1:0] rdata,
@@ -87,8 +88,12 @@ module lbs_ram_1r1w #(
   end
 
   if (!UseMacros) begin : gen_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] mem_q      [DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic             unused_rst;
+
+    // The flop array has no flags to reset
+    assign unused_rst = rst_n;
 
     always_ff @(posedge clk) begin
       if (we) begin
@@ -122,7 +127,6 @@ module lbs_ram_1r1w #(
     logic [     WIDTH-1:0] out_q;
     logic [      RowW-1:0] read_row;
     logic [      RowW-1:0] write_row;
-    logic [      RowW-1:0] read_row_q;
     logic [MacroAddrW-1:0] read_local;
     logic [MacroAddrW-1:0] write_local;
     logic [   PaddedW-1:0] padded_wdata;
@@ -203,10 +207,22 @@ module lbs_ram_1r1w #(
       end
     end
 
-    // Write delay register. The pending flag only gates writes into the array, and the first
-    // write sets it to a known value, so it is left without a reset like the array itself.
+    // Write delay register and read flags
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q <= 1'b0;
+        read_q    <= 1'b0;
+        bypass_q  <= 1'b0;
+      end else begin
+        pending_q <= we;
+        read_q    <= re;
+        if (re) begin
+          bypass_q <= bypass;
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
-      pending_q <= we;
       if (we) begin
         pending_addr_q <= waddr;
         pending_data_q <= wdata;
@@ -215,11 +231,6 @@ module lbs_ram_1r1w #(
 
     // Output register: a bypassed word, or a copy of the macro word that holds it afterwards
     always_ff @(posedge clk) begin
-      read_q <= re;
-      if (re) begin
-        bypass_q   <= bypass;
-        read_row_q <= read_row;
-      end
       if (re && bypass) begin
         out_q <= pending_data_q;
       end else if (read_q && !bypass_q) begin
@@ -227,7 +238,23 @@ module lbs_ram_1r1w #(
       end
     end
 
-    assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
+    // Row of the last read
+    if (Rows > 1) begin : gen_row_select
+      logic [RowW-1:0] read_row_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_row_q <= '0;
+        end else if (re) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : gen_row_only
+      assign macro_rdata = row_rdata[0][WIDTH-1:0];
+    end
+
     assign rdata = (read_q && !bypass_q) ? macro_rdata : out_q;
   end
 
