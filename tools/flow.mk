@@ -29,7 +29,7 @@ LINT_CONFIGS := DEFAULT MIN
 unit_configs = $(if $(filter $(1),$(CFG_UNITS)),$(LINT_CONFIGS),DEFAULT)
 unit_checks = $(foreach unit,$(RTL_UNITS),$(foreach cfg,$(call unit_configs,$(unit)),$(1).$(unit).$(cfg)))
 
-LINT_CHECKS := $(call unit_checks,verilator) $(call unit_checks,slang)
+LINT_CHECKS := $(call unit_checks,verilator) $(call unit_checks,resets) $(call unit_checks,slang)
 ELAB_CHECKS := $(call unit_checks,elab)
 
 split_unit = $(word 1,$(subst ., ,$(1)))
@@ -47,7 +47,12 @@ define run_check
 	fi
 endef
 
-VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet-exit lint/waivers.vlt $(RTL_PACKAGES) $(RTL_SEARCH)
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet-exit lint/waivers.vlt lint/assertions.vlt \
+  $(RTL_PACKAGES) $(RTL_SEARCH)
+# Reset use in the design as synthesis reads it, without the assertions and with the RAM macros,
+# every other warning being left to the pass above
+VERILATOR_RESETS = $(VERILATOR) --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET \
+  --quiet-exit $(RTL_PACKAGES) $(RTL_SEARCH) -y dv/models
 SLANG_LINT = $(SLANG) --quiet -Werror $(RTL_PACKAGES) $(RTL_SEARCH)
 GATESYN_ELAB = $(GATESYN) lint --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
   $(addprefix --blackbox ,$(MACRO_NAMES)) $(RTL_PACKAGES) $(RTL_SEARCH)
@@ -75,6 +80,11 @@ verilator.%: force
 	@mkdir -p $(BUILD)/lint/$*
 	$(if $(filter DEFAULT,$(call split_cfg,$*)),,@$(call write_wrapper,$*,$(BUILD)/lint/$*/lint_wrapper.sv))
 	$(call run_check,verilator.$*,$(VERILATOR_LINT) $(call unit_file,$(call split_unit,$*)) $(if $(filter DEFAULT,$(call split_cfg,$*)),--top-module $(call split_unit,$*),$(BUILD)/lint/$*/lint_wrapper.sv --top-module lint_wrapper),lint)
+
+resets.%: force
+	@mkdir -p $(BUILD)/lint/resets.$*
+	$(if $(filter DEFAULT,$(call split_cfg,$*)),,@$(call write_wrapper,$*,$(BUILD)/lint/resets.$*/lint_wrapper.sv))
+	$(call run_check,resets.$*,$(VERILATOR_RESETS) $(call unit_file,$(call split_unit,$*)) $(if $(filter DEFAULT,$(call split_cfg,$*)),--top-module $(call split_unit,$*),$(BUILD)/lint/resets.$*/lint_wrapper.sv --top-module lint_wrapper),lint)
 
 slang.%: force
 	$(call run_check,slang.$*,$(SLANG_LINT) $(call unit_file,$(call split_unit,$*)) --top $(call split_unit,$*) $(if $(call has_cfg,$*),-G 'CFG=$(call cfg_param,$*)'),lint)
