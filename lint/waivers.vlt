@@ -7,6 +7,3 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // Package functions take the whole configuration struct and read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
 
-// Concurrent assertions read the reset in disable iff, which Verilator takes for a reset
-// that is also used as data
-lint_off -rule SYNCASYNCNET
