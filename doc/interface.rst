@@ -1153,6 +1153,46 @@ arriving while a cell consumes an earlier one must stay pending, and that a hunt
 that starts with a packet. It leaves out payload bytes and chunking, egress, SECDED errors, more
 than one class, and sequence numbers beyond modulo 2.
 
+Register port
+-------------
+
+The register port is an APB4 completer whose response is registered, so every transfer takes one
+wait state. After the setup cycle, ``pready`` is low in the first cycle of the access phase (the
+wait cycle) and high in the second, which carries ``prdata`` and ``pslverr``. A transfer therefore
+takes three cycles, and a read followed at once by a write takes six.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 60
+
+   * - Cycle
+     - ``psel``
+     - ``penable``
+     - ``pready``
+     - What happens
+   * - 0
+     - 1
+     - 0
+     - 0
+     - Setup.
+   * - 1
+     - 1
+     - 1
+     - 0
+     - Wait cycle. The address is decoded, a write is checked against the refusal rules and the
+       read data is sampled.
+   * - 2
+     - 1
+     - 1
+     - 1
+     - ``prdata`` and ``pslverr`` are valid. A write takes effect at the end of this cycle.
+
+A read returns the counters and status as they stood in the wait cycle. A write is refused or
+accepted on the state of the wait cycle, and the configuration and commands it carries reach the
+datapath one cycle after the access phase. While the register domain is isolated or in reset,
+``pready`` stays low (see `Resets`_). A transfer that waits through that time gets its wait cycle
+once isolation has lifted, so its read data and its checks come from the reset state.
+
 Counters and interrupts
 -----------------------
 

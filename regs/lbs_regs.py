@@ -352,9 +352,8 @@ def rst_doc():
            "others. A read or write of an address not in the map gets PSLVERR, and a read returns "
            "0. Writes to RO registers are ignored, and WO registers and the table windows read 0. "
            "The table windows hold as many words as the build's largest frame.", "",
-           "A read returns the counters and status as they stood at the end of the cycle before "
-           "the access phase. Configuration and commands reach the datapath one cycle after the "
-           "access phase.", "",
+           "The cycles in which reads sample and writes take effect are given under "
+           "`Register port`_.", "",
            "A refused write gets PSLVERR, changes nothing and counts in ``CNT_WRITE_REFUSED``. "
            "These writes are refused:", "",
            "* a write to the window of the table that ``TABLE_STATUS`` shows as active, while "
