@@ -128,6 +128,15 @@ foreach entry [lrange $ranked 0 39] {
   report_checks -to $group_pin($group)
 }
 
+# Worst path that starts and ends at a register or a macro, the figure a unit run is judged by
+puts "== registers"
+set register_starts [concat [all_registers -clock_pins] $macros]
+set register_ends [all_registers -data_pins]
+if {[llength $macros] > 0} {
+  lappend register_ends {*}[get_pins -quiet -of_objects $macros -filter "direction == input"]
+}
+report_checks -from $register_starts -to $register_ends
+
 file mkdir $opt(out)
 write_netlist [file join $opt(out) $opt(top).v]
 puts "== end"
