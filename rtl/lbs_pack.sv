@@ -135,6 +135,7 @@ module lbs_pack
 
   pack_op_e op_kind;
   logic [LBS_QUEUE_W-1:0] op_qid;
+  logic [LBS_QUEUE_W-1:0] op_qid_next;
   pack_beat_t op_beat;
   logic [LBS_BEAT_W-1:0] op_data;
   pack_beat_t beat_next;
@@ -179,6 +180,12 @@ module lbs_pack
     else beat_next.nbytes = keep_bytes;
   end
 
+  always_comb begin
+    if (in_flush) op_qid_next = in_flush_qid;
+    else if (in_beat && pass) op_qid_next = first ? user_qid : pkt_qid;
+    else op_qid_next = op_qid;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_busy <= 1'b0;
@@ -197,15 +204,10 @@ module lbs_pack
         pkt_limit <= limit;
         if (first) pkt_qid <= user_qid;
       end
-      if (in_flush) begin
-        op_kind <= PACK_OP_FLUSH;
-        op_qid  <= in_flush_qid;
-      end else if (in_beat && pass) begin
-        op_kind <= PACK_OP_BEAT;
-        op_qid  <= first ? user_qid : pkt_qid;
-      end else begin
-        op_kind <= PACK_OP_NONE;
-      end
+      op_qid <= op_qid_next;
+      if (in_flush) op_kind <= PACK_OP_FLUSH;
+      else if (in_beat && pass) op_kind <= PACK_OP_BEAT;
+      else op_kind <= PACK_OP_NONE;
       op_beat <= beat_next;
     end
   end
@@ -252,6 +254,7 @@ module lbs_pack
       .flush_timeout (ctrl.flush_timeout),
       .op_kind       (op_kind),
       .op_qid        (op_qid),
+      .op_qid_next   (op_qid_next),
       .op_beat       (op_beat),
       .op_data       (op_data),
       .skip_valid    (skip_valid),

@@ -17,6 +17,7 @@ module lbs_pack_ctl
     input  logic       [    LBS_TIMEOUT_W-1:0]                  flush_timeout,
     input  pack_op_e                                            op_kind,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
+    input  logic       [      LBS_QUEUE_W-1:0]                  op_qid_next,
     input  pack_beat_t                                          op_beat,
     input  logic       [       LBS_BEAT_W-1:0]                  op_data,
     input  logic       [                  1:0]                  skip_valid,
@@ -47,13 +48,14 @@ module lbs_pack_ctl
     return x;
   endfunction
 
-  // Op of this cycle: the registered op, or on a replay the beat in the merge stage rebuilt from
-  // its decision. A replayed flush becomes no op.
+  // Op of this cycle: the registered op, or on a replay the beat of the merge stage, kept from
+  // its own decision. A replayed flush becomes no op.
   pack_op_e eff_kind;
   logic [LBS_QUEUE_W-1:0] eff_qid;
   pack_beat_t eff_beat;
-  logic [LBS_BEAT_W-1:0] rot_src;
-  logic [RotW-1:0] rot_amount;
+  pack_beat_t ctl_beat;
+  logic [LBS_BEAT_W-1:0] ctl_raw;
+  logic [RotW-1:0] rot_fill;
   logic step;
 
   always_comb begin
@@ -62,18 +64,17 @@ module lbs_pack_ctl
     eff_beat = op_beat;
     if (replay) begin
       eff_kind = (ctl.kind == PACK_OP_BEAT) ? PACK_OP_BEAT : PACK_OP_NONE;
-      eff_qid = ctl.qid;
-      eff_beat.first = ctl.starts_pkt;
-      eff_beat.last = ctl.end_here || ctl.end_spill;
-      eff_beat.abort_end = ctl.abort_end;
-      eff_beat.nbytes = PACK_NBYTES_W'(ctl.end_pos - PACK_POS_W'(ctl.fill));
+      eff_qid  = ctl.qid;
+      eff_beat = ctl_beat;
     end
   end
 
   assign step = advance || replay;
 
-  // Queue state of the op
+  // Queue state of the op. A replay finds its queue empty, so the state is read at the
+  // registered op's queue and only the writes follow the replay.
   logic [QueueW-1:0] op_q;
+  logic [QueueW-1:0] read_q;
   logic [PACK_FILL_W-1:0] fill;
   logic [PACK_END_IDX_W-1:0] nends;
   logic open_starts;
@@ -105,11 +106,16 @@ module lbs_pack_ctl
   pack_base_e base;
   pack_ctl_t ctl_next;
 
-  assign op_q = eff_qid[QueueW-1:0];
+  assign op_q   = eff_qid[QueueW-1:0];
+  assign read_q = op_qid[QueueW-1:0];
 
   if (QueueW < LBS_QUEUE_W) begin : g_qid_pad
     logic unused_qid;
-    assign unused_qid = ^eff_qid[LBS_QUEUE_W-1:QueueW];
+    assign unused_qid = ^{
+        eff_qid[LBS_QUEUE_W-1:QueueW],
+        op_qid[LBS_QUEUE_W-1:QueueW],
+        op_qid_next[LBS_QUEUE_W-1:QueueW]
+    };
   end
   assign op_beat_valid = (eff_kind == PACK_OP_BEAT);
 
@@ -145,11 +151,11 @@ module lbs_pack_ctl
   // The open cell is in the working register when the last beat op left it there
   always_comb begin
     if (fill == '0) base = PACK_BASE_ZERO;
-    else if (work_live && work_q == op_q) base = PACK_BASE_WORK;
+    else if (work_live && work_q == read_q) base = PACK_BASE_WORK;
     else base = PACK_BASE_RAM;
   end
 
-  // A flush is checked again here because the scanner looked at the queue three cycles ago
+  // A flush is checked again here because the scanner looked at the queue four cycles ago
   assign op_flush_valid = Packing && (eff_kind == PACK_OP_FLUSH) && (fill != '0) && expired &&
       !(busy && busy_q == op_q) && (flush_timeout != '0);
 
@@ -186,12 +192,14 @@ module lbs_pack_ctl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl <= '0;
+      ctl_beat <= '0;
       busy <= 1'b0;
       busy_q <= '0;
       work_live <= 1'b0;
       work_q <= '0;
     end else if (step) begin
       ctl <= ctl_next;
+      ctl_beat <= eff_beat;
       if (op_beat_valid) begin
         busy <= !eff_beat.last;
         busy_q <= op_q;
@@ -217,13 +225,12 @@ module lbs_pack_ctl
     end
   end
 
-  // A replay turns the merge stage's beat back to offset 0
-  assign rot_src = replay ? ctl_rot : op_data;
-  assign rot_amount = replay ? RotW'(-ctl.fill) : fill[RotW-1:0];
-
+  // A replayed beat starts at offset 0, so it takes the merge stage's beat as it arrived. The
+  // replay selects after the rotator because its fan-out would not fit in front of it.
   always_ff @(posedge clk) begin
+    if (advance) ctl_raw <= op_data;
     if (step) begin
-      ctl_rot <= rotate_bytes(rot_src, rot_amount);
+      ctl_rot <= replay ? ctl_raw : rotate_bytes(op_data, rot_fill);
       ctl_cell_mask <= cell_mask;
       ctl_spill_mask <= spill_mask;
     end
@@ -237,30 +244,55 @@ module lbs_pack_ctl
     logic [Queues-1:0] expired_q;
     logic [StampW-1:0] now;
 
-    // Scanner
+    // Scanner: the queue state is read in one cycle and judged in the next
     logic [QueueW-1:0] scan_q;
-    logic [StampW-1:0] scan_age;
+    logic [QueueW-1:0] visit_q;
+    logic visit_live;
+    logic visit_expired;
+    logic [StampW-1:0] visit_age;
+    logic [StampW-1:0] age_limit;
     logic scan_old;
     logic scan_cand;
     logic scan_skip;
     logic scan_issue;
 
-    // A replayed beat finds its queue empty
-    assign fill = replay ? '0 : fill_q[op_q];
-    assign nends = replay ? '0 : nends_q[op_q];
-    assign open_starts = starts_q[op_q];
-    assign expired = expired_q[op_q];
+    // The fill and end count of the op's queue are looked up a cycle ahead, when the op enters
+    // its register, and a write to that queue in the same cycle is forwarded. This keeps the
+    // 256-way read out of the cycle that decides the op and rotates its beat.
+    logic [PACK_FILL_W-1:0] op_fill;
+    logic [PACK_END_IDX_W-1:0] op_nends;
+    logic [QueueW-1:0] next_q;
+    logic forward;
+
+    assign next_q  = advance ? op_qid_next[QueueW-1:0] : read_q;
+    assign forward = state_write && (op_q == next_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_fill  <= '0;
+        op_nends <= '0;
+      end else begin
+        op_fill  <= forward ? fill_next : fill_q[next_q];
+        op_nends <= forward ? nends_next : nends_q[next_q];
+      end
+    end
+
+    assign fill = replay ? '0 : op_fill;
+    assign rot_fill = op_fill[RotW-1:0];
+    assign nends = replay ? '0 : op_nends;
+    assign open_starts = starts_q[read_q];
+    assign expired = expired_q[read_q];
 
     // A cell counts as old when its age reaches the timeout, or 2^16 cycles whatever the
-    // timeout, so that the mark is set before the stamp difference wraps.
-    assign scan_age = now - stamp_q[scan_q];
-    assign scan_old = (fill_q[scan_q] != '0) &&
-        (scan_age[StampW-1] || (flush_timeout != '0 && scan_age >= StampW'(flush_timeout)));
-    assign scan_cand = (flush_timeout != '0) && (fill_q[scan_q] != '0) &&
-        (expired_q[scan_q] || scan_old);
-    assign scan_skip = (skip_valid[0] && skip_qid[0][QueueW-1:0] == scan_q) ||
-        (skip_valid[1] && skip_qid[1][QueueW-1:0] == scan_q) ||
-        (op_beat_valid && op_q == scan_q) || (busy && busy_q == scan_q);
+    // timeout, so that the mark is set before the stamp difference wraps. The age was taken a
+    // cycle earlier, hence the limit one below the timeout. A queue written in the read cycle is
+    // left to the next round, because its stamp may be new.
+    assign scan_old = visit_live && (visit_age[StampW-1] ||
+                                     (flush_timeout != '0 && visit_age >= age_limit));
+    assign scan_cand = (flush_timeout != '0) && visit_live && (visit_expired || scan_old);
+    assign scan_skip = (skip_valid[0] && skip_qid[0][QueueW-1:0] == visit_q) ||
+        (skip_valid[1] && skip_qid[1][QueueW-1:0] == visit_q) ||
+        (op_beat_valid && op_q == visit_q) || (busy && busy_q == visit_q);
     assign scan_issue = scan_cand && !scan_skip && (!flush_req || advance);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -270,21 +302,32 @@ module lbs_pack_ctl
         expired_q <= '0;
         now <= '0;
         scan_q <= '0;
+        visit_q <= '0;
+        visit_live <= 1'b0;
+        visit_expired <= 1'b0;
+        visit_age <= '0;
+        age_limit <= '0;
         flush_req <= 1'b0;
         flush_qid <= '0;
       end else begin
         now <= now + 1'b1;
         scan_q <= scan_q + 1'b1;
 
+        visit_q <= scan_q;
+        visit_live <= (fill_q[scan_q] != '0) && !(state_write && op_q == scan_q);
+        visit_expired <= expired_q[scan_q];
+        visit_age <= now - stamp_q[scan_q];
+        age_limit <= StampW'(flush_timeout) - 1'b1;
+
         if (scan_issue) begin
           flush_req <= 1'b1;
-          flush_qid <= LBS_QUEUE_W'(scan_q);
+          flush_qid <= LBS_QUEUE_W'(visit_q);
         end else if (advance) begin
           flush_req <= 1'b0;
         end
 
         // Queue-state writes go after the scanner mark so that a new cell clears it
-        if (scan_old) expired_q[scan_q] <= 1'b1;
+        if (scan_old) expired_q[visit_q] <= 1'b1;
         if (state_write) begin
           fill_q[op_q]  <= fill_next;
           nends_q[op_q] <= nends_next;
@@ -306,6 +349,7 @@ module lbs_pack_ctl
     logic [PACK_FILL_W-1:0] fill_cur;
 
     assign fill = eff_beat.first ? '0 : fill_cur;
+    assign rot_fill = fill[RotW-1:0];
     assign nends = '0;
     assign open_starts = 1'b0;
     assign expired = 1'b0;
@@ -318,7 +362,9 @@ module lbs_pack_ctl
     end
 
     logic unused_single;
-    assign unused_single = ^{skip_valid, skip_qid, flush_timeout, open_new, state_write, nends_next};
+    assign unused_single = ^{
+        skip_valid, skip_qid, flush_timeout, open_new, state_write, nends_next, op_qid_next
+    };
   end
 
 `ifndef SYNTHESIS
@@ -342,6 +388,11 @@ module lbs_pack_ctl
   assert property (@(posedge clk) disable iff (!rst_n)
       state_write && fill_next != '0 |-> !(op_beat_valid && eff_beat.abort_end && !spill));
   assert property (@(posedge clk) disable iff (!rst_n) flush_req && !advance |=> flush_req);
+  if (Packing) begin : g_lookup_check
+    // The early lookup always matches the queue state of the registered op
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.op_fill == g_queues.fill_q[read_q] && g_queues.op_nends == g_queues.nends_q[read_q]);
+  end
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
         op_beat_valid && eff_beat.last |-> fill_next == '0);

@@ -2,9 +2,9 @@
 // the working register or the partial-cell RAM, and a closed cell is registered toward the
 // VOQ. Bytes that run past the cell end start the next cell of the same queue in the working
 // register, and an open cell goes back to the RAM at its packet's last beat. The RAM is read
-// two stages ahead and its word is decoded here; an open cell with an uncorrectable error is
-// replaced by one aborted one-byte cell per packet end it held, and the beat that found it is
-// then decided again as the first beat of an empty queue.
+// two stages ahead and its word is corrected as it is captured; an open cell with an
+// uncorrectable error is replaced by one aborted one-byte cell per packet end it held, and the
+// beat that found it is then decided again as the first beat of an empty queue.
 module lbs_pack_data
   import lbs_pkg::*;
   import lbs_pack_pkg::*;
@@ -87,8 +87,9 @@ module lbs_pack_data
     logic [CodeW-1:0] ram_wcode;
     logic [CodeW-1:0] ram_rcode;
     logic [CodeW-1:0] fresh_code;
+    logic [OpenW-1:0] fresh_data;
     logic [CodeW-1:0] written_q;
-    logic [CodeW-1:0] code_q;
+    logic [OpenW-1:0] fixed_q;
     logic bypass_q;
     logic fresh_sec;
     logic fresh_ded;
@@ -125,20 +126,19 @@ module lbs_pack_data
 
     assign fresh_code = bypass_q ? written_q : ram_rcode;
 
-    // Capture, with the error flags taken early so that the stall decision starts from flops
+    // The word is corrected on its way into the capture register, so that the merge and the
+    // encoder of the write-back word share the next cycle alone
     always_ff @(posedge clk) begin
       if (advance && read_capture) begin
-        code_q <= fresh_code;
-        sec_q  <= fresh_sec;
-        ded_q  <= fresh_ded;
+        fixed_q <= fresh_data;
+        sec_q   <= fresh_sec;
+        ded_q   <= fresh_ded;
       end
     end
 
-    if (CFG.secded) begin : g_secded
-      logic [OpenW-1:0] unused_fresh_data;
-      logic             unused_fixed_sec;
-      logic             unused_fixed_ded;
+    assign ram_fixed = fixed_q;
 
+    if (CFG.secded) begin : g_secded
       lbs_secded_enc #(
           .DATA_W(OpenW)
       ) u_enc (
@@ -148,26 +148,17 @@ module lbs_pack_data
 
       lbs_secded_dec #(
           .DATA_W(OpenW)
-      ) u_check (
+      ) u_dec (
           .code      (fresh_code),
-          .data      (unused_fresh_data),
+          .data      (fresh_data),
           .single_err(fresh_sec),
           .double_err(fresh_ded)
       );
-
-      lbs_secded_dec #(
-          .DATA_W(OpenW)
-      ) u_fix (
-          .code      (code_q),
-          .data      (ram_fixed),
-          .single_err(unused_fixed_sec),
-          .double_err(unused_fixed_ded)
-      );
     end else begin : g_plain
-      assign ram_wcode = ram_wdata;
-      assign ram_fixed = code_q;
-      assign fresh_sec = 1'b0;
-      assign fresh_ded = 1'b0;
+      assign ram_wcode  = ram_wdata;
+      assign fresh_data = fresh_code;
+      assign fresh_sec  = 1'b0;
+      assign fresh_ded  = 1'b0;
     end
 
     assign ram_sec = use_ram && sec_q;
@@ -300,19 +291,24 @@ module lbs_pack_data
   assign out_free = !(enq_valid && !enq_ready);
   assign repair_start = !repair && !pending && out_free && ram_ded;
   assign repair_emit = repair && (repair_left != '0) && out_free;
-  assign replay = repair && (repair_left == '0);
 
+  // The replay follows the last replacement cell. It is a flop because it steers the queue
+  // state, whose read-modify-write fills the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair <= 1'b0;
       repair_left <= '0;
+      replay <= 1'b0;
     end else if (repair_start) begin
       repair <= 1'b1;
       repair_left <= dat.end_idx - 1'b1;
+      replay <= (dat.end_idx == PACK_END_IDX_W'(1));
     end else if (repair_emit) begin
       repair_left <= repair_left - 1'b1;
+      replay <= (repair_left == PACK_END_IDX_W'(1));
     end else if (replay) begin
       repair <= 1'b0;
+      replay <= 1'b0;
     end
   end
 
@@ -403,6 +399,7 @@ module lbs_pack_data
   // An open cell in the RAM always holds at least one packet end
   assert property (@(posedge clk) disable iff (!rst_n) repair_start |-> dat.end_idx != '0);
   assert property (@(posedge clk) disable iff (!rst_n) repair |-> !pending && !advance);
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> repair && repair_left == '0);
 `endif
 
 endmodule
