@@ -168,11 +168,14 @@ module lbs_sched_tbl
   assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
   assign ram_raddr = {read_table, read_pos};
 
+  // The tables outlive a datapath reset and take writes from the register file during one, so
+  // the RAM's pending-write flag must not see this unit's reset.
   lbs_ram_1r1w #(
       .DEPTH(2 * DEPTH),
       .WIDTH(ENTRY_W)
   ) u_table_ram (
       .clk  (clk),
+      .rst_n(1'b1),
       .re   (read_valid),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
@@ -253,7 +256,7 @@ module lbs_sched_tbl
 
   always_comb begin
     ev_next = '0;
-    ev_next.table_miss = lookup_fire && ahead.frame_start && !pick_valid && in_service;
+    ev_next.table_miss = lookup_fire && ahead.frame_start && !pick_valid && in_service && ctrl.enable;
     ev_next.epoch_switch  = lookup_fire && in_service && ahead.frame_start &&
         (ahead.epoch_slot != slot_time.epoch_slot);
     ev_next.write_refused = wr_refused;
