@@ -199,7 +199,11 @@ COUNTERS = [
     ("PURGED", "reasm_ev.purged", "Partial packets discarded at the output"),
     ("OVERFLOW_DROP", "egress_ev.overflow_drop", "Packets dropped for lack of egress buffer"),
     ("EGRESS_SEC", "egress_ev.sec", "Corrected errors in the egress buffer"),
-    ("EGRESS_DED", "egress_ev.ded", "Uncorrectable errors in the egress buffer"),
+    ("EGRESS_DED", "egress_ev.ded", "Uncorrectable errors in egress chunk data"),
+    ("EGRESS_PTR_DED", "egress_ev.ptr_ded",
+     "Uncorrectable errors in egress free lists, queue entries and chunk links"),
+    ("EGRESS_LEAKED", "egress_ev.leaked", "Egress chunks lost to a pointer error"),
+    ("EGRESS_LOST", "egress_ev.lost_pkts", "Packets lost with an egress queue entry"),
     ("PKT_SENT", "egress_ev.pkt_sent", "Packets sent on the egress port"),
     ("WRITE_REFUSED", "csr and sched_ev.write_refused", "Register writes refused"),
 ]

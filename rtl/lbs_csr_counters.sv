@@ -139,6 +139,9 @@ module lbs_csr_counters
     amount[LBS_CNT_OVERFLOW_DROP]   = count_t'(egress_q.overflow_drop);
     amount[LBS_CNT_EGRESS_SEC]      = count_t'(egress_q.sec);
     amount[LBS_CNT_EGRESS_DED]      = count_t'(egress_q.ded);
+    amount[LBS_CNT_EGRESS_PTR_DED]  = count_t'(egress_q.ptr_ded);
+    amount[LBS_CNT_EGRESS_LEAKED]   = count_t'(egress_q.leaked);
+    amount[LBS_CNT_EGRESS_LOST]     = count_t'(egress_q.lost_pkts);
     amount[LBS_CNT_PKT_SENT]        = count_t'(egress_q.pkt_sent);
     amount[LBS_CNT_WRITE_REFUSED]   = count_t'(refused_q) + count_t'(sched_q.write_refused);
   end
@@ -171,10 +174,12 @@ module lbs_csr_counters
     cause[LBS_IRQ_IN_SERVICE] = timer_q.in_service;
     cause[LBS_IRQ_TABLE_MISS] = sched_q.table_miss;
     cause[LBS_IRQ_EPOCH_SWITCH] = sched_q.epoch_switch;
-    cause[LBS_IRQ_ECC_FATAL] = voq_q.link_ded || voq_q.free_ded || reasm_q.ctx_ded;
-    cause[LBS_IRQ_ECC_DATA] = pack_q.ded || voq_q.cbuf_ded || tx_q.cbuf_ded_drop || mid_q.ded || egress_q.ded;
+    cause[LBS_IRQ_ECC_FATAL] = voq_q.link_ded || voq_q.free_ded || (reasm_q.ctx_ded != '0) ||
+        (egress_q.ptr_ded != '0);
+    cause[LBS_IRQ_ECC_DATA] = pack_q.ded || voq_q.cbuf_ded || tx_q.cbuf_ded_drop || mid_q.ded ||
+        (egress_q.ded != '0);
     cause[LBS_IRQ_ECC_CORRECTED] = pack_q.sec || voq_q.cbuf_sec || voq_q.link_sec || voq_q.free_sec ||
-        mid_q.sec || reasm_q.ctx_sec || egress_q.sec;
+        mid_q.sec || (reasm_q.ctx_sec != '0) || (egress_q.sec != '0);
     cause[LBS_IRQ_CRC] = rx_q.crc_err_s1 || rx_q.crc_err_s2;
     cause[LBS_IRQ_STAMP_EPOCH] = rx_q.stamp_err || rx_q.epoch_err || rx_q.dst_err;
     cause[LBS_IRQ_GAP] = reasm_q.gap;

@@ -2,7 +2,7 @@
 // 128-byte chunks, linked per packet; a packet joins the completion queue when its last chunk is
 // stored and lbs_egress_read sends it. Each chunk is written together with the address of the
 // next one, taken from a free list when the chunk is stored, so a chain never needs a second
-// write. A chunk that finds no free space drops its whole packet; a purged or dropped partial
+// write. A chunk that finds no free space drops its whole packet, and a purged or dropped partial
 // chain is queued as a discard and freed by the reader.
 module lbs_egress #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
@@ -135,6 +135,23 @@ module lbs_egress #(
   logic                             ret_valid;
   logic [BankW-1:0]                 ret_bank;
   logic [ IdxW-1:0]                 ret_idx;
+  logic                             ret_valid_q;
+  logic [BankW-1:0]                 ret_bank_q;
+  logic [ IdxW-1:0]                 ret_idx_q;
+
+  // Returned chunks are registered, because their address comes from a link just read and
+  // decoded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+      ret_bank_q  <= '0;
+      ret_idx_q   <= '0;
+    end else begin
+      ret_valid_q <= ret_valid;
+      ret_bank_q  <= ret_bank;
+      ret_idx_q   <= ret_idx;
+    end
+  end
 
   for (genvar b = 0; b < Banks; b++) begin : gen_free
     lbs_egress_free #(
@@ -144,8 +161,8 @@ module lbs_egress #(
         .clk       (clk),
         .rst_n     (rst_n),
         .init_done (free_init_done[b]),
-        .push_valid(ret_valid && (ret_bank == BankW'(b))),
-        .push_idx  (ret_idx),
+        .push_valid(ret_valid_q && (ret_bank_q == BankW'(b))),
+        .push_idx  (ret_idx_q),
         .pop       (free_pop[b]),
         .avail     (free_avail[b]),
         .head_idx  (free_head[b]),
@@ -171,193 +188,46 @@ module lbs_egress #(
   // Context table, in flops: the open chain of each source and class
   // ---------------------------------------------------------------------------------------------
 
-  ctx_t [Contexts-1:0]           table_q;
-  logic [Contexts-1:0]           discard_pend_q;
-  logic [Contexts-1:0][PtrW-1:0] discard_head_q;
-  logic [Contexts-1:0][CntW-1:0] discard_count_q;
+  // A purge does not queue an open chain at once. It marks the context, and the chain is queued
+  // as a discard when the context is next used or when the sweep reaches it, so a second purge
+  // of the same source only finds the mark already set and nothing waits in a second place.
+  ctx_t [Contexts-1:0] table_q;
+  logic [Contexts-1:0] mark_q;
 
-  logic                          work_any;
-  logic [    CtxW-1:0]           work_ctx;
-  ctx_t                          ctx_cur;
+  // The work context's new state is written one cycle late, which keeps the allocation out of
+  // the table's write fan-out. Every read of the table looks through this register first.
+  logic                wb_valid_q;
+  logic [    CtxW-1:0] wb_ctx_q;
+  ctx_t                wb_q;
+  logic                wb_mark_q;
+
+  ctx_t [Contexts-1:0] cur_table;
+  logic [Contexts-1:0] cur_marks;
+
+  always_comb begin
+    for (int c = 0; c < int'(Contexts); c++) begin
+      cur_table[c] = (wb_valid_q && (wb_ctx_q == CtxW'(c))) ? wb_q : table_q[c];
+      cur_marks[c] = (wb_valid_q && (wb_ctx_q == CtxW'(c))) ? wb_mark_q : mark_q[c];
+    end
+  end
+
+  logic            work_any;
+  logic [CtxW-1:0] work_ctx;
+  logic [CtxW-1:0] next_ctx;
+  ctx_t            ctx_pre_q;
+  logic            mark_pre_q;
+  ctx_t            ctx_cur_q;
 
   assign work_any = work_valid_q != '0;
   assign work_ctx = ctx_of(work_lane_q[0].ctx);
 
-  // The context of the next cycle's lanes is read a cycle early, with this cycle's update and
-  // purges applied, which keeps the table's wide read out of the allocation path.
-  logic [CtxW-1:0] next_ctx;
-  ctx_t            ctx_pre_q;
-
+  // The context of the next cycle's lanes is read a cycle early, with this cycle's changes
+  // applied, so the wide table read stays out of the allocation path.
   assign next_ctx = group_in ? ctx_of(chunk[0].ctx) : ctx_of(hold_lane_q[0].ctx);
-  assign ctx_cur  = ctx_pre_q;
 
-  // Banks that can take a chunk this cycle, in rotating order from rot_q
-  logic [ BankW-1:0]            rot_q;
-  logic [ Banks-1:0]            cand_mask;
-  logic [Pushes-1:0][BankW-1:0] cand_bank;
-  logic [       2:0]            cand_count;
-  logic                         lane0_cont;
-
-  assign lane0_cont = work_valid_q[0] && !work_lane_q[0].purge && !work_lane_q[0].first &&
-                      ctx_cur.open && !ctx_cur.drop;
-
-  always_comb begin
-    logic [BankW-1:0] b;
-    for (int k = 0; k < int'(Banks); k++) begin
-      cand_mask[k] = free_avail[k] && !(lane0_cont && (ctx_cur.next[PtrW-1:IdxW] == BankW'(k)));
-    end
-    cand_bank  = '0;
-    cand_count = '0;
-    for (int k = 0; k < int'(Banks); k++) begin
-      b = (32'(rot_q) + k >= Banks) ? BankW'(32'(rot_q) + k - Banks) : BankW'(32'(rot_q) + k);
-      for (int c = 0; c < int'(Banks); c++) begin
-        if ((b == BankW'(c)) && cand_mask[c] && (cand_count < 3'(Pushes))) begin
-          for (int m = 0; m < int'(Pushes); m++) begin
-            if (cand_count == 3'(m)) cand_bank[m] = b;
-          end
-          cand_count = cand_count + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Address each candidate bank would give
-  logic [Pushes-1:0][PtrW-1:0] cand_ptr;
-
-  always_comb begin
-    for (int m = 0; m < int'(Pushes); m++) begin
-      cand_ptr[m] = '0;
-      for (int c = 0; c < int'(Banks); c++) begin
-        if (cand_bank[m] == BankW'(c)) cand_ptr[m] = {BankW'(c), free_head[c]};
-      end
-    end
-  end
-
-  // Lanes in order
-  ctx_t                             ctx_new;
-  logic   [WorkLanes-1:0]           wr_valid;
-  logic   [WorkLanes-1:0][PtrW-1:0] wr_ptr;
-  logic   [WorkLanes-1:0][PtrW-1:0] wr_link;
-  logic   [WorkLanes-1:0]           lane_push;
-  entry_t [WorkLanes-1:0]           lane_entry;
-  logic   [          2:0]           pops;
-  logic   [          1:0]           drops;
-
-  always_comb begin
-    logic            exhausted;
-    logic [     1:0] need;
-    logic [PtrW-1:0] own;
-    logic [PtrW-1:0] link;
-    ctx_new    = ctx_cur;
-    wr_valid   = '0;
-    wr_ptr     = '0;
-    wr_link    = '0;
-    lane_push  = '0;
-    lane_entry = '0;
-    pops       = '0;
-    drops      = '0;
-    exhausted  = 1'b0;
-    for (int l = 0; l < int'(WorkLanes); l++) begin
-      own  = '0;
-      link = '0;
-      need = '0;
-      lane_entry[l].ctx    = work_lane_q[l].ctx;
-      lane_entry[l].nbytes = work_lane_q[l].nbytes;
-      if (work_valid_q[l]) begin
-        if (work_lane_q[l].purge) begin
-          lane_push[l]          = ctx_new.open;
-          lane_entry[l].discard = 1'b1;
-          lane_entry[l].head    = ctx_new.head;
-          lane_entry[l].count   = ctx_new.count;
-          ctx_new.open          = 1'b0;
-          ctx_new.drop          = 1'b0;
-        end else if (work_lane_q[l].first) begin
-          need = work_lane_q[l].last ? 2'd1 : 2'd2;
-          if (!exhausted && (pops + 3'(need) <= cand_count)) begin
-            own  = cand_ptr[pops[1:0]];
-            pops = pops + 1'b1;
-            if (!work_lane_q[l].last) begin
-              link = cand_ptr[pops[1:0]];
-              pops = pops + 1'b1;
-            end
-            wr_valid[l] = 1'b1;
-            wr_ptr[l]   = own;
-            wr_link[l]  = link;
-            if (work_lane_q[l].last) begin
-              lane_push[l]        = 1'b1;
-              lane_entry[l].head  = own;
-              lane_entry[l].count = CntW'(1);
-              ctx_new.open        = 1'b0;
-            end else begin
-              ctx_new.open  = 1'b1;
-              ctx_new.head  = own;
-              ctx_new.next  = link;
-              ctx_new.count = CntW'(2);
-            end
-            ctx_new.drop = 1'b0;
-          end else begin
-            exhausted    = 1'b1;
-            ctx_new.open = 1'b0;
-            ctx_new.drop = !work_lane_q[l].last;
-            if (work_lane_q[l].last) drops = drops + 1'b1;
-          end
-        end else if (ctx_new.drop) begin
-          if (work_lane_q[l].last) begin
-            ctx_new.drop = 1'b0;
-            drops        = drops + 1'b1;
-          end
-        end else if (ctx_new.open) begin
-          need = work_lane_q[l].last ? 2'd0 : 2'd1;
-          if (work_lane_q[l].last ||
-              (!exhausted && (pops + 3'(need) <= cand_count) &&
-               (ctx_new.count <= CntW'(MaxChunks)))) begin
-            own = ctx_new.next;
-            if (!work_lane_q[l].last) begin
-              link = cand_ptr[pops[1:0]];
-              pops = pops + 1'b1;
-            end
-            wr_valid[l] = 1'b1;
-            wr_ptr[l]   = own;
-            wr_link[l]  = link;
-            if (work_lane_q[l].last) begin
-              lane_push[l]        = 1'b1;
-              lane_entry[l].head  = ctx_new.head;
-              lane_entry[l].count = ctx_new.count;
-              ctx_new.open        = 1'b0;
-            end else begin
-              ctx_new.next  = link;
-              ctx_new.count = ctx_new.count + 1'b1;
-            end
-          end else begin
-            exhausted             = 1'b1;
-            lane_push[l]          = 1'b1;
-            lane_entry[l].discard = 1'b1;
-            lane_entry[l].head    = ctx_new.head;
-            lane_entry[l].count   = ctx_new.count;
-            ctx_new.open          = 1'b0;
-            ctx_new.drop          = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // The first pops candidates are taken from their free lists
-  always_comb begin
-    free_pop = '0;
-    for (int m = 0; m < int'(Pushes); m++) begin
-      for (int c = 0; c < int'(Banks); c++) begin
-        if ((3'(m) < pops) && (cand_bank[m] == BankW'(c))) free_pop[c] = 1'b1;
-      end
-    end
-  end
-
-  // Context table update, then purges of whole sources
+  // Purges of whole sources
   logic [Contexts-1:0] purge_hit;
-  logic                drain_valid;
-  logic [    CtxW-1:0] drain_ctx;
-  logic                drain_sel_valid_q;
-  logic [    CtxW-1:0] drain_sel_ctx_q;
+  logic                work_purge;
 
   always_comb begin
     for (int c = 0; c < int'(Contexts); c++) begin
@@ -368,9 +238,206 @@ module lbs_egress #(
         end
       end
     end
+    work_purge = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      if (work_token_q[t] && (NodeW'(work_ctx >> ClassW) == work_src_q[t][NodeW-1:0])) begin
+        work_purge = 1'b1;
+      end
+    end
   end
 
-  // Lowest waiting discard, found by a tree of pairs
+  // ---------------------------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------------------------
+
+  // The chunks of a chain go to consecutive banks, and the lanes of one cycle take consecutive
+  // banks from base, so every bank is written and popped at most once per cycle by construction.
+  // A chain that continues sets base to the bank of its next chunk, and new chains start at a
+  // bank that rotates every cycle.
+  function automatic logic [BankW-1:0] bank_add(logic [BankW-1:0] bank, int unsigned step);
+    return (32'(bank) + step >= Banks) ? BankW'(32'(bank) + step - Banks) :
+                                         BankW'(32'(bank) + step);
+  endfunction
+
+  logic [  BankW-1:0]            start_q;
+  logic                          lane0_cont;
+  logic [  BankW-1:0]            base;
+  logic [WorkLanes:0][BankW-1:0] rel_bank;
+  logic [WorkLanes:0]            rel_avail;
+  logic [WorkLanes:0][ PtrW-1:0] rel_ptr;
+  logic [WorkLanes:0]            cont_avail;
+  logic [WorkLanes:0][ PtrW-1:0] cont_ptr;
+  logic [WorkLanes:0]            start_avail;
+  logic [WorkLanes:0][ PtrW-1:0] start_ptr;
+
+  assign lane0_cont = work_valid_q[0] && !work_lane_q[0].purge && !work_lane_q[0].first &&
+                      ctx_cur_q.open;
+  assign base = lane0_cont ? ctx_cur_q.next[PtrW-1:IdxW] : start_q;
+
+  // Both choices of base are looked up before lane 0 decides between them
+  always_comb begin
+    for (int i = 0; i <= int'(WorkLanes); i++) begin
+      cont_avail[i]  = 1'b0;
+      cont_ptr[i]    = '0;
+      start_avail[i] = 1'b0;
+      start_ptr[i]   = '0;
+      for (int b = 0; b < int'(Banks); b++) begin
+        if (bank_add(ctx_cur_q.next[PtrW-1:IdxW], i) == BankW'(b)) begin
+          cont_avail[i] = free_avail[b];
+          cont_ptr[i]   = {BankW'(b), free_head[b]};
+        end
+        if (bank_add(start_q, i) == BankW'(b)) begin
+          start_avail[i] = free_avail[b];
+          start_ptr[i]   = {BankW'(b), free_head[b]};
+        end
+      end
+      rel_bank[i]  = bank_add(base, i);
+      rel_avail[i] = lane0_cont ? cont_avail[i] : start_avail[i];
+      rel_ptr[i]   = lane0_cont ? cont_ptr[i] : start_ptr[i];
+    end
+  end
+
+  // Length limit of the chain that was open at the start of the cycle, at each lane. A chain
+  // that starts in this cycle is still far below it.
+  logic [WorkLanes-1:0] count_ok;
+
+  always_comb begin
+    for (int l = 0; l < int'(WorkLanes); l++) begin
+      count_ok[l] = 32'(ctx_cur_q.count) + l <= MaxChunks;
+    end
+  end
+
+  // Lanes in order. Only the chain state (open, dropping, which chain) ripples through the
+  // lanes; addresses and counts follow from lane positions, so they are picked, not carried.
+  ctx_t                             ctx_new;
+  logic   [WorkLanes-1:0]           wr_valid;
+  logic   [WorkLanes-1:0][IdxW-1:0] wr_idx;
+  logic   [WorkLanes-1:0][PtrW-1:0] wr_link;
+  logic   [  WorkLanes:0]           pop_rel;
+  logic   [WorkLanes-1:0]           lane_push;
+  entry_t [WorkLanes-1:0]           lane_entry;
+  logic   [          1:0]           drops;
+
+  always_comb begin
+    logic                   open;
+    logic                   drop;
+    logic                   own;  // the chain is the one open at the start of the cycle
+    int unsigned            start;  // else the lane that started it
+    int unsigned            last;  // last valid lane
+    logic        [PtrW-1:0] head;
+    logic        [CntW-1:0] count;
+    open       = ctx_cur_q.open;
+    drop       = ctx_cur_q.drop;
+    own        = 1'b1;
+    start      = 0;
+    last       = 0;
+    wr_valid   = '0;
+    wr_idx     = '0;
+    wr_link    = '0;
+    pop_rel    = '0;
+    lane_push  = '0;
+    lane_entry = '0;
+    drops      = '0;
+    for (int l = 0; l < int'(WorkLanes); l++) begin
+      head = own ? ctx_cur_q.head : rel_ptr[start];
+      count = own ? ctx_cur_q.count + CntW'(l) : CntW'(l - start + 1);
+      lane_entry[l].ctx = work_lane_q[l].ctx;
+      lane_entry[l].nbytes = work_lane_q[l].nbytes;
+      lane_entry[l].head = head;
+      lane_entry[l].count = count;
+      wr_idx[l] = (l == 0 && lane0_cont) ? ctx_cur_q.next[IdxW-1:0] : rel_ptr[l][IdxW-1:0];
+      wr_link[l] = rel_ptr[l+1];
+      if (work_valid_q[l]) begin
+        last = l;
+        if (work_lane_q[l].purge) begin
+          lane_push[l]          = open;
+          lane_entry[l].discard = 1'b1;
+          open                  = 1'b0;
+          drop                  = 1'b0;
+        end else if (work_lane_q[l].first) begin
+          if (rel_avail[l] && (work_lane_q[l].last || rel_avail[l+1])) begin
+            wr_valid[l] = 1'b1;
+            pop_rel[l]  = 1'b1;
+            if (work_lane_q[l].last) begin
+              lane_push[l]        = 1'b1;
+              lane_entry[l].head  = rel_ptr[l];
+              lane_entry[l].count = CntW'(1);
+              open                = 1'b0;
+            end else begin
+              pop_rel[l+1] = 1'b1;
+              open         = 1'b1;
+              own          = 1'b0;
+              start        = l;
+            end
+            drop = 1'b0;
+          end else begin
+            open = 1'b0;
+            drop = !work_lane_q[l].last;
+            if (work_lane_q[l].last) drops = drops + 1'b1;
+          end
+        end else if (drop) begin
+          if (work_lane_q[l].last) begin
+            drop  = 1'b0;
+            drops = drops + 1'b1;
+          end
+        end else if (open) begin
+          if (work_lane_q[l].last) begin
+            wr_valid[l]  = 1'b1;
+            lane_push[l] = 1'b1;
+            open         = 1'b0;
+          end else if (rel_avail[l+1] && (count_ok[l] || !own)) begin
+            wr_valid[l]  = 1'b1;
+            pop_rel[l+1] = 1'b1;
+          end else begin
+            lane_push[l]          = 1'b1;
+            lane_entry[l].discard = 1'b1;
+            open                  = 1'b0;
+            drop                  = 1'b1;
+          end
+        end
+      end
+    end
+    // An open chain took a link in the last valid lane
+    ctx_new.open  = open;
+    ctx_new.drop  = drop;
+    ctx_new.head  = own ? ctx_cur_q.head : rel_ptr[start];
+    ctx_new.next  = rel_ptr[last+1];
+    ctx_new.count = own ? ctx_cur_q.count + CntW'(last + 1) : CntW'(last - start + 2);
+  end
+
+  always_comb begin
+    free_pop = '0;
+    for (int i = 0; i <= int'(WorkLanes); i++) begin
+      for (int b = 0; b < int'(Banks); b++) begin
+        if (pop_rel[i] && (rel_bank[i] == BankW'(b))) free_pop[b] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Table update, purge marks and the sweep of marked contexts
+  // ---------------------------------------------------------------------------------------------
+
+  ctx_t            res_value;
+  logic            res_mark;
+  logic            self_discard;
+  logic            sweep_valid;
+  logic [CtxW-1:0] sweep_ctx;
+  logic            pick_valid_q;
+  logic [CtxW-1:0] pick_ctx_q;
+  logic            sweep_take;
+  logic [PtrW-1:0] sweep_head;
+  logic [CntW-1:0] sweep_count;
+
+  // The work context after its lanes, with a purge of its source applied last
+  assign res_value = (work_purge && !ctx_new.open) ? '0 : ctx_new;
+  assign res_mark = work_purge && ctx_new.open;
+
+  // A marked work context gives its old chain to the discard slot itself
+  assign self_discard = work_any && mark_pre_q;
+
+  // Lowest marked context, found by a tree of pairs and taken a cycle later if it is still
+  // marked, is not the work context and the discard slot is free
   localparam int unsigned TreeLevels = CtxW;
 
   always_comb begin
@@ -379,7 +446,7 @@ module lbs_egress #(
     any = '0;
     idx = '0;
     for (int c = 0; c < int'(Contexts); c++) begin
-      any[c] = discard_pend_q[c];
+      any[c] = mark_q[c];
       idx[c] = CtxW'(c);
     end
     for (int level = 0; level < int'(TreeLevels); level++) begin
@@ -388,53 +455,83 @@ module lbs_egress #(
         any[n] = any[2*n] || any[2*n+1];
       end
     end
-    drain_valid = any[0];
-    drain_ctx   = idx[0];
+    sweep_valid = any[0];
+    sweep_ctx   = idx[0];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_pre_q <= '0;
-    end else if (purge_hit[next_ctx]) begin
-      ctx_pre_q <= '0;
-    end else if (work_any && (work_ctx == next_ctx)) begin
-      ctx_pre_q <= ctx_new;
+  assign sweep_take = pick_valid_q && cur_marks[pick_ctx_q] && !self_discard &&
+                      !(work_any && (work_ctx == pick_ctx_q));
+  assign sweep_head = cur_table[pick_ctx_q].head;
+  assign sweep_count = cur_table[pick_ctx_q].count;
+
+  // State of the next cycle's context
+  ctx_t pre_value;
+  logic pre_mark;
+
+  always_comb begin
+    if (work_any && (next_ctx == work_ctx)) begin
+      pre_value = res_value;
+      pre_mark  = res_mark;
     end else begin
-      ctx_pre_q <= table_q[next_ctx];
+      pre_value = cur_table[next_ctx];
+      pre_mark  = cur_marks[next_ctx];
+      if (sweep_take && (pick_ctx_q == next_ctx)) begin
+        pre_value = '0;
+        pre_mark  = 1'b0;
+      end else if (purge_hit[next_ctx]) begin
+        if (pre_value.open) pre_mark = 1'b1;
+        else pre_value = '0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < int'(Contexts); c++) begin
-        table_q[c]         <= '0;
-        discard_head_q[c]  <= '0;
-        discard_count_q[c] <= '0;
-      end
-      discard_pend_q    <= '0;
-      drain_sel_valid_q <= 1'b0;
-      drain_sel_ctx_q   <= '0;
-      rot_q             <= '0;
+      ctx_pre_q  <= '0;
+      mark_pre_q <= 1'b0;
+      ctx_cur_q  <= '0;
     end else begin
-      rot_q <= (32'(rot_q) + 32'(pops) >= Banks) ? BankW'(32'(rot_q) + 32'(pops) - Banks) :
-                                                   BankW'(32'(rot_q) + 32'(pops));
-      // A waiting discard is picked in one cycle and queued in the next
-      if (drain_valid) discard_pend_q[drain_ctx] <= 1'b0;
-      drain_sel_valid_q <= drain_valid;
-      drain_sel_ctx_q   <= drain_ctx;
+      ctx_pre_q  <= pre_value;
+      mark_pre_q <= pre_mark;
+      ctx_cur_q  <= pre_mark ? '0 : pre_value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < int'(Contexts); c++) table_q[c] <= '0;
+      mark_q       <= '0;
+      wb_valid_q   <= 1'b0;
+      wb_ctx_q     <= '0;
+      wb_q         <= '0;
+      wb_mark_q    <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_ctx_q   <= '0;
+      start_q      <= '0;
+    end else begin
+      start_q      <= bank_add(start_q, 1);
+      pick_valid_q <= sweep_valid;
+      pick_ctx_q   <= sweep_ctx;
+      wb_valid_q   <= work_any;
+      wb_ctx_q     <= work_ctx;
+      wb_q         <= res_value;
+      wb_mark_q    <= res_mark;
       for (int c = 0; c < int'(Contexts); c++) begin
-        ctx_t after;
-        after = (work_any && (CtxW'(c) == work_ctx)) ? ctx_new : table_q[c];
-        if (purge_hit[c]) begin
-          table_q[c] <= '0;
-          if (after.open) begin
-            discard_pend_q[c]  <= 1'b1;
-            discard_head_q[c]  <= after.head;
-            discard_count_q[c] <= after.count;
-          end
-        end else begin
-          table_q[c] <= after;
+        ctx_t value;
+        logic marked;
+        value  = cur_table[c];
+        marked = cur_marks[c];
+        if (sweep_take && (pick_ctx_q == CtxW'(c))) begin
+          value  = '0;
+          marked = 1'b0;
+        end else if (purge_hit[c]) begin
+          if (value.open) marked = 1'b1;
+          else value = '0;
         end
+        // The work context's own state arrives through the write-back register next cycle
+        if (work_any && (work_ctx == CtxW'(c))) marked = 1'b0;
+        table_q[c] <= value;
+        mark_q[c]  <= marked;
       end
     end
   end
@@ -460,45 +557,52 @@ module lbs_egress #(
     end
   end
 
+  // Chunk writes are registered by lane and steered to their banks after the register, because
+  // the lane-to-bank choice comes late from the allocation. A chunk is only read once its packet
+  // has been through the completion queue, which takes longer.
+  logic [WorkLanes-1:0]                wr_valid_q;
+  logic [WorkLanes-1:0][     IdxW-1:0] wr_idx_q;
+  logic [WorkLanes-1:0][    MetaW-1:0] wr_meta_q;
+  logic [WorkLanes-1:0][DataCodeW-1:0] wr_code_q;
+  logic [    BankW-1:0]                wr_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_valid_q <= '0;
+    else wr_valid_q <= wr_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    wr_base_q <= base;
+    for (int l = 0; l < int'(WorkLanes); l++) begin
+      wr_idx_q[l]  <= wr_idx[l];
+      wr_meta_q[l] <= {work_lane_q[l].err, wr_link[l]};
+      wr_code_q[l] <= lane_code[l];
+    end
+  end
+
   logic [Banks-1:0]            bank_re;
   logic [ IdxW-1:0]            bank_raddr;
   logic [Banks-1:0][WordW-1:0] bank_rdata;
 
-  // Chunk writes are registered on their way to the banks, and the link is encoded after that
-  // register because it comes late from the allocation. A chunk is only read once its packet has
-  // been through the completion queue, which takes longer.
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic                 we;
     logic [     IdxW-1:0] waddr;
     logic [    MetaW-1:0] meta;
     logic [MetaCodeW-1:0] meta_code;
     logic [DataCodeW-1:0] data_code;
-    logic                 we_d;
-    logic [     IdxW-1:0] waddr_d;
-    logic [    MetaW-1:0] meta_d;
-    logic [DataCodeW-1:0] data_code_d;
     always_comb begin
-      we_d        = 1'b0;
-      waddr_d     = '0;
-      meta_d      = '0;
-      data_code_d = '0;
+      we        = 1'b0;
+      waddr     = '0;
+      meta      = '0;
+      data_code = '0;
       for (int l = 0; l < int'(WorkLanes); l++) begin
-        if (wr_valid[l] && (wr_ptr[l][PtrW-1:IdxW] == BankW'(b))) begin
-          we_d        = 1'b1;
-          waddr_d     = wr_ptr[l][IdxW-1:0];
-          meta_d      = {work_lane_q[l].err, wr_link[l]};
-          data_code_d = lane_code[l];
+        if (wr_valid_q[l] && (bank_add(wr_base_q, l) == BankW'(b))) begin
+          we        = 1'b1;
+          waddr     = wr_idx_q[l];
+          meta      = wr_meta_q[l];
+          data_code = wr_code_q[l];
         end
       end
-    end
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) we <= 1'b0;
-      else we <= we_d;
-    end
-    always_ff @(posedge clk) begin
-      waddr     <= waddr_d;
-      meta      <= meta_d;
-      data_code <= data_code_d;
     end
     if (CFG.secded) begin : gen_meta_ecc
       lbs_secded_enc #(
@@ -528,33 +632,51 @@ module lbs_egress #(
   // Completion queue and reader
   // ---------------------------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic            discard;
+    logic [CntW-1:0] count;
+  } side_t;
+
   logic   [Pushes-1:0] push_valid;
   entry_t [Pushes-1:0] push_entry;
+  side_t  [Pushes-1:0] push_side;
   logic                entry_valid;
   logic                entry_ready;
   entry_t              entry;
-  logic                queue_sec;
-  logic                queue_ded;
-  logic                read_sec;
-  logic                read_ded;
+  logic   [       1:0] queue_sec;
+  logic   [       1:0] queue_ded;
+  logic                queue_lost;
+  side_t               queue_lost_side;
+  logic   [       1:0] read_sec;
+  logic   [       1:0] read_data_ded;
+  logic                read_link_ded;
+  logic   [  CntW-1:0] read_leaked;
   logic                pkt_sent;
 
-  // Queue pushes are registered too
+  // Queue pushes are registered too. The last push is the discard slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) push_valid <= '0;
-    else push_valid <= {drain_sel_valid_q, lane_push};
+    else push_valid <= {self_discard || sweep_take, lane_push};
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < int'(WorkLanes); l++) push_entry[l] <= lane_entry[l];
     push_entry[Pushes-1]         <= '0;
     push_entry[Pushes-1].discard <= 1'b1;
-    push_entry[Pushes-1].head    <= discard_head_q[drain_sel_ctx_q];
-    push_entry[Pushes-1].count   <= discard_count_q[drain_sel_ctx_q];
+    push_entry[Pushes-1].head    <= self_discard ? ctx_pre_q.head : sweep_head;
+    push_entry[Pushes-1].count   <= self_discard ? ctx_pre_q.count : sweep_count;
+  end
+
+  always_comb begin
+    for (int p = 0; p < int'(Pushes); p++) begin
+      push_side[p].discard = push_entry[p].discard;
+      push_side[p].count   = push_entry[p].count;
+    end
   end
 
   lbs_egress_queue #(
       .entry_t(entry_t),
+      .side_t (side_t),
       .ENTRIES(CFG.egress_chunks),
       .SECDED (CFG.secded)
   ) u_queue (
@@ -562,9 +684,12 @@ module lbs_egress #(
       .rst_n     (rst_n),
       .push_valid(push_valid),
       .push_entry(push_entry),
+      .push_side (push_side),
       .out_valid (entry_valid),
       .out_ready (entry_ready),
       .out_entry (entry),
+      .lost_valid(queue_lost),
+      .lost_side (queue_lost_side),
       .sec       (queue_sec),
       .ded       (queue_ded)
   );
@@ -598,17 +723,34 @@ module lbs_egress #(
       .m_axis_tready(m_axis_tready),
       .pkt_sent     (pkt_sent),
       .sec          (read_sec),
-      .ded          (read_ded)
+      .data_ded     (read_data_ded),
+      .link_ded     (read_link_ded),
+      .leaked       (read_leaked)
   );
 
-  // Events
+  // Events. Every RAM read with an error counts once, so several can land in one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [$bits(ev.sec)-1:0]    sec_sum;
+    logic [$bits(ev.ptr_ded)-1:0] ptr_ded_sum;
+    logic [$bits(ev.leaked)-1:0] leaked_sum;
     if (!rst_n) begin
       ev <= '0;
     end else begin
+      sec_sum     = $bits(sec_sum)'(queue_sec) + $bits(sec_sum)'(read_sec);
+      ptr_ded_sum = $bits(ptr_ded_sum)'(queue_ded) + $bits(ptr_ded_sum)'(read_link_ded);
+      leaked_sum  = $bits(leaked_sum)'(read_leaked);
+      for (int b = 0; b < int'(Banks); b++) begin
+        sec_sum     = sec_sum + $bits(sec_sum)'(free_sec[b]);
+        ptr_ded_sum = ptr_ded_sum + $bits(ptr_ded_sum)'(free_ded[b]);
+        leaked_sum  = leaked_sum + $bits(leaked_sum)'(free_ded[b]);
+      end
+      if (queue_lost) leaked_sum = leaked_sum + $bits(leaked_sum)'(queue_lost_side.count);
       ev.overflow_drop <= 3'(drops);
-      ev.sec           <= (free_sec != '0) || queue_sec || read_sec;
-      ev.ded           <= (free_ded != '0) || queue_ded || read_ded;
+      ev.sec           <= sec_sum;
+      ev.ded           <= read_data_ded;
+      ev.ptr_ded       <= ptr_ded_sum;
+      ev.leaked        <= leaked_sum;
+      ev.lost_pkts     <= queue_lost && !queue_lost_side.discard;
       ev.pkt_sent      <= pkt_sent;
     end
   end
@@ -617,6 +759,8 @@ module lbs_egress #(
   initial begin
     assert (CFG.egress_chunks % Banks == 0)
     else $error("lbs_egress: egress_chunks must be a multiple of %0d", Banks);
+    assert (MaxChunks >= WorkLanes)
+    else $error("lbs_egress: max_packet below %0d chunks", WorkLanes);
   end
 
   // Groups come at most one per slot, one context per group
@@ -633,29 +777,26 @@ module lbs_egress #(
   end
 
   // A new packet only starts on a context without an open chain
-  for (genvar l = 0; l < WorkLanes; l++) begin : gen_first
-    assert property (@(posedge clk) disable iff (!rst_n)
-        work_valid_q[l] && work_lane_q[l].first && !work_lane_q[l].purge && (l == 0) |->
-        !ctx_cur.open)
-    else $error("lbs_egress: packet start on a context with an open chain");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      work_valid_q[0] && work_lane_q[0].first && !work_lane_q[0].purge |-> !ctx_cur_q.open)
+  else $error("lbs_egress: packet start on a context with an open chain");
+
+  // Only open chains are marked, and the pre-read agrees with the table
+  for (genvar c = 0; c < Contexts; c++) begin : gen_mark
+    assert property (@(posedge clk) disable iff (!rst_n) mark_q[c] |-> table_q[c].open)
+    else $error("lbs_egress: context %0d marked without an open chain", c);
   end
 
-  // A purge never finds an earlier discard of the same context still waiting
-  for (genvar c = 0; c < Contexts; c++) begin : gen_discard
-    assert property (@(posedge clk) disable iff (!rst_n)
-        purge_hit[c] && discard_pend_q[c] |-> (drain_valid && (drain_ctx == CtxW'(c))) ||
-        !((work_any && (CtxW'(c) == work_ctx)) ? ctx_new.open : table_q[c].open))
-    else $error("lbs_egress: second discard of context %0d before the first was queued", c);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) mark_pre_q |-> ctx_pre_q.open)
+  else $error("lbs_egress: marked work context without an open chain");
 
-  // At most one write per bank per cycle
-  for (genvar l = 1; l < WorkLanes; l++) begin : gen_bank_once
-    for (genvar k = 0; k < l; k++) begin : gen_pair
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wr_valid[l] && wr_valid[k] |-> wr_ptr[l][PtrW-1:IdxW] != wr_ptr[k][PtrW-1:IdxW])
-      else $error("lbs_egress: two chunk writes to one bank");
-    end
-  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      work_any |-> (ctx_pre_q == cur_table[work_ctx]) && (mark_pre_q == cur_marks[work_ctx]))
+  else $error("lbs_egress: pre-read context differs from the table");
+
+  // Pops only from banks with a free chunk
+  assert property (@(posedge clk) disable iff (!rst_n) (free_pop & ~free_avail) == '0)
+  else $error("lbs_egress: pop from an empty free list");
 `endif
 
 endmodule

@@ -93,7 +93,7 @@ module lbs_egress_free #(
 
   // A returned index with an uncorrectable error is dropped: that chunk is lost to the buffer
   assign fill = inflight_q && !ram_double;
-  assign take = pop && avail;
+  assign take = pop;
   assign sec  = inflight_q && ram_single;
   assign ded  = inflight_q && ram_double;
 
@@ -139,8 +139,8 @@ module lbs_egress_free #(
       end
       prefetch_count_q <= prefetch_count_q + 2'(fill) - 2'(take);
 
-      free_count <= ring_count_q + CountW'(prefetch_count_q) + CountW'(inflight_q) +
-                    CountW'(push_valid) - CountW'(take) - CountW'(ded);
+      // One cycle behind, to keep the late pop out of the sum
+      free_count <= ring_count_q + CountW'(prefetch_count_q) + CountW'(inflight_q);
     end
   end
 

@@ -37,8 +37,10 @@ module lbs_egress_read #(
     output logic                                           m_axis_tvalid,
     input  logic                                           m_axis_tready,
     output logic                                           pkt_sent,
-    output logic                                           sec,
-    output logic                                           ded
+    output logic [                         1:0]            sec,
+    output logic [                         1:0]            data_ded,
+    output logic                                           link_ded,
+    output logic [                   CNT_W-1:0]            leaked
 );
 
   import lbs_pkg::*;
@@ -283,8 +285,19 @@ module lbs_egress_read #(
   end
 
   assign pkt_sent = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign sec = (r1_valid && meta_single) || (r2_out && (data_single != '0));
-  assign ded = (r1_valid && meta_double) || (r2_out && (data_double != '0));
+
+  // Errors count once per word read. The link and error flag of a discarded chain's last chunk
+  // are never used, and that chunk may never have been written, so its word is not checked. An
+  // uncorrectable error in the last chunk's link word only marks the packet, while one in a link
+  // that is followed leaves the chunks of the chain that were not yet read behind.
+  logic meta_used;
+
+  assign meta_used = r1_valid && (r1_need_link || r1_out);
+  assign sec = 2'(meta_used && meta_single) + 2'(r2_out && (data_single != '0));
+  assign data_ded  = 2'(meta_used && !r1_need_link && meta_double) +
+                     2'(r2_out && (data_double != '0));
+  assign link_ded = link_bad;
+  assign leaked = link_bad ? remaining_q : '0;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) r2_out |-> out_in_ready)

@@ -520,16 +520,19 @@ package lbs_pkg;
     logic [LBS_ENDS_W-1:0] lost_pkts;
     logic [2:0]            aborted;
     logic [2:0]            pkt_done;
-    logic                  ctx_sec;
-    logic                  ctx_ded;
+    logic [1:0]            ctx_sec;     // control word and partial beat
+    logic [1:0]            ctx_ded;
     logic                  purged;
   } lbs_reasm_ev_t;
 
   typedef struct packed {
-    logic [2:0] overflow_drop;
-    logic       sec;
-    logic       ded;
-    logic       pkt_sent;
+    logic [2:0]                 overflow_drop;
+    logic [3:0]                 sec;            // every egress RAM
+    logic [1:0]                 ded;            // chunk data and the error flag of last chunks
+    logic [3:0]                 ptr_ded;        // free lists, completion queue and followed links
+    logic [LBS_CHUNK_PTR_W-1:0] leaked;         // chunks lost to those pointer errors
+    logic                       lost_pkts;      // packets lost with a completion-queue entry
+    logic                       pkt_sent;
   } lbs_egress_ev_t;
 
 endpackage

@@ -401,8 +401,8 @@ module lbs_reasm #(
         s3_ev.lost_cells <= lost_cells;
         s3_ev.lost_pkts  <= lost_pkts;
         s3_ev.aborted    <= 3'(aborted_ev);
-        s3_ev.ctx_sec    <= !stale_cur && !forwarded && s2_single;
-        s3_ev.ctx_ded    <= ded_reset;
+        s3_ev.ctx_sec    <= 2'(!stale_cur && !forwarded && s2_single);
+        s3_ev.ctx_ded    <= 2'(ded_reset);
         s3_ev.purged     <= purged_ev;
       end
     end
@@ -661,8 +661,8 @@ module lbs_reasm #(
     end else begin
       s7_valid   <= s6_valid;
       ev         <= s6_ev;
-      ev.ctx_sec <= s6_ev.ctx_sec || partial_sec;
-      ev.ctx_ded <= s6_ev.ctx_ded || partial_ded;
+      ev.ctx_sec <= s6_ev.ctx_sec + 2'(partial_sec);
+      ev.ctx_ded <= s6_ev.ctx_ded + 2'(partial_ded);
       for (int l = 0; l < int'(LANES); l++) begin
         chunk_valid[l] <= s6_valid && s6_lanes[l].valid;
       end

@@ -471,7 +471,7 @@ package lbs_reg_pkg;
 
   // Counters, one word each from LBS_CNT_BASE
   localparam logic [15:0] LBS_CNT_BASE = 16'h0400;
-  localparam int unsigned LBS_NUM_COUNTERS = 59;
+  localparam int unsigned LBS_NUM_COUNTERS = 62;
   localparam int unsigned LBS_CNT_PKT_ACCEPTED = 0;
   localparam int unsigned LBS_CNT_DROP_THRESH = 1;
   localparam int unsigned LBS_CNT_DROP_RESERVE = 2;
@@ -529,8 +529,11 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_CNT_OVERFLOW_DROP = 54;
   localparam int unsigned LBS_CNT_EGRESS_SEC = 55;
   localparam int unsigned LBS_CNT_EGRESS_DED = 56;
-  localparam int unsigned LBS_CNT_PKT_SENT = 57;
-  localparam int unsigned LBS_CNT_WRITE_REFUSED = 58;
+  localparam int unsigned LBS_CNT_EGRESS_PTR_DED = 57;
+  localparam int unsigned LBS_CNT_EGRESS_LEAKED = 58;
+  localparam int unsigned LBS_CNT_EGRESS_LOST = 59;
+  localparam int unsigned LBS_CNT_PKT_SENT = 60;
+  localparam int unsigned LBS_CNT_WRITE_REFUSED = 61;
 
   // Interrupt causes
   localparam int unsigned LBS_NUM_CAUSES = 16;

@@ -192,7 +192,7 @@
 /* Counters: LBS_REG_CNT(index) is the offset of a counter */
 #define LBS_CNT_BASE 0x0400u
 #define LBS_REG_CNT(index) (LBS_CNT_BASE + 4u * (index))
-#define LBS_NUM_COUNTERS 59u
+#define LBS_NUM_COUNTERS 62u
 #define LBS_CNT_PKT_ACCEPTED 0u
 #define LBS_CNT_DROP_THRESH 1u
 #define LBS_CNT_DROP_RESERVE 2u
@@ -250,8 +250,11 @@
 #define LBS_CNT_OVERFLOW_DROP 54u
 #define LBS_CNT_EGRESS_SEC 55u
 #define LBS_CNT_EGRESS_DED 56u
-#define LBS_CNT_PKT_SENT 57u
-#define LBS_CNT_WRITE_REFUSED 58u
+#define LBS_CNT_EGRESS_PTR_DED 57u
+#define LBS_CNT_EGRESS_LEAKED 58u
+#define LBS_CNT_EGRESS_LOST 59u
+#define LBS_CNT_PKT_SENT 60u
+#define LBS_CNT_WRITE_REFUSED 61u
 
 /* Interrupt causes, bit numbers of IRQ_STATUS and IRQ_ENABLE */
 #define LBS_IRQ_PEER_DOWN 0u
