@@ -13,6 +13,17 @@ module tb_lbs_output;
   localparam int ClassShift = (CFG.classes > 1) ? 3 : 0;
   localparam int DataCodeW = CFG.secded ? 8 * (128 + secded_check_bits(128)) : LBS_BEAT_W;
 
+  // Egress pointer RAM layout, for flipping bits in the arrays. Code words keep their data in
+  // the low bits. A queue entry is {discard, ctx, nbytes, count, head} followed by the code of its
+  // second copy of {discard, count}.
+  localparam int EgBankDepth = CFG.egress_chunks / 6;
+  localparam int EgIdxW = $clog2(EgBankDepth);
+  localparam int EgPtrW = 3 + EgIdxW;
+  localparam int EgCntW = $clog2((CFG.max_packet + 127) / 128 + 2);
+  localparam int EgEntryW = EgPtrW + EgCntW + 8 + 8 + 1;
+  localparam int EgEntryCodeW = EgEntryW + secded_check_bits(EgEntryW);
+  localparam int EgQueueRows = 1 << $clog2((CFG.egress_chunks + 3) / 4);
+
   logic clk = 1'b0;
   logic rst_n;
   initial rst_n = 1'b0;
@@ -299,7 +310,10 @@ module tb_lbs_output;
     purge_valid = 1'b0;
   endtask
 
-  // A purge goes with the cell before it, in the cycle after that cell, or on its own
+  // A purge goes with the cell before it, in the cycle after that cell, or on its own. A purge
+  // raised in the cycle after a cell is lowered a cycle later only if no later purge took over.
+  int purge_token = 0;
+
   task automatic drive_cells(int from, int to);
     bit purge_sent = 0;
     for (int i = from; i < to; i++) begin
@@ -328,6 +342,7 @@ module tb_lbs_output;
       if (mode == 0) begin
         purge_valid = 1'b1;
         purge.src   = LBS_NODE_W'(cells[i+1].flow >> ClassShift);
+        purge_token++;
       end
       @(negedge clk);
       out_valid   = 1'b0;
@@ -336,10 +351,12 @@ module tb_lbs_output;
         // The purge's own cycle; the next cell may follow in the very next one
         purge_valid = 1'b1;
         purge.src   = LBS_NODE_W'(cells[i+1].flow >> ClassShift);
+        purge_token++;
         fork
+          automatic int token = purge_token;
           begin
             @(negedge clk);
-            purge_valid = 1'b0;
+            if (purge_token == token) purge_valid = 1'b0;
           end
         join_none
       end
@@ -355,9 +372,14 @@ module tb_lbs_output;
   bit stall = 0;
   bit overload = 0;
   bit allow_err = 0;
+  bit allow_cut = 0;  // a packet may end early at a broken link, marked in error
+  bit allow_loss = 0;  // a packet may be missing at egress
+  int lost_chunks = 0;  // chunks of the packets found missing
   int got_pkts = 0, got_err_pkts = 0, skipped = 0, errors = 0;
   longint sum_gap, sum_lost_cells, sum_lost_pkts, sum_purged, sum_aborted, sum_done;
   longint sum_ctx_sec, sum_ctx_ded, sum_ovf, sum_sent, sum_eg_sec, sum_eg_ded;
+  longint sum_eg_ptr_ded, sum_eg_leaked, sum_eg_lost;
+  int max_eg_sec = 0;
   int min_free;
   int leaked = 0;
   int stall_cells = 0;
@@ -409,6 +431,10 @@ module tb_lbs_output;
       sum_sent += egress_ev.pkt_sent;
       sum_eg_sec += egress_ev.sec;
       sum_eg_ded += egress_ev.ded;
+      sum_eg_ptr_ded += egress_ev.ptr_ded;
+      sum_eg_leaked += egress_ev.leaked;
+      sum_eg_lost += egress_ev.lost_pkts;
+      if (int'(egress_ev.sec) > max_eg_sec) max_eg_sec = int'(egress_ev.sec);
       if (traffic_on && int'(free_chunks) < min_free) min_free = int'(free_chunks);
     end
     if (!rst_n) begin
@@ -465,8 +491,7 @@ module tb_lbs_output;
       end
       p = expect_q[flow].pop_front();
       match = (p.data.size() == rx_bytes.size()) ||
-          (test == "link_ecc" && err && rx_bytes.size() < p.data.size() &&
-           rx_bytes.size() % 128 == 0);
+          (allow_cut && err && rx_bytes.size() < p.data.size() && rx_bytes.size() % 128 == 0);
       if (match) begin
         for (int i = 0; i < rx_bytes.size(); i++) begin
           // Beats marked in error may carry damaged bytes
@@ -485,13 +510,14 @@ module tb_lbs_output;
         end
         return;
       end
-      if (!overload) begin
+      if (!overload && !allow_loss) begin
         $error("flow %0d packet %0d: got %0d bytes, expected %0d bytes or other data", flow, p.id,
                rx_bytes.size(), p.data.size());
         errors++;
         return;
       end
       skipped++;
+      lost_chunks += (p.data.size() + 127) / 128;
     end
   endtask
 
@@ -631,6 +657,149 @@ module tb_lbs_output;
     release dut_egress.u_read.meta_code;
   endtask
 
+  // Bit flips in the egress pointer RAMs, made between clock edges as an upset would be
+  task automatic flip_free(int bank, int entry, int bit_a, int bit_b);
+    case (bank)
+      0: begin
+        dut_egress.gen_free[0].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[0].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+      1: begin
+        dut_egress.gen_free[1].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[1].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+      2: begin
+        dut_egress.gen_free[2].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[2].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+      3: begin
+        dut_egress.gen_free[3].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[3].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+      4: begin
+        dut_egress.gen_free[4].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[4].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+      default: begin
+        dut_egress.gen_free[5].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.gen_free[5].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
+      end
+    endcase
+  endtask
+
+  function automatic int free_read_ptr(int bank);
+    case (bank)
+      0: return int'(dut_egress.gen_free[0].u_free.read_ptr_q);
+      1: return int'(dut_egress.gen_free[1].u_free.read_ptr_q);
+      2: return int'(dut_egress.gen_free[2].u_free.read_ptr_q);
+      3: return int'(dut_egress.gen_free[3].u_free.read_ptr_q);
+      4: return int'(dut_egress.gen_free[4].u_free.read_ptr_q);
+      default: return int'(dut_egress.gen_free[5].u_free.read_ptr_q);
+    endcase
+  endfunction
+
+  // Completion-queue entry at a queue position: lane pos % 4, row pos / 4
+  function automatic logic [4095:0] queue_word(int pos);
+    case (pos % 4)
+      0: return 4096'(dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q[pos/4]);
+      1: return 4096'(dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q[pos/4]);
+      2: return 4096'(dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q[pos/4]);
+      default: return 4096'(dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q[pos/4]);
+    endcase
+  endfunction
+
+  task automatic flip_queue(int pos, int bit_a, int bit_b);
+    case (pos % 4)
+      0: begin
+        dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
+      end
+      1: begin
+        dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
+      end
+      2: begin
+        dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
+      end
+      default: begin
+        dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
+        if (bit_b >= 0) dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
+      end
+    endcase
+  endtask
+
+  // Link word of a stored chunk, above its data code
+  task automatic flip_link(int ptr, int bit_a, int bit_b);
+    int idx = ptr % (1 << EgIdxW);
+    int a = DataCodeW + bit_a;
+    int b = DataCodeW + bit_b;
+    case (ptr >> EgIdxW)
+      0: begin
+        dut_egress.gen_bank[0].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[0].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+      1: begin
+        dut_egress.gen_bank[1].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[1].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+      2: begin
+        dut_egress.gen_bank[2].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[2].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+      3: begin
+        dut_egress.gen_bank[3].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[3].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+      4: begin
+        dut_egress.gen_bank[4].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[4].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+      default: begin
+        dut_egress.gen_bank[5].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
+        dut_egress.gen_bank[5].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
+      end
+    endcase
+  endtask
+
+  // Pointer RAM errors while egress is stalled: a broken link in packet A's first chunk, a double
+  // error in packet B's queue entry, one in the second copy of entry C and a single error in
+  // entry D. The expected losses come from the packets' own lengths.
+  int exp_ptr_ded, exp_leaked, exp_lost_pkts, exp_cut;
+  int exp_free_loss = 0;
+
+  task automatic inject_pointers();
+    int picked[$];
+    int qpos;
+    int total;
+    logic [4095:0] word;
+    while (int'(dut_egress.u_queue.count_q) < 24) @(negedge clk);
+    total = 4 * EgQueueRows;
+    qpos  = int'(dut_egress.u_queue.read_pos_q) + 8;
+    // Packet entries with at least two chunks, past the prefetch
+    for (int k = 0; k < 14 && picked.size() < 4; k++) begin
+      word = queue_word((qpos + k) % total);
+      if (!word[EgEntryW-1] && int'(word[EgPtrW+:EgCntW]) >= 2)
+        picked.push_back((qpos + k) % total);
+    end
+    if (picked.size() < 4) $fatal(1, "not enough queued packets to inject into");
+    // A: link of the head chunk, which is followed
+    word = queue_word(picked[0]);
+    flip_link(int'(word[EgPtrW-1:0]), 1, 4);
+    exp_leaked += int'(word[EgPtrW+:EgCntW]) - 1;
+    exp_cut++;
+    // B: the entry itself
+    word = queue_word(picked[1]);
+    flip_queue(picked[1], 0, 3);
+    exp_leaked += int'(word[EgPtrW+:EgCntW]);
+    exp_lost_pkts++;
+    // C: its second copy only
+    flip_queue(picked[2], EgEntryCodeW + 1, EgEntryCodeW + 2);
+    // D: one bit
+    flip_queue(picked[3], 5, -1);
+    exp_ptr_ded += 3;
+  endtask
+
   task automatic drain(int limit);
     int quiet = 0;
     for (int i = 0; i < limit; i++) begin
@@ -691,8 +860,9 @@ module tb_lbs_output;
         errors++;
       end
     end
-    if (int'(free_chunks) != CFG.egress_chunks) begin
-      $error("free chunks %0d after the drain, expected %0d", free_chunks, CFG.egress_chunks);
+    if (int'(free_chunks) != CFG.egress_chunks - exp_free_loss) begin
+      $error("free chunks %0d after the drain, expected %0d", free_chunks,
+             CFG.egress_chunks - exp_free_loss);
       errors++;
     end
   endtask
@@ -715,13 +885,16 @@ module tb_lbs_output;
     end
     {sum_gap, sum_lost_cells, sum_lost_pkts, sum_purged, sum_aborted, sum_done} = '0;
     {sum_ctx_sec, sum_ctx_ded, sum_ovf, sum_sent, sum_eg_sec, sum_eg_ded} = '0;
+    {sum_eg_ptr_ded, sum_eg_leaked, sum_eg_lost} = '0;
+    {exp_ptr_ded, exp_leaked, exp_lost_pkts, exp_cut} = '0;
 
     repeat (5) @(negedge clk);
     rst_n = 1;
     wait (init_done);
     repeat (3) @(negedge clk);
 
-    if ((test == "ctx_ecc" || test == "egress_ecc" || test == "link_ecc") && !CFG.secded) begin
+    if ((test == "ctx_ecc" || test == "egress_ecc" || test == "link_ecc" || test == "free_ecc" ||
+         test == "ptr_ecc") && !CFG.secded) begin
       $fatal(1, "test %s needs a configuration with SECDED", test);
     end
 
@@ -776,6 +949,69 @@ module tb_lbs_output;
             end
           end
         end
+      end
+      "purge_twice": begin
+        // A source resets twice a few slots apart: chains of all its classes are open at the
+        // first purge, and one of them opens again before the second
+        for (int round = 0; round < 12; round++) begin
+          int src;
+          int again;
+          int mark_at[2];
+          src   = $urandom_range(CFG.nodes - 1);
+          again = (src << ClassShift) | (CFG.classes - 1 - $urandom_range(CFG.classes > 1));
+          for (int i = 0; i < 60; i++) pack($urandom_range(Flows - 1), rand_len(1, 900), 0, 0.0);
+          for (int f = 0; f < Flows; f++) pack(f, rand_len(300, 900), 0, 0.0);
+          source_reset(src);
+          mark_at[0] = cells.size();
+          pack(again, rand_len(300, 700), 0, 0.0);
+          source_reset(src);
+          mark_at[1] = cells.size();
+          for (int i = 0; i < 30; i++) begin
+            pack((src << ClassShift) | $urandom_range(CFG.classes - 1), rand_len(1, 500), 0, 0.3);
+          end
+          flush_all();
+          foreach (mark_at[m]) begin
+            for (int i = mark_at[m]; i < cells.size(); i++) begin
+              if ((cells[i].flow >> ClassShift) == src) begin
+                cells[i].purge_before = 1;
+                break;
+              end
+            end
+          end
+        end
+        idle_pct = 0;
+      end
+      "purge_gap": begin
+        // A reset purge of a source, then a gap purge of one of its contexts a few slots later
+        for (int round = 0; round < 12; round++) begin
+          int src;
+          int flow;
+          int first_new;
+          src  = $urandom_range(CFG.nodes - 1);
+          flow = (src << ClassShift) | $urandom_range(CFG.classes - 1);
+          for (int i = 0; i < 60; i++) pack($urandom_range(Flows - 1), rand_len(1, 900), 0, 0.0);
+          for (int k = 0; k < CFG.classes; k++) pack((src << ClassShift) | k, 500, 0, 0.0);
+          source_reset(src);
+          first_new = cells.size();
+          pack(flow, rand_len(600, 900), 0, 0.0);
+          pack(flow, rand_len(1, 200), 0, 1.0);
+          cells[first_new].purge_before = 1;
+          cells[first_new+1].drop = 1;
+          for (int i = 0; i < 20; i++) pack($urandom_range(Flows - 1), rand_len(1, 500), 0, 0.3);
+          flush_all();
+        end
+        idle_pct = 0;
+      end
+      "free_ecc": begin
+        gen_traffic(300, 100, 900, Flows, 0, 0.1);
+        interleave();
+        exp_free_loss = 1;
+      end
+      "ptr_ecc": begin
+        allow_err  = 1;
+        allow_cut  = 1;
+        allow_loss = 1;
+        gen_traffic(300, 300, 1500, 4, 0, 0.1);
       end
       "r10": begin
         // A lost cell holding the end of A and the whole of B, C and D, on two flows
@@ -839,6 +1075,7 @@ module tb_lbs_output;
       end
       "link_ecc": begin
         allow_err = 1;
+        allow_cut = 1;
         gen_traffic(200, 300, 1500, 4, 0, 0.1);
       end
       "egress_ecc": begin
@@ -896,6 +1133,21 @@ module tb_lbs_output;
           repeat (300) @(negedge clk);
           inject_egress(2);
         end
+        if (test == "free_ecc") begin
+          // Before any chunk arrives: a double error in the next index of bank 0's free list and
+          // single errors in those of the other banks, two of which are read in one cycle when
+          // a chain takes chunks in two banks at once
+          @(negedge clk);
+          flip_free(0, free_read_ptr(0), 2, 5);
+          for (int b = 1; b < 6; b++) flip_free(b, free_read_ptr(b), b, -1);
+        end
+        if (test == "ptr_ecc") begin
+          repeat (200) @(negedge clk);
+          stall = 1;
+          inject_pointers();
+          repeat (50) @(negedge clk);
+          stall = 0;
+        end
       end
     join
     drain(200000);
@@ -919,9 +1171,11 @@ module tb_lbs_output;
       check_reset();
     end else if (test == "link_ecc") begin
       // One packet is cut at the broken link and marked; its later chunks stay lost
-      if (sum_eg_sec != 1 || sum_eg_ded != 1 || got_err_pkts != 1 || leaked == 0) begin
-        $error("link errors: %0d corrected, %0d uncorrectable, %0d packets marked, %0d chunks lost",
-               sum_eg_sec, sum_eg_ded, got_err_pkts, leaked);
+      if (sum_eg_sec != 1 || sum_eg_ptr_ded != 1 || sum_eg_ded != 0 || got_err_pkts != 1 ||
+          leaked == 0 || sum_eg_leaked != leaked) begin
+        $error({"link errors: %0d corrected, %0d uncorrectable, %0d in data, %0d packets marked, ",
+                "%0d chunks lost, %0d counted"}, sum_eg_sec, sum_eg_ptr_ded, sum_eg_ded,
+                 got_err_pkts, leaked, sum_eg_leaked);
         errors++;
       end
       if (got_pkts != exp_done) begin
@@ -931,6 +1185,37 @@ module tb_lbs_output;
       if (int'(free_chunks) != CFG.egress_chunks - leaked) begin
         $error("free chunks %0d, expected %0d less %0d lost", free_chunks, CFG.egress_chunks,
                leaked);
+        errors++;
+      end
+    end else if (test == "free_ecc") begin
+      // The lost index is one chunk gone from the buffer; every packet still arrives
+      if (sum_eg_sec != 5 || max_eg_sec < 2 || sum_eg_ptr_ded != 1 || sum_eg_leaked != 1 ||
+          sum_eg_lost != 0 || sum_eg_ded != 0) begin
+        $error({"free-list errors: %0d corrected (at most %0d in a cycle), %0d uncorrectable, ",
+                "%0d chunks and %0d packets lost, %0d in data"}, sum_eg_sec, max_eg_sec,
+                 sum_eg_ptr_ded, sum_eg_leaked, sum_eg_lost, sum_eg_ded);
+        errors++;
+      end
+      check_counts(1);
+    end else if (test == "ptr_ecc") begin
+      // Packet A ends at its first chunk, packet B is lost with its entry, C and D arrive whole
+      if (sum_eg_ptr_ded != exp_ptr_ded || sum_eg_sec != 1 || sum_eg_ded != 0 ||
+          sum_eg_lost != exp_lost_pkts || skipped != exp_lost_pkts || got_err_pkts != exp_cut) begin
+        $error({"pointer errors: %0d uncorrectable (expected %0d), %0d corrected, %0d in data, ",
+                "%0d packets lost (expected %0d, %0d missing), %0d marked"}, sum_eg_ptr_ded,
+                 exp_ptr_ded, sum_eg_sec, sum_eg_ded, sum_eg_lost, exp_lost_pkts, skipped,
+                 got_err_pkts);
+        errors++;
+      end
+      if (sum_eg_leaked != exp_leaked || leaked + lost_chunks != exp_leaked ||
+          int'(free_chunks) != CFG.egress_chunks - exp_leaked) begin
+        $error("chunks lost: %0d counted, %0d expected, %0d seen at egress, %0d free of %0d",
+               sum_eg_leaked, exp_leaked, leaked + lost_chunks, free_chunks, CFG.egress_chunks);
+        errors++;
+      end
+      if (got_pkts + sum_eg_lost != exp_done || sum_done != exp_done) begin
+        $error("delivered %0d + lost %0d, expected %0d (handed over %0d)", got_pkts, sum_eg_lost,
+               exp_done, sum_done);
         errors++;
       end
     end else if (test == "egress_ecc") begin
@@ -944,10 +1229,11 @@ module tb_lbs_output;
       check_counts(1);
     end
     // Memory errors are only ever counted where one was injected
-    if (test != "ctx_ecc" && test != "link_ecc" && test != "egress_ecc" &&
-        (sum_ctx_sec != 0 || sum_ctx_ded != 0 || sum_eg_sec != 0 || sum_eg_ded != 0)) begin
-      $error("memory errors counted with none injected: context %0d/%0d, egress %0d/%0d",
-             sum_ctx_sec, sum_ctx_ded, sum_eg_sec, sum_eg_ded);
+    if (test != "ctx_ecc" && test != "link_ecc" && test != "egress_ecc" && test != "free_ecc" &&
+        test != "ptr_ecc" && (sum_ctx_sec != 0 || sum_ctx_ded != 0 || sum_eg_sec != 0 ||
+                              sum_eg_ded != 0 || sum_eg_ptr_ded != 0 || sum_eg_leaked != 0)) begin
+      $error("memory errors counted with none injected: context %0d/%0d, egress %0d/%0d/%0d",
+             sum_ctx_sec, sum_ctx_ded, sum_eg_sec, sum_eg_ded, sum_eg_ptr_ded);
       errors++;
     end
     if (test == "stall" && stall_cells < 2040) begin
