@@ -823,7 +823,17 @@ way is counted exactly once in ``CNT_LOST_PKTS`` or ``CNT_PURGED`` as long as fe
 
 A purge of source *p* applies to every cell of *p* that reaches reassembly after the status cell
 that caused it. The partial packets of the *C* contexts are discarded without being counted, because
-the reset of *p* already lost them.
+the reset of *p* already lost them. Their chunks in the egress buffer are freed. Purges of one source
+may follow each other as closely as one per cycle, and a gap purge of a context may follow a purge of
+its source at once. Each one discards exactly the bytes that arrived before it, and every chunk is
+freed.
+
+Double-bit errors. A double-bit error in a context's control word is counted in ``CNT_CTX_DED``. The
+context goes back to no baseline, as after a purge, and its partial packet is discarded with its
+chunks freed. Packets lost with it are not counted, so the lost-packet counts are no longer exact. A
+double-bit error in the partial beat is also counted in ``CNT_CTX_DED``. The packet is still
+delivered, and its beats from the damaged one on carry the error flag (see `Egress`_). Errors in the
+control word and the partial beat of two cells in one cycle are counted as two.
 
 Back-to-back cells of one context (one per slot) are handled in order, each seeing every change the
 previous one made.
@@ -836,16 +846,57 @@ egress buffer, and packets leave in the order in which they were completed. With
 the order in which they entered the source. Each packet starts a new beat, so egress carries at most
 one packet per beat. ``tuser`` gives the source and class on every beat.
 
-Buffer space is taken chunk by chunk as a packet arrives. A packet that finds the buffer full is
-dropped whole, its stored chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last
-chunk arrives. Nothing of a delivered packet is ever cut. Space of purged or dropped packets is
-freed in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
-chunks.
+Buffer space is taken chunk by chunk as a packet arrives. The buffer has six banks of equal size,
+numbered 0 to 5, each with its own free list. A packet's first chunk may go to any bank, and every
+later chunk goes to the bank after the previous one (bank 0 after bank 5). A packet whose next chunk
+finds that bank without a free chunk is dropped whole, even if other banks have room, its stored
+chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk arrives. Because every
+packet spreads evenly over the banks, this happens only when the buffer is within a few chunks per
+bank of full. Nothing of a delivered packet is ever cut. Space of purged or dropped packets is freed
+in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
+chunks, up to three cycles late.
 
 ``m_axis_tuser[8]`` is set on the beat whose data had an uncorrectable error, in the egress buffer
-or in the part-filled beat held by reassembly, and on every later beat of that packet. A double-bit
-error in a chunk link ends the packet at that beat with ``tlast`` and the error flag set, and its
-remaining chunks are lost. Every such packet is still counted in ``CNT_PKT_SENT``.
+or in the part-filled beat held by reassembly, and on every later beat of that packet.
+
+Double-bit errors. Egress keeps packet data in the chunk banks and three kinds of pointers: the
+free lists, the link stored with each chunk, and the completion queue that holds each stored
+packet's first chunk, chunk count and length. Every word is read with SECDED, and each RAM read
+with an error counts once, so several errors in one cycle are all counted. A double-bit error has
+these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Word
+     - Outcome
+     - Counted in
+   * - Chunk data
+     - The beat and every later beat of the packet carry the error flag.
+     - ``CNT_EGRESS_DED``
+   * - Link of a packet's last chunk
+     - The packet is delivered whole with the error flag on its last beat.
+     - ``CNT_EGRESS_DED``
+   * - Link of any other chunk
+     - The packet ends at that chunk with ``tlast`` and the error flag set, and is counted in
+       ``CNT_PKT_SENT``. Its chunks that were not yet read are lost (for a discarded chain, all of
+       its unread chunks).
+     - ``CNT_EGRESS_PTR_DED``, the lost chunks in ``CNT_EGRESS_LEAKED``
+   * - Free-list entry
+     - That chunk is lost. No packet is affected.
+     - ``CNT_EGRESS_PTR_DED``, one in ``CNT_EGRESS_LEAKED``
+   * - Completion-queue entry
+     - The packet (or discarded chain) is dropped and all its chunks are lost. A second copy of the
+       entry's discard flag and chunk count, coded on its own, says what was lost.
+     - ``CNT_EGRESS_PTR_DED``, its chunks in ``CNT_EGRESS_LEAKED``, the packet in ``CNT_EGRESS_LOST``
+   * - Second copy alone
+     - Nothing is lost.
+     - ``CNT_EGRESS_PTR_DED``
+
+Every ``CNT_EGRESS_PTR_DED`` event raises ``ECC_FATAL``. Lost chunks stay out of the free lists until
+a datapath reset, which is the recovery. Once the buffer has drained, ``EGRESS_FREE`` plus
+``CNT_EGRESS_LEAKED`` (counted since the last datapath reset) equals the buffer size.
 
 Epochs
 ------
@@ -942,7 +993,7 @@ as a sequence gap at their output, which is where their packets are counted.
    * - SECDED single-bit error
      - every RAM
      - correct and go on
-     - ``CNT_PACK_SEC``, ``CNT_CBUF_SEC``, ``CNT_LINK_SEC``, ``CNT_FREE_SEC``, ``CNT_MID_SEC``, ``CNT_CTX_SEC``, ``CNT_EGRESS_SEC``
+     - ``CNT_PACK_SEC``, ``CNT_CBUF_SEC``, ``CNT_LINK_SEC``, ``CNT_FREE_SEC``, ``CNT_MID_SEC``, ``CNT_CTX_SEC`` and ``CNT_EGRESS_SEC``, which count every word read with an error
      - ``ECC_CORRECTED``
    * - SECDED double-bit error in an open cell
      - lbs_pack
@@ -964,6 +1015,11 @@ as a sequence gap at their output, which is where their packets are counted.
      - deliver with the error flag
      - ``CNT_EGRESS_DED``
      - ``ECC_DATA``
+   * - SECDED double-bit error in an egress link, free list or completion queue
+     - lbs_egress
+     - cut or drop the packet, count the lost chunks and packets (see `Egress`_)
+     - ``CNT_EGRESS_PTR_DED``, ``CNT_EGRESS_LEAKED``, ``CNT_EGRESS_LOST``
+     - ``ECC_FATAL``
    * - SECDED double-bit error in a link or free-list pointer
      - lbs_voq
      - truncate the queue or free list, count the unreachable cells
@@ -1024,7 +1080,9 @@ Recovery follows from the rules above. A gap heals at the next packet start. A d
 fenced until software clears it, normally after loading a degraded schedule, and it then rejoins
 through the joining state. A node that lost alignment rejoins by itself at its announced rejoin
 frame. A truncated queue or free list leaves the leaked cells unusable until the next datapath
-reset, and after such a fatal error the lost-packet counts are no longer exact. When the build
+reset, and after such a fatal error in the VOQs or a reassembly context the lost-packet counts are
+no longer exact. Chunks leaked in the egress buffer are also unusable until the next datapath reset,
+but there every lost packet is counted. When the build
 leaves SECDED out, its counters read zero.
 
 Resets
@@ -1110,6 +1168,11 @@ Concurrent requests
      - The good cell wins and the peer stays up.
    * - Purge of a source and a cell of that source in one cycle
      - The cell is handled first, the purge applies to later cells.
+   * - Second purge of a source before the chunks of the first one's partial packets are freed
+     - Both take effect. The chains of the first purge are freed as well as those of packets
+       started between the two.
+   * - Purge of a source, then a gap in one of its contexts a few slots later
+     - Both take effect. The gap discards the partial packet started after the purge.
    * - Back-to-back cells of one reassembly context
      - Handled in order. The second sees the result of the first.
    * - Cell of match slot *t* and the drain of *t* − 2N in the same entry
@@ -1158,7 +1221,8 @@ Counters and interrupts
 
 Every event named in this specification has a 32-bit counter that saturates at its maximum. Counters
 that count amounts (``CNT_LOST_CELLS``, ``CNT_LOST_PKTS``, ``CNT_LEAKED``, ``CNT_FLUSHED``,
-``CNT_FLUSHED_PKTS``) add the amount. ``COUNTER_CLEAR`` clears all of them.
+``CNT_FLUSHED_PKTS``, ``CNT_EGRESS_LEAKED``) and the error counters, several of whose events can
+meet in one cycle, add the amount. ``COUNTER_CLEAR`` clears all of them.
 
 Besides the error counters there are counters of normal traffic: ``CNT_PKT_ACCEPTED``,
 ``CNT_CELL_CLOSED``, ``CNT_CELL_FLUSHED``, ``CNT_DATA_SENT``, ``CNT_MID_SENT``, ``CNT_STATUS_SENT``,
@@ -1168,8 +1232,9 @@ Besides the error counters there are counters of normal traffic: ``CNT_PKT_ACCEP
 Conservation. In a run without resets and fatal errors, once traffic has drained, every packet on
 the host ingress port is counted in exactly one of ``CNT_PKT_ACCEPTED``, ``CNT_DROP_THRESH``,
 ``CNT_DROP_RESERVE`` and ``CNT_MALFORMED``. At the outputs of all nodes together the accepted
-packets then equal the sum of ``CNT_PKT_SENT``, ``CNT_ABORTED``, ``CNT_LOST_PKTS``, ``CNT_PURGED``
-and ``CNT_OVERFLOW_DROP``. Packets removed by ``VOQ_FLUSH`` are among ``CNT_LOST_PKTS``, because the
+packets then equal the sum of ``CNT_PKT_SENT``, ``CNT_ABORTED``, ``CNT_LOST_PKTS``, ``CNT_PURGED``,
+``CNT_OVERFLOW_DROP`` and ``CNT_EGRESS_LOST``. This also holds after double-bit errors in the egress
+pointers. Packets removed by ``VOQ_FLUSH`` are among ``CNT_LOST_PKTS``, because the
 flush shows at the output as a gap. While traffic is still flowing the difference is held in named
 buffers: open cells in the packer, the VOQs, the launch tables, the intermediate stores, the
 reassembly contexts and the egress buffers.
@@ -1188,7 +1253,7 @@ counter's event alone.
    * - ``LOCK_LOST``
      - ``CNT_LOCK_LOST``, ``CNT_MISALIGN``
    * - ``ECC_FATAL``
-     - ``CNT_LINK_DED``, ``CNT_FREE_DED``, ``CNT_CTX_DED``
+     - ``CNT_LINK_DED``, ``CNT_FREE_DED``, ``CNT_CTX_DED``, ``CNT_EGRESS_PTR_DED``
    * - ``ECC_DATA``
      - ``CNT_CBUF_DED``, ``CNT_CBUF_DED_DROP``, ``CNT_MID_DED``, ``CNT_EGRESS_DED``
    * - ``ECC_CORRECTED``
