@@ -464,26 +464,30 @@ module lbs_egress #(
   assign sweep_head = cur_table[pick_ctx_q].head;
   assign sweep_count = cur_table[pick_ctx_q].count;
 
+  // Every context after this cycle's sweep and purges, the work context aside
+  ctx_t [Contexts-1:0] upd_table;
+  logic [Contexts-1:0] upd_marks;
+
+  always_comb begin
+    for (int c = 0; c < int'(Contexts); c++) begin
+      upd_table[c] = cur_table[c];
+      upd_marks[c] = cur_marks[c];
+      if (sweep_take && (pick_ctx_q == CtxW'(c))) begin
+        upd_table[c] = '0;
+        upd_marks[c] = 1'b0;
+      end else if (purge_hit[c]) begin
+        if (cur_table[c].open) upd_marks[c] = 1'b1;
+        else upd_table[c] = '0;
+      end
+    end
+  end
+
   // State of the next cycle's context
   ctx_t pre_value;
   logic pre_mark;
 
-  always_comb begin
-    if (work_any && (next_ctx == work_ctx)) begin
-      pre_value = res_value;
-      pre_mark  = res_mark;
-    end else begin
-      pre_value = cur_table[next_ctx];
-      pre_mark  = cur_marks[next_ctx];
-      if (sweep_take && (pick_ctx_q == next_ctx)) begin
-        pre_value = '0;
-        pre_mark  = 1'b0;
-      end else if (purge_hit[next_ctx]) begin
-        if (pre_value.open) pre_mark = 1'b1;
-        else pre_value = '0;
-      end
-    end
-  end
+  assign pre_value = (work_any && (next_ctx == work_ctx)) ? res_value : upd_table[next_ctx];
+  assign pre_mark  = (work_any && (next_ctx == work_ctx)) ? res_mark : upd_marks[next_ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,22 +520,10 @@ module lbs_egress #(
       wb_ctx_q     <= work_ctx;
       wb_q         <= res_value;
       wb_mark_q    <= res_mark;
+      // The work context's own state arrives through the write-back register next cycle
       for (int c = 0; c < int'(Contexts); c++) begin
-        ctx_t value;
-        logic marked;
-        value  = cur_table[c];
-        marked = cur_marks[c];
-        if (sweep_take && (pick_ctx_q == CtxW'(c))) begin
-          value  = '0;
-          marked = 1'b0;
-        end else if (purge_hit[c]) begin
-          if (value.open) marked = 1'b1;
-          else value = '0;
-        end
-        // The work context's own state arrives through the write-back register next cycle
-        if (work_any && (work_ctx == CtxW'(c))) marked = 1'b0;
-        table_q[c] <= value;
-        mark_q[c]  <= marked;
+        table_q[c] <= upd_table[c];
+        mark_q[c]  <= upd_marks[c] && !(work_any && (work_ctx == CtxW'(c)));
       end
     end
   end

@@ -123,20 +123,31 @@ module lbs_egress_read #(
     assign meta_double = 1'b0;
   end
 
-  assign link        = meta[PtrW-1:0];
+  assign link     = meta[PtrW-1:0];
 
   // A link that cannot be trusted ends the packet at the chunk that holds it
-  assign link_bad    = r1_valid && r1_need_link && meta_double;
-  assign cur_ptr     = from_link_q ? link : ptr_q;
+  assign link_bad = r1_valid && r1_need_link && meta_double;
+
+  // The next read is addressed with the link as stored, before its check completes, which keeps
+  // the decoder out of the one-cycle link chase. The code keeps the link in its low bits. A link
+  // that needs correcting holds the walk for a cycle, and the read made with it is ignored.
+  logic [PtrW-1:0] raw_link;
+  logic            link_fix;
+  logic            read_ok;
+
+  assign raw_link    = meta_code[PtrW-1:0];
+  assign link_fix    = r1_valid && r1_need_link && meta_single;
+  assign cur_ptr     = from_link_q ? raw_link : ptr_q;
   assign credit_ok   = 32'(out_count) + 32'(r1_valid && r1_out) + 32'(r2_out) < OutDepth;
-  assign issue       = busy_q && !link_bad && (discard_q || credit_ok);
+  assign read_ok     = busy_q && (discard_q || credit_ok);
+  assign issue       = read_ok && !link_bad && !link_fix;
   assign last_chunk  = remaining_q == CNT_W'(1);
   assign load        = !busy_q || link_bad || (issue && last_chunk);
   assign entry_ready = load;
 
   always_comb begin
     for (int b = 0; b < int'(BANKS); b++)
-    bank_re[b] = issue && (cur_ptr[PtrW-1:IDX_W] == BankW'(b));
+    bank_re[b] = read_ok && (cur_ptr[PtrW-1:IDX_W] == BankW'(b));
   end
   assign bank_raddr = cur_ptr[IDX_W-1:0];
   assign free_valid = issue;
