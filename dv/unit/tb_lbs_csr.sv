@@ -250,7 +250,8 @@ module tb_lbs_csr;
     causes[LBS_IRQ_TABLE_MISS] = amounts[LBS_CNT_TABLE_MISS] != 0;
     causes[LBS_IRQ_EPOCH_SWITCH] = amounts[LBS_CNT_EPOCH_SWITCH] != 0;
     causes[LBS_IRQ_ECC_FATAL] =
-        amounts[LBS_CNT_LINK_DED] + amounts[LBS_CNT_FREE_DED] + amounts[LBS_CNT_CTX_DED] != 0;
+        amounts[LBS_CNT_LINK_DED] + amounts[LBS_CNT_FREE_DED] + amounts[LBS_CNT_CTX_DED] +
+        amounts[LBS_CNT_EGRESS_PTR_DED] != 0;
     causes[LBS_IRQ_ECC_DATA] = amounts[LBS_CNT_PACK_DED] + amounts[LBS_CNT_CBUF_DED] + amounts[LBS_CNT_CBUF_DED_DROP] +
         amounts[LBS_CNT_MID_DED] + amounts[LBS_CNT_EGRESS_DED] != 0;
     causes[LBS_IRQ_ECC_CORRECTED] = amounts[LBS_CNT_PACK_SEC] + amounts[LBS_CNT_CBUF_SEC] + amounts[LBS_CNT_LINK_SEC] +
@@ -333,12 +334,15 @@ module tb_lbs_csr;
     a[LBS_CNT_LOST_PKTS] = random_amount(LBS_ENDS_W);
     a[LBS_CNT_ABORTED] = random_amount(3);
     a[LBS_CNT_PKT_DONE] = random_amount(3);
-    a[LBS_CNT_CTX_SEC] = random_bit();
-    a[LBS_CNT_CTX_DED] = random_bit();
+    a[LBS_CNT_CTX_SEC] = random_amount(2);
+    a[LBS_CNT_CTX_DED] = random_amount(2);
     a[LBS_CNT_PURGED] = random_bit();
     a[LBS_CNT_OVERFLOW_DROP] = random_amount(3);
-    a[LBS_CNT_EGRESS_SEC] = random_bit();
-    a[LBS_CNT_EGRESS_DED] = random_bit();
+    a[LBS_CNT_EGRESS_SEC] = random_amount(4);
+    a[LBS_CNT_EGRESS_DED] = random_amount(2);
+    a[LBS_CNT_EGRESS_PTR_DED] = random_amount(4);
+    a[LBS_CNT_EGRESS_LEAKED] = random_amount(LBS_CHUNK_PTR_W);
+    a[LBS_CNT_EGRESS_LOST] = random_bit();
     a[LBS_CNT_PKT_SENT] = random_bit();
     a[LBS_CNT_WRITE_REFUSED] = random_bit();  // from the schedule table
 
@@ -417,6 +421,9 @@ module tb_lbs_csr;
         overflow_drop: a[LBS_CNT_OVERFLOW_DROP],
         sec: a[LBS_CNT_EGRESS_SEC],
         ded: a[LBS_CNT_EGRESS_DED],
+        ptr_ded: a[LBS_CNT_EGRESS_PTR_DED],
+        leaked: a[LBS_CNT_EGRESS_LEAKED],
+        lost_pkts: a[LBS_CNT_EGRESS_LOST],
         pkt_sent: a[LBS_CNT_PKT_SENT]
     };
 
