@@ -657,33 +657,23 @@ module tb_lbs_output;
     release dut_egress.u_read.meta_code;
   endtask
 
-  // Bit flips in the egress pointer RAMs, made between clock edges as an upset would be
+  // Bit flips in the egress pointer RAMs, made between clock edges as an upset would be. A bit
+  // number below zero flips nothing.
+  `define LBS_TB_FLIP(MEM, ENTRY, BIT_A, BIT_B) \
+  begin \
+    if ((BIT_A) >= 0) MEM[ENTRY][BIT_A] ^= 1'b1; \
+    if ((BIT_B) >= 0) MEM[ENTRY][BIT_B] ^= 1'b1; \
+  end
+
   task automatic flip_free(int bank, int entry, int bit_a, int bit_b);
     case (bank)
-      0: begin
-        dut_egress.gen_free[0].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[0].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
-      1: begin
-        dut_egress.gen_free[1].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[1].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
-      2: begin
-        dut_egress.gen_free[2].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[2].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
-      3: begin
-        dut_egress.gen_free[3].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[3].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
-      4: begin
-        dut_egress.gen_free[4].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[4].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
-      default: begin
-        dut_egress.gen_free[5].u_free.u_ring.gen_flops.mem_q[entry][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.gen_free[5].u_free.u_ring.gen_flops.mem_q[entry][bit_b] ^= 1'b1;
-      end
+      0: `LBS_TB_FLIP(dut_egress.gen_free[0].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
+      1: `LBS_TB_FLIP(dut_egress.gen_free[1].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
+      2: `LBS_TB_FLIP(dut_egress.gen_free[2].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
+      3: `LBS_TB_FLIP(dut_egress.gen_free[3].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
+      4: `LBS_TB_FLIP(dut_egress.gen_free[4].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
+      default:
+      `LBS_TB_FLIP(dut_egress.gen_free[5].u_free.u_ring.gen_flops.mem_q, entry, bit_a, bit_b)
     endcase
   endtask
 
@@ -710,22 +700,11 @@ module tb_lbs_output;
 
   task automatic flip_queue(int pos, int bit_a, int bit_b);
     case (pos % 4)
-      0: begin
-        dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
-      end
-      1: begin
-        dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
-      end
-      2: begin
-        dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
-      end
-      default: begin
-        dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q[pos/4][bit_a] ^= 1'b1;
-        if (bit_b >= 0) dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q[pos/4][bit_b] ^= 1'b1;
-      end
+      0: `LBS_TB_FLIP(dut_egress.u_queue.gen_lane[0].u_ram.gen_flops.mem_q, pos / 4, bit_a, bit_b)
+      1: `LBS_TB_FLIP(dut_egress.u_queue.gen_lane[1].u_ram.gen_flops.mem_q, pos / 4, bit_a, bit_b)
+      2: `LBS_TB_FLIP(dut_egress.u_queue.gen_lane[2].u_ram.gen_flops.mem_q, pos / 4, bit_a, bit_b)
+      default:
+      `LBS_TB_FLIP(dut_egress.u_queue.gen_lane[3].u_ram.gen_flops.mem_q, pos / 4, bit_a, bit_b)
     endcase
   endtask
 
@@ -735,30 +714,12 @@ module tb_lbs_output;
     int a = DataCodeW + bit_a;
     int b = DataCodeW + bit_b;
     case (ptr >> EgIdxW)
-      0: begin
-        dut_egress.gen_bank[0].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[0].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
-      1: begin
-        dut_egress.gen_bank[1].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[1].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
-      2: begin
-        dut_egress.gen_bank[2].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[2].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
-      3: begin
-        dut_egress.gen_bank[3].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[3].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
-      4: begin
-        dut_egress.gen_bank[4].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[4].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
-      default: begin
-        dut_egress.gen_bank[5].u_bank.gen_flops.mem_q[idx][a] ^= 1'b1;
-        dut_egress.gen_bank[5].u_bank.gen_flops.mem_q[idx][b] ^= 1'b1;
-      end
+      0: `LBS_TB_FLIP(dut_egress.gen_bank[0].u_bank.gen_flops.mem_q, idx, a, b)
+      1: `LBS_TB_FLIP(dut_egress.gen_bank[1].u_bank.gen_flops.mem_q, idx, a, b)
+      2: `LBS_TB_FLIP(dut_egress.gen_bank[2].u_bank.gen_flops.mem_q, idx, a, b)
+      3: `LBS_TB_FLIP(dut_egress.gen_bank[3].u_bank.gen_flops.mem_q, idx, a, b)
+      4: `LBS_TB_FLIP(dut_egress.gen_bank[4].u_bank.gen_flops.mem_q, idx, a, b)
+      default: `LBS_TB_FLIP(dut_egress.gen_bank[5].u_bank.gen_flops.mem_q, idx, a, b)
     endcase
   endtask
 
