@@ -850,9 +850,10 @@ Buffer space is taken chunk by chunk as a packet arrives. The buffer has six ban
 numbered 0 to 5, each with its own free list. A packet's first chunk may go to any bank, and every
 later chunk goes to the bank after the previous one (bank 0 after bank 5). A packet whose next chunk
 finds that bank without a free chunk is dropped whole, even if other banks have room, its stored
-chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk arrives. Because every
-packet spreads evenly over the banks, this happens only when the buffer is within a few chunks per
-bank of full. Nothing of a delivered packet is ever cut. Space of purged or dropped packets is freed
+chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk arrives. New packets
+start at a bank that rotates every cycle and every packet spreads evenly over the banks, so the
+banks fill alike and a drop normally comes only with the buffer nearly full. Nothing of a delivered
+packet is ever cut. Space of purged or dropped packets is freed
 in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
 chunks, up to three cycles late.
 
