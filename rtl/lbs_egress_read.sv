@@ -37,8 +37,10 @@ module lbs_egress_read #(
     output logic                                           m_axis_tvalid,
     input  logic                                           m_axis_tready,
     output logic                                           pkt_sent,
-    output logic                                           sec,
-    output logic                                           ded
+    output logic [                         1:0]            sec,
+    output logic [                         1:0]            data_ded,
+    output logic                                           link_ded,
+    output logic [                   CNT_W-1:0]            leaked
 );
 
   import lbs_pkg::*;
@@ -121,20 +123,31 @@ module lbs_egress_read #(
     assign meta_double = 1'b0;
   end
 
-  assign link        = meta[PtrW-1:0];
+  assign link     = meta[PtrW-1:0];
 
   // A link that cannot be trusted ends the packet at the chunk that holds it
-  assign link_bad    = r1_valid && r1_need_link && meta_double;
-  assign cur_ptr     = from_link_q ? link : ptr_q;
+  assign link_bad = r1_valid && r1_need_link && meta_double;
+
+  // The next read is addressed with the link as stored, before its check completes, which keeps
+  // the decoder out of the one-cycle link chase. The code keeps the link in its low bits. A link
+  // that needs correcting holds the walk for a cycle, and the read made with it is ignored.
+  logic [PtrW-1:0] raw_link;
+  logic            link_fix;
+  logic            read_ok;
+
+  assign raw_link    = meta_code[PtrW-1:0];
+  assign link_fix    = r1_valid && r1_need_link && meta_single;
+  assign cur_ptr     = from_link_q ? raw_link : ptr_q;
   assign credit_ok   = 32'(out_count) + 32'(r1_valid && r1_out) + 32'(r2_out) < OutDepth;
-  assign issue       = busy_q && !link_bad && (discard_q || credit_ok);
+  assign read_ok     = busy_q && (discard_q || credit_ok);
+  assign issue       = read_ok && !link_bad && !link_fix;
   assign last_chunk  = remaining_q == CNT_W'(1);
   assign load        = !busy_q || link_bad || (issue && last_chunk);
   assign entry_ready = load;
 
   always_comb begin
     for (int b = 0; b < int'(BANKS); b++)
-    bank_re[b] = issue && (cur_ptr[PtrW-1:IDX_W] == BankW'(b));
+    bank_re[b] = read_ok && (cur_ptr[PtrW-1:IDX_W] == BankW'(b));
   end
   assign bank_raddr = cur_ptr[IDX_W-1:0];
   assign free_valid = issue;
@@ -283,8 +296,19 @@ module lbs_egress_read #(
   end
 
   assign pkt_sent = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign sec = (r1_valid && meta_single) || (r2_out && (data_single != '0));
-  assign ded = (r1_valid && meta_double) || (r2_out && (data_double != '0));
+
+  // Errors count once per word read. The link and error flag of a discarded chain's last chunk
+  // are never used, and that chunk may never have been written, so its word is not checked. An
+  // uncorrectable error in the last chunk's link word only marks the packet, while one in a link
+  // that is followed leaves the chunks of the chain that were not yet read behind.
+  logic meta_used;
+
+  assign meta_used = r1_valid && (r1_need_link || r1_out);
+  assign sec = 2'(meta_used && meta_single) + 2'(r2_out && (data_single != '0));
+  assign data_ded  = 2'(meta_used && !r1_need_link && meta_double) +
+                     2'(r2_out && (data_double != '0));
+  assign link_ded = link_bad;
+  assign leaked = link_bad ? remaining_q : '0;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) r2_out |-> out_in_ready)
