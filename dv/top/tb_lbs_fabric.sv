@@ -426,6 +426,7 @@ module `LBS_TB_MODULE;
 `else
   `include "tb_lbs_fabric_regs.svh"
   `include "tb_lbs_fabric_faults.svh"
+  `include "tb_lbs_fabric_targets.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -572,6 +573,7 @@ module `LBS_TB_MODULE;
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
           "egress_stall":
       ;
+      "efficiency", "silent_peer": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

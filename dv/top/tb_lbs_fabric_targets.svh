@@ -1,0 +1,136 @@
+// Requirement targets measured on lbs_top node 0: payload efficiency and a silent peer
+
+localparam real EFFICIENCY_TARGET = 0.95;
+localparam int unsigned EFFICIENCY_MIN_CELLS = 1000;
+
+// Payload use at node 0's transmit port
+longint efficiency_cells[2] = '{0, 0};
+longint efficiency_bytes[2] = '{0, 0};
+bit efficiency_counting = 0;
+
+// Node 0's own cells are counted while its input is backlogged. Forwarded cells were packed by
+// the stand-ins, so they are reported but not held to the target.
+always @(posedge clk) begin
+  if (efficiency_counting && rst_n && tx_valid[0] === 1'b1 && !$isunknown(tx_data[0])) begin
+    lbs_tb_hdr_t hdr;
+    int stage;
+    hdr = lbs_tb_header(tx_data[0]);
+    stage = cycle_count[0];
+    if (hdr.is_data && hdr.crc == lbs_tb_crc::of_cell(tx_data[0]) && (stage == 1 || hdr.src == 0))
+    begin
+      efficiency_cells[stage]++;
+      efficiency_bytes[stage] += hdr.valid_bytes;
+    end
+  end
+end
+
+function automatic real payload_share(int stage);
+  if (efficiency_cells[stage] == 0) return 0.0;
+  return real'(efficiency_bytes[stage]) / real'(efficiency_cells[stage] * LBS_PAYLOAD_BYTES);
+endfunction
+
+// Every queue of node 0 stays backlogged; the flush timeout is off while the traffic runs, so
+// only the packer's own closes (240 bytes or the fourth end) shape the cells
+task automatic efficiency_run();
+  foreach (traffic[0].backlogged[k]) begin
+    traffic[0].backlogged[k] = 1;
+    model.backlogged_pair[k] = 1;
+  end
+  while (!traffic[0].enabled) @(posedge clk);
+  efficiency_counting = 1;
+  while (traffic[0].enabled) @(posedge clk);
+  efficiency_counting = 0;
+  $display("efficiency: node 0 launched %0d cells carrying %0d packet bytes, %.2f%% of the payload",
+           efficiency_cells[0], efficiency_bytes[0], 100.0 * payload_share(0));
+  $display("efficiency: node 0 forwarded %0d cells of the stand-ins at %.2f%% (not held)",
+           efficiency_cells[1], 100.0 * payload_share(1));
+  if (efficiency_cells[0] < EFFICIENCY_MIN_CELLS) begin
+    lbs_tb_log::fail("efficiency", $sformatf(
+                     "only %0d cells launched, at least %0d needed",
+                     efficiency_cells[0],
+                     EFFICIENCY_MIN_CELLS
+                     ));
+  end else if (payload_share(0) < EFFICIENCY_TARGET) begin
+    lbs_tb_log::fail("efficiency", $sformatf(
+                     "%.2f%% of the payload bytes carry packet data, the target is %.0f%%",
+                     100.0 * payload_share(0),
+                     100.0 * EFFICIENCY_TARGET
+                     ));
+  end
+endtask
+
+// A stand-in peer falls silent on a quiet fabric. Node 0 must hold it down from the end of
+// receive slot g + 2N + 1 (g its last good cell) and never send toward it again, which the
+// fabric monitor checks to the end of the test.
+int unsigned silent_peer = 5;
+int unsigned silent_traffic_cycles = 2000;
+int unsigned silent_watch_cycles = 2000;
+
+task automatic silent_peer_run();
+  int unsigned listener[$];
+  longint deadline[int];
+  longint unsigned down_count;
+  logic [31:0] down;
+  logic [31:0] causes;
+  void'($value$plusargs("silent=%d", silent_peer));
+  void'($value$plusargs("silent_traffic=%d", silent_traffic_cycles));
+  void'($value$plusargs("silent_watch=%d", silent_watch_cycles));
+  if (silent_peer < REAL_NODES || silent_peer >= N) $fatal(1, "+silent must name a stand-in");
+  listener.push_back(0);
+  while (!traffic[0].enabled) @(posedge clk);
+  wait_cycles(silent_traffic_cycles);
+
+  // Quiet fabric, and every pending interrupt cleared
+  quiesce(40_000);
+  apb[0].write(lbs_reg_pkg::LBS_REG_IRQ_STATUS, '1);
+  apb[0].read(lbs_reg_pkg::LBS_REG_IRQ_STATUS, causes);
+  if (causes != 0 || irq[0] !== 1'b0) begin
+    lbs_tb_log::fail("silent_irq", $sformatf(
+                     "IRQ_STATUS %h, irq %b before the peer fell silent", causes, irq[0]));
+  end
+
+  // The peer goes quiet
+  between_edges();
+  fabric.hold_node_reset(silent_peer, 1);
+  for (int i = 0; i < N; i++) begin
+    fabmon.link_quiet[lbs_tb_fabric_monitor::link_key(i, silent_peer)] = 1;
+    fabmon.link_quiet[lbs_tb_fabric_monitor::link_key(silent_peer, i)] = 1;
+  end
+  fabmon.expected_fence[0] = -1;
+  $display("node %0d silent from cycle %0d", silent_peer, cycle_count);
+  wait_cycles(4);
+  expect_declared_down(silent_peer, listener, deadline);
+  report_declared_down(silent_peer, listener, deadline);
+  fabmon.expected_fence[0] = longint'(1) << silent_peer;
+
+  // Registers: the peer alone is down, counted once, with its interrupt
+  apb[0].read(lbs_reg_pkg::LBS_REG_PEER_DOWN, down);
+  if (down != 32'(1) << silent_peer) begin
+    lbs_tb_log::fail("silent_register", $sformatf(
+                     "PEER_DOWN %h, expected only bit %0d", down, silent_peer));
+  end
+  read_counter(0, lbs_reg_pkg::LBS_CNT_PEER_DOWN, down_count);
+  check_count("node 0", "PEER_DOWN", down_count, 1);
+  apb[0].read(lbs_reg_pkg::LBS_REG_IRQ_STATUS, causes);
+  if (!causes[lbs_reg_pkg::LBS_IRQ_PEER_DOWN] || irq[0] !== 1'b1) begin
+    lbs_tb_log::fail("silent_irq", $sformatf(
+                     "IRQ_STATUS %h, irq %b after the peer was declared down", causes, irq[0]));
+  end
+  expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = 1;
+
+  // Many more visits toward the silent peer, all of them empty
+  wait_cycles(silent_watch_cycles);
+  $display("silent peer: %0d words sent toward down peers", fabmon.sent_after_down);
+  if (traffic_stop_slot != 0) begin
+    lbs_tb_log::fail("silent_scenario", "the traffic phase ended before the scenario did");
+  end
+endtask
+
+initial begin
+  wait (objects_ready);
+  case (test_name)
+    "efficiency": efficiency_run();
+    "silent_peer": silent_peer_run();
+    default: ;
+  endcase
+end
