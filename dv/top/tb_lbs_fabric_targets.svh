@@ -13,11 +13,12 @@ bit efficiency_counting = 0;
 always @(posedge clk) begin
   if (efficiency_counting && rst_n && tx_valid[0] === 1'b1 && !$isunknown(tx_data[0])) begin
     lbs_tb_hdr_t hdr;
+    bit intact;
     int stage;
     hdr = lbs_tb_header(tx_data[0]);
+    intact = hdr.crc == lbs_tb_crc::of_cell(tx_data[0]);
     stage = cycle_count[0];
-    if (hdr.is_data && hdr.crc == lbs_tb_crc::of_cell(tx_data[0]) && (stage == 1 || hdr.src == 0))
-    begin
+    if (hdr.is_data && intact && (stage == 1 || hdr.src == 0)) begin
       efficiency_cells[stage]++;
       efficiency_bytes[stage] += hdr.valid_bytes;
     end
@@ -29,9 +30,10 @@ function automatic real payload_share(int stage);
   return real'(efficiency_bytes[stage]) / real'(efficiency_cells[stage] * LBS_PAYLOAD_BYTES);
 endfunction
 
-// Every queue of node 0 stays backlogged; the flush timeout is off while the traffic runs, so
-// only the packer's own closes (240 bytes or the fourth end) shape the cells
+// Every queue of node 0 stays backlogged. The flush timeout is off while the traffic runs, so a
+// cell closes full or at its fourth end, and the cells flushed in the drain are not counted.
 task automatic efficiency_run();
+  real launched_share;
   foreach (traffic[0].backlogged[k]) begin
     traffic[0].backlogged[k] = 1;
     model.backlogged_pair[k] = 1;
@@ -40,20 +42,19 @@ task automatic efficiency_run();
   efficiency_counting = 1;
   while (traffic[0].enabled) @(posedge clk);
   efficiency_counting = 0;
+  launched_share = 100.0 * payload_share(0);
   $display("efficiency: node 0 launched %0d cells carrying %0d packet bytes, %.2f%% of the payload",
-           efficiency_cells[0], efficiency_bytes[0], 100.0 * payload_share(0));
+           efficiency_cells[0], efficiency_bytes[0], launched_share);
   $display("efficiency: node 0 forwarded %0d cells of the stand-ins at %.2f%% (not held)",
            efficiency_cells[1], 100.0 * payload_share(1));
   if (efficiency_cells[0] < EFFICIENCY_MIN_CELLS) begin
-    lbs_tb_log::fail("efficiency", $sformatf(
-                     "only %0d cells launched, at least %0d needed",
-                     efficiency_cells[0],
-                     EFFICIENCY_MIN_CELLS
-                     ));
-  end else if (payload_share(0) < EFFICIENCY_TARGET) begin
+    lbs_tb_log::fail(
+        "efficiency_sample", $sformatf(
+        "only %0d cells launched, at least %0d needed", efficiency_cells[0], EFFICIENCY_MIN_CELLS));
+  end else if (launched_share < 100.0 * EFFICIENCY_TARGET) begin
     lbs_tb_log::fail("efficiency", $sformatf(
                      "%.2f%% of the payload bytes carry packet data, the target is %.0f%%",
-                     100.0 * payload_share(0),
+                     launched_share,
                      100.0 * EFFICIENCY_TARGET
                      ));
   end
@@ -65,6 +66,33 @@ endtask
 int unsigned silent_peer = 5;
 int unsigned silent_traffic_cycles = 2000;
 int unsigned silent_watch_cycles = 2000;
+
+// Reads PEER_DOWN back to back until the silent peer shows; a read begun at the deadline or
+// later must already show it
+task automatic poll_peer_down(longint deadline);
+  longint last_good_cycle;
+  last_good_cycle = deadline - 2 * (2 * N + 2);
+  forever begin
+    logic [31:0] down;
+    longint started;
+    started = longint'(cycle_count);
+    apb[0].read(lbs_reg_pkg::LBS_REG_PEER_DOWN, down);
+    if (down[silent_peer]) begin
+      $display("silent peer: PEER_DOWN first read set at g + %0d slots (read begun in cycle %0d)",
+               (started - last_good_cycle) / 2, started);
+      return;
+    end
+    if (started >= deadline) begin
+      lbs_tb_log::fail("silent_register", $sformatf(
+                       "PEER_DOWN bit %0d clear in a read begun in cycle %0d, deadline %0d",
+                       silent_peer,
+                       started,
+                       deadline
+                       ));
+      return;
+    end
+  end
+endtask
 
 task automatic silent_peer_run();
   int unsigned listener[$];
@@ -100,7 +128,10 @@ task automatic silent_peer_run();
   $display("node %0d silent from cycle %0d", silent_peer, cycle_count);
   wait_cycles(4);
   expect_declared_down(silent_peer, listener, deadline);
-  report_declared_down(silent_peer, listener, deadline);
+  fork
+    poll_peer_down(deadline[0]);
+    report_declared_down(silent_peer, listener, deadline);
+  join
   fabmon.expected_fence[0] = longint'(1) << silent_peer;
 
   // Registers: the peer alone is down, counted once, with its interrupt
