@@ -573,7 +573,7 @@ module `LBS_TB_MODULE;
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
           "egress_stall":
       ;
-      "efficiency", "silent_peer": ;
+      "efficiency", "silent_peer", "settled_backlog": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

@@ -157,11 +157,55 @@ task automatic silent_peer_run();
   end
 endtask
 
+// Pair 0->1 backlogged at full size. The queue takes a while to fill behind the other traffic
+// of node 0, so the backlog counts from the first cycle at which the queue holds the traffic
+// generator's limit of cells, and frames are checked from the next whole one. A queue that runs
+// dry after that fails on its own, because the frame would then not be a backlogged one.
+task automatic settled_backlog_run();
+  lbs_tb_stream queue;
+  int unsigned psi;
+  longint settled_slot;
+  longint first_frame;
+  longint last_frame;
+  int unsigned frames;
+  int unsigned fewest;
+  traffic[0].backlogged[1] = 1;
+  model.backlogged_pair[1] = 1;
+  psi = schedule.psi[0][1];
+  queue = model.stream(0, 1, 0);
+  while (!traffic[0].enabled) @(posedge clk);
+  while (traffic[0].enabled && queue.waiting.size() < traffic[0].backlog_limit) @(posedge clk);
+  settled_slot = timebase.slot_of_cycle(longint'(cycle_count));
+  fewest = queue.waiting.size();
+  while (traffic[0].enabled) begin
+    @(posedge clk);
+    if (queue.waiting.size() < fewest) fewest = queue.waiting.size();
+  end
+  first_frame = timebase.frame_of(settled_slot) + 1;
+  last_frame  = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) - 1;
+  $display("backlog: queue 0->1 full from slot %0d, at least %0d cells waiting after that",
+           settled_slot, fewest);
+  if (fewest == 0) lbs_tb_log::fail("backlog_lost", "queue 0->1 ran empty while backlogged");
+  frames = 0;
+  for (longint frame = first_frame; frame <= last_frame; frame++) begin
+    longint served;
+    served = fabmon.served_in_frame(0, 1, frame);
+    frames++;
+    if (served != psi) begin
+      lbs_tb_log::fail("backlog_service", $sformatf(
+                       "frame %0d served 0->1 %0d times, Psi is %0d", frame, served, psi));
+    end
+  end
+  if (frames < 10) lbs_tb_log::fail("backlog_service", $sformatf("only %0d frames", frames));
+  $display("backlogged pair 0->1: %0d whole frames checked at Psi = %0d", frames, psi);
+endtask
+
 initial begin
   wait (objects_ready);
   case (test_name)
     "efficiency": efficiency_run();
     "silent_peer": silent_peer_run();
+    "settled_backlog": settled_backlog_run();
     default: ;
   endcase
 end
