@@ -1,4 +1,4 @@
-// Requirement targets measured on lbs_top node 0: payload efficiency and a silent peer
+// Requirement targets measured at node 0, the lbs_top among stand-ins
 
 localparam real EFFICIENCY_TARGET = 0.95;
 localparam int unsigned EFFICIENCY_MIN_CELLS = 1000;
@@ -167,6 +167,7 @@ task automatic settled_backlog_run();
   longint settled_slot;
   longint first_frame;
   longint last_frame;
+  longint stop_slot;
   int unsigned frames;
   int unsigned fewest;
   traffic[0].backlogged[1] = 1;
@@ -181,8 +182,12 @@ task automatic settled_backlog_run();
     @(posedge clk);
     if (queue.waiting.size() < fewest) fewest = queue.waiting.size();
   end
+  stop_slot   = timebase.slot_of_cycle(longint'(cycle_count));
   first_frame = timebase.frame_of(settled_slot) + 1;
-  last_frame  = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) - 1;
+  last_frame  = timebase.frame_of(stop_slot) - 1;
+
+  // The last frame's cells launch up to L + N - 1 slots after their match slots
+  wait_cycles(2 * (LBS_L_SLOTS + N));
   $display("backlog: queue 0->1 full from slot %0d, at least %0d cells waiting after that",
            settled_slot, fewest);
   if (fewest == 0) lbs_tb_log::fail("backlog_lost", "queue 0->1 ran empty while backlogged");
