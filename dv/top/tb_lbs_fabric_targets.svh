@@ -62,7 +62,7 @@ endtask
 
 // A stand-in peer falls silent on a quiet fabric. Node 0 must hold it down from the end of
 // receive slot g + 2N + 1 (g its last good cell) and never send toward it again, which the
-// fabric monitor checks to the end of the test.
+// fabric monitor checks to the end of the test, also while node 0 has cells queued for it.
 int unsigned silent_peer = 5;
 int unsigned silent_traffic_cycles = 2000;
 int unsigned silent_watch_cycles = 2000;
@@ -100,6 +100,7 @@ task automatic silent_peer_run();
   longint unsigned down_count;
   logic [31:0] down;
   logic [31:0] causes;
+  int unsigned held;
   void'($value$plusargs("silent=%d", silent_peer));
   void'($value$plusargs("silent_traffic=%d", silent_traffic_cycles));
   void'($value$plusargs("silent_watch=%d", silent_watch_cycles));
@@ -149,9 +150,25 @@ task automatic silent_peer_run();
   end
   expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = 1;
 
-  // Many more visits toward the silent peer, all of them empty
+  // Node 0 alone takes traffic again, some of it for the down peer. Those cells must wait in
+  // their queue, and matches through the down peer as intermediate are masked. The stand-ins
+  // stay idle because they do not fence and would lose cells through the silent peer.
+  enter_fault_phase();
+  live[silent_peer]  = 0;
+  traffic[0].enabled = 1;
   wait_cycles(silent_watch_cycles);
-  $display("silent peer: %0d words sent toward down peers", fabmon.sent_after_down);
+  held = model.stream(0, silent_peer, 0).waiting.size();
+  $display("silent peer: %0d cells for it held at node 0, %0d words sent toward down peers", held,
+           fabmon.sent_after_down);
+  if (held == 0) lbs_tb_log::fail("silent_held", "no cell for the silent peer was queued");
+
+  // Software drops the held cells, and the model forgets the ones it could not follow
+  quiesce(40_000, int'(silent_peer));
+  held = model.stream(0, silent_peer, 0).waiting.size();
+  expected_totals[lbs_reg_pkg::LBS_CNT_FLUSHED] = held;
+  $display("silent peer: %0d cells and %0d packets toward it flushed", held, scoreboard.forget(
+           0, silent_peer));
+  void'(model.resync());
   if (traffic_stop_slot != 0) begin
     lbs_tb_log::fail("silent_scenario", "the traffic phase ended before the scenario did");
   end
