@@ -174,52 +174,74 @@ task automatic silent_peer_run();
   end
 endtask
 
-// Pair 0->1 backlogged at full size. The queue takes a while to fill behind the other traffic
-// of node 0, so the backlog counts from the first cycle at which the queue holds the traffic
-// generator's limit of cells, and frames are checked from the next whole one. A queue that runs
-// dry after that fails on its own, because the frame would then not be a backlogged one.
+// Every queue of node 0 is backlogged, and each pair with a nonzero Psi is checked. A queue
+// takes a while to fill behind the others, so its backlog counts from the first cycle at which
+// it holds the traffic generator's limit of cells, and its frames are checked from the next
+// whole one. A queue that runs dry after that fails on its own, because the frame would then not
+// be a backlogged one.
 task automatic settled_backlog_run();
-  lbs_tb_stream queue;
-  int unsigned psi;
-  longint settled_slot;
-  longint first_frame;
-  longint last_frame;
+  lbs_tb_stream queue[N];
+  longint settled_slot[N];
+  int fewest[N];
   longint stop_slot;
-  int unsigned frames;
-  int unsigned fewest;
-  traffic[0].backlogged[1] = 1;
-  model.backlogged_pair[1] = 1;
-  psi = schedule.psi[0][1];
-  queue = model.stream(0, 1, 0);
+  foreach (queue[k]) begin
+    traffic[0].backlogged[k] = 1;
+    model.backlogged_pair[k] = 1;
+    queue[k] = model.stream(0, k, 0);
+    settled_slot[k] = -1;
+    fewest[k] = -1;
+  end
   while (!traffic[0].enabled) @(posedge clk);
-  while (traffic[0].enabled && queue.waiting.size() < traffic[0].backlog_limit) @(posedge clk);
-  settled_slot = timebase.slot_of_cycle(longint'(cycle_count));
-  fewest = queue.waiting.size();
   while (traffic[0].enabled) begin
     @(posedge clk);
-    if (queue.waiting.size() < fewest) fewest = queue.waiting.size();
+    foreach (queue[k]) begin
+      int waiting;
+      waiting = queue[k].waiting.size();
+      if (settled_slot[k] < 0 && waiting >= int'(traffic[0].backlog_limit)) begin
+        settled_slot[k] = timebase.slot_of_cycle(longint'(cycle_count));
+        fewest[k] = waiting;
+      end else if (settled_slot[k] >= 0 && waiting < fewest[k]) fewest[k] = waiting;
+    end
   end
-  stop_slot   = timebase.slot_of_cycle(longint'(cycle_count));
-  first_frame = timebase.frame_of(settled_slot) + 1;
-  last_frame  = timebase.frame_of(stop_slot) - 1;
+  stop_slot = timebase.slot_of_cycle(longint'(cycle_count));
 
   // The last frame's cells launch up to L + N - 1 slots after their match slots
   wait_cycles(2 * (LBS_L_SLOTS + N));
-  $display("backlog: queue 0->1 full from slot %0d, at least %0d cells waiting after that",
-           settled_slot, fewest);
-  if (fewest == 0) lbs_tb_log::fail("backlog_lost", "queue 0->1 ran empty while backlogged");
+  foreach (queue[k]) begin
+    if (schedule.psi[0][k] != 0) check_backlogged_frames(k, settled_slot[k], fewest[k], stop_slot);
+  end
+endtask
+
+task automatic check_backlogged_frames(int unsigned k, longint settled_slot, int fewest,
+                                       longint stop_slot);
+  int unsigned psi;
+  int unsigned frames;
+  psi = schedule.psi[0][k];
+  if (settled_slot < 0) begin
+    lbs_tb_log::fail("backlog_lost", $sformatf("queue 0->%0d never filled", k));
+    return;
+  end
+  if (fewest == 0) lbs_tb_log::fail("backlog_lost", $sformatf("queue 0->%0d ran empty", k));
   frames = 0;
-  for (longint frame = first_frame; frame <= last_frame; frame++) begin
+  for (
+      longint frame = timebase.frame_of(settled_slot) + 1;
+      frame < timebase.frame_of(stop_slot);
+      frame++
+  ) begin
     longint served;
-    served = fabmon.served_in_frame(0, 1, frame);
+    served = fabmon.served_in_frame(0, k, frame);
     frames++;
     if (served != psi) begin
       lbs_tb_log::fail("backlog_service", $sformatf(
-                       "frame %0d served 0->1 %0d times, Psi is %0d", frame, served, psi));
+                       "frame %0d served 0->%0d %0d times, Psi is %0d", frame, k, served, psi));
     end
   end
-  if (frames < 10) lbs_tb_log::fail("backlog_service", $sformatf("only %0d frames", frames));
-  $display("backlogged pair 0->1: %0d whole frames checked at Psi = %0d", frames, psi);
+  if (frames < 10) begin
+    lbs_tb_log::fail("backlog_service", $sformatf("0->%0d: only %0d frames", k, frames));
+  end
+  $display(
+      "backlogged pair 0->%0d: full from slot %0d, at least %0d cells waiting, %0d whole frames checked at Psi = %0d",
+      k, settled_slot, fewest, frames, psi);
 endtask
 
 initial begin
