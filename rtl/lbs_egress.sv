@@ -482,12 +482,37 @@ module lbs_egress #(
     end
   end
 
-  // State of the next cycle's context
+  // State of the next cycle's context. The write-back, sweep and purges are applied after the
+  // wide table read, not before it as for the table update, to keep the read path short.
   ctx_t pre_value;
   logic pre_mark;
 
-  assign pre_value = (work_any && (next_ctx == work_ctx)) ? res_value : upd_table[next_ctx];
-  assign pre_mark  = (work_any && (next_ctx == work_ctx)) ? res_mark : upd_marks[next_ctx];
+  always_comb begin
+    logic next_purge;
+    next_purge = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      if (work_token_q[t] && (NodeW'(next_ctx >> ClassW) == work_src_q[t][NodeW-1:0])) begin
+        next_purge = 1'b1;
+      end
+    end
+    pre_value = table_q[next_ctx];
+    pre_mark  = mark_q[next_ctx];
+    if (wb_valid_q && (wb_ctx_q == next_ctx)) begin
+      pre_value = wb_q;
+      pre_mark  = wb_mark_q;
+    end
+    if (sweep_take && (pick_ctx_q == next_ctx)) begin
+      pre_value = '0;
+      pre_mark  = 1'b0;
+    end else if (next_purge) begin
+      if (pre_value.open) pre_mark = 1'b1;
+      else pre_value = '0;
+    end
+    if (work_any && (next_ctx == work_ctx)) begin
+      pre_value = res_value;
+      pre_mark  = res_mark;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -720,29 +745,63 @@ module lbs_egress #(
       .leaked       (read_leaked)
   );
 
-  // Events. Every RAM read with an error counts once, so several can land in one cycle.
+  // Events. Every RAM read with an error counts once, so several can land in one cycle. The
+  // error flags come late from the decoders and are registered before they are added up.
+  logic [Banks-1:0] free_sec_q;
+  logic [Banks-1:0] free_ded_q;
+  logic [      1:0] queue_sec_q;
+  logic [      1:0] queue_ded_q;
+  logic             queue_lost_pkt_q;
+  logic [ CntW-1:0] queue_lost_count_q;
+  logic [      1:0] read_sec_q;
+  logic             read_link_ded_q;
+  logic [ CntW-1:0] read_leaked_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [$bits(ev.sec)-1:0]    sec_sum;
+    if (!rst_n) begin
+      free_sec_q         <= '0;
+      free_ded_q         <= '0;
+      queue_sec_q        <= '0;
+      queue_ded_q        <= '0;
+      queue_lost_pkt_q   <= 1'b0;
+      queue_lost_count_q <= '0;
+      read_sec_q         <= '0;
+      read_link_ded_q    <= 1'b0;
+      read_leaked_q      <= '0;
+    end else begin
+      free_sec_q         <= free_sec;
+      free_ded_q         <= free_ded;
+      queue_sec_q        <= queue_sec;
+      queue_ded_q        <= queue_ded;
+      queue_lost_pkt_q   <= queue_lost && !queue_lost_side.discard;
+      queue_lost_count_q <= queue_lost ? queue_lost_side.count : '0;
+      read_sec_q         <= read_sec;
+      read_link_ded_q    <= read_link_ded;
+      read_leaked_q      <= read_leaked;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [    $bits(ev.sec)-1:0] sec_sum;
     logic [$bits(ev.ptr_ded)-1:0] ptr_ded_sum;
-    logic [$bits(ev.leaked)-1:0] leaked_sum;
+    logic [ $bits(ev.leaked)-1:0] leaked_sum;
     if (!rst_n) begin
       ev <= '0;
     end else begin
-      sec_sum     = $bits(sec_sum)'(queue_sec) + $bits(sec_sum)'(read_sec);
-      ptr_ded_sum = $bits(ptr_ded_sum)'(queue_ded) + $bits(ptr_ded_sum)'(read_link_ded);
-      leaked_sum  = $bits(leaked_sum)'(read_leaked);
+      sec_sum = $bits(sec_sum)'(queue_sec_q) + $bits(sec_sum)'(read_sec_q);
+      ptr_ded_sum = $bits(ptr_ded_sum)'(queue_ded_q) + $bits(ptr_ded_sum)'(read_link_ded_q);
+      leaked_sum = $bits(leaked_sum)'(read_leaked_q) + $bits(leaked_sum)'(queue_lost_count_q);
       for (int b = 0; b < int'(Banks); b++) begin
-        sec_sum     = sec_sum + $bits(sec_sum)'(free_sec[b]);
-        ptr_ded_sum = ptr_ded_sum + $bits(ptr_ded_sum)'(free_ded[b]);
-        leaked_sum  = leaked_sum + $bits(leaked_sum)'(free_ded[b]);
+        sec_sum     = sec_sum + $bits(sec_sum)'(free_sec_q[b]);
+        ptr_ded_sum = ptr_ded_sum + $bits(ptr_ded_sum)'(free_ded_q[b]);
+        leaked_sum  = leaked_sum + $bits(leaked_sum)'(free_ded_q[b]);
       end
-      if (queue_lost) leaked_sum = leaked_sum + $bits(leaked_sum)'(queue_lost_side.count);
       ev.overflow_drop <= 3'(drops);
       ev.sec           <= sec_sum;
       ev.ded           <= read_data_ded;
       ev.ptr_ded       <= ptr_ded_sum;
       ev.leaked        <= leaked_sum;
-      ev.lost_pkts     <= queue_lost && !queue_lost_side.discard;
+      ev.lost_pkts     <= queue_lost_pkt_q;
       ev.pkt_sent      <= pkt_sent;
     end
   end
