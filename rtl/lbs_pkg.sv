@@ -123,6 +123,8 @@ package lbs_pkg;
   localparam int unsigned LBS_SEQ_W = 12;
   localparam int unsigned LBS_ENDS_W = 6;
   localparam int unsigned LBS_LAMBDA_W = 4;
+  localparam int unsigned LBS_AGE_W = LBS_MSLOT_W + 2;
+  localparam int unsigned LBS_SPAN_W = LBS_MSLOT_W;
   localparam int unsigned LBS_PKT_LEN_W = 14;
   localparam int unsigned LBS_CELL_CNT_W = 17;
   localparam int unsigned LBS_THRESH_W = 16;
@@ -281,6 +283,7 @@ package lbs_pkg;
     logic                   locked;        // marker phase known
     logic                   tx_enable;     // syncing or in service: status cells may be sent
     logic                   input_enable;  // input role active, from a frame boundary on
+    logic                   tx_hold;       // state or count is replaced after this cycle
     logic                   odd;           // second cycle of the slot
     logic                   frame_start;   // slot is position 0 of its frame
     logic [LBS_SLOT_W-1:0]  slot;          // transmit slot
@@ -291,6 +294,8 @@ package lbs_pkg;
     logic [LBS_EPOCH_W-1:0] epoch;
     logic [LBS_EPOCH_W-1:0] prev_epoch;
     logic [LBS_SLOT_W-1:0]  epoch_slot;    // first slot of the epoch in force
+    logic [LBS_AGE_W-1:0]   epoch_age;     // slot - epoch_slot, saturated
+    logic [LBS_SPAN_W-1:0]  epoch_span;    // end of this frame - epoch_slot, saturated
     logic                   switch_armed;
     logic [LBS_FRAME_W-1:0] switch_frame;
     logic [LBS_EPOCH_W-1:0] switch_epoch;

@@ -2,7 +2,8 @@
 // phase, the source of a good cell gives the slot number modulo N, and the full timing is then
 // loaded from one good status cell of a peer in service and brought up to date in steps of up to
 // N slots. A node entering service announces the frame at which every node marks it up, and its
-// input role starts at that frame.
+// input role starts at that frame. When most peers disagree with it, the node takes the slot
+// phase from the cell that tipped the count and goes back to syncing at once.
 module lbs_slot_timer
   import lbs_pkg::*;
 #(
@@ -41,9 +42,10 @@ module lbs_slot_timer
   localparam int unsigned STEP_W = NODE_BITS + 1;
   localparam int unsigned COUNT_W = NODE_BITS + 2;
   localparam int unsigned DEFICIT_W = LBS_LAMBDA_W + 2;
+  localparam int unsigned PRIME_W = 2;
   localparam int unsigned QUIET_W = 9;
   localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
-  // Status cells are built two slots ahead, so the first two after the count is set are lost
+  // The first syncing status cell leaves a slot or two after the count is set
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
   localparam logic [COUNT_W-1:0] TWO_ROUNDS = COUNT_W'(2 * N);
 
@@ -63,18 +65,22 @@ module lbs_slot_timer
   time_t                             shadow_stepped;
   time_t                             cold;
   time_t                             learned;
+  logic                              cur_jump;
 
   lbs_node_state_e                   state_q;
   lbs_node_state_e                   state_next;
 
   // Marker phase
+  logic                              sos_q;
   logic                              locked_q;
   logic                              locked_next;
-  logic                              marker_even_q;
-  logic                              faulty_q;
-  logic                              faulty_next;
+  logic                              slot_fault_q;
+  logic                              slot_fault_next;
+  logic                              prev_fault_q;
+  logic                              prev_fault_next;
   logic                              lost_q;
   logic                              lost_next;
+  logic                              lose;
   logic                              odd_next;
   logic                              boundary;
   logic                              drift;
@@ -102,6 +108,12 @@ module lbs_slot_timer
   logic            [  DEFICIT_W-1:0] deficit_next;
   logic            [  DEFICIT_W-1:0] deficit_sum;
   logic            [     STEP_W-1:0] shadow_step;
+  logic            [    PRIME_W-1:0] prime_q;
+  logic            [    PRIME_W-1:0] prime_next;
+  logic            [  LBS_AGE_W-1:0] diff_low_q;
+  logic                              diff_big_q;
+  logic            [ LBS_SLOT_W-1:0] diff_full;
+  logic            [    LBS_AGE_W:0] span_sum;
   logic                              input_enable_q;
   logic                              input_enable_next;
   logic                              reset_flag_q;
@@ -115,13 +127,13 @@ module lbs_slot_timer
   logic                              in_service_event;
 
   // Switches
-  logic                              allow_live_q;
+  logic                              allow_live;
   logic                              allow_shadow;
+  logic            [ LBS_SPAN_W-1:0] min_epoch_len_q;
   logic                              skipped_live;
   logic                              skipped_shadow;
   logic                              skipped_late;
   logic            [LBS_FRAME_W-1:0] switch_ahead;
-  logic            [ LBS_SLOT_W-1:0] min_epoch_len;
   switch_t                           switch_ctrl;
   switch_t                           switch_seen_q;
 
@@ -131,41 +143,52 @@ module lbs_slot_timer
   logic            [  NODE_BITS-1:0] rx_low;
   logic                              go_unlocked;
 
-  // Marker phase. A slot is faulty when its even cycle has no marker or its odd cycle has one.
+  // Marker phase. The marker is registered at the port, so sos_q shows the previous cycle. A
+  // slot is faulty when its even cycle has no marker (known in its odd cycle) or its odd cycle
+  // has one (known in the next even cycle), and the second faulty slot in a row loses the lock.
   always_comb begin
-    locked_next = locked_q;
-    faulty_next = faulty_q;
-    lost_next   = lost_q;
-    odd_next    = !cur_q.odd;
-    drift       = 1'b0;
-    relocked    = 1'b0;
+    locked_next     = locked_q;
+    slot_fault_next = slot_fault_q;
+    prev_fault_next = prev_fault_q;
+    lost_next       = lost_q;
+    odd_next        = !cur_q.odd;
+    drift           = 1'b0;
+    lose            = 1'b0;
+    relocked        = 1'b0;
     if (!locked_q) begin
-      if (fab_rx_sos) begin
-        locked_next = 1'b1;
-        odd_next    = 1'b1;
-        faulty_next = 1'b0;
-        lost_next   = 1'b0;
-        relocked    = lost_q;
+      if (sos_q) begin
+        locked_next     = 1'b1;
+        odd_next        = 1'b0;
+        slot_fault_next = 1'b0;
+        prev_fault_next = 1'b0;
+        lost_next       = 1'b0;
+        relocked        = lost_q;
       end
     end else if (cur_q.odd) begin
-      drift       = !marker_even_q || fab_rx_sos;
-      faulty_next = drift;
-      if (drift && faulty_q) begin
-        locked_next = 1'b0;
-        faulty_next = 1'b0;
-        lost_next   = 1'b1;
+      if (!sos_q) begin
+        drift           = 1'b1;
+        lose            = prev_fault_q;
+        slot_fault_next = 1'b1;
       end
+    end else begin
+      drift           = sos_q && !slot_fault_q;
+      lose            = drift && prev_fault_q;
+      prev_fault_next = slot_fault_q || sos_q;
+      slot_fault_next = 1'b0;
+    end
+    if (lose) begin
+      locked_next = 1'b0;
+      lost_next   = 1'b1;
     end
     boundary = !odd_next;
   end
 
   // Steps of the live time and of the catch-up copy
   always_comb begin
-    deficit_sum = deficit_q + DEFICIT_W'(boundary);
-    shadow_step = (deficit_sum > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_sum);
-    min_epoch_len = LBS_SLOT_W'(offset_h(CFG, ctrl.lambda)) + LBS_SLOT_W'(N);
-    allow_shadow  = (shadow_q.slot - shadow_q.epoch_slot +
-                     LBS_SLOT_W'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos))) >= min_epoch_len;
+    deficit_sum  = deficit_q + DEFICIT_W'(boundary);
+    shadow_step  = (deficit_sum > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_sum);
+    allow_live   = cur_q.epoch_span >= min_epoch_len_q;
+    allow_shadow = shadow_q.epoch_span >= min_epoch_len_q;
   end
 
   lbs_slot_timer_step #(
@@ -174,7 +197,7 @@ module lbs_slot_timer
   ) u_step_live (
       .cur         (cur_q),
       .step        (STEP_W'(boundary)),
-      .switch_allow(allow_live_q),
+      .switch_allow(allow_live),
       .next        (cur_stepped),
       .skipped     (skipped_live)
   );
@@ -197,6 +220,7 @@ module lbs_slot_timer
     cold.frame_len = ctrl.cold_frame_len;
     cold.epoch = ctrl.cold_epoch;
     cold.prev_epoch = ctrl.cold_epoch;
+    cold.epoch_span = LBS_SPAN_W'(ctrl.cold_frame_len);
     cold.frame_start = 1'b1;
 
     learned = '0;
@@ -245,24 +269,29 @@ module lbs_slot_timer
 
   // Node state
   always_comb begin
-    cur_next          = cur_stepped;
-    cur_next.odd      = odd_next;
-    shadow_next       = shadow_q;
-    state_next        = state_q;
-    deficit_next      = deficit_q;
-    catching_next     = catching_q;
-    entering_next     = 1'b0;
+    cur_next = cur_stepped;
+    cur_next.odd = odd_next;
+    cur_jump = 1'b0;
+    shadow_next = shadow_q;
+    state_next = state_q;
+    deficit_next = deficit_q;
+    catching_next = catching_q;
+    prime_next = prime_q;
+    entering_next = 1'b0;
     input_enable_next = input_enable_q;
-    reset_flag_next   = reset_flag_q;
+    reset_flag_next = reset_flag_q;
     rejoin_valid_next = rejoin_valid_q;
     rejoin_frame_next = rejoin_frame_q;
-    in_service_event  = 1'b0;
+    in_service_event = 1'b0;
+    span_sum          = (LBS_AGE_W + 1)'(diff_low_q) +
+        (LBS_AGE_W + 1)'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos));
 
     unique case (state_q)
       LBS_NODE_UNLOCKED: begin
         if (locked_q && ctrl.enable && quiet_done && rx_good_valid) begin
           cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
           cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          cur_jump = 1'b1;
           state_next = LBS_NODE_SYNCING;
         end
       end
@@ -273,12 +302,22 @@ module lbs_slot_timer
           rejoin_frame_next = cur_q.frame + rejoin_lead;
           reset_flag_next   = 1'b0;
           in_service_event  = 1'b1;
+        end else if (catching_q && (prime_q != '0)) begin
+          // Two cycles to find the loaded epoch's age and span before the first step
+          prime_next   = prime_q - 1'b1;
+          deficit_next = deficit_sum;
+          if (prime_q == PRIME_W'(1)) begin
+            shadow_next.epoch_age = diff_big_q ? '1 : diff_low_q;
+            shadow_next.epoch_span = (diff_big_q || (span_sum[LBS_AGE_W:LBS_SPAN_W] != '0)) ?
+                '1 : span_sum[LBS_SPAN_W-1:0];
+          end
         end else if (catching_q) begin
           shadow_next  = shadow_stepped;
           deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
           if (deficit_next == '0) begin
             cur_next      = shadow_stepped;
             cur_next.odd  = odd_next;
+            cur_jump      = 1'b1;
             catching_next = 1'b0;
             entering_next = 1'b1;
           end
@@ -287,16 +326,26 @@ module lbs_slot_timer
             shadow_next   = learned;
             deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(ctrl.lambda) + DEFICIT_W'(boundary);
             catching_next = 1'b1;
+            prime_next    = PRIME_W'(2);
           end else if (master && (listen_q >= ONE_ROUND) && boundary &&
                        (cur_stepped.slot[NODE_BITS-1:0] == '0)) begin
             // Cold start at a slot that is 0 modulo N on the core
             cur_next      = cold;
+            cur_jump      = 1'b1;
             entering_next = 1'b1;
           end
         end
       end
       LBS_NODE_IN_SERVICE: begin
-        if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
+        if (misalign) begin
+          // Most peers disagree: relock to the phase of the cell that completed the count
+          cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
+          cur_next.slot[NODE_BITS-1:0]    = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          cur_jump                        = 1'b1;
+          state_next                      = LBS_NODE_SYNCING;
+          input_enable_next               = 1'b0;
+          rejoin_valid_next               = 1'b0;
+        end else if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
           input_enable_next = 1'b1;
           rejoin_valid_next = 1'b0;
         end
@@ -315,12 +364,12 @@ module lbs_slot_timer
     end
 
     go_unlocked = !locked_next || !ctrl.enable ||
-        ((state_q == LBS_NODE_IN_SERVICE) && misalign) ||
         ((state_q == LBS_NODE_SYNCING) && !catching_q && !entering_q &&
          (silent_q == TWO_ROUNDS));
     if (go_unlocked) begin
       state_next        = LBS_NODE_UNLOCKED;
       catching_next     = 1'b0;
+      prime_next        = '0;
       entering_next     = 1'b0;
       input_enable_next = 1'b0;
       rejoin_valid_next = 1'b0;
@@ -330,6 +379,8 @@ module lbs_slot_timer
 
   // Syncing and listening counters, in slots
   always_comb begin
+    diff_full = shadow_q.slot - shadow_q.epoch_slot;
+
     sync_slots_next = sync_slots_q;
     if (state_q != LBS_NODE_SYNCING) sync_slots_next = '0;
     else if (boundary && (sync_slots_q != MIN_SYNC)) sync_slots_next = sync_slots_q + 1'b1;
@@ -345,41 +396,49 @@ module lbs_slot_timer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_q          <= '0;
-      shadow_q       <= '0;
-      state_q        <= LBS_NODE_UNLOCKED;
-      locked_q       <= 1'b0;
-      marker_even_q  <= 1'b0;
-      faulty_q       <= 1'b0;
-      lost_q         <= 1'b0;
-      quiet_q        <= '0;
-      sync_slots_q   <= '0;
-      listen_q       <= '0;
-      silent_q       <= '0;
-      catching_q     <= 1'b0;
-      entering_q     <= 1'b0;
-      deficit_q      <= '0;
-      input_enable_q <= 1'b0;
-      reset_flag_q   <= 1'b1;
-      rejoin_valid_q <= 1'b0;
-      rejoin_frame_q <= '0;
-      rejoin_due_q   <= 1'b0;
-      allow_live_q   <= 1'b0;
-      switch_seen_q  <= '0;
-      ev             <= '0;
+      cur_q           <= '0;
+      shadow_q        <= '0;
+      state_q         <= LBS_NODE_UNLOCKED;
+      sos_q           <= 1'b0;
+      locked_q        <= 1'b0;
+      slot_fault_q    <= 1'b0;
+      prev_fault_q    <= 1'b0;
+      lost_q          <= 1'b0;
+      quiet_q         <= '0;
+      sync_slots_q    <= '0;
+      listen_q        <= '0;
+      silent_q        <= '0;
+      catching_q      <= 1'b0;
+      prime_q         <= '0;
+      diff_low_q      <= '0;
+      diff_big_q      <= 1'b0;
+      entering_q      <= 1'b0;
+      deficit_q       <= '0;
+      input_enable_q  <= 1'b0;
+      reset_flag_q    <= 1'b1;
+      rejoin_valid_q  <= 1'b0;
+      rejoin_frame_q  <= '0;
+      rejoin_due_q    <= 1'b0;
+      min_epoch_len_q <= '0;
+      switch_seen_q   <= '0;
+      ev              <= '0;
     end else begin
-      cur_q         <= cur_next;
-      shadow_q      <= shadow_next;
-      state_q       <= state_next;
-      locked_q      <= locked_next;
-      marker_even_q <= fab_rx_sos;
-      faulty_q      <= faulty_next;
-      lost_q        <= lost_next;
+      cur_q        <= cur_next;
+      shadow_q     <= shadow_next;
+      state_q      <= state_next;
+      sos_q        <= fab_rx_sos;
+      locked_q     <= locked_next;
+      slot_fault_q <= slot_fault_next;
+      prev_fault_q <= prev_fault_next;
+      lost_q       <= lost_next;
       if (init_done && !quiet_done) quiet_q <= quiet_q + 1'b1;
       sync_slots_q <= sync_slots_next;
       listen_q <= listen_next;
       silent_q <= silent_next;
       catching_q <= catching_next;
+      prime_q <= prime_next;
+      diff_low_q <= diff_full[LBS_AGE_W-1:0];
+      diff_big_q <= diff_full[LBS_SLOT_W-1:LBS_AGE_W] != '0;
       entering_q <= entering_next;
       deficit_q <= deficit_next;
       input_enable_q <= input_enable_next;
@@ -387,9 +446,7 @@ module lbs_slot_timer
       rejoin_valid_q <= rejoin_valid_next;
       rejoin_frame_q <= rejoin_frame_next;
       rejoin_due_q <= (cur_q.frame + LBS_FRAME_W'(1)) == rejoin_frame_q;
-      // The boundary slot less epoch_slot is the same in every slot of a frame
-      allow_live_q   <= (cur_q.slot - cur_q.epoch_slot +
-                         LBS_SLOT_W'(cur_q.frame_len - LBS_FLEN_W'(cur_q.pos))) >= min_epoch_len;
+      min_epoch_len_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
       switch_seen_q <= switch_ctrl;
       ev.drift <= drift;
       // Every move to unlocked from service or syncing, whatever the cause
@@ -407,6 +464,7 @@ module lbs_slot_timer
     slot_time.node_state   = state_q;
     slot_time.locked       = locked_q;
     slot_time.tx_enable    = (state_q != LBS_NODE_UNLOCKED) || master_waiting;
+    slot_time.tx_hold      = go_unlocked || cur_jump || (state_next != state_q);
     slot_time.input_enable = input_enable_q;
     slot_time.reset_flag   = reset_flag_q;
     slot_time.rejoin_valid = rejoin_valid_q;
@@ -429,7 +487,7 @@ module lbs_slot_timer
   ) + 1'b1));
   // Catch-up converges, and rejoin is announced exactly while waiting for the rejoin frame
   assert property (@(posedge clk) disable iff (!rst_n)
-      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(2)));
+      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(3)));
   assert property (@(posedge clk) disable iff (!rst_n)
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
   // Phase alternates while locked

@@ -15,21 +15,30 @@ module lbs_slot_timer_step
     output logic               skipped
 );
 
+  localparam logic [LBS_AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [LBS_SPAN_W-1:0] SPAN_MAX = '1;
+
   logic [LBS_FLEN_W:0] pos_sum;
   logic                wraps;
   logic                switching;
+  logic [ LBS_AGE_W:0] age_sum;
+  logic [LBS_SPAN_W:0] span_sum;
 
   always_comb begin
     pos_sum = (LBS_FLEN_W + 1)'(cur.pos) + (LBS_FLEN_W + 1)'(step);
     wraps = pos_sum >= (LBS_FLEN_W + 1)'(cur.frame_len);
     switching = wraps && cur.switch_armed && (cur.frame + 1'b1 == cur.switch_frame);
     skipped = switching && !switch_allow;
+    age_sum = (LBS_AGE_W + 1)'(cur.epoch_age) + (LBS_AGE_W + 1)'(step);
+    span_sum = (LBS_SPAN_W + 1)'(cur.epoch_span) + (LBS_SPAN_W + 1)'(cur.frame_len);
 
     next = cur;
     next.slot = cur.slot + LBS_SLOT_W'(step);
     next.rx_slot = cur.rx_slot + LBS_SLOT_W'(step);
     next.pos = wraps ? LBS_POS_W'(pos_sum - (LBS_FLEN_W + 1)'(cur.frame_len)) : LBS_POS_W'(pos_sum);
     next.frame = cur.frame + LBS_FRAME_W'(wraps);
+    next.epoch_age = age_sum[LBS_AGE_W] ? AGE_MAX : age_sum[LBS_AGE_W-1:0];
+    if (wraps) next.epoch_span = span_sum[LBS_SPAN_W] ? SPAN_MAX : span_sum[LBS_SPAN_W-1:0];
 
     // Switch frame
     if (skipped) begin
@@ -39,6 +48,8 @@ module lbs_slot_timer_step
       next.prev_epoch   = cur.epoch;
       next.frame_len    = cur.switch_len;
       next.epoch_slot   = cur.slot + LBS_SLOT_W'(cur.frame_len - LBS_FLEN_W'(cur.pos));
+      next.epoch_age    = LBS_AGE_W'(next.pos);
+      next.epoch_span   = LBS_SPAN_W'(cur.switch_len);
       next.switch_armed = 1'b0;
     end
 
