@@ -1,7 +1,8 @@
 // Receive side of the fabric port. Every cell is registered with its receive slot while its CRC
 // is computed, checked against the cyclic connection, the stage timing and the epoch in the next
 // cycle, and steered to the intermediate store, to reassembly and to the slot timer. A round of
-// mismatching visits from most peers is this node's own loss of alignment.
+// mismatching visits from most peers is this node's own loss of alignment, and only a cell that
+// passes every check keeps its sender alive.
 module lbs_fab_rx
   import lbs_pkg::*;
 #(
@@ -73,12 +74,12 @@ module lbs_fab_rx
   logic                              locked_q;
   logic            [LBS_MSLOT_W-1:0] offset_q;
   logic            [  NODE_BITS-1:0] node_q;
-  logic            [   LBS_SLOT_W:0] age_full;
+  logic            [    LBS_AGE_W:0] age_full;
 
   always_comb begin
     crc_data         = fab_rx_data;
     crc_data[127:96] = '0;
-    age_full         = {1'b0, slot_time.rx_slot} - {1'b0, slot_time.epoch_slot};
+    age_full         = {1'b0, slot_time.epoch_age} - (LBS_AGE_W + 1)'(ctrl.lambda);
   end
 
   lbs_crc32 #(
@@ -110,9 +111,9 @@ module lbs_fab_rx
       valid_q <= fab_rx_valid;
       odd_q <= slot_time.odd;
       rx_slot_q <= slot_time.rx_slot;
-      age_neg_q <= age_full[LBS_SLOT_W];
-      age_q        <= (age_full[LBS_SLOT_W-1:LBS_MSLOT_W] != '0) ? AGE_W'(1 << LBS_MSLOT_W) :
-                                                                AGE_W'(age_full[LBS_MSLOT_W-1:0]);
+      age_neg_q <= age_full[LBS_AGE_W];
+      age_q        <= (age_full[LBS_AGE_W-1:LBS_MSLOT_W] != '0) ? AGE_W'(1 << LBS_MSLOT_W) :
+                                                               AGE_W'(age_full[LBS_MSLOT_W-1:0]);
       epoch_q <= slot_time.epoch;
       prev_epoch_q <= slot_time.prev_epoch;
       // A node being disabled is treated as unlocked from the cycle its node id may change
@@ -198,19 +199,22 @@ module lbs_fab_rx
     good_sync       = good_conn && dst_ok;
   end
 
-  // Own alignment: at least N/2 of the last N receive slots, the loopback slot aside, had a
-  // good-CRC cell failing its connection or stamp
+  // Own alignment: at least N/2 of the last N receive slots had a good-CRC cell failing its
+  // connection or stamp. A slot counts from its even cell on, so a slip is declared as soon as
+  // the even cell that completes the count has been checked.
   logic [      N-1:0] visit_bad_q;
   logic [VISIT_W-1:0] bad_count_q;
   logic               acc_bad_q;
   logic               cell_bad;
   logic               slot_bad;
+  logic [VISIT_W-1:0] count_now;
   logic               misalign_now;
 
   always_comb begin
-    cell_bad     = in_service && good_any && !(conn_ok && stamp_ok);
-    slot_bad     = (acc_bad_q || cell_bad) && (conn != node_q);
-    misalign_now = bad_count_q >= VISIT_W'(N / 2);
+    cell_bad = in_service && good_any && !(conn_ok && stamp_ok);
+    slot_bad = cell_bad || (odd_q && acc_bad_q);
+    count_now = bad_count_q - VISIT_W'(visit_bad_q[rx_slot_q[NODE_BITS-1:0]]) + VISIT_W'(slot_bad);
+    misalign_now = in_service && !misalign && (count_now >= VISIT_W'(N / 2));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,16 +227,12 @@ module lbs_fab_rx
       visit_bad_q <= '0;
       bad_count_q <= '0;
       acc_bad_q   <= 1'b0;
-      misalign    <= in_service && misalign_now && !misalign;
+      misalign    <= misalign_now;
+    end else if (!odd_q) begin
+      acc_bad_q <= cell_bad;
     end else begin
-      misalign <= 1'b0;
-      if (!odd_q) begin
-        acc_bad_q <= cell_bad;
-      end else begin
-        visit_bad_q[rx_slot_q[NODE_BITS-1:0]] <= slot_bad;
-        bad_count_q <= bad_count_q - VISIT_W'(visit_bad_q[rx_slot_q[NODE_BITS-1:0]]) +
-            VISIT_W'(slot_bad);
-      end
+      visit_bad_q[rx_slot_q[NODE_BITS-1:0]] <= slot_bad;
+      bad_count_q <= count_now;
     end
   end
 
@@ -297,7 +297,7 @@ module lbs_fab_rx
       ev.epoch_err <= in_service && good_conn && stamp_ok && dst_ok && !epoch_ok;
       ev.data_s1 <= in_service && good_full && is_s1;
       ev.data_s2 <= in_service && good_full && is_s2;
-      ev.misalign <= misalign_now && in_service && !misalign;
+      ev.misalign <= misalign_now;
       ev.peer_down <= peer_down;
       ev.peer_up <= peer_up;
 
@@ -352,8 +352,8 @@ module lbs_fab_rx
       .slot_time        (slot_time),
       .check_even       (!odd_q),
       .conn_fail        (in_service && good_any && !conn_ok),
-      .alive_valid      (in_service && good_conn),
-      .alive_id         (conn),
+      .alive_valid      (in_service && good_full),
+      .alive_id         (sender),
       .good_valid       (good_q),
       .good_id          (good_id_q),
       .good_status      (good_status_q),

@@ -24,11 +24,11 @@ module lbs_fab_rx_peer
     input logic check_even,
     input logic conn_fail,
 
-    // Cell from the connected peer, CRC and connection good
+    // Cell from the connected peer that passed every check, this cycle
     input logic                 alive_valid,
     input logic [NODE_BITS-1:0] alive_id,
 
-    // Cell that passed every check
+    // The same cell a cycle later, with its status fields
     input logic                              good_valid,
     input logic            [  NODE_BITS-1:0] good_id,
     input logic                              good_status,
