@@ -2,7 +2,8 @@
 // wait as pointers in a launch table indexed by match slot; each is read from the cell buffer
 // four slots before its launch slot, given its header and CRC, and sent in the even cycle. The
 // odd cycle carries the intermediate store's cell, and a status cell fills either cycle when
-// there is nothing else toward a peer that is not down.
+// there is nothing else toward a peer that is not down. In-service status cells are built two
+// slots ahead; syncing ones are built a cycle ahead, so that they follow a relock closely.
 module lbs_fab_tx
   import lbs_pkg::*;
 #(
@@ -149,24 +150,27 @@ module lbs_fab_tx
   logic   [  LBS_PTR_W-1:0] entry_ptr_q   [ENTRIES];
   count_t                   entry_count_q [ENTRIES];
 
-  // Request, even cycle of slot s - 4 for launch slot s
+  // Request for launch slot s: looked up in the odd cycle of slot s - 5 and presented from
+  // registers in the even cycle of slot s - 4
   mslot_t                   req_slot;
   logic   [  NODE_BITS-1:0] req_delta;
   mslot_t                   req_mslot;
   logic   [      IDX_W-1:0] req_idx;
   logic   [      IDX_W-1:0] sweep_q;
   logic   [      IDX_W-1:0] visit_idx;
+  logic                     launch_hit;
+  mslot_t                   visit_mslot;
+  logic   [  LBS_PTR_W-1:0] visit_ptr;
   logic                     req_fire;
   logic                     req_read;
-  logic                     req_drop;
   logic   [  NODE_BITS-1:0] req_peer;
   mslot_t                   req_slot_q;
   mslot_t                   req_mslot_q;
   logic   [      IDX_W-1:0] req_idx_q;
   logic   [  NODE_BITS-1:0] req_peer_q;
+  logic   [      IDX_W-1:0] req_visit_q;
 
   always_comb begin
-    // Slot arithmetic for the next even cycle, registered in the odd cycle before it
     req_slot = slot_time.slot[LBS_MSLOT_W-1:0] + mslot_t'(READ_AHEAD + 1);
     req_delta = NODE_BITS'(2 * req_slot) - NODE_BITS'(LBS_L_SLOTS) + node;
     req_mslot = req_slot - mslot_t'(LBS_L_SLOTS) - mslot_t'(req_delta);
@@ -175,36 +179,45 @@ module lbs_fab_tx
 
     // Outside the input role the table is swept instead, one entry a slot
     visit_idx = slot_time.input_enable ? req_idx_q : sweep_q;
-    req_fire = !slot_time.odd && init_done && entry_valid_q[visit_idx];
-    req_read  = req_fire && slot_time.input_enable && (entry_mslot_q[visit_idx] == req_mslot_q) &&
-        peer_up[req_peer_q];
-    req_drop = req_fire && !req_read;
 
-    cbuf_req_valid = req_fire;
-    cbuf_req = '0;
-    cbuf_req.read = req_read;
-    cbuf_req.free = 1'b1;
-    cbuf_req.ptr = entry_ptr_q[visit_idx];
+    // The earliest launch arrives in the cycle of its lookup, so it is taken from the port
+    launch_hit = launch_valid && init_done && (launch.mslot[IDX_W-1:0] == visit_idx);
+    visit_mslot = launch_hit ? launch.mslot[LBS_MSLOT_W-1:0] : entry_mslot_q[visit_idx];
+    visit_ptr = launch_hit ? launch.ptr : entry_ptr_q[visit_idx];
+    req_fire = slot_time.odd && init_done && (entry_valid_q[visit_idx] || launch_hit);
+    req_read = req_fire && slot_time.input_enable && (visit_mslot == req_mslot_q) &&
+        peer_up[req_peer_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid_q <= '0;
-      sweep_q       <= '0;
-      req_slot_q    <= '0;
-      req_mslot_q   <= '0;
-      req_idx_q     <= '0;
-      req_peer_q    <= '0;
+      entry_valid_q  <= '0;
+      sweep_q        <= '0;
+      req_slot_q     <= '0;
+      req_mslot_q    <= '0;
+      req_idx_q      <= '0;
+      req_peer_q     <= '0;
+      req_visit_q    <= '0;
+      cbuf_req_valid <= 1'b0;
+      cbuf_req       <= '0;
     end else begin
-      if (slot_time.odd) begin
+      if (!slot_time.odd) begin
         req_slot_q  <= req_slot;
         req_mslot_q <= req_mslot;
         req_idx_q   <= req_idx;
         req_peer_q  <= req_peer;
       end
-      if (!slot_time.odd && !slot_time.input_enable) sweep_q <= sweep_q + 1'b1;
+      if (slot_time.odd && !slot_time.input_enable) sweep_q <= sweep_q + 1'b1;
       if (req_fire) entry_valid_q[visit_idx] <= 1'b0;
-      if (launch_valid && init_done) entry_valid_q[launch.mslot[IDX_W-1:0]] <= 1'b1;
+      if (launch_valid && init_done && !(launch_hit && req_fire)) begin
+        entry_valid_q[launch.mslot[IDX_W-1:0]] <= 1'b1;
+      end
+      cbuf_req_valid <= req_fire;
+      cbuf_req       <= '0;
+      cbuf_req.read  <= req_read;
+      cbuf_req.free  <= 1'b1;
+      cbuf_req.ptr   <= visit_ptr;
+      req_visit_q    <= visit_idx;
     end
   end
 
@@ -224,8 +237,8 @@ module lbs_fab_tx
   meta_t meta_in;
 
   always_comb begin
-    meta_in.read  = req_read;
-    meta_in.idx   = visit_idx;
+    meta_in.read  = cbuf_req_valid && cbuf_req.read;
+    meta_in.idx   = req_visit_q;
     meta_in.mslot = req_mslot_q;
     meta_in.slot  = req_slot_q;
   end
@@ -305,22 +318,14 @@ module lbs_fab_tx
       .skipped     (ahead_skipped)
   );
 
-  // The next frame boundary less epoch_slot is the same in every slot of a frame, and a step of
-  // two from the first slot of a frame never reaches the next boundary, so last cycle's value
-  // serves
-  logic [LBS_SLOT_W-1:0] min_epoch_len;
-  logic [LBS_SLOT_W-1:0] epoch_len_at_end;
-
-  always_comb begin
-    min_epoch_len = LBS_SLOT_W'(offset_h(CFG, ctrl.lambda)) + LBS_SLOT_W'(N);
-    epoch_len_at_end = slot_time.slot - slot_time.epoch_slot +
-        LBS_SLOT_W'(slot_time.frame_len - LBS_FLEN_W'(slot_time.pos));
-  end
+  logic [LBS_SPAN_W-1:0] min_epoch_len_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ahead_allow <= 1'b0;
-    else ahead_allow <= epoch_len_at_end >= min_epoch_len;
+    if (!rst_n) min_epoch_len_q <= '0;
+    else min_epoch_len_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
   end
+
+  assign ahead_allow = slot_time.epoch_span >= min_epoch_len_q;
 
   // Timing fields describe the cell's own slot, and are zero unless in service
   always_comb begin
@@ -328,13 +333,10 @@ module lbs_fab_tx
     status = '0;
     status.fence_vec = report_vec;
     status.reset_flag = slot_time.reset_flag;
-    // An unlocked node sends only as a timing master waiting for its first loopback cell,
-    // which the specification calls syncing
-    status.node_state = (slot_time.node_state == LBS_NODE_UNLOCKED) ?
-        LBS_NODE_SYNCING : slot_time.node_state;
+    status.node_state = slot_time.node_state;
     if (in_service) begin
       status.rejoin_frame = slot_time.rejoin_frame;
-      status.rejoin_valid = slot_time.rejoin_valid;
+      status.rejoin_valid = slot_time.rejoin_valid && (ahead.frame != slot_time.rejoin_frame);
       status.epoch_slot   = ahead.epoch_slot;
       status.prev_epoch   = ahead.prev_epoch;
       status.switch_len   = ahead.switch_len;
@@ -411,36 +413,116 @@ module lbs_fab_tx
   end
 
   // -----------------------------------------------------------------------------------------
+  // Syncing status cell, built in the cycle before the port register from the slot it goes in.
+  // Only its fence report and reset flag vary, so its CRC is a short XOR tree after folding.
+  // -----------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [NODE_BITS-1:0]     peer;
+    mslot_t                   slot;
+    logic                     reset_flag;
+    logic [LBS_MAX_NODES-1:0] fence_vec;
+  } sync_t;
+
+  function automatic logic [LBS_CELL_W-1:0] sync_word(sync_t fields, logic [NODE_BITS-1:0] src);
+    status_t sync_status;
+    hdr_t    sync_hdr;
+    sync_status = '0;
+    sync_status.node_state = LBS_NODE_SYNCING;
+    sync_status.reset_flag = fields.reset_flag;
+    sync_status.fence_vec = fields.fence_vec;
+    sync_hdr = '0;
+    sync_hdr.src = LBS_NODE_W'(src);
+    sync_hdr.dst = LBS_NODE_W'(fields.peer);
+    sync_hdr.mslot = fields.slot;
+    sync_hdr.end_off = {LBS_MAX_ENDS{LBS_NO_END}};
+    {sync_hdr.fence_bits, sync_hdr.fence_pair} =
+        fence_report(fields.slot[NODE_BITS+:PAIR_BITS], fields.fence_vec);
+    return {(LBS_PAYLOAD_W - STATUS_W)'(0), sync_status, sync_hdr};
+  endfunction
+
+  sync_t                  sync_next;
+  sync_t                  sync_q;
+  logic                   sync_hold_q;
+  logic                   sync_crc_valid;
+  logic  [          31:0] sync_crc;
+  logic  [LBS_CELL_W-1:0] sync_next_word;
+
+  always_comb begin
+    sync_next.slot       = slot_time.slot[LBS_MSLOT_W-1:0] + 1'b1;
+    sync_next.peer       = node + sync_next.slot[NODE_BITS-1:0];
+    sync_next.reset_flag = slot_time.reset_flag;
+    sync_next.fence_vec  = report_vec;
+    sync_next_word       = sync_word(sync_next, node);
+  end
+
+  lbs_crc32 #(
+      .DATA_W(LBS_CELL_W),
+      .STAGES(1)
+  ) u_sync_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .data     (sync_next_word),
+      .out_valid(sync_crc_valid),
+      .crc      (sync_crc)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q      <= '0;
+      sync_hold_q <= 1'b1;
+    end else begin
+      sync_q      <= sync_next;
+      sync_hold_q <= slot_time.tx_hold;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
   // Port register
   // -----------------------------------------------------------------------------------------
 
-  logic   [ NODE_BITS-1:0] out_peer;
-  logic                    out_enable;
-  logic   [LBS_CELL_W-1:0] out_word;
-  logic                    out_valid;
-  logic                    send_data;
-  logic                    send_mid;
-  logic                    send_status;
-  logic                    late_drop;
-  mslot_t                  out_slot;
+  logic    [ NODE_BITS-1:0] out_peer;
+  logic                     out_enable;
+  logic    [LBS_CELL_W-1:0] out_word;
+  logic                     out_valid;
+  logic                     send_data;
+  logic                     send_mid;
+  logic                     send_status;
+  logic                     send_sync;
+  logic                     late_drop;
+  logic                     phase_drop;
+  logic    [           1:0] drops_now;
+  logic    [           1:0] drop_pend_q;
+  mslot_t                   out_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  hdr_t                    status_hold_hdr;
+  hdr_t                     status_hold_hdr;
+  status_t                  status_hold_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    status_current;
+  logic                     status_current;
 
   always_comb begin
     // In the odd cycle we prepare the next slot's even word, in the even cycle its odd word.
-    // A status cell built before the slot count was reloaded is not sent.
+    // Nothing prepared in a cycle after which the node state or slot count is replaced is sent,
+    // and an in-service status cell goes out only while the node is still in service.
     out_slot = slot_time.slot[LBS_MSLOT_W-1:0] + mslot_t'(slot_time.odd);
     out_peer = node + out_slot[NODE_BITS-1:0];
-    out_enable = init_done && slot_time.tx_enable && !peer_down[out_peer];
+    out_enable = init_done && slot_time.tx_enable && !slot_time.tx_hold && !peer_down[out_peer];
     status_hold_hdr = hdr_t'(status_hold_q[LBS_HDR_W-1:0]);
-    status_current = status_hold_hdr.mslot == out_slot;
+    status_hold_body = status_t'(status_hold_q[LBS_HDR_W+:STATUS_W]);
+    status_current = (status_hold_hdr.mslot == out_slot) &&
+        (status_hold_body.node_state == LBS_NODE_IN_SERVICE);
     send_data = slot_time.odd && out_enable && data_hold_valid_q && in_service && peer_up[out_peer];
     send_mid = !slot_time.odd && out_enable && mid_rd_valid && in_service && peer_up[out_peer];
-    send_status = out_enable && !send_data && !send_mid && status_current;
+    send_status = out_enable && in_service && !send_data && !send_mid && status_current;
+    send_sync = out_enable && !in_service && !sync_hold_q && sync_crc_valid;
     late_drop = slot_time.odd && data_hold_valid_q && !send_data;
-    out_valid = send_data || send_mid || send_status;
+
+    // A response can land in an even cycle only after the cycle phase was relocked. It is
+    // dropped, and since a request drop may fall in the same cycle, drops queue for the event.
+    phase_drop = !slot_time.odd && data_ok;
+    drops_now = 2'(cbuf_req_valid && !cbuf_req.read) + 2'(late_drop) + 2'(phase_drop);
+    out_valid = send_data || send_mid || send_status || send_sync;
 
     out_word = '0;
     if (send_data) begin
@@ -448,6 +530,9 @@ module lbs_fab_tx
       out_word[127:96] = data_crc_q;
     end else if (send_mid) begin
       out_word = mid_rd.word;
+    end else if (send_sync) begin
+      out_word         = sync_word(sync_q, node);
+      out_word[127:96] = sync_crc;
     end else if (slot_time.odd) begin
       out_word         = status_hold_q;
       out_word[127:96] = crc_out;
@@ -461,14 +546,16 @@ module lbs_fab_tx
     if (!rst_n) begin
       fab_tx_valid <= 1'b0;
       fab_tx_sos   <= 1'b0;
+      drop_pend_q  <= '0;
       ev           <= '0;
     end else begin
       fab_tx_valid     <= out_valid;
       fab_tx_sos       <= slot_time.odd && slot_time.tx_enable;
       ev.data_sent     <= send_data;
       ev.mid_sent      <= send_mid;
-      ev.status_sent   <= send_status;
-      ev.fenced_drop   <= req_drop || late_drop;
+      ev.status_sent   <= send_status || send_sync;
+      ev.fenced_drop   <= (drop_pend_q + drops_now) != '0;
+      drop_pend_q      <= drop_pend_q + drops_now - 2'((drop_pend_q + drops_now) != '0);
       ev.cbuf_ded_drop <= ded_drop;
     end
   end
@@ -491,9 +578,11 @@ module lbs_fab_tx
   assert property (@(posedge clk) disable iff (!rst_n)
       launch_valid && init_done |-> !entry_valid_q[launch.mslot[IDX_W-1:0]] ||
       (req_fire && (visit_idx == launch.mslot[IDX_W-1:0])));
-  // Nothing toward a down peer, nothing while transmission is off
+  // Nothing toward a down peer, nothing while transmission is off or about to change
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> slot_time.tx_enable && !peer_down[out_peer]);
+      out_valid |-> slot_time.tx_enable && !slot_time.tx_hold && !peer_down[out_peer]);
+  assert property (@(posedge clk) disable iff (!rst_n) send_sync |-> (sync_q.peer == out_peer));
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pend_q <= 2'd2);
 `endif
 
 endmodule
