@@ -270,6 +270,17 @@ module tb_lbs_fab;
   word_t core_raw[N];
   logic  core_raw_valid[N];
 
+  // Every cell of a marked sender arrives with its stamp one slot late, as with a wrong LAMBDA
+  bit    stamp_bad_src[N];
+
+  function automatic word_t stamp_late(word_t w);
+    lbs_hdr_t h;
+    h = w[LBS_HDR_W-1:0];
+    h.mslot = h.mslot - 12'd1;
+    w[LBS_HDR_W-1:0] = h;
+    return with_crc(w);
+  endfunction
+
   function automatic bit inj_match(inj_e kind, word_t w, bit odd);
     lbs_hdr_t h;
     lbs_status_t st;
@@ -331,6 +342,7 @@ module tb_lbs_fab;
           !cut_link[i][j];
       core_data[j] = core_raw[j];
       core_valid[j] = core_raw_valid[j];
+      if (stamp_bad_src[i] && core_raw_valid[j]) core_data[j] = stamp_late(core_raw[j]);
       if ((inj_kind != INJ_NONE) && (j == inj_node) && core_raw_valid[j] && inj_match(
               inj_kind, core_raw[j], gc[0]
           )) begin
@@ -983,6 +995,7 @@ module tb_lbs_fab;
       tx_delay[n] = 1;
       rx_delay[n] = 1;
       cut_tx[n] = 1'b0;
+      stamp_bad_src[n] = 1'b0;
       for (int q = 0; q < N; q++) cut_link[n][q] = 1'b0;
       slip[n] = 1'b0;
       last_tx[n] = -1;
@@ -1217,6 +1230,35 @@ module tb_lbs_fab;
         if ((j != dead) && (o != dead))
           expect_eq($sformatf("node %0d view of %0d fencing %0d", o, j, dead),
                     fence_view[o][j][dead], 1);
+  endtask
+
+  // Every cell of one peer fails its stamp check: it is down within 2N + 2 slots of its last good
+  // cell, exactly as a silent peer, and nobody takes it for its own misalignment
+  task automatic test_bad_stamp();
+    int victim;
+    longint last_good[N];
+    victim = 2;
+    start_fabric();
+    load_pct = 60;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    @(posedge clk);
+    for (int o = 0; o < N; o++) last_good[o] = last_alive[o][victim];
+    stamp_bad_src[victim] = 1'b1;
+    wait_cycles(2 * (4 * N + 10));
+    for (int o = 0; o < N; o++) begin
+      expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d sees %0d", o, victim), peer_state[o][victim], LBS_PEER_DOWN);
+      // Its second-stage cells name the wrong intermediate, which reads as a connection failure
+      // and holds the timeout for that half-slot, so the decision can fall one slot later
+      expect_range($sformatf("node %0d down slot after last good %0d", o, last_good[o]),
+                   down_rx_slot[o][victim] - last_good[o], 2 * N + 1, 2 * N + 2);
+      expect_range($sformatf("node %0d stamp errors", o), cnt_stamp[o], 1, 4 * N);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    check_conservation(1'b0);
   endtask
 
   // One direction of one link fails: both ends fence each other, every node hears both reports
@@ -1675,6 +1717,7 @@ module tb_lbs_fab;
       tx_delay[n] = 1;
       rx_delay[n] = 1;
       cut_tx[n] = 1'b0;
+      stamp_bad_src[n] = 1'b0;
       slip[n] = 1'b0;
       ctrl[n] = '0;
       for (int k = 1; k < 4; k++) begin
@@ -1708,6 +1751,7 @@ module tb_lbs_fab;
       "switch": test_switch();
       "ded": test_ded();
       "oneway": test_oneway();
+      "bad_stamp": test_bad_stamp();
       default: begin
         $error("unknown test %s", test);
         errors++;
