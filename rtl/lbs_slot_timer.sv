@@ -191,12 +191,14 @@ module lbs_slot_timer
     allow_shadow = shadow_q.epoch_span >= min_epoch_len_q;
   end
 
+  // The live time takes a one-slot step from its registers, and the marker only picks it
   lbs_slot_timer_step #(
-      .CFG   (CFG),
-      .time_t(time_t)
+      .CFG     (CFG),
+      .time_t  (time_t),
+      .MAX_STEP(1)
   ) u_step_live (
       .cur         (cur_q),
-      .step        (STEP_W'(boundary)),
+      .step        (STEP_W'(1)),
       .switch_allow(allow_live),
       .next        (cur_stepped),
       .skipped     (skipped_live)
@@ -269,7 +271,7 @@ module lbs_slot_timer
 
   // Node state
   always_comb begin
-    cur_next = cur_stepped;
+    cur_next = boundary ? cur_stepped : cur_q;
     cur_next.odd = odd_next;
     cur_jump = 1'b0;
     shadow_next = shadow_q;
@@ -453,7 +455,7 @@ module lbs_slot_timer
       ev.lock_lost <= go_unlocked && (state_q != LBS_NODE_UNLOCKED);
       ev.relocked <= relocked;
       ev.in_service <= in_service_event;
-      ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && skipped_live) ||
+      ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && boundary && skipped_live) ||
           (catching_q && skipped_shadow) || (skipped_late && (switch_ctrl == switch_seen_q));
     end
   end
