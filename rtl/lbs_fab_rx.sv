@@ -59,22 +59,23 @@ module lbs_fab_rx
   typedef logic [LBS_SLOT_W-1:0] slot_t;
 
   // Port register and CRC, cycle c
-  logic            [ LBS_CELL_W-1:0] crc_data;
-  logic            [           31:0] crc_calc;
-  logic                              crc_valid;
-  logic            [ LBS_CELL_W-1:0] word_q;
-  logic                              valid_q;
-  logic                              odd_q;
-  slot_t                             rx_slot_q;
-  logic            [      AGE_W-1:0] age_q;
-  logic                              age_neg_q;
-  logic            [LBS_EPOCH_W-1:0] epoch_q;
-  logic            [LBS_EPOCH_W-1:0] prev_epoch_q;
-  lbs_node_state_e                   state_q;
-  logic                              locked_q;
-  logic            [LBS_MSLOT_W-1:0] offset_q;
-  logic            [  NODE_BITS-1:0] node_q;
-  logic            [    LBS_AGE_W:0] age_full;
+  logic            [          LBS_CELL_W-1:0] crc_data;
+  logic            [                    31:0] crc_calc;
+  logic                                       crc_valid;
+  logic            [          LBS_CELL_W-1:0] word_q;
+  logic                                       valid_q;
+  logic                                       odd_q;
+  slot_t                                      rx_slot_q;
+  logic            [LBS_SLOT_W-1:LBS_MSLOT_W] rx_round_back_q;
+  logic            [               AGE_W-1:0] age_q;
+  logic                                       age_neg_q;
+  logic            [         LBS_EPOCH_W-1:0] epoch_q;
+  logic            [         LBS_EPOCH_W-1:0] prev_epoch_q;
+  lbs_node_state_e                            state_q;
+  logic                                       locked_q;
+  logic            [         LBS_MSLOT_W-1:0] offset_q;
+  logic            [           NODE_BITS-1:0] node_q;
+  logic            [             LBS_AGE_W:0] age_full;
 
   always_comb begin
     crc_data         = fab_rx_data;
@@ -96,21 +97,23 @@ module lbs_fab_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q      <= 1'b0;
-      odd_q        <= 1'b0;
-      rx_slot_q    <= '0;
-      age_q        <= '0;
-      age_neg_q    <= 1'b0;
-      epoch_q      <= '0;
-      prev_epoch_q <= '0;
-      state_q      <= LBS_NODE_UNLOCKED;
-      locked_q     <= 1'b0;
-      offset_q     <= '0;
-      node_q       <= '0;
+      valid_q         <= 1'b0;
+      odd_q           <= 1'b0;
+      rx_slot_q       <= '0;
+      rx_round_back_q <= '0;
+      age_q           <= '0;
+      age_neg_q       <= 1'b0;
+      epoch_q         <= '0;
+      prev_epoch_q    <= '0;
+      state_q         <= LBS_NODE_UNLOCKED;
+      locked_q        <= 1'b0;
+      offset_q        <= '0;
+      node_q          <= '0;
     end else begin
       valid_q <= fab_rx_valid;
       odd_q <= slot_time.odd;
       rx_slot_q <= slot_time.rx_slot;
+      rx_round_back_q <= slot_time.rx_slot[LBS_SLOT_W-1:LBS_MSLOT_W] - 1'b1;
       age_neg_q <= age_full[LBS_AGE_W];
       age_q        <= (age_full[LBS_AGE_W-1:LBS_MSLOT_W] != '0) ? AGE_W'(1 << LBS_MSLOT_W) :
                                                                AGE_W'(age_full[LBS_MSLOT_W-1:0]);
@@ -157,24 +160,28 @@ module lbs_fab_rx
   logic                      is_status;
 
   always_comb begin
-    hdr               = hdr_t'(word_q[LBS_HDR_W-1:0]);
-    status            = status_t'(word_q[LBS_HDR_W+:STATUS_W]);
-    crc_ok            = (crc_calc == hdr.crc);
-    is_status         = !hdr.is_data;
-    is_s1             = hdr.is_data && !odd_q;
-    is_s2             = hdr.is_data && odd_q;
+    hdr = hdr_t'(word_q[LBS_HDR_W-1:0]);
+    status = status_t'(word_q[LBS_HDR_W+:STATUS_W]);
+    crc_ok = (crc_calc == hdr.crc);
+    is_status = !hdr.is_data;
+    is_s1 = hdr.is_data && !odd_q;
+    is_s2 = hdr.is_data && odd_q;
 
-    conn              = node_q - rx_slot_q[NODE_BITS-1:0];
-    age_slots         = rx_slot_q[LBS_MSLOT_W-1:0] - hdr.mslot;
-    t_full            = rx_slot_q - slot_t'(age_slots);
-    mid_of_t          = NODE_BITS'(0) - hdr.mslot[NODE_BITS-1:0];
-    src_in_range      = (hdr.src & ~LBS_NODE_W'(N - 1)) == '0;
-    sender            = is_s2 ? mid_of_t : hdr.src[NODE_BITS-1:0];
-    conn_ok           = (sender == conn) && (is_s2 || src_in_range);
+    conn = node_q - rx_slot_q[NODE_BITS-1:0];
+    age_slots = rx_slot_q[LBS_MSLOT_W-1:0] - hdr.mslot;
+    // The match slot is the latest slot with these low bits, not after the receive slot
+    t_full = {
+      (hdr.mslot > rx_slot_q[LBS_MSLOT_W-1:0]) ? rx_round_back_q : rx_slot_q[LBS_SLOT_W-1:LBS_MSLOT_W],
+      hdr.mslot
+    };
+    mid_of_t = NODE_BITS'(0) - hdr.mslot[NODE_BITS-1:0];
+    src_in_range = (hdr.src & ~LBS_NODE_W'(N - 1)) == '0;
+    sender = is_s2 ? mid_of_t : hdr.src[NODE_BITS-1:0];
+    conn_ok = (sender == conn) && (is_s2 || src_in_range);
     status_in_service = status.node_state == LBS_NODE_IN_SERVICE;
 
     // Epoch in force for the match slot's frame
-    epoch_expected    = (!age_neg_q && (age_q >= AGE_W'(age_slots))) ? epoch_q : prev_epoch_q;
+    epoch_expected = (!age_neg_q && (age_q >= AGE_W'(age_slots))) ? epoch_q : prev_epoch_q;
 
     if (is_status) begin
       stamp_ok = !status_in_service || (age_slots == '0);
