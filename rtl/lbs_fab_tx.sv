@@ -486,6 +486,10 @@ module lbs_fab_tx
   logic                     out_enable;
   logic    [LBS_CELL_W-1:0] out_word;
   logic                     out_valid;
+  logic                     pick_data;
+  logic                     pick_mid;
+  logic                     pick_status;
+  logic                     pick_sync;
   logic                     send_data;
   logic                     send_mid;
   logic                     send_status;
@@ -507,15 +511,21 @@ module lbs_fab_tx
     // and an in-service status cell goes out only while the node is still in service.
     out_slot = slot_time.slot[LBS_MSLOT_W-1:0] + mslot_t'(slot_time.odd);
     out_peer = node + out_slot[NODE_BITS-1:0];
-    out_enable = init_done && slot_time.tx_enable && !slot_time.tx_hold && !peer_down[out_peer];
+    out_enable = init_done && slot_time.tx_enable && !peer_down[out_peer];
     status_hold_hdr = hdr_t'(status_hold_q[LBS_HDR_W-1:0]);
     status_hold_body = status_t'(status_hold_q[LBS_HDR_W+:STATUS_W]);
     status_current = (status_hold_hdr.mslot == out_slot) &&
         (status_hold_body.node_state == LBS_NODE_IN_SERVICE);
-    send_data = slot_time.odd && out_enable && data_hold_valid_q && in_service && peer_up[out_peer];
-    send_mid = !slot_time.odd && out_enable && mid_rd_valid && in_service && peer_up[out_peer];
-    send_status = out_enable && in_service && !send_data && !send_mid && status_current;
-    send_sync = out_enable && !in_service && !sync_hold_q && sync_crc_valid;
+    pick_data = slot_time.odd && out_enable && data_hold_valid_q && in_service && peer_up[out_peer];
+    pick_mid = !slot_time.odd && out_enable && mid_rd_valid && in_service && peer_up[out_peer];
+    pick_status = out_enable && in_service && !pick_data && !pick_mid && status_current;
+    pick_sync = out_enable && !in_service && !sync_hold_q && sync_crc_valid;
+
+    // The hold comes late in the cycle, so it gates the valid bit and leaves the word alone
+    send_data = pick_data && !slot_time.tx_hold;
+    send_mid = pick_mid && !slot_time.tx_hold;
+    send_status = pick_status && !slot_time.tx_hold;
+    send_sync = pick_sync && !slot_time.tx_hold;
     late_drop = slot_time.odd && data_hold_valid_q && !send_data;
 
     // A response can land in an even cycle only after the cycle phase was relocked. It is
@@ -525,12 +535,12 @@ module lbs_fab_tx
     out_valid = send_data || send_mid || send_status || send_sync;
 
     out_word = '0;
-    if (send_data) begin
+    if (pick_data) begin
       out_word         = data_hold_q;
       out_word[127:96] = data_crc_q;
-    end else if (send_mid) begin
+    end else if (pick_mid) begin
       out_word = mid_rd.word;
-    end else if (send_sync) begin
+    end else if (pick_sync) begin
       out_word         = sync_word(sync_q, node);
       out_word[127:96] = sync_crc;
     end else if (slot_time.odd) begin
