@@ -644,6 +644,7 @@ module tb_lbs_fab;
   bit                                  rejoin_known   [N];
   logic                                prev_tx_enable [N];
   longint                              last_alive     [N] [            N];
+  longint                              first_sync_tx  [N];
   longint                              down_rx_slot   [N] [            N];
   longint                              up_frame       [N] [            N];
   longint                              up_pos         [N] [            N];
@@ -715,6 +716,9 @@ module tb_lbs_fab;
       if (tx_sos[n] != (!tm[n].odd && prev_tx_enable[n])) begin
         $error("node %0d: marker on the wrong cycle", n);
         errors++;
+      end
+      if (!h.is_data && (st.node_state == LBS_NODE_SYNCING) && (first_sync_tx[n] < 0)) begin
+        first_sync_tx[n] = gc;
       end
       if (!h.is_data && (tm[n].node_state != LBS_NODE_UNLOCKED) && !jumped[n]) begin
         if ((h.src != n) || (h.dst != p)) begin
@@ -1001,6 +1005,7 @@ module tb_lbs_fab;
       last_tx[n] = -1;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
+      first_sync_tx[n] = -1;
       next_ptr[n] = 0;
       rejoin_seen[n] = 1'b0;
       for (int q = 0; q < N; q++) begin
@@ -1033,6 +1038,7 @@ module tb_lbs_fab;
       cnt_in_service[n] = 0;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
+      first_sync_tx[n] = -1;
       for (int q = 0; q < N; q++) purges[n][q] = 0;
     end
   endtask
@@ -1473,10 +1479,14 @@ module tb_lbs_fab;
     wait (!tm[victim].odd);
     slip[victim] = 1'b1;
     t0 = gc;
+    first_sync_tx[victim] = -1;
     wait_out_of_service(victim, 4 * N + 20);
     wait_all_up(6000);
     check_rejoin = 1'b0;
     expect_range("slots to own misalign", (first_misalign[victim] - t0) / 2, 1, N / 2 + 3);
+    // First syncing status cell in the odd cycle of slot b + N/2 + 1, b being the slipped slot
+    expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
+                 N / 2 + 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
     for (int o = 0; o < N; o++) begin
       expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
