@@ -133,10 +133,16 @@ below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 
        that fences a peer after repeated mismatches has every peer fence node 3 before node 3 has
        heard enough mismatches to blame itself.
      - high
-     - A node declares its own loss after mismatching cells from a majority of the slots of one
-       round. Stamp mismatches never fence a peer, only the 2N timeout does, and relock completes
-       within N slots of the slip.
-     - fabric_slip, fabric_slip_n32, top_slot_slip
+     - A node declares its own loss after mismatching cells in N/2 of the last N slots, its loopback
+       slot included, counting a slot from its even cell. It then takes the slot phase from the cell
+       that completed the count and is syncing from the next cycle, and its first syncing status
+       cell leaves N/2 + 1 slots after the slip. Mismatches never change a peer's state, but only a
+       fully checked cell refreshes liveness, so a peer whose stamps stay wrong is fenced by the 2N
+       timeout. The worst placed peer needs a good cell within N slots of the slip, which leaves
+       N/2 − 1 slots of margin (1 at N = 4, 15 at N = 32). The earlier target of relock within N
+       slots was a suggestion and is replaced by this bound.
+     - fabric_slip, fabric_slip_n8, fabric_slip_n32, fabric_bad_stamp, fabric_bad_stamp_n8,
+       top_slot_slip
    * - C4
      - Node A is reset and numbers a flow from zero again while node B expects 100. B counts a false
        gap of 3,996 cells. Had A sent exactly 4,096 cells, B would see no gap and could join A's new

@@ -596,6 +596,12 @@ transmit slot and the fence report of the slot in its header, and the payload de
 service. ``rejoin_valid`` and ``rejoin_frame`` are set from the slot in which the node enters
 service until its rejoin frame begins.
 
+An in-service status cell is built two slots before its slot, and a syncing one in the cycle
+before the port register. A status cell goes out only while the node is in the state it carries,
+and nothing prepared in a cycle at the end of which the node changes state or replaces its slot
+count is sent at all. A node that has just entered service therefore sends no status cell for up to
+two slots, and one that relocks sends its first syncing status cell in the slot after the relock.
+
 Receive checks
 ~~~~~~~~~~~~~~
 
@@ -607,8 +613,7 @@ decides:
    ``CNT_CRC_ERR_S2`` (odd cycle). Nothing else is learned from it.
 2. Connection. The cell must come from *p*. For a status cell or an even-cycle data cell ``src``
    must equal *p*. For an odd-cycle data cell the intermediate of its match slot must be *p*, that
-   is (−``mslot``) mod *N* = *p*. A cell that passes checks 1 and 2 is a good cell and refreshes the
-   liveness of *p*. A cell that fails check 2 is dropped and counted in ``CNT_STAMP_ERR``.
+   is (−``mslot``) mod *N* = *p*. A cell that fails is dropped and counted in ``CNT_STAMP_ERR``.
 3. Stamp. Let *d* = (*r* − ``mslot``) mod 4096. A status cell from a node in service needs *d* = 0.
    A status cell from a syncing node is not stamp-checked. An even-cycle data cell needs *d* in [L,
    L + N − 1] and ``mslot`` ≡ −*i* (mod *N*). An odd-cycle data cell needs *d* = D(*i*). A cell that
@@ -622,7 +627,9 @@ decides:
    and ``prev_epoch`` otherwise. A cell that fails is dropped and counted in ``CNT_EPOCH_ERR``.
 
 A cell that passes goes to the intermediate store (even cycle), to reassembly (odd cycle) or to the
-status logic (status cell). An unlocked node applies none of these checks, and a CRC-good status
+status logic (status cell). Such a cell is a good cell and refreshes the liveness of *p*, a check
+that does not apply to it counting as passed. A cell that fails any check does not, so a peer whose
+cells always fail, say through a wrong ``LAMBDA``, is timed out like a silent one. An unlocked node applies none of these checks, and a CRC-good status
 cell or even-cycle data cell only teaches it the slot phase. A syncing node knows its slot count
 only modulo *N*, so it applies checks 1, 2 and 4 (see `Node states`_).
 
@@ -658,9 +665,16 @@ A node is unlocked, syncing or in service.
      - Bound
    * - any
      - unlocked
-     - Datapath reset, ``CTRL.ENABLE`` cleared, two consecutive receive slots with a missing or
-       misplaced marker, or the majority rule below
-     - nothing is sent from the next slot on
+     - Datapath reset or ``CTRL.ENABLE`` cleared
+     - nothing is sent from the next cycle on
+   * - any
+     - unlocked
+     - Two consecutive receive slots with a missing or misplaced marker
+     - nothing is sent from the second cycle after the second fault on
+   * - in service
+     - syncing
+     - The majority rule below
+     - see below
    * - unlocked
      - syncing
      - ``CTRL.ENABLE`` is set, the quiet time after a datapath reset (2N + λ + 4 slots) has passed, a
@@ -679,15 +693,60 @@ A node is unlocked, syncing or in service.
 
 A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
 in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
-service or syncing is counted in ``CNT_LOCK_LOST``.
+service or syncing is counted in ``CNT_LOCK_LOST``. The marker is registered at the port, so a
+missing marker is acted on in the odd cycle of its slot and a misplaced one in the even cycle of the
+next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, the node sends nothing
+from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
+the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
+Every cell that does go out was prepared while the node was in the state it carries.
 
 Majority rule. A receive slot mismatches when one of its cells passes the CRC but fails the
 connection or stamp check. A node in service declares its own loss of alignment, counted in
-``CNT_MISALIGN``, when at least *N*/2 of the last *N* receive slots, not counting its own loopback
-slot, mismatch. Mismatches never change the state of a peer. If node *i* slips in slot *b* and the
-slot after the declaration brings a CRC-good cell, node *i* is syncing again by the end of receive
-slot *b* + *N*/2 + 2, which is within *N* slots of the slip. Each peer then misses at most one visit
-from it, so no peer times it out.
+``CNT_MISALIGN``, when at least *N*/2 of the last *N* receive slots mismatch, its own loopback slot
+included. A slot counts from its even cell on. Mismatches never change the state of a peer. The node
+does not go through unlocked: it takes the slot phase from the sender of the cell that completed the
+count, as an unlocked node would, and is syncing from the next cycle with nothing sent in between.
+
+Say node *i* slips in receive slot *b*, so that every slot from *b* on mismatches. The count reaches
+*N*/2 at the even cell of slot *b* + *N*/2 − 1, the declaration follows two cycles later in the even
+cycle of slot *b* + *N*/2, and the first syncing status cell leaves in the odd cycle of slot
+
+    b + N/2 + 1.
+
+A peer sees no good cell from *i* from slot *b* on. The worst placed peer is the one *i* visits in
+slot *b*, whose last good cell came in slot *b* − N. It declares *i* down at the end of slot *b* + N
+unless a good cell comes in that slot, which is its next visit, so the syncing status cell must
+leave by slot *b* + N. The margin is N/2 − 1 slots, and no peer goes more than 2N slots without a
+good cell from *i*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *N*
+     - First syncing status cell, slots after *b*
+     - Latest slot that keeps every peer, after *b*
+     - Margin in slots
+   * - 4
+     - 3
+     - 4
+     - 1
+   * - 8
+     - 5
+     - 8
+     - 3
+   * - 16
+     - 9
+     - 16
+     - 7
+   * - 32
+     - 17
+     - 32
+     - 15
+
+Each peer then takes *i* as joining from its syncing status cells, and *i* rejoins at its rejoin
+frame as after any relock. The bound needs the mismatches of a slip: a peer that is silent toward
+*i*, or fenced by it, contributes no mismatch, and with more than half of the peers silent the slip
+is not detected at all.
 
 On entering service the node loads the slot, frame, position, frame length, epoch, previous epoch,
 first slot of the epoch and pending switch from the status cell. It computes its rejoin frame
