@@ -185,8 +185,10 @@ module lbs_slot_timer
 
   // Steps of the live time and of the catch-up copy
   always_comb begin
+    // The catch-up step is taken from the registered deficit, so the marker stays off the
+    // shadow's adders, and this cycle's boundary is left for the next step
     deficit_sum  = deficit_q + DEFICIT_W'(boundary);
-    shadow_step  = (deficit_sum > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_sum);
+    shadow_step  = (deficit_q > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_q);
     allow_live   = cur_q.epoch_span >= min_epoch_len_q;
     allow_shadow = shadow_q.epoch_span >= min_epoch_len_q;
   end
@@ -316,7 +318,7 @@ module lbs_slot_timer
         end else if (catching_q) begin
           shadow_next  = shadow_stepped;
           deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
-          if (deficit_next == '0) begin
+          if ((deficit_q <= DEFICIT_W'(N)) && !boundary) begin
             cur_next      = shadow_stepped;
             cur_next.odd  = odd_next;
             cur_jump      = 1'b1;
