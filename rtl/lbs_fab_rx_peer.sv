@@ -77,6 +77,8 @@ module lbs_fab_rx_peer
   logic            [            N-1:0] purge_pend_next;
   logic            [            N-1:0] went_down;
   logic            [            N-1:0] went_up;
+  logic            [            N-1:0] went_down_q;
+  logic            [            N-1:0] went_up_q;
   logic            [LBS_MAX_NODES-1:0] view_q          [N];
 
   logic                                in_service;
@@ -201,16 +203,13 @@ module lbs_fab_rx_peer
     purge_pend_next = purge_pend_next | purge_req;
   end
 
-  // Event counts, one a cycle
+  // Event counts, one a cycle, from the registered state changes
   always_comb begin
     down_new = '0;
     up_new   = '0;
-    // The node tracks its own loopback like a peer but never counts itself
     for (int p = 0; p < N; p++) begin
-      if (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p)) begin
-        down_new = down_new + EVENT_W'(went_down[p]);
-        up_new   = up_new + EVENT_W'(went_up[p]);
-      end
+      down_new = down_new + EVENT_W'(went_down_q[p]);
+      up_new   = up_new + EVENT_W'(went_up_q[p]);
     end
   end
 
@@ -225,6 +224,8 @@ module lbs_fab_rx_peer
       heard_q      <= '0;
       flagged_q    <= '0;
       purge_pend_q <= '0;
+      went_down_q  <= '0;
+      went_up_q    <= '0;
       down_pend_q  <= '0;
       up_pend_q    <= '0;
       peer_down    <= 1'b0;
@@ -248,6 +249,11 @@ module lbs_fab_rx_peer
         view_q[pair_src][{pair_index, 1'b1}] <= pair_bits[1];
       end
 
+      // The node tracks its own loopback like a peer but never counts itself
+      for (int p = 0; p < N; p++) begin
+        went_down_q[p] <= went_down[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
+        went_up_q[p]   <= went_up[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
+      end
       down_pend_q <= down_pend_q + down_new - EVENT_W'(down_pend_q != '0);
       up_pend_q   <= up_pend_q + up_new - EVENT_W'(up_pend_q != '0);
       peer_down   <= (down_pend_q != '0);
