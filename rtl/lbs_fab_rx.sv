@@ -244,21 +244,23 @@ module lbs_fab_rx
   end
 
   // Outputs, cycle c + 2
-  logic                                good_q;
-  logic            [    NODE_BITS-1:0] good_id_q;
-  logic                                good_status_q;
-  lbs_node_state_e                     good_state_q;
-  logic                                good_reset_flag_q;
-  logic                                good_rejoin_valid_q;
-  logic            [  LBS_FRAME_W-1:0] good_rejoin_frame_q;
-  logic                                pair_valid_q;
-  logic            [    PAIR_BITS-1:0] pair_index_q;
-  logic            [              1:0] pair_bits_q;
-  logic                                vector_valid_q;
-  logic            [LBS_MAX_NODES-1:0] vector_q;
-  lbs_desc_t                           desc;
-  logic                                peer_down;
-  logic                                peer_up;
+  logic                                  good_q;
+  logic            [      NODE_BITS-1:0] good_id_q;
+  logic                                  good_status_q;
+  lbs_node_state_e                       good_state_q;
+  logic                                  good_reset_flag_q;
+  logic                                  good_rejoin_valid_q;
+  logic            [    LBS_FRAME_W-1:0] rejoin_lead;
+  logic                                  good_rejoin_close_q;
+  logic            [LBS_REJOIN_WAIT_W:0] good_rejoin_lead_q;
+  logic                                  pair_valid_q;
+  logic            [      PAIR_BITS-1:0] pair_index_q;
+  logic            [                1:0] pair_bits_q;
+  logic                                  vector_valid_q;
+  logic            [  LBS_MAX_NODES-1:0] vector_q;
+  lbs_desc_t                             desc;
+  logic                                  peer_down;
+  logic                                  peer_up;
 
   always_comb begin
     desc             = '0;
@@ -269,6 +271,9 @@ module lbs_fab_rx
     for (int e = 0; e < LBS_MAX_ENDS; e++) begin
       if (hdr.end_off[e] != LBS_NO_END) desc.nends = desc.nends + 3'd1;
     end
+
+    // Frames to an announced rejoin, taken here and corrected for a frame start in the next cycle
+    rejoin_lead = status.rejoin_frame - slot_time.frame;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,7 +288,8 @@ module lbs_fab_rx
       good_state_q        <= LBS_NODE_UNLOCKED;
       good_reset_flag_q   <= 1'b0;
       good_rejoin_valid_q <= 1'b0;
-      good_rejoin_frame_q <= '0;
+      good_rejoin_close_q <= 1'b0;
+      good_rejoin_lead_q  <= '0;
       pair_valid_q        <= 1'b0;
       pair_index_q        <= '0;
       pair_bits_q         <= '0;
@@ -314,7 +320,8 @@ module lbs_fab_rx
       good_state_q <= status.node_state;
       good_reset_flag_q <= status.reset_flag;
       good_rejoin_valid_q <= status.rejoin_valid;
-      good_rejoin_frame_q <= status.rejoin_frame;
+      good_rejoin_close_q <= rejoin_lead[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1] == '0;
+      good_rejoin_lead_q <= rejoin_lead[LBS_REJOIN_WAIT_W:0];
       pair_valid_q <= in_service && good_full && !is_s2;
       pair_index_q <= hdr.fence_pair[PAIR_BITS-1:0];
       pair_bits_q <= hdr.fence_bits;
@@ -367,7 +374,8 @@ module lbs_fab_rx
       .good_state       (good_state_q),
       .good_reset_flag  (good_reset_flag_q),
       .good_rejoin_valid(good_rejoin_valid_q),
-      .good_rejoin_frame(good_rejoin_frame_q),
+      .good_rejoin_close(good_rejoin_close_q),
+      .good_rejoin_lead (good_rejoin_lead_q),
       .pair_valid       (pair_valid_q),
       .pair_src         (good_id_q),
       .pair_index       (pair_index_q),

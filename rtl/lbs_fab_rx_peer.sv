@@ -9,12 +9,13 @@ module lbs_fab_rx_peer
     parameter type time_t = lbs_time_t,
     parameter type purge_t = lbs_purge_t,
     localparam int unsigned NODE_BITS = $clog2(CFG.nodes),
-    localparam int unsigned PAIR_BITS = $clog2(CFG.nodes) - 1
+    localparam int unsigned PAIR_BITS = $clog2(CFG.nodes) - 1,
+    localparam int unsigned WAIT_W = LBS_REJOIN_WAIT_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Only the node id, the fence commands, and the frame, parity and node state of the time, are used
+    // Only the node id, the fence commands, and the frame start, parity and node state are used
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t ctrl,
     input time_t slot_time,
@@ -29,13 +30,15 @@ module lbs_fab_rx_peer
     input logic [NODE_BITS-1:0] alive_id,
 
     // The same cell a cycle later, with its status fields
-    input logic                              good_valid,
-    input logic            [  NODE_BITS-1:0] good_id,
-    input logic                              good_status,
-    input lbs_node_state_e                   good_state,
-    input logic                              good_reset_flag,
-    input logic                              good_rejoin_valid,
-    input logic            [LBS_FRAME_W-1:0] good_rejoin_frame,
+    input logic                            good_valid,
+    input logic            [NODE_BITS-1:0] good_id,
+    input logic                            good_status,
+    input lbs_node_state_e                 good_state,
+    input logic                            good_reset_flag,
+    input logic                            good_rejoin_valid,
+    // Rejoin frame less the frame a cycle earlier, when it is below 2^(WAIT_W + 1)
+    input logic                            good_rejoin_close,
+    input logic            [     WAIT_W:0] good_rejoin_lead,
 
     // Fence reports
     input logic                     pair_valid,
@@ -59,7 +62,6 @@ module lbs_fab_rx_peer
   localparam int unsigned N = CFG.nodes;
   localparam int unsigned COUNT_W = NODE_BITS + 2;
   localparam logic [COUNT_W-1:0] TIMEOUT = COUNT_W'(2 * N);
-  localparam int unsigned WAIT_W = 4;
   localparam int unsigned EVENT_W = NODE_BITS + 2;
 
   lbs_peer_state_e                     state_q         [N];
@@ -83,7 +85,7 @@ module lbs_fab_rx_peer
 
   logic                                in_service;
   logic                                frame_tick;
-  logic            [  LBS_FRAME_W-1:0] rejoin_ahead;
+  logic            [         WAIT_W:0] rejoin_ahead;
   logic                                rejoin_near;
   logic            [      EVENT_W-1:0] down_pend_q;
   logic            [      EVENT_W-1:0] up_pend_q;
@@ -95,8 +97,8 @@ module lbs_fab_rx_peer
   always_comb begin
     in_service   = slot_time.node_state == LBS_NODE_IN_SERVICE;
     frame_tick   = slot_time.frame_start && !slot_time.odd;
-    rejoin_ahead = good_rejoin_frame - slot_time.frame;
-    rejoin_near  = (rejoin_ahead[LBS_FRAME_W-1:WAIT_W] == '0) && (rejoin_ahead[WAIT_W-1:0] != '0);
+    rejoin_ahead = good_rejoin_lead - (WAIT_W + 1)'(frame_tick);
+    rejoin_near  = good_rejoin_close && !rejoin_ahead[WAIT_W] && (rejoin_ahead[WAIT_W-1:0] != '0);
   end
 
   // Per-peer state

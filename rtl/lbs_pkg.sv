@@ -125,6 +125,7 @@ package lbs_pkg;
   localparam int unsigned LBS_LAMBDA_W = 4;
   localparam int unsigned LBS_AGE_W = LBS_MSLOT_W + 2;
   localparam int unsigned LBS_SPAN_W = LBS_MSLOT_W;
+  localparam int unsigned LBS_REJOIN_WAIT_W = 4;  // frames a peer's rejoin can lie ahead
   localparam int unsigned LBS_PKT_LEN_W = 14;
   localparam int unsigned LBS_CELL_CNT_W = 17;
   localparam int unsigned LBS_THRESH_W = 16;
