@@ -629,9 +629,10 @@ decides:
 A cell that passes goes to the intermediate store (even cycle), to reassembly (odd cycle) or to the
 status logic (status cell). Such a cell is a good cell and refreshes the liveness of *p*, a check
 that does not apply to it counting as passed. A cell that fails any check does not, so a peer whose
-cells always fail, say through a wrong ``LAMBDA``, is timed out like a silent one. An unlocked node applies none of these checks, and a CRC-good status
-cell or even-cycle data cell only teaches it the slot phase. A syncing node knows its slot count
-only modulo *N*, so it applies checks 1, 2 and 4 (see `Node states`_).
+cells always fail, say through a wrong ``LAMBDA``, is timed out like a silent one. An unlocked node
+applies none of these checks, and a CRC-good status cell or even-cycle data cell only teaches it the
+slot phase. A syncing node knows its slot count only modulo *N*, so it applies checks 1, 2 and 4
+(see `Node states`_).
 
 Intermediate store
 ~~~~~~~~~~~~~~~~~~
