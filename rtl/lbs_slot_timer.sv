@@ -57,91 +57,94 @@ module lbs_slot_timer
   } switch_t;
 
   // Timing state
-  time_t                             cur_q;
-  time_t                             cur_next;
-  time_t                             cur_stepped;
-  time_t                             shadow_q;
-  time_t                             shadow_next;
-  time_t                             shadow_stepped;
-  time_t                             cold;
-  time_t                             learned;
-  logic                              cur_jump;
+  time_t                              cur_q;
+  time_t                              cur_next;
+  time_t                              cur_stepped;
+  time_t                              shadow_q;
+  time_t                              shadow_next;
+  time_t                              shadow_stepped;
+  time_t                              cold;
+  time_t                              learned;
+  logic                               cur_jump;
 
-  lbs_node_state_e                   state_q;
-  lbs_node_state_e                   state_next;
+  lbs_node_state_e                    state_q;
+  lbs_node_state_e                    state_next;
+
+  // Fabric latency, registered to keep the configuration port off the 48-bit subtracts
+  logic            [LBS_LAMBDA_W-1:0] lambda_q;
 
   // Marker phase
-  logic                              sos_q;
-  logic                              locked_q;
-  logic                              locked_next;
-  logic                              slot_fault_q;
-  logic                              slot_fault_next;
-  logic                              prev_fault_q;
-  logic                              prev_fault_next;
-  logic                              lost_q;
-  logic                              lost_next;
-  logic                              lose;
-  logic                              odd_next;
-  logic                              boundary;
-  logic                              drift;
-  logic                              relocked;
+  logic                               sos_q;
+  logic                               locked_q;
+  logic                               locked_next;
+  logic                               slot_fault_q;
+  logic                               slot_fault_next;
+  logic                               prev_fault_q;
+  logic                               prev_fault_next;
+  logic                               lost_q;
+  logic                               lost_next;
+  logic                               lose;
+  logic                               odd_next;
+  logic                               boundary;
+  logic                               drift;
+  logic                               relocked;
 
   // Quiet time after reset, syncing and listening
-  logic            [    QUIET_W-1:0] quiet_q;
-  logic            [    QUIET_W-1:0] quiet_limit;
-  logic                              quiet_done;
-  logic            [    COUNT_W-1:0] sync_slots_q;
-  logic            [    COUNT_W-1:0] sync_slots_next;
-  logic            [    COUNT_W-1:0] listen_q;
-  logic            [    COUNT_W-1:0] listen_next;
-  logic            [    COUNT_W-1:0] silent_q;
-  logic            [    COUNT_W-1:0] silent_next;
-  logic                              master;
-  logic                              master_waiting;
+  logic            [     QUIET_W-1:0] quiet_q;
+  logic            [     QUIET_W-1:0] quiet_limit;
+  logic                               quiet_done;
+  logic            [     COUNT_W-1:0] sync_slots_q;
+  logic            [     COUNT_W-1:0] sync_slots_next;
+  logic            [     COUNT_W-1:0] listen_q;
+  logic            [     COUNT_W-1:0] listen_next;
+  logic            [     COUNT_W-1:0] silent_q;
+  logic            [     COUNT_W-1:0] silent_next;
+  logic                               master;
+  logic                               master_waiting;
 
   // Timing load and rejoin
-  logic                              catching_q;
-  logic                              catching_next;
-  logic                              entering_q;
-  logic                              entering_next;
-  logic            [  DEFICIT_W-1:0] deficit_q;
-  logic            [  DEFICIT_W-1:0] deficit_next;
-  logic            [  DEFICIT_W-1:0] deficit_sum;
-  logic            [     STEP_W-1:0] shadow_step;
-  logic            [    PRIME_W-1:0] prime_q;
-  logic            [    PRIME_W-1:0] prime_next;
-  logic            [  LBS_AGE_W-1:0] diff_low_q;
-  logic                              diff_big_q;
-  logic            [ LBS_SLOT_W-1:0] diff_full;
-  logic            [    LBS_AGE_W:0] span_sum;
-  logic                              input_enable_q;
-  logic                              input_enable_next;
-  logic                              reset_flag_q;
-  logic                              reset_flag_next;
-  logic                              rejoin_valid_q;
-  logic                              rejoin_valid_next;
-  logic            [LBS_FRAME_W-1:0] rejoin_frame_q;
-  logic            [LBS_FRAME_W-1:0] rejoin_frame_next;
-  logic                              rejoin_due_q;
-  logic            [LBS_FRAME_W-1:0] rejoin_lead;
-  logic                              in_service_event;
+  logic                               catching_q;
+  logic                               catching_next;
+  logic                               entering_q;
+  logic                               entering_next;
+  logic            [   DEFICIT_W-1:0] deficit_q;
+  logic            [   DEFICIT_W-1:0] deficit_next;
+  logic            [   DEFICIT_W-1:0] deficit_sum;
+  logic            [      STEP_W-1:0] shadow_step;
+  logic            [     PRIME_W-1:0] prime_q;
+  logic            [     PRIME_W-1:0] prime_next;
+  logic            [   LBS_AGE_W-1:0] diff_low_q;
+  logic                               diff_big_q;
+  logic            [  LBS_SLOT_W-1:0] diff_full;
+  logic            [     LBS_AGE_W:0] span_sum;
+  logic                               input_enable_q;
+  logic                               input_enable_next;
+  logic                               reset_flag_q;
+  logic                               reset_flag_next;
+  logic                               rejoin_valid_q;
+  logic                               rejoin_valid_next;
+  logic            [ LBS_FRAME_W-1:0] rejoin_frame_q;
+  logic            [ LBS_FRAME_W-1:0] rejoin_frame_next;
+  logic                               rejoin_due_q;
+  logic            [ LBS_FRAME_W-1:0] rejoin_lead;
+  logic                               in_service_event;
 
   // Switches
-  logic                              allow_live;
-  logic                              allow_shadow;
-  logic            [ LBS_SPAN_W-1:0] min_epoch_len_q;
-  logic                              skipped_live;
-  logic                              skipped_shadow;
-  logic                              skipped_late;
-  logic            [LBS_FRAME_W-1:0] switch_ahead;
-  switch_t                           switch_ctrl;
-  switch_t                           switch_seen_q;
+  logic                               allow_live;
+  logic                               allow_shadow;
+  logic            [  LBS_SPAN_W-1:0] min_epoch_len_q;
+  logic                               skipped_live;
+  logic                               skipped_shadow;
+  logic                               skipped_late;
+  logic            [ LBS_FRAME_W-1:0] switch_ahead;
+  switch_t                            switch_ctrl;
+  switch_t                            switch_seen_q;
 
   // Learning from good cells
-  logic                              heard_status;
-  logic                              status_usable;
-  logic            [  NODE_BITS-1:0] rx_low;
-  logic                              go_unlocked;
+  logic                               heard_status;
+  logic                               status_usable;
+  logic            [   NODE_BITS-1:0] rx_low;
+  logic                               go_unlocked;
 
   // Marker phase. The marker is registered at the port, so sos_q shows the previous cycle. A
   // slot is faulty when its even cycle has no marker (known in its odd cycle) or its odd cycle
@@ -220,7 +223,7 @@ module lbs_slot_timer
   // Cold start and status-cell timing
   always_comb begin
     cold = '0;
-    cold.rx_slot = LBS_SLOT_W'(0) - LBS_SLOT_W'(ctrl.lambda);
+    cold.rx_slot = LBS_SLOT_W'(0) - LBS_SLOT_W'(lambda_q);
     cold.frame_len = ctrl.cold_frame_len;
     cold.epoch = ctrl.cold_epoch;
     cold.prev_epoch = ctrl.cold_epoch;
@@ -229,7 +232,7 @@ module lbs_slot_timer
 
     learned = '0;
     learned.slot = rx_good.status.slot;
-    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(ctrl.lambda);
+    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(lambda_q);
     learned.frame = rx_good.status.frame;
     learned.pos = rx_good.status.pos;
     learned.frame_len = rx_good.status.frame_len;
@@ -262,9 +265,9 @@ module lbs_slot_timer
 
     // Rejoin lead in frames: 3 + ceil((lambda + 16) / N)
     rejoin_lead = LBS_FRAME_W'(3) +
-        LBS_FRAME_W'((LBS_FRAME_W'(ctrl.lambda) + LBS_FRAME_W'(16 + N - 1)) >> NODE_BITS);
+        LBS_FRAME_W'((LBS_FRAME_W'(lambda_q) + LBS_FRAME_W'(16 + N - 1)) >> NODE_BITS);
 
-    quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({ctrl.lambda, 1'b0});
+    quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({lambda_q, 1'b0});
     quiet_done = (quiet_q >= quiet_limit);
     master = ctrl.master_start;
     master_waiting = (state_q == LBS_NODE_UNLOCKED) && locked_q && ctrl.enable && quiet_done &&
@@ -294,7 +297,7 @@ module lbs_slot_timer
       LBS_NODE_UNLOCKED: begin
         if (locked_q && ctrl.enable && quiet_done && rx_good_valid) begin
           cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
-          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
           cur_jump = 1'b1;
           state_next = LBS_NODE_SYNCING;
         end
@@ -328,7 +331,7 @@ module lbs_slot_timer
         end else if (sync_slots_q == MIN_SYNC) begin
           if (status_usable) begin
             shadow_next   = learned;
-            deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(ctrl.lambda) + DEFICIT_W'(boundary);
+            deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(lambda_q) + DEFICIT_W'(boundary);
             catching_next = 1'b1;
             prime_next    = PRIME_W'(2);
           end else if (master && (listen_q >= ONE_ROUND) && boundary &&
@@ -344,7 +347,7 @@ module lbs_slot_timer
         if (misalign) begin
           // Most peers disagree: relock to the phase of the cell that completed the count
           cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
-          cur_next.slot[NODE_BITS-1:0]    = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          cur_next.slot[NODE_BITS-1:0]    = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
           cur_jump                        = 1'b1;
           state_next                      = LBS_NODE_SYNCING;
           input_enable_next               = 1'b0;
@@ -424,6 +427,7 @@ module lbs_slot_timer
       rejoin_frame_q  <= '0;
       rejoin_due_q    <= 1'b0;
       min_epoch_len_q <= '0;
+      lambda_q        <= '0;
       switch_seen_q   <= '0;
       ev              <= '0;
     end else begin
@@ -451,6 +455,7 @@ module lbs_slot_timer
       rejoin_frame_q <= rejoin_frame_next;
       rejoin_due_q <= (cur_q.frame + LBS_FRAME_W'(1)) == rejoin_frame_q;
       min_epoch_len_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
+      lambda_q <= ctrl.lambda;
       switch_seen_q <= switch_ctrl;
       ev.drift <= drift;
       // Every move to unlocked from service or syncing, whatever the cause
