@@ -45,7 +45,7 @@ module lbs_slot_timer
   localparam int unsigned PRIME_W = 2;
   localparam int unsigned QUIET_W = 9;
   localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
-  // The first syncing status cell leaves a slot or two after the count is set
+  // Two slots more, as the first syncing status cell leaves a slot or two after the count is set
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
   localparam logic [COUNT_W-1:0] TWO_ROUNDS = COUNT_W'(2 * N);
 
