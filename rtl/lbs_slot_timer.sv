@@ -63,6 +63,7 @@ module lbs_slot_timer
   time_t                              shadow_q;
   time_t                              shadow_next;
   time_t                              shadow_stepped;
+  time_t                              shadow_plus_one;
   time_t                              cold;
   time_t                              learned;
   logic                               cur_jump;
@@ -105,6 +106,8 @@ module lbs_slot_timer
   // Timing load and rejoin
   logic                               catching_q;
   logic                               catching_next;
+  logic                               finishing_q;
+  logic                               finishing_next;
   logic                               entering_q;
   logic                               entering_next;
   logic            [   DEFICIT_W-1:0] deficit_q;
@@ -135,6 +138,7 @@ module lbs_slot_timer
   logic            [  LBS_SPAN_W-1:0] min_epoch_len_q;
   logic                               skipped_live;
   logic                               skipped_shadow;
+  logic                               skipped_finish;
   logic                               skipped_late;
   logic            [ LBS_FRAME_W-1:0] switch_ahead;
   switch_t                            switch_ctrl;
@@ -220,6 +224,19 @@ module lbs_slot_timer
       .skipped     (skipped_shadow)
   );
 
+  // The caught-up copy becomes the live time through a one-slot step, like the live time's own
+  lbs_slot_timer_step #(
+      .CFG     (CFG),
+      .time_t  (time_t),
+      .MAX_STEP(1)
+  ) u_step_finish (
+      .cur         (shadow_q),
+      .step        (STEP_W'(1)),
+      .switch_allow(allow_shadow),
+      .next        (shadow_plus_one),
+      .skipped     (skipped_finish)
+  );
+
   // Cold start and status-cell timing
   always_comb begin
     cold = '0;
@@ -283,6 +300,7 @@ module lbs_slot_timer
     state_next = state_q;
     deficit_next = deficit_q;
     catching_next = catching_q;
+    finishing_next = 1'b0;
     prime_next = prime_q;
     entering_next = 1'b0;
     input_enable_next = input_enable_q;
@@ -318,16 +336,16 @@ module lbs_slot_timer
             shadow_next.epoch_span = (diff_big_q || (span_sum[LBS_AGE_W:LBS_SPAN_W] != '0)) ?
                 '1 : span_sum[LBS_SPAN_W-1:0];
           end
+        end else if (finishing_q) begin
+          cur_next      = boundary ? shadow_plus_one : shadow_q;
+          cur_next.odd  = odd_next;
+          cur_jump      = 1'b1;
+          catching_next = 1'b0;
+          entering_next = 1'b1;
         end else if (catching_q) begin
-          shadow_next  = shadow_stepped;
-          deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
-          if ((deficit_q <= DEFICIT_W'(N)) && !boundary) begin
-            cur_next      = shadow_stepped;
-            cur_next.odd  = odd_next;
-            cur_jump      = 1'b1;
-            catching_next = 1'b0;
-            entering_next = 1'b1;
-          end
+          shadow_next    = shadow_stepped;
+          deficit_next   = deficit_sum - DEFICIT_W'(shadow_step);
+          finishing_next = (deficit_q <= DEFICIT_W'(N)) && !boundary;
         end else if (sync_slots_q == MIN_SYNC) begin
           if (status_usable) begin
             shadow_next   = learned;
@@ -376,6 +394,7 @@ module lbs_slot_timer
     if (go_unlocked) begin
       state_next        = LBS_NODE_UNLOCKED;
       catching_next     = 1'b0;
+      finishing_next    = 1'b0;
       prime_next        = '0;
       entering_next     = 1'b0;
       input_enable_next = 1'b0;
@@ -416,6 +435,7 @@ module lbs_slot_timer
       listen_q        <= '0;
       silent_q        <= '0;
       catching_q      <= 1'b0;
+      finishing_q     <= 1'b0;
       prime_q         <= '0;
       diff_low_q      <= '0;
       diff_big_q      <= 1'b0;
@@ -444,6 +464,7 @@ module lbs_slot_timer
       listen_q <= listen_next;
       silent_q <= silent_next;
       catching_q <= catching_next;
+      finishing_q <= finishing_next;
       prime_q <= prime_next;
       diff_low_q <= diff_full[LBS_AGE_W-1:0];
       diff_big_q <= diff_full[LBS_SLOT_W-1:LBS_AGE_W] != '0;
@@ -463,7 +484,8 @@ module lbs_slot_timer
       ev.relocked <= relocked;
       ev.in_service <= in_service_event;
       ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && boundary && skipped_live) ||
-          (catching_q && skipped_shadow) || (skipped_late && (switch_ctrl == switch_seen_q));
+          (catching_q && !finishing_q && skipped_shadow) ||
+          (finishing_q && boundary && skipped_finish) || (skipped_late && (switch_ctrl == switch_seen_q));
     end
   end
 
