@@ -1566,6 +1566,8 @@ module tb_lbs_fab;
     wait (!learn_time.odd);
     cell_slot = longint'(learn_time.rx_slot) - 1;
     base = 70_000 - (70_000 % N) + longint'(mod_n(cell_slot));
+    // Near the end of the frame before the switch, so that the catch-up itself switches
+    if ($test$plusargs("near_switch")) base = 70_079 - longint'(mod_n(70_079 - cell_slot));
     st = '0;
     st.node_state = LBS_NODE_IN_SERVICE;
     st.slot = LBS_SLOT_W'(base);
@@ -1575,7 +1577,7 @@ module tb_lbs_fab;
     st.epoch = 4'd3;
     st.prev_epoch = 4'd2;
     st.epoch_slot = LBS_SLOT_W'(64_000);
-    sw_frame = base / 320 + 2;
+    sw_frame = base / 320 + ($test$plusargs("near_switch") ? 1 : 2);
     st.switch_armed = 1'b1;
     st.switch_frame = LBS_FRAME_W'(sw_frame);
     st.switch_epoch = 4'd4;
@@ -1595,20 +1597,23 @@ module tb_lbs_fab;
       longint f;
       longint ps;
       longint len;
+      longint start;
       int ep;
       @(negedge clk);
       // Transmit slot = receive slot of the cell + lambda, then one slot per two cycles
       tx = base + 1 + LAMBDA + (gc - gc0) / 2;
       if (tx < sw_frame * 320) begin
-        f   = tx / 320;
-        ps  = tx % 320;
+        f = tx / 320;
+        ps = tx % 320;
         len = 320;
-        ep  = 3;
+        ep = 3;
+        start = 64_000;
       end else begin
-        f   = sw_frame + (tx - sw_frame * 320) / 640;
-        ps  = (tx - sw_frame * 320) % 640;
+        f = sw_frame + (tx - sw_frame * 320) / 640;
+        ps = (tx - sw_frame * 320) % 640;
         len = 640;
-        ep  = 4;
+        ep = 4;
+        start = sw_frame * 320;
       end
       if ((longint'(learn_time.slot) != tx) || (longint'(learn_time.frame) != f) ||
           (longint'(learn_time.pos) != ps) || (longint'(learn_time.frame_len) != len) ||
@@ -1616,6 +1621,16 @@ module tb_lbs_fab;
         $error("learned time %0d/%0d/%0d len %0d epoch %0d, expected %0d/%0d/%0d len %0d epoch %0d",
                learn_time.slot, learn_time.frame, learn_time.pos, learn_time.frame_len,
                learn_time.epoch, tx, f, ps, len, ep);
+        errors++;
+        break;
+      end
+      // First slot of the epoch, and its age and span as the switch logic keeps them
+      if ((longint'(learn_time.epoch_slot) != start) ||
+          (longint'(learn_time.epoch_age) != ((tx - start > 16_383) ? 16_383 : tx - start)) ||
+          (longint'(learn_time.epoch_span) !=
+           ((tx - ps + len - start > 4_095) ? 4_095 : tx - ps + len - start))) begin
+        $error("learned epoch start %0d age %0d span %0d at slot %0d, expected start %0d",
+               learn_time.epoch_slot, learn_time.epoch_age, learn_time.epoch_span, tx, start);
         errors++;
         break;
       end
