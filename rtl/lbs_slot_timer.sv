@@ -121,7 +121,9 @@ module lbs_slot_timer
   logic            [     PRIME_W-1:0] prime_next;
   logic            [   LBS_AGE_W-1:0] diff_low_q;
   logic                               diff_big_q;
-  logic            [  LBS_SLOT_W-1:0] diff_full;
+  logic            [  LBS_SLOT_W/2:0] diff_half;
+  logic            [  LBS_SLOT_W/2:0] diff_half_q;
+  logic            [LBS_SLOT_W/2-1:0] diff_upper;
   logic            [     LBS_AGE_W:0] span_sum;
   logic                               input_enable_q;
   logic                               input_enable_next;
@@ -336,7 +338,7 @@ module lbs_slot_timer
           reset_flag_next   = 1'b0;
           in_service_event  = 1'b1;
         end else if (catching_q && (prime_q != '0)) begin
-          // Two cycles to find the loaded epoch's age and span before the first step
+          // Three cycles to find the loaded epoch's age and span before the first step
           prime_next   = prime_q - 1'b1;
           deficit_next = deficit_sum;
           if (prime_q == PRIME_W'(1)) begin
@@ -362,7 +364,7 @@ module lbs_slot_timer
             shadow_next   = learned;
             deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(lambda_q) + DEFICIT_W'(boundary);
             catching_next = 1'b1;
-            prime_next    = PRIME_W'(2);
+            prime_next    = PRIME_W'(3);
           end else if (master && (listen_q >= ONE_ROUND) && boundary &&
                        (cur_stepped.slot[NODE_BITS-1:0] == '0)) begin
             // Cold start at a slot that is 0 modulo N on the core
@@ -416,7 +418,11 @@ module lbs_slot_timer
 
   // Syncing and listening counters, in slots
   always_comb begin
-    diff_full = shadow_q.slot - shadow_q.epoch_slot;
+    // Age of the loaded epoch, its lower half in the first prime cycle and its upper in the next
+    diff_half = {1'b0, shadow_q.slot[LBS_SLOT_W/2-1:0]} -
+        {1'b0, shadow_q.epoch_slot[LBS_SLOT_W/2-1:0]};
+    diff_upper = shadow_q.slot[LBS_SLOT_W-1:LBS_SLOT_W/2] -
+        shadow_q.epoch_slot[LBS_SLOT_W-1:LBS_SLOT_W/2] - (LBS_SLOT_W / 2)'(diff_half_q[LBS_SLOT_W/2]);
 
     sync_slots_next = sync_slots_q;
     if (state_q != LBS_NODE_SYNCING) sync_slots_next = '0;
@@ -449,6 +455,7 @@ module lbs_slot_timer
       finishing_q     <= 1'b0;
       epoch_fix_q     <= 1'b0;
       prime_q         <= '0;
+      diff_half_q     <= '0;
       diff_low_q      <= '0;
       diff_big_q      <= 1'b0;
       entering_q      <= 1'b0;
@@ -479,8 +486,9 @@ module lbs_slot_timer
       finishing_q <= finishing_next;
       epoch_fix_q <= epoch_fix_next;
       prime_q <= prime_next;
-      diff_low_q <= diff_full[LBS_AGE_W-1:0];
-      diff_big_q <= diff_full[LBS_SLOT_W-1:LBS_AGE_W] != '0;
+      diff_half_q <= diff_half;
+      diff_low_q <= diff_half_q[LBS_AGE_W-1:0];
+      diff_big_q <= (diff_upper != '0) || (diff_half_q[LBS_SLOT_W/2-1:LBS_AGE_W] != '0);
       entering_q <= entering_next;
       deficit_q <= deficit_next;
       input_enable_q <= input_enable_next;
@@ -531,7 +539,7 @@ module lbs_slot_timer
   ) + 1'b1));
   // Catch-up converges, and rejoin is announced exactly while waiting for the rejoin frame
   assert property (@(posedge clk) disable iff (!rst_n)
-      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(3)));
+      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(4)));
   assert property (@(posedge clk) disable iff (!rst_n)
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
   // Phase alternates while locked

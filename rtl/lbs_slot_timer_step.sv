@@ -22,6 +22,17 @@ module lbs_slot_timer_step
   localparam logic [LBS_AGE_W-1:0] AGE_MAX = '1;
   localparam logic [LBS_SPAN_W-1:0] SPAN_MAX = '1;
 
+  // Slot counts advance as a short add on the low bits that selects the upper bits or their
+  // increment, which keeps the late step off a 48-bit carry chain
+  function automatic logic [LBS_SLOT_W-1:0] advance(logic [LBS_SLOT_W-1:0] value,
+                                                    logic [STEP_W-1:0] amount);
+    logic [STEP_W:0] low;
+    low = {1'b0, value[STEP_W-1:0]} + {1'b0, amount};
+    return {
+      low[STEP_W] ? value[LBS_SLOT_W-1:STEP_W] + 1'b1 : value[LBS_SLOT_W-1:STEP_W], low[STEP_W-1:0]
+    };
+  endfunction
+
   logic [LBS_FLEN_W:0] pos_sum;
   logic                wraps;
   logic                switching;
@@ -37,10 +48,10 @@ module lbs_slot_timer_step
     span_sum = (LBS_SPAN_W + 1)'(cur.epoch_span) + (LBS_SPAN_W + 1)'(cur.frame_len);
 
     next = cur;
-    next.slot = cur.slot + LBS_SLOT_W'(step);
-    next.rx_slot = cur.rx_slot + LBS_SLOT_W'(step);
+    next.slot = advance(cur.slot, step);
+    next.rx_slot = advance(cur.rx_slot, step);
     next.pos = wraps ? LBS_POS_W'(pos_sum - (LBS_FLEN_W + 1)'(cur.frame_len)) : LBS_POS_W'(pos_sum);
-    next.frame = cur.frame + LBS_FRAME_W'(wraps);
+    next.frame = wraps ? cur.frame + 1'b1 : cur.frame;
     next.epoch_age = age_sum[LBS_AGE_W] ? AGE_MAX : age_sum[LBS_AGE_W-1:0];
     if (wraps) next.epoch_span = span_sum[LBS_SPAN_W] ? SPAN_MAX : span_sum[LBS_SPAN_W-1:0];
 
