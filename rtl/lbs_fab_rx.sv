@@ -1,7 +1,8 @@
 // Receive side of the fabric port. Every cell is registered with its receive slot while its CRC
 // is computed, checked against the cyclic connection, the stage timing and the epoch in the next
 // cycle, and steered to the intermediate store, to reassembly and to the slot timer. A round of
-// mismatching visits from most peers is this node's own loss of alignment.
+// mismatching visits from most peers is this node's own loss of alignment, and only a cell that
+// passes every check keeps its sender alive.
 module lbs_fab_rx
   import lbs_pkg::*;
 #(
@@ -58,27 +59,28 @@ module lbs_fab_rx
   typedef logic [LBS_SLOT_W-1:0] slot_t;
 
   // Port register and CRC, cycle c
-  logic            [ LBS_CELL_W-1:0] crc_data;
-  logic            [           31:0] crc_calc;
-  logic                              crc_valid;
-  logic            [ LBS_CELL_W-1:0] word_q;
-  logic                              valid_q;
-  logic                              odd_q;
-  slot_t                             rx_slot_q;
-  logic            [      AGE_W-1:0] age_q;
-  logic                              age_neg_q;
-  logic            [LBS_EPOCH_W-1:0] epoch_q;
-  logic            [LBS_EPOCH_W-1:0] prev_epoch_q;
-  lbs_node_state_e                   state_q;
-  logic                              locked_q;
-  logic            [LBS_MSLOT_W-1:0] offset_q;
-  logic            [  NODE_BITS-1:0] node_q;
-  logic            [   LBS_SLOT_W:0] age_full;
+  logic            [          LBS_CELL_W-1:0] crc_data;
+  logic            [                    31:0] crc_calc;
+  logic                                       crc_valid;
+  logic            [          LBS_CELL_W-1:0] word_q;
+  logic                                       valid_q;
+  logic                                       odd_q;
+  slot_t                                      rx_slot_q;
+  logic            [LBS_SLOT_W-1:LBS_MSLOT_W] rx_round_back_q;
+  logic            [               AGE_W-1:0] age_q;
+  logic                                       age_neg_q;
+  logic            [         LBS_EPOCH_W-1:0] epoch_q;
+  logic            [         LBS_EPOCH_W-1:0] prev_epoch_q;
+  lbs_node_state_e                            state_q;
+  logic                                       locked_q;
+  logic            [         LBS_MSLOT_W-1:0] offset_q;
+  logic            [           NODE_BITS-1:0] node_q;
+  logic            [             LBS_AGE_W:0] age_full;
 
   always_comb begin
     crc_data         = fab_rx_data;
     crc_data[127:96] = '0;
-    age_full         = {1'b0, slot_time.rx_slot} - {1'b0, slot_time.epoch_slot};
+    age_full         = {1'b0, slot_time.epoch_age} - (LBS_AGE_W + 1)'(ctrl.lambda);
   end
 
   lbs_crc32 #(
@@ -95,24 +97,26 @@ module lbs_fab_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q      <= 1'b0;
-      odd_q        <= 1'b0;
-      rx_slot_q    <= '0;
-      age_q        <= '0;
-      age_neg_q    <= 1'b0;
-      epoch_q      <= '0;
-      prev_epoch_q <= '0;
-      state_q      <= LBS_NODE_UNLOCKED;
-      locked_q     <= 1'b0;
-      offset_q     <= '0;
-      node_q       <= '0;
+      valid_q         <= 1'b0;
+      odd_q           <= 1'b0;
+      rx_slot_q       <= '0;
+      rx_round_back_q <= '0;
+      age_q           <= '0;
+      age_neg_q       <= 1'b0;
+      epoch_q         <= '0;
+      prev_epoch_q    <= '0;
+      state_q         <= LBS_NODE_UNLOCKED;
+      locked_q        <= 1'b0;
+      offset_q        <= '0;
+      node_q          <= '0;
     end else begin
       valid_q <= fab_rx_valid;
       odd_q <= slot_time.odd;
       rx_slot_q <= slot_time.rx_slot;
-      age_neg_q <= age_full[LBS_SLOT_W];
-      age_q        <= (age_full[LBS_SLOT_W-1:LBS_MSLOT_W] != '0) ? AGE_W'(1 << LBS_MSLOT_W) :
-                                                                AGE_W'(age_full[LBS_MSLOT_W-1:0]);
+      rx_round_back_q <= slot_time.rx_slot[LBS_SLOT_W-1:LBS_MSLOT_W] - 1'b1;
+      age_neg_q <= age_full[LBS_AGE_W];
+      age_q        <= (age_full[LBS_AGE_W-1:LBS_MSLOT_W] != '0) ? AGE_W'(1 << LBS_MSLOT_W) :
+                                                               AGE_W'(age_full[LBS_MSLOT_W-1:0]);
       epoch_q <= slot_time.epoch;
       prev_epoch_q <= slot_time.prev_epoch;
       // A node being disabled is treated as unlocked from the cycle its node id may change
@@ -156,24 +160,28 @@ module lbs_fab_rx
   logic                      is_status;
 
   always_comb begin
-    hdr               = hdr_t'(word_q[LBS_HDR_W-1:0]);
-    status            = status_t'(word_q[LBS_HDR_W+:STATUS_W]);
-    crc_ok            = (crc_calc == hdr.crc);
-    is_status         = !hdr.is_data;
-    is_s1             = hdr.is_data && !odd_q;
-    is_s2             = hdr.is_data && odd_q;
+    hdr = hdr_t'(word_q[LBS_HDR_W-1:0]);
+    status = status_t'(word_q[LBS_HDR_W+:STATUS_W]);
+    crc_ok = (crc_calc == hdr.crc);
+    is_status = !hdr.is_data;
+    is_s1 = hdr.is_data && !odd_q;
+    is_s2 = hdr.is_data && odd_q;
 
-    conn              = node_q - rx_slot_q[NODE_BITS-1:0];
-    age_slots         = rx_slot_q[LBS_MSLOT_W-1:0] - hdr.mslot;
-    t_full            = rx_slot_q - slot_t'(age_slots);
-    mid_of_t          = NODE_BITS'(0) - hdr.mslot[NODE_BITS-1:0];
-    src_in_range      = (hdr.src & ~LBS_NODE_W'(N - 1)) == '0;
-    sender            = is_s2 ? mid_of_t : hdr.src[NODE_BITS-1:0];
-    conn_ok           = (sender == conn) && (is_s2 || src_in_range);
+    conn = node_q - rx_slot_q[NODE_BITS-1:0];
+    age_slots = rx_slot_q[LBS_MSLOT_W-1:0] - hdr.mslot;
+    // The match slot is the latest slot with these low bits, not after the receive slot
+    t_full = {
+      (hdr.mslot > rx_slot_q[LBS_MSLOT_W-1:0]) ? rx_round_back_q : rx_slot_q[LBS_SLOT_W-1:LBS_MSLOT_W],
+      hdr.mslot
+    };
+    mid_of_t = NODE_BITS'(0) - hdr.mslot[NODE_BITS-1:0];
+    src_in_range = (hdr.src & ~LBS_NODE_W'(N - 1)) == '0;
+    sender = is_s2 ? mid_of_t : hdr.src[NODE_BITS-1:0];
+    conn_ok = (sender == conn) && (is_s2 || src_in_range);
     status_in_service = status.node_state == LBS_NODE_IN_SERVICE;
 
     // Epoch in force for the match slot's frame
-    epoch_expected    = (!age_neg_q && (age_q >= AGE_W'(age_slots))) ? epoch_q : prev_epoch_q;
+    epoch_expected = (!age_neg_q && (age_q >= AGE_W'(age_slots))) ? epoch_q : prev_epoch_q;
 
     if (is_status) begin
       stamp_ok = !status_in_service || (age_slots == '0);
@@ -198,19 +206,22 @@ module lbs_fab_rx
     good_sync       = good_conn && dst_ok;
   end
 
-  // Own alignment: at least N/2 of the last N receive slots, the loopback slot aside, had a
-  // good-CRC cell failing its connection or stamp
+  // Own alignment: at least N/2 of the last N receive slots had a good-CRC cell failing its
+  // connection or stamp. A slot counts from its even cell on, so a slip is declared as soon as
+  // the even cell that completes the count has been checked.
   logic [      N-1:0] visit_bad_q;
   logic [VISIT_W-1:0] bad_count_q;
   logic               acc_bad_q;
   logic               cell_bad;
   logic               slot_bad;
+  logic [VISIT_W-1:0] count_now;
   logic               misalign_now;
 
   always_comb begin
-    cell_bad     = in_service && good_any && !(conn_ok && stamp_ok);
-    slot_bad     = (acc_bad_q || cell_bad) && (conn != node_q);
-    misalign_now = bad_count_q >= VISIT_W'(N / 2);
+    cell_bad = in_service && good_any && !(conn_ok && stamp_ok);
+    slot_bad = cell_bad || (odd_q && acc_bad_q);
+    count_now = bad_count_q - VISIT_W'(visit_bad_q[rx_slot_q[NODE_BITS-1:0]]) + VISIT_W'(slot_bad);
+    misalign_now = in_service && !misalign && (count_now >= VISIT_W'(N / 2));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,35 +234,33 @@ module lbs_fab_rx
       visit_bad_q <= '0;
       bad_count_q <= '0;
       acc_bad_q   <= 1'b0;
-      misalign    <= in_service && misalign_now && !misalign;
+      misalign    <= misalign_now;
+    end else if (!odd_q) begin
+      acc_bad_q <= cell_bad;
     end else begin
-      misalign <= 1'b0;
-      if (!odd_q) begin
-        acc_bad_q <= cell_bad;
-      end else begin
-        visit_bad_q[rx_slot_q[NODE_BITS-1:0]] <= slot_bad;
-        bad_count_q <= bad_count_q - VISIT_W'(visit_bad_q[rx_slot_q[NODE_BITS-1:0]]) +
-            VISIT_W'(slot_bad);
-      end
+      visit_bad_q[rx_slot_q[NODE_BITS-1:0]] <= slot_bad;
+      bad_count_q <= count_now;
     end
   end
 
   // Outputs, cycle c + 2
-  logic                                good_q;
-  logic            [    NODE_BITS-1:0] good_id_q;
-  logic                                good_status_q;
-  lbs_node_state_e                     good_state_q;
-  logic                                good_reset_flag_q;
-  logic                                good_rejoin_valid_q;
-  logic            [  LBS_FRAME_W-1:0] good_rejoin_frame_q;
-  logic                                pair_valid_q;
-  logic            [    PAIR_BITS-1:0] pair_index_q;
-  logic            [              1:0] pair_bits_q;
-  logic                                vector_valid_q;
-  logic            [LBS_MAX_NODES-1:0] vector_q;
-  lbs_desc_t                           desc;
-  logic                                peer_down;
-  logic                                peer_up;
+  logic                                  good_q;
+  logic            [      NODE_BITS-1:0] good_id_q;
+  logic                                  good_status_q;
+  lbs_node_state_e                       good_state_q;
+  logic                                  good_reset_flag_q;
+  logic                                  good_rejoin_valid_q;
+  logic            [    LBS_FRAME_W-1:0] rejoin_lead;
+  logic                                  good_rejoin_close_q;
+  logic            [LBS_REJOIN_WAIT_W:0] good_rejoin_lead_q;
+  logic                                  pair_valid_q;
+  logic            [      PAIR_BITS-1:0] pair_index_q;
+  logic            [                1:0] pair_bits_q;
+  logic                                  vector_valid_q;
+  logic            [  LBS_MAX_NODES-1:0] vector_q;
+  lbs_desc_t                             desc;
+  logic                                  peer_down;
+  logic                                  peer_up;
 
   always_comb begin
     desc             = '0;
@@ -262,6 +271,9 @@ module lbs_fab_rx
     for (int e = 0; e < LBS_MAX_ENDS; e++) begin
       if (hdr.end_off[e] != LBS_NO_END) desc.nends = desc.nends + 3'd1;
     end
+
+    // Frames to an announced rejoin, taken here and corrected for a frame start in the next cycle
+    rejoin_lead = status.rejoin_frame - slot_time.frame;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,7 +288,8 @@ module lbs_fab_rx
       good_state_q        <= LBS_NODE_UNLOCKED;
       good_reset_flag_q   <= 1'b0;
       good_rejoin_valid_q <= 1'b0;
-      good_rejoin_frame_q <= '0;
+      good_rejoin_close_q <= 1'b0;
+      good_rejoin_lead_q  <= '0;
       pair_valid_q        <= 1'b0;
       pair_index_q        <= '0;
       pair_bits_q         <= '0;
@@ -297,7 +310,7 @@ module lbs_fab_rx
       ev.epoch_err <= in_service && good_conn && stamp_ok && dst_ok && !epoch_ok;
       ev.data_s1 <= in_service && good_full && is_s1;
       ev.data_s2 <= in_service && good_full && is_s2;
-      ev.misalign <= misalign_now && in_service && !misalign;
+      ev.misalign <= misalign_now;
       ev.peer_down <= peer_down;
       ev.peer_up <= peer_up;
 
@@ -307,7 +320,8 @@ module lbs_fab_rx
       good_state_q <= status.node_state;
       good_reset_flag_q <= status.reset_flag;
       good_rejoin_valid_q <= status.rejoin_valid;
-      good_rejoin_frame_q <= status.rejoin_frame;
+      good_rejoin_close_q <= rejoin_lead[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1] == '0;
+      good_rejoin_lead_q <= rejoin_lead[LBS_REJOIN_WAIT_W:0];
       pair_valid_q <= in_service && good_full && !is_s2;
       pair_index_q <= hdr.fence_pair[PAIR_BITS-1:0];
       pair_bits_q <= hdr.fence_bits;
@@ -352,15 +366,16 @@ module lbs_fab_rx
       .slot_time        (slot_time),
       .check_even       (!odd_q),
       .conn_fail        (in_service && good_any && !conn_ok),
-      .alive_valid      (in_service && good_conn),
-      .alive_id         (conn),
+      .alive_valid      (in_service && good_full),
+      .alive_id         (sender),
       .good_valid       (good_q),
       .good_id          (good_id_q),
       .good_status      (good_status_q),
       .good_state       (good_state_q),
       .good_reset_flag  (good_reset_flag_q),
       .good_rejoin_valid(good_rejoin_valid_q),
-      .good_rejoin_frame(good_rejoin_frame_q),
+      .good_rejoin_close(good_rejoin_close_q),
+      .good_rejoin_lead (good_rejoin_lead_q),
       .pair_valid       (pair_valid_q),
       .pair_src         (good_id_q),
       .pair_index       (pair_index_q),

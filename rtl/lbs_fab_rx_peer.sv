@@ -9,12 +9,13 @@ module lbs_fab_rx_peer
     parameter type time_t = lbs_time_t,
     parameter type purge_t = lbs_purge_t,
     localparam int unsigned NODE_BITS = $clog2(CFG.nodes),
-    localparam int unsigned PAIR_BITS = $clog2(CFG.nodes) - 1
+    localparam int unsigned PAIR_BITS = $clog2(CFG.nodes) - 1,
+    localparam int unsigned WAIT_W = LBS_REJOIN_WAIT_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Only the node id, the fence commands, and the frame, parity and node state of the time, are used
+    // Only the node id, the fence commands, and the frame start, parity and node state are used
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t ctrl,
     input time_t slot_time,
@@ -24,18 +25,20 @@ module lbs_fab_rx_peer
     input logic check_even,
     input logic conn_fail,
 
-    // Cell from the connected peer, CRC and connection good
+    // Cell from the connected peer that passed every check, this cycle
     input logic                 alive_valid,
     input logic [NODE_BITS-1:0] alive_id,
 
-    // Cell that passed every check
-    input logic                              good_valid,
-    input logic            [  NODE_BITS-1:0] good_id,
-    input logic                              good_status,
-    input lbs_node_state_e                   good_state,
-    input logic                              good_reset_flag,
-    input logic                              good_rejoin_valid,
-    input logic            [LBS_FRAME_W-1:0] good_rejoin_frame,
+    // The same cell a cycle later, with its status fields
+    input logic                            good_valid,
+    input logic            [NODE_BITS-1:0] good_id,
+    input logic                            good_status,
+    input lbs_node_state_e                 good_state,
+    input logic                            good_reset_flag,
+    input logic                            good_rejoin_valid,
+    // Rejoin frame less the frame a cycle earlier, when it is below 2^(WAIT_W + 1)
+    input logic                            good_rejoin_close,
+    input logic            [     WAIT_W:0] good_rejoin_lead,
 
     // Fence reports
     input logic                     pair_valid,
@@ -59,7 +62,6 @@ module lbs_fab_rx_peer
   localparam int unsigned N = CFG.nodes;
   localparam int unsigned COUNT_W = NODE_BITS + 2;
   localparam logic [COUNT_W-1:0] TIMEOUT = COUNT_W'(2 * N);
-  localparam int unsigned WAIT_W = 4;
   localparam int unsigned EVENT_W = NODE_BITS + 2;
 
   lbs_peer_state_e                     state_q         [N];
@@ -77,11 +79,13 @@ module lbs_fab_rx_peer
   logic            [            N-1:0] purge_pend_next;
   logic            [            N-1:0] went_down;
   logic            [            N-1:0] went_up;
+  logic            [            N-1:0] went_down_q;
+  logic            [            N-1:0] went_up_q;
   logic            [LBS_MAX_NODES-1:0] view_q          [N];
 
   logic                                in_service;
   logic                                frame_tick;
-  logic            [  LBS_FRAME_W-1:0] rejoin_ahead;
+  logic            [         WAIT_W:0] rejoin_ahead;
   logic                                rejoin_near;
   logic            [      EVENT_W-1:0] down_pend_q;
   logic            [      EVENT_W-1:0] up_pend_q;
@@ -93,8 +97,8 @@ module lbs_fab_rx_peer
   always_comb begin
     in_service   = slot_time.node_state == LBS_NODE_IN_SERVICE;
     frame_tick   = slot_time.frame_start && !slot_time.odd;
-    rejoin_ahead = good_rejoin_frame - slot_time.frame;
-    rejoin_near  = (rejoin_ahead[LBS_FRAME_W-1:WAIT_W] == '0) && (rejoin_ahead[WAIT_W-1:0] != '0);
+    rejoin_ahead = good_rejoin_lead - (WAIT_W + 1)'(frame_tick);
+    rejoin_near  = good_rejoin_close && !rejoin_ahead[WAIT_W] && (rejoin_ahead[WAIT_W-1:0] != '0);
   end
 
   // Per-peer state
@@ -201,16 +205,13 @@ module lbs_fab_rx_peer
     purge_pend_next = purge_pend_next | purge_req;
   end
 
-  // Event counts, one a cycle
+  // Event counts, one a cycle, from the registered state changes
   always_comb begin
     down_new = '0;
     up_new   = '0;
-    // The node tracks its own loopback like a peer but never counts itself
     for (int p = 0; p < N; p++) begin
-      if (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p)) begin
-        down_new = down_new + EVENT_W'(went_down[p]);
-        up_new   = up_new + EVENT_W'(went_up[p]);
-      end
+      down_new = down_new + EVENT_W'(went_down_q[p]);
+      up_new   = up_new + EVENT_W'(went_up_q[p]);
     end
   end
 
@@ -225,6 +226,8 @@ module lbs_fab_rx_peer
       heard_q      <= '0;
       flagged_q    <= '0;
       purge_pend_q <= '0;
+      went_down_q  <= '0;
+      went_up_q    <= '0;
       down_pend_q  <= '0;
       up_pend_q    <= '0;
       peer_down    <= 1'b0;
@@ -248,6 +251,11 @@ module lbs_fab_rx_peer
         view_q[pair_src][{pair_index, 1'b1}] <= pair_bits[1];
       end
 
+      // The node tracks its own loopback like a peer but never counts itself
+      for (int p = 0; p < N; p++) begin
+        went_down_q[p] <= went_down[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
+        went_up_q[p]   <= went_up[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
+      end
       down_pend_q <= down_pend_q + down_new - EVENT_W'(down_pend_q != '0);
       up_pend_q   <= up_pend_q + up_new - EVENT_W'(up_pend_q != '0);
       peer_down   <= (down_pend_q != '0);

@@ -2,7 +2,8 @@
 // phase, the source of a good cell gives the slot number modulo N, and the full timing is then
 // loaded from one good status cell of a peer in service and brought up to date in steps of up to
 // N slots. A node entering service announces the frame at which every node marks it up, and its
-// input role starts at that frame.
+// input role starts at that frame. When most peers disagree with it, the node takes the slot
+// phase from the cell that tipped the count and goes back to syncing at once.
 module lbs_slot_timer
   import lbs_pkg::*;
 #(
@@ -41,9 +42,10 @@ module lbs_slot_timer
   localparam int unsigned STEP_W = NODE_BITS + 1;
   localparam int unsigned COUNT_W = NODE_BITS + 2;
   localparam int unsigned DEFICIT_W = LBS_LAMBDA_W + 2;
+  localparam int unsigned PRIME_W = 2;
   localparam int unsigned QUIET_W = 9;
   localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
-  // Status cells are built two slots ahead, so the first two after the count is set are lost
+  // Two slots more, as the first syncing status cell leaves a slot or two after the count is set
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
   localparam logic [COUNT_W-1:0] TWO_ROUNDS = COUNT_W'(2 * N);
 
@@ -55,133 +57,173 @@ module lbs_slot_timer
   } switch_t;
 
   // Timing state
-  time_t                             cur_q;
-  time_t                             cur_next;
-  time_t                             cur_stepped;
-  time_t                             shadow_q;
-  time_t                             shadow_next;
-  time_t                             shadow_stepped;
-  time_t                             cold;
-  time_t                             learned;
+  time_t                              cur_q;
+  time_t                              cur_next;
+  time_t                              cur_stepped;
+  time_t                              shadow_q;
+  time_t                              shadow_next;
+  time_t                              shadow_stepped;
+  time_t                              shadow_plus_one;
+  time_t                              cold;
+  time_t                              learned;
+  logic                               cur_jump;
 
-  lbs_node_state_e                   state_q;
-  lbs_node_state_e                   state_next;
+  lbs_node_state_e                    state_q;
+  lbs_node_state_e                    state_next;
+
+  // Fabric latency, registered to keep the configuration port off the 48-bit subtracts
+  logic            [LBS_LAMBDA_W-1:0] lambda_q;
 
   // Marker phase
-  logic                              locked_q;
-  logic                              locked_next;
-  logic                              marker_even_q;
-  logic                              faulty_q;
-  logic                              faulty_next;
-  logic                              lost_q;
-  logic                              lost_next;
-  logic                              odd_next;
-  logic                              boundary;
-  logic                              drift;
-  logic                              relocked;
+  logic                               sos_q;
+  logic                               locked_q;
+  logic                               locked_next;
+  logic                               slot_fault_q;
+  logic                               slot_fault_next;
+  logic                               prev_fault_q;
+  logic                               prev_fault_next;
+  logic                               lost_q;
+  logic                               lost_next;
+  logic                               lose;
+  logic                               odd_next;
+  logic                               boundary;
+  logic                               drift;
+  logic                               relocked;
 
   // Quiet time after reset, syncing and listening
-  logic            [    QUIET_W-1:0] quiet_q;
-  logic            [    QUIET_W-1:0] quiet_limit;
-  logic                              quiet_done;
-  logic            [    COUNT_W-1:0] sync_slots_q;
-  logic            [    COUNT_W-1:0] sync_slots_next;
-  logic            [    COUNT_W-1:0] listen_q;
-  logic            [    COUNT_W-1:0] listen_next;
-  logic            [    COUNT_W-1:0] silent_q;
-  logic            [    COUNT_W-1:0] silent_next;
-  logic                              master;
-  logic                              master_waiting;
+  logic            [     QUIET_W-1:0] quiet_q;
+  logic            [     QUIET_W-1:0] quiet_limit;
+  logic                               quiet_done;
+  logic            [     COUNT_W-1:0] sync_slots_q;
+  logic            [     COUNT_W-1:0] sync_slots_next;
+  logic            [     COUNT_W-1:0] listen_q;
+  logic            [     COUNT_W-1:0] listen_next;
+  logic            [     COUNT_W-1:0] silent_q;
+  logic            [     COUNT_W-1:0] silent_next;
+  logic                               master;
+  logic                               master_waiting;
 
   // Timing load and rejoin
-  logic                              catching_q;
-  logic                              catching_next;
-  logic                              entering_q;
-  logic                              entering_next;
-  logic            [  DEFICIT_W-1:0] deficit_q;
-  logic            [  DEFICIT_W-1:0] deficit_next;
-  logic            [  DEFICIT_W-1:0] deficit_sum;
-  logic            [     STEP_W-1:0] shadow_step;
-  logic                              input_enable_q;
-  logic                              input_enable_next;
-  logic                              reset_flag_q;
-  logic                              reset_flag_next;
-  logic                              rejoin_valid_q;
-  logic                              rejoin_valid_next;
-  logic            [LBS_FRAME_W-1:0] rejoin_frame_q;
-  logic            [LBS_FRAME_W-1:0] rejoin_frame_next;
-  logic                              rejoin_due_q;
-  logic            [LBS_FRAME_W-1:0] rejoin_lead;
-  logic                              in_service_event;
+  logic                               catching_q;
+  logic                               catching_next;
+  logic                               finishing_q;
+  logic                               finishing_next;
+  logic                               epoch_fix_q;
+  logic                               epoch_fix_next;
+  logic            [  LBS_SLOT_W-1:0] epoch_start_fix;
+  logic                               entering_q;
+  logic                               entering_next;
+  logic            [   DEFICIT_W-1:0] deficit_q;
+  logic            [   DEFICIT_W-1:0] deficit_next;
+  logic            [   DEFICIT_W-1:0] deficit_sum;
+  logic            [      STEP_W-1:0] shadow_step;
+  logic            [     PRIME_W-1:0] prime_q;
+  logic            [     PRIME_W-1:0] prime_next;
+  logic            [   LBS_AGE_W-1:0] diff_low_q;
+  logic                               diff_big_q;
+  logic            [  LBS_SLOT_W/2:0] diff_half;
+  logic            [  LBS_SLOT_W/2:0] diff_half_q;
+  logic            [LBS_SLOT_W/2-1:0] diff_upper;
+  logic            [     LBS_AGE_W:0] span_sum;
+  logic                               input_enable_q;
+  logic                               input_enable_next;
+  logic                               reset_flag_q;
+  logic                               reset_flag_next;
+  logic                               rejoin_valid_q;
+  logic                               rejoin_valid_next;
+  logic            [ LBS_FRAME_W-1:0] rejoin_frame_q;
+  logic            [ LBS_FRAME_W-1:0] rejoin_frame_next;
+  logic                               rejoin_due_q;
+  logic            [ LBS_FRAME_W-1:0] rejoin_lead;
+  logic                               in_service_event;
 
   // Switches
-  logic                              allow_live_q;
-  logic                              allow_shadow;
-  logic                              skipped_live;
-  logic                              skipped_shadow;
-  logic                              skipped_late;
-  logic            [LBS_FRAME_W-1:0] switch_ahead;
-  logic            [ LBS_SLOT_W-1:0] min_epoch_len;
-  switch_t                           switch_ctrl;
-  switch_t                           switch_seen_q;
+  logic                               allow_live;
+  logic                               allow_shadow;
+  logic            [  LBS_SPAN_W-1:0] min_epoch_len_q;
+  logic                               skipped_live;
+  logic                               skipped_shadow;
+  logic                               skipped_finish;
+  logic                               skipped_late;
+  logic            [ LBS_FRAME_W-1:0] switch_ahead;
+  switch_t                            switch_ctrl;
+  switch_t                            switch_seen_q;
 
   // Learning from good cells
-  logic                              heard_status;
-  logic                              status_usable;
-  logic            [  NODE_BITS-1:0] rx_low;
-  logic                              go_unlocked;
+  logic                               heard_status;
+  logic                               status_usable;
+  logic            [   NODE_BITS-1:0] rx_low;
+  logic                               go_unlocked;
 
-  // Marker phase. A slot is faulty when its even cycle has no marker or its odd cycle has one.
+  // Marker phase. The marker is registered at the port, so sos_q shows the previous cycle. A
+  // slot is faulty when its even cycle has no marker (known in its odd cycle) or its odd cycle
+  // has one (known in the next even cycle), and the second faulty slot in a row loses the lock.
   always_comb begin
-    locked_next = locked_q;
-    faulty_next = faulty_q;
-    lost_next   = lost_q;
-    odd_next    = !cur_q.odd;
-    drift       = 1'b0;
-    relocked    = 1'b0;
+    locked_next     = locked_q;
+    slot_fault_next = slot_fault_q;
+    prev_fault_next = prev_fault_q;
+    lost_next       = lost_q;
+    odd_next        = !cur_q.odd;
+    drift           = 1'b0;
+    lose            = 1'b0;
+    relocked        = 1'b0;
     if (!locked_q) begin
-      if (fab_rx_sos) begin
-        locked_next = 1'b1;
-        odd_next    = 1'b1;
-        faulty_next = 1'b0;
-        lost_next   = 1'b0;
-        relocked    = lost_q;
+      if (sos_q) begin
+        locked_next     = 1'b1;
+        odd_next        = 1'b0;
+        slot_fault_next = 1'b0;
+        prev_fault_next = 1'b0;
+        lost_next       = 1'b0;
+        relocked        = lost_q;
       end
     end else if (cur_q.odd) begin
-      drift       = !marker_even_q || fab_rx_sos;
-      faulty_next = drift;
-      if (drift && faulty_q) begin
-        locked_next = 1'b0;
-        faulty_next = 1'b0;
-        lost_next   = 1'b1;
+      if (!sos_q) begin
+        drift           = 1'b1;
+        lose            = prev_fault_q;
+        slot_fault_next = 1'b1;
       end
+    end else begin
+      drift           = sos_q && !slot_fault_q;
+      lose            = drift && prev_fault_q;
+      prev_fault_next = slot_fault_q || sos_q;
+      slot_fault_next = 1'b0;
+    end
+    if (lose) begin
+      locked_next = 1'b0;
+      lost_next   = 1'b1;
     end
     boundary = !odd_next;
   end
 
   // Steps of the live time and of the catch-up copy
   always_comb begin
-    deficit_sum = deficit_q + DEFICIT_W'(boundary);
-    shadow_step = (deficit_sum > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_sum);
-    min_epoch_len = LBS_SLOT_W'(offset_h(CFG, ctrl.lambda)) + LBS_SLOT_W'(N);
-    allow_shadow  = (shadow_q.slot - shadow_q.epoch_slot +
-                     LBS_SLOT_W'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos))) >= min_epoch_len;
+    // The catch-up step is taken from the registered deficit, so the marker stays off the
+    // shadow's adders, and this cycle's boundary is left for the next step
+    deficit_sum  = deficit_q + DEFICIT_W'(boundary);
+    shadow_step  = (deficit_q > DEFICIT_W'(N)) ? STEP_W'(N) : STEP_W'(deficit_q);
+    allow_live   = cur_q.epoch_span >= min_epoch_len_q;
+    allow_shadow = shadow_q.epoch_span >= min_epoch_len_q;
   end
 
+  // The live time takes a one-slot step from its registers, and the marker only picks it
   lbs_slot_timer_step #(
-      .CFG   (CFG),
-      .time_t(time_t)
+      .CFG     (CFG),
+      .time_t  (time_t),
+      .MAX_STEP(1)
   ) u_step_live (
       .cur         (cur_q),
-      .step        (STEP_W'(boundary)),
-      .switch_allow(allow_live_q),
+      .step        (STEP_W'(1)),
+      .switch_allow(allow_live),
       .next        (cur_stepped),
       .skipped     (skipped_live)
   );
 
+  // A switch inside a catch-up step leaves the epoch's first slot to the next cycle, which takes
+  // it from the slot and the age and so keeps a 48-bit add off the step
   lbs_slot_timer_step #(
-      .CFG   (CFG),
-      .time_t(time_t)
+      .CFG             (CFG),
+      .time_t          (time_t),
+      .DEFER_EPOCH_SLOT(1'b1)
   ) u_step_shadow (
       .cur         (shadow_q),
       .step        (shadow_step),
@@ -190,18 +232,32 @@ module lbs_slot_timer
       .skipped     (skipped_shadow)
   );
 
+  // The caught-up copy becomes the live time through a one-slot step, like the live time's own
+  lbs_slot_timer_step #(
+      .CFG     (CFG),
+      .time_t  (time_t),
+      .MAX_STEP(1)
+  ) u_step_finish (
+      .cur         (shadow_q),
+      .step        (STEP_W'(1)),
+      .switch_allow(allow_shadow),
+      .next        (shadow_plus_one),
+      .skipped     (skipped_finish)
+  );
+
   // Cold start and status-cell timing
   always_comb begin
     cold = '0;
-    cold.rx_slot = LBS_SLOT_W'(0) - LBS_SLOT_W'(ctrl.lambda);
+    cold.rx_slot = LBS_SLOT_W'(0) - LBS_SLOT_W'(lambda_q);
     cold.frame_len = ctrl.cold_frame_len;
     cold.epoch = ctrl.cold_epoch;
     cold.prev_epoch = ctrl.cold_epoch;
+    cold.epoch_span = LBS_SPAN_W'(ctrl.cold_frame_len);
     cold.frame_start = 1'b1;
 
     learned = '0;
     learned.slot = rx_good.status.slot;
-    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(ctrl.lambda);
+    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(lambda_q);
     learned.frame = rx_good.status.frame;
     learned.pos = rx_good.status.pos;
     learned.frame_len = rx_good.status.frame_len;
@@ -234,9 +290,9 @@ module lbs_slot_timer
 
     // Rejoin lead in frames: 3 + ceil((lambda + 16) / N)
     rejoin_lead = LBS_FRAME_W'(3) +
-        LBS_FRAME_W'((LBS_FRAME_W'(ctrl.lambda) + LBS_FRAME_W'(16 + N - 1)) >> NODE_BITS);
+        LBS_FRAME_W'((LBS_FRAME_W'(lambda_q) + LBS_FRAME_W'(16 + N - 1)) >> NODE_BITS);
 
-    quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({ctrl.lambda, 1'b0});
+    quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({lambda_q, 1'b0});
     quiet_done = (quiet_q >= quiet_limit);
     master = ctrl.master_start;
     master_waiting = (state_q == LBS_NODE_UNLOCKED) && locked_q && ctrl.enable && quiet_done &&
@@ -245,24 +301,32 @@ module lbs_slot_timer
 
   // Node state
   always_comb begin
-    cur_next          = cur_stepped;
-    cur_next.odd      = odd_next;
-    shadow_next       = shadow_q;
-    state_next        = state_q;
-    deficit_next      = deficit_q;
-    catching_next     = catching_q;
-    entering_next     = 1'b0;
+    cur_next = boundary ? cur_stepped : cur_q;
+    cur_next.odd = odd_next;
+    cur_jump = 1'b0;
+    shadow_next = shadow_q;
+    state_next = state_q;
+    deficit_next = deficit_q;
+    catching_next = catching_q;
+    finishing_next = 1'b0;
+    epoch_fix_next = 1'b0;
+    epoch_start_fix = shadow_q.slot - LBS_SLOT_W'(shadow_q.epoch_age);
+    prime_next = prime_q;
+    entering_next = 1'b0;
     input_enable_next = input_enable_q;
-    reset_flag_next   = reset_flag_q;
+    reset_flag_next = reset_flag_q;
     rejoin_valid_next = rejoin_valid_q;
     rejoin_frame_next = rejoin_frame_q;
-    in_service_event  = 1'b0;
+    in_service_event = 1'b0;
+    span_sum          = (LBS_AGE_W + 1)'(diff_low_q) +
+        (LBS_AGE_W + 1)'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos));
 
     unique case (state_q)
       LBS_NODE_UNLOCKED: begin
         if (locked_q && ctrl.enable && quiet_done && rx_good_valid) begin
           cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
-          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(ctrl.lambda);
+          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
+          cur_jump = 1'b1;
           state_next = LBS_NODE_SYNCING;
         end
       end
@@ -273,30 +337,53 @@ module lbs_slot_timer
           rejoin_frame_next = cur_q.frame + rejoin_lead;
           reset_flag_next   = 1'b0;
           in_service_event  = 1'b1;
-        end else if (catching_q) begin
-          shadow_next  = shadow_stepped;
-          deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
-          if (deficit_next == '0) begin
-            cur_next      = shadow_stepped;
-            cur_next.odd  = odd_next;
-            catching_next = 1'b0;
-            entering_next = 1'b1;
+        end else if (catching_q && (prime_q != '0)) begin
+          // Three cycles to find the loaded epoch's age and span before the first step
+          prime_next   = prime_q - 1'b1;
+          deficit_next = deficit_sum;
+          if (prime_q == PRIME_W'(1)) begin
+            shadow_next.epoch_age = diff_big_q ? '1 : diff_low_q;
+            shadow_next.epoch_span = (diff_big_q || (span_sum[LBS_AGE_W:LBS_SPAN_W] != '0)) ?
+                '1 : span_sum[LBS_SPAN_W-1:0];
           end
+        end else if (finishing_q) begin
+          cur_next = boundary ? shadow_plus_one : shadow_q;
+          if (epoch_fix_q) cur_next.epoch_slot = epoch_start_fix;
+          cur_next.odd  = odd_next;
+          cur_jump      = 1'b1;
+          catching_next = 1'b0;
+          entering_next = 1'b1;
+        end else if (catching_q) begin
+          shadow_next = shadow_stepped;
+          if (epoch_fix_q) shadow_next.epoch_slot = epoch_start_fix;
+          epoch_fix_next = shadow_q.switch_armed && !shadow_stepped.switch_armed && !skipped_shadow;
+          deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
+          finishing_next = (deficit_q <= DEFICIT_W'(N)) && !boundary;
         end else if (sync_slots_q == MIN_SYNC) begin
           if (status_usable) begin
             shadow_next   = learned;
-            deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(ctrl.lambda) + DEFICIT_W'(boundary);
+            deficit_next  = DEFICIT_W'(1) + DEFICIT_W'(lambda_q) + DEFICIT_W'(boundary);
             catching_next = 1'b1;
+            prime_next    = PRIME_W'(3);
           end else if (master && (listen_q >= ONE_ROUND) && boundary &&
                        (cur_stepped.slot[NODE_BITS-1:0] == '0)) begin
             // Cold start at a slot that is 0 modulo N on the core
             cur_next      = cold;
+            cur_jump      = 1'b1;
             entering_next = 1'b1;
           end
         end
       end
       LBS_NODE_IN_SERVICE: begin
-        if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
+        if (misalign) begin
+          // Most peers disagree: relock to the phase of the cell that completed the count
+          cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
+          cur_next.slot[NODE_BITS-1:0]    = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
+          cur_jump                        = 1'b1;
+          state_next                      = LBS_NODE_SYNCING;
+          input_enable_next               = 1'b0;
+          rejoin_valid_next               = 1'b0;
+        end else if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
           input_enable_next = 1'b1;
           rejoin_valid_next = 1'b0;
         end
@@ -315,12 +402,13 @@ module lbs_slot_timer
     end
 
     go_unlocked = !locked_next || !ctrl.enable ||
-        ((state_q == LBS_NODE_IN_SERVICE) && misalign) ||
         ((state_q == LBS_NODE_SYNCING) && !catching_q && !entering_q &&
          (silent_q == TWO_ROUNDS));
     if (go_unlocked) begin
       state_next        = LBS_NODE_UNLOCKED;
       catching_next     = 1'b0;
+      finishing_next    = 1'b0;
+      prime_next        = '0;
       entering_next     = 1'b0;
       input_enable_next = 1'b0;
       rejoin_valid_next = 1'b0;
@@ -330,6 +418,12 @@ module lbs_slot_timer
 
   // Syncing and listening counters, in slots
   always_comb begin
+    // Age of the loaded epoch, its lower half in the first prime cycle and its upper in the next
+    diff_half = {1'b0, shadow_q.slot[LBS_SLOT_W/2-1:0]} -
+        {1'b0, shadow_q.epoch_slot[LBS_SLOT_W/2-1:0]};
+    diff_upper = shadow_q.slot[LBS_SLOT_W-1:LBS_SLOT_W/2] -
+        shadow_q.epoch_slot[LBS_SLOT_W-1:LBS_SLOT_W/2] - (LBS_SLOT_W / 2)'(diff_half_q[LBS_SLOT_W/2]);
+
     sync_slots_next = sync_slots_q;
     if (state_q != LBS_NODE_SYNCING) sync_slots_next = '0;
     else if (boundary && (sync_slots_q != MIN_SYNC)) sync_slots_next = sync_slots_q + 1'b1;
@@ -345,41 +439,56 @@ module lbs_slot_timer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_q          <= '0;
-      shadow_q       <= '0;
-      state_q        <= LBS_NODE_UNLOCKED;
-      locked_q       <= 1'b0;
-      marker_even_q  <= 1'b0;
-      faulty_q       <= 1'b0;
-      lost_q         <= 1'b0;
-      quiet_q        <= '0;
-      sync_slots_q   <= '0;
-      listen_q       <= '0;
-      silent_q       <= '0;
-      catching_q     <= 1'b0;
-      entering_q     <= 1'b0;
-      deficit_q      <= '0;
-      input_enable_q <= 1'b0;
-      reset_flag_q   <= 1'b1;
-      rejoin_valid_q <= 1'b0;
-      rejoin_frame_q <= '0;
-      rejoin_due_q   <= 1'b0;
-      allow_live_q   <= 1'b0;
-      switch_seen_q  <= '0;
-      ev             <= '0;
+      cur_q           <= '0;
+      shadow_q        <= '0;
+      state_q         <= LBS_NODE_UNLOCKED;
+      sos_q           <= 1'b0;
+      locked_q        <= 1'b0;
+      slot_fault_q    <= 1'b0;
+      prev_fault_q    <= 1'b0;
+      lost_q          <= 1'b0;
+      quiet_q         <= '0;
+      sync_slots_q    <= '0;
+      listen_q        <= '0;
+      silent_q        <= '0;
+      catching_q      <= 1'b0;
+      finishing_q     <= 1'b0;
+      epoch_fix_q     <= 1'b0;
+      prime_q         <= '0;
+      diff_half_q     <= '0;
+      diff_low_q      <= '0;
+      diff_big_q      <= 1'b0;
+      entering_q      <= 1'b0;
+      deficit_q       <= '0;
+      input_enable_q  <= 1'b0;
+      reset_flag_q    <= 1'b1;
+      rejoin_valid_q  <= 1'b0;
+      rejoin_frame_q  <= '0;
+      rejoin_due_q    <= 1'b0;
+      min_epoch_len_q <= '0;
+      lambda_q        <= '0;
+      switch_seen_q   <= '0;
+      ev              <= '0;
     end else begin
-      cur_q         <= cur_next;
-      shadow_q      <= shadow_next;
-      state_q       <= state_next;
-      locked_q      <= locked_next;
-      marker_even_q <= fab_rx_sos;
-      faulty_q      <= faulty_next;
-      lost_q        <= lost_next;
+      cur_q        <= cur_next;
+      shadow_q     <= shadow_next;
+      state_q      <= state_next;
+      sos_q        <= fab_rx_sos;
+      locked_q     <= locked_next;
+      slot_fault_q <= slot_fault_next;
+      prev_fault_q <= prev_fault_next;
+      lost_q       <= lost_next;
       if (init_done && !quiet_done) quiet_q <= quiet_q + 1'b1;
       sync_slots_q <= sync_slots_next;
       listen_q <= listen_next;
       silent_q <= silent_next;
       catching_q <= catching_next;
+      finishing_q <= finishing_next;
+      epoch_fix_q <= epoch_fix_next;
+      prime_q <= prime_next;
+      diff_half_q <= diff_half;
+      diff_low_q <= diff_half_q[LBS_AGE_W-1:0];
+      diff_big_q <= (diff_upper != '0) || (diff_half_q[LBS_SLOT_W/2-1:LBS_AGE_W] != '0);
       entering_q <= entering_next;
       deficit_q <= deficit_next;
       input_enable_q <= input_enable_next;
@@ -387,17 +496,17 @@ module lbs_slot_timer
       rejoin_valid_q <= rejoin_valid_next;
       rejoin_frame_q <= rejoin_frame_next;
       rejoin_due_q <= (cur_q.frame + LBS_FRAME_W'(1)) == rejoin_frame_q;
-      // The boundary slot less epoch_slot is the same in every slot of a frame
-      allow_live_q   <= (cur_q.slot - cur_q.epoch_slot +
-                         LBS_SLOT_W'(cur_q.frame_len - LBS_FLEN_W'(cur_q.pos))) >= min_epoch_len;
+      min_epoch_len_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
+      lambda_q <= ctrl.lambda;
       switch_seen_q <= switch_ctrl;
       ev.drift <= drift;
       // Every move to unlocked from service or syncing, whatever the cause
       ev.lock_lost <= go_unlocked && (state_q != LBS_NODE_UNLOCKED);
       ev.relocked <= relocked;
       ev.in_service <= in_service_event;
-      ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && skipped_live) ||
-          (catching_q && skipped_shadow) || (skipped_late && (switch_ctrl == switch_seen_q));
+      ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && boundary && skipped_live) ||
+          (catching_q && !finishing_q && skipped_shadow) ||
+          (finishing_q && boundary && skipped_finish) || (skipped_late && (switch_ctrl == switch_seen_q));
     end
   end
 
@@ -407,6 +516,7 @@ module lbs_slot_timer
     slot_time.node_state   = state_q;
     slot_time.locked       = locked_q;
     slot_time.tx_enable    = (state_q != LBS_NODE_UNLOCKED) || master_waiting;
+    slot_time.tx_hold      = go_unlocked || cur_jump || (state_next != state_q);
     slot_time.input_enable = input_enable_q;
     slot_time.reset_flag   = reset_flag_q;
     slot_time.rejoin_valid = rejoin_valid_q;
@@ -429,7 +539,7 @@ module lbs_slot_timer
   ) + 1'b1));
   // Catch-up converges, and rejoin is announced exactly while waiting for the rejoin frame
   assert property (@(posedge clk) disable iff (!rst_n)
-      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(2)));
+      catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(4)));
   assert property (@(posedge clk) disable iff (!rst_n)
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
   // Phase alternates while locked

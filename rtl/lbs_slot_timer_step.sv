@@ -1,11 +1,15 @@
 // Advances a time base by 0 to N slots. At most one frame boundary can be crossed, because no
 // frame is shorter than N slots. A pending switch for the next frame takes effect at that
 // boundary, or is dropped there when switch_allow is low (too close to the previous switch).
+// MAX_STEP bounds the step, which keeps the arithmetic of a one-slot step short. With
+// DEFER_EPOCH_SLOT the first slot of a new epoch is left for the caller to take from the age.
 module lbs_slot_timer_step
   import lbs_pkg::*;
 #(
     parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
     parameter type time_t = lbs_time_t,
+    parameter int unsigned MAX_STEP = CFG.nodes,
+    parameter bit DEFER_EPOCH_SLOT = 1'b0,
     localparam int unsigned STEP_W = $clog2(CFG.nodes) + 1
 ) (
     input  time_t              cur,
@@ -15,30 +19,55 @@ module lbs_slot_timer_step
     output logic               skipped
 );
 
+  localparam logic [LBS_AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [LBS_SPAN_W-1:0] SPAN_MAX = '1;
+
+  // Slot counts advance as a short add on the low bits that selects the upper bits or their
+  // increment, which keeps the late step off a 48-bit carry chain
+  function automatic logic [LBS_SLOT_W-1:0] advance(logic [LBS_SLOT_W-1:0] value,
+                                                    logic [STEP_W-1:0] amount);
+    logic [STEP_W:0] low;
+    low = {1'b0, value[STEP_W-1:0]} + {1'b0, amount};
+    return {
+      low[STEP_W] ? value[LBS_SLOT_W-1:STEP_W] + 1'b1 : value[LBS_SLOT_W-1:STEP_W], low[STEP_W-1:0]
+    };
+  endfunction
+
   logic [LBS_FLEN_W:0] pos_sum;
   logic                wraps;
   logic                switching;
+  logic [ LBS_AGE_W:0] age_sum;
+  logic [LBS_SPAN_W:0] span_sum;
 
   always_comb begin
     pos_sum = (LBS_FLEN_W + 1)'(cur.pos) + (LBS_FLEN_W + 1)'(step);
     wraps = pos_sum >= (LBS_FLEN_W + 1)'(cur.frame_len);
     switching = wraps && cur.switch_armed && (cur.frame + 1'b1 == cur.switch_frame);
     skipped = switching && !switch_allow;
+    age_sum = (LBS_AGE_W + 1)'(cur.epoch_age) + (LBS_AGE_W + 1)'(step);
+    span_sum = (LBS_SPAN_W + 1)'(cur.epoch_span) + (LBS_SPAN_W + 1)'(cur.frame_len);
 
     next = cur;
-    next.slot = cur.slot + LBS_SLOT_W'(step);
-    next.rx_slot = cur.rx_slot + LBS_SLOT_W'(step);
+    next.slot = advance(cur.slot, step);
+    next.rx_slot = advance(cur.rx_slot, step);
     next.pos = wraps ? LBS_POS_W'(pos_sum - (LBS_FLEN_W + 1)'(cur.frame_len)) : LBS_POS_W'(pos_sum);
-    next.frame = cur.frame + LBS_FRAME_W'(wraps);
+    next.frame = wraps ? cur.frame + 1'b1 : cur.frame;
+    next.epoch_age = age_sum[LBS_AGE_W] ? AGE_MAX : age_sum[LBS_AGE_W-1:0];
+    if (wraps) next.epoch_span = span_sum[LBS_SPAN_W] ? SPAN_MAX : span_sum[LBS_SPAN_W-1:0];
 
     // Switch frame
     if (skipped) begin
       next.switch_armed = 1'b0;
     end else if (switching) begin
-      next.epoch        = cur.switch_epoch;
-      next.prev_epoch   = cur.epoch;
-      next.frame_len    = cur.switch_len;
-      next.epoch_slot   = cur.slot + LBS_SLOT_W'(cur.frame_len - LBS_FLEN_W'(cur.pos));
+      next.epoch      = cur.switch_epoch;
+      next.prev_epoch = cur.epoch;
+      next.frame_len  = cur.switch_len;
+      // The frame ends within this step, so the distance to its end fits the step's width
+      if (MAX_STEP == 1) next.epoch_slot = next.slot;
+      else if (!DEFER_EPOCH_SLOT)
+        next.epoch_slot = cur.slot + LBS_SLOT_W'(STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
+      next.epoch_age    = LBS_AGE_W'(next.pos);
+      next.epoch_span   = LBS_SPAN_W'(cur.switch_len);
       next.switch_armed = 1'b0;
     end
 

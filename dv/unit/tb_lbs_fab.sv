@@ -270,6 +270,17 @@ module tb_lbs_fab;
   word_t core_raw[N];
   logic  core_raw_valid[N];
 
+  // Every cell of a marked sender arrives with its stamp one slot late, as with a wrong LAMBDA
+  bit    stamp_bad_src[N];
+
+  function automatic word_t stamp_late(word_t w);
+    lbs_hdr_t h;
+    h = w[LBS_HDR_W-1:0];
+    h.mslot = h.mslot - 12'd1;
+    w[LBS_HDR_W-1:0] = h;
+    return with_crc(w);
+  endfunction
+
   function automatic bit inj_match(inj_e kind, word_t w, bit odd);
     lbs_hdr_t h;
     lbs_status_t st;
@@ -331,6 +342,7 @@ module tb_lbs_fab;
           !cut_link[i][j];
       core_data[j] = core_raw[j];
       core_valid[j] = core_raw_valid[j];
+      if (stamp_bad_src[i] && core_raw_valid[j]) core_data[j] = stamp_late(core_raw[j]);
       if ((inj_kind != INJ_NONE) && (j == inj_node) && core_raw_valid[j] && inj_match(
               inj_kind, core_raw[j], gc[0]
           )) begin
@@ -632,6 +644,7 @@ module tb_lbs_fab;
   bit                                  rejoin_known   [N];
   logic                                prev_tx_enable [N];
   longint                              last_alive     [N] [            N];
+  longint                              first_sync_tx  [N];
   longint                              down_rx_slot   [N] [            N];
   longint                              up_frame       [N] [            N];
   longint                              up_pos         [N] [            N];
@@ -703,6 +716,9 @@ module tb_lbs_fab;
       if (tx_sos[n] != (!tm[n].odd && prev_tx_enable[n])) begin
         $error("node %0d: marker on the wrong cycle", n);
         errors++;
+      end
+      if (!h.is_data && (st.node_state == LBS_NODE_SYNCING) && (first_sync_tx[n] < 0)) begin
+        first_sync_tx[n] = gc;
       end
       if (!h.is_data && (tm[n].node_state != LBS_NODE_UNLOCKED) && !jumped[n]) begin
         if ((h.src != n) || (h.dst != p)) begin
@@ -983,11 +999,13 @@ module tb_lbs_fab;
       tx_delay[n] = 1;
       rx_delay[n] = 1;
       cut_tx[n] = 1'b0;
+      stamp_bad_src[n] = 1'b0;
       for (int q = 0; q < N; q++) cut_link[n][q] = 1'b0;
       slip[n] = 1'b0;
       last_tx[n] = -1;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
+      first_sync_tx[n] = -1;
       next_ptr[n] = 0;
       rejoin_seen[n] = 1'b0;
       for (int q = 0; q < N; q++) begin
@@ -1020,6 +1038,7 @@ module tb_lbs_fab;
       cnt_in_service[n] = 0;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
+      first_sync_tx[n] = -1;
       for (int q = 0; q < N; q++) purges[n][q] = 0;
     end
   endtask
@@ -1217,6 +1236,35 @@ module tb_lbs_fab;
         if ((j != dead) && (o != dead))
           expect_eq($sformatf("node %0d view of %0d fencing %0d", o, j, dead),
                     fence_view[o][j][dead], 1);
+  endtask
+
+  // Every cell of one peer fails its stamp check: it is down within 2N + 2 slots of its last good
+  // cell, exactly as a silent peer, and nobody takes it for its own misalignment
+  task automatic test_bad_stamp();
+    int victim;
+    longint last_good[N];
+    victim = 2;
+    start_fabric();
+    load_pct = 60;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    @(posedge clk);
+    for (int o = 0; o < N; o++) last_good[o] = last_alive[o][victim];
+    stamp_bad_src[victim] = 1'b1;
+    wait_cycles(2 * (4 * N + 10));
+    for (int o = 0; o < N; o++) begin
+      expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d sees %0d", o, victim), peer_state[o][victim], LBS_PEER_DOWN);
+      // Its second-stage cells name the wrong intermediate, which reads as a connection failure
+      // and holds the timeout for that half-slot, so the decision can fall one slot later
+      expect_range($sformatf("node %0d down slot after last good %0d", o, last_good[o]),
+                   down_rx_slot[o][victim] - last_good[o], 2 * N + 1, 2 * N + 2);
+      expect_range($sformatf("node %0d stamp errors", o), cnt_stamp[o], 1, 4 * N);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    check_conservation(1'b0);
   endtask
 
   // One direction of one link fails: both ends fence each other, every node hears both reports
@@ -1431,10 +1479,14 @@ module tb_lbs_fab;
     wait (!tm[victim].odd);
     slip[victim] = 1'b1;
     t0 = gc;
+    first_sync_tx[victim] = -1;
     wait_out_of_service(victim, 4 * N + 20);
     wait_all_up(6000);
     check_rejoin = 1'b0;
     expect_range("slots to own misalign", (first_misalign[victim] - t0) / 2, 1, N / 2 + 3);
+    // First syncing status cell in the odd cycle of slot b + N/2 + 1, b being the slipped slot
+    expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
+                 N / 2 + 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
     for (int o = 0; o < N; o++) begin
       expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
@@ -1514,6 +1566,8 @@ module tb_lbs_fab;
     wait (!learn_time.odd);
     cell_slot = longint'(learn_time.rx_slot) - 1;
     base = 70_000 - (70_000 % N) + longint'(mod_n(cell_slot));
+    // Near the end of the frame before the switch, so that the catch-up itself switches
+    if ($test$plusargs("near_switch")) base = 70_079 - longint'(mod_n(70_079 - cell_slot));
     st = '0;
     st.node_state = LBS_NODE_IN_SERVICE;
     st.slot = LBS_SLOT_W'(base);
@@ -1523,7 +1577,7 @@ module tb_lbs_fab;
     st.epoch = 4'd3;
     st.prev_epoch = 4'd2;
     st.epoch_slot = LBS_SLOT_W'(64_000);
-    sw_frame = base / 320 + 2;
+    sw_frame = base / 320 + ($test$plusargs("near_switch") ? 1 : 2);
     st.switch_armed = 1'b1;
     st.switch_frame = LBS_FRAME_W'(sw_frame);
     st.switch_epoch = 4'd4;
@@ -1543,20 +1597,23 @@ module tb_lbs_fab;
       longint f;
       longint ps;
       longint len;
+      longint start;
       int ep;
       @(negedge clk);
       // Transmit slot = receive slot of the cell + lambda, then one slot per two cycles
       tx = base + 1 + LAMBDA + (gc - gc0) / 2;
       if (tx < sw_frame * 320) begin
-        f   = tx / 320;
-        ps  = tx % 320;
+        f = tx / 320;
+        ps = tx % 320;
         len = 320;
-        ep  = 3;
+        ep = 3;
+        start = 64_000;
       end else begin
-        f   = sw_frame + (tx - sw_frame * 320) / 640;
-        ps  = (tx - sw_frame * 320) % 640;
+        f = sw_frame + (tx - sw_frame * 320) / 640;
+        ps = (tx - sw_frame * 320) % 640;
         len = 640;
-        ep  = 4;
+        ep = 4;
+        start = sw_frame * 320;
       end
       if ((longint'(learn_time.slot) != tx) || (longint'(learn_time.frame) != f) ||
           (longint'(learn_time.pos) != ps) || (longint'(learn_time.frame_len) != len) ||
@@ -1564,6 +1621,16 @@ module tb_lbs_fab;
         $error("learned time %0d/%0d/%0d len %0d epoch %0d, expected %0d/%0d/%0d len %0d epoch %0d",
                learn_time.slot, learn_time.frame, learn_time.pos, learn_time.frame_len,
                learn_time.epoch, tx, f, ps, len, ep);
+        errors++;
+        break;
+      end
+      // First slot of the epoch, and its age and span as the switch logic keeps them
+      if ((longint'(learn_time.epoch_slot) != start) ||
+          (longint'(learn_time.epoch_age) != ((tx - start > 16_383) ? 16_383 : tx - start)) ||
+          (longint'(learn_time.epoch_span) !=
+           ((tx - ps + len - start > 4_095) ? 4_095 : tx - ps + len - start))) begin
+        $error("learned epoch start %0d age %0d span %0d at slot %0d, expected start %0d",
+               learn_time.epoch_slot, learn_time.epoch_age, learn_time.epoch_span, tx, start);
         errors++;
         break;
       end
@@ -1675,6 +1742,7 @@ module tb_lbs_fab;
       tx_delay[n] = 1;
       rx_delay[n] = 1;
       cut_tx[n] = 1'b0;
+      stamp_bad_src[n] = 1'b0;
       slip[n] = 1'b0;
       ctrl[n] = '0;
       for (int k = 1; k < 4; k++) begin
@@ -1708,6 +1776,7 @@ module tb_lbs_fab;
       "switch": test_switch();
       "ded": test_ded();
       "oneway": test_oneway();
+      "bad_stamp": test_bad_stamp();
       default: begin
         $error("unknown test %s", test);
         errors++;
