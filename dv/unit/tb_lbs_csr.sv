@@ -480,7 +480,10 @@ module tb_lbs_csr;
   task automatic apb(input logic [15:0] address, input logic write, input word_t data,
                      input logic [3:0] strobe, output word_t read_data, output logic error,
                      output int access_cycle);
+    int   waits;
+    logic held;
     @(posedge clk);
+    held = iso || !preset_n;
     psel <= 1'b1;
     penable <= 1'b0;
     paddr <= address;
@@ -490,13 +493,22 @@ module tb_lbs_csr;
     if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
     @(posedge clk);
     penable <= 1'b1;
+    waits = 0;
     forever begin
       #1;
+      held = held || iso || !preset_n;
       if (pready) break;
       if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
       @(posedge clk);
+      waits++;
     end
     access_cycle = cycle;
+
+    // Outside isolation and reset the response comes in the second cycle of the access phase
+    checks++;
+    if (!held && waits != 1) begin
+      fail($sformatf("access to %h completed after %0d wait cycles, expected 1", address, waits));
+    end
     foreach (snapshot[i]) snapshot[i] = settled[i];
     status_snapshot = status_settled;
     read_data = prdata;
