@@ -1,7 +1,7 @@
 // APB4 register block: configuration, commands, table loading, status, counters and the
-// interrupt line. Every transfer takes one wait state. The first cycle of the access phase decodes
-// the address, checks a write and samples the read data into registers, and the second drives
-// them with pready. A write takes effect at the end of that second cycle.
+// interrupt line. The address is decoded, a write checked and the read data sampled in the setup
+// cycle, into registers that drive the response in the access cycle, so accesses need no wait
+// state and no address decode reaches pslverr. A write takes effect at the end of the access.
 module lbs_csr
   import lbs_pkg::*;
   import lbs_reg_pkg::*;
@@ -91,8 +91,7 @@ module lbs_csr
   // ---------------------------------------------------------------------------------------------
 
   logic                      active_q;
-  logic                      respond;
-  logic                      ready_q;
+  logic                      sample;
   logic                      error_q;
   logic                      refused_q;
   logic                      access;
@@ -117,12 +116,12 @@ module lbs_csr
   word_t                     write_word;
   word_t                     reg_value;
 
-  // The response is registered, so pready rises in the second cycle of the access phase
-  assign respond = psel && penable && !ready_q && active_q && !iso;
-  assign pready = ready_q && !iso;
+  // The response is taken in every cycle of a transfer before the one that completes it
+  assign pready = active_q && !iso;
   assign pslverr = error_q;
   assign access = psel && penable && pready;
   assign write = access && pwrite;
+  assign sample = psel && !access;
   assign aligned = paddr[1:0] == 2'b00;
 
   assign counter_hit = aligned && (paddr >= LBS_CNT_BASE) && (paddr < CounterEnd);
@@ -193,7 +192,7 @@ module lbs_csr
   assign refused = pwrite && ((table_hit && active_valid && (table_sel == active_table)) ||
                               (dp_command && !init_done) || (arm_request && !arm_ok));
 
-  // A write is checked in the wait cycle and takes effect at the end of the access phase
+  // A write is checked in the cycle before the access completes and takes effect at its end
   assign write_ok = write && !error_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -512,23 +511,19 @@ module lbs_csr
 
   assign read_word = counter_hit ? counter_value : reg_value;
 
-  // Response, read data and the high slot word, all taken in the wait cycle
+  // Response, read data and the high slot word
   always_ff @(posedge clk or negedge preset_n) begin
     if (!preset_n) begin
-      ready_q     <= 1'b0;
       error_q     <= 1'b0;
       refused_q   <= 1'b0;
       prdata_q    <= '0;
       slot_high_q <= '0;
-    end else begin
-      ready_q   <= respond;
-      error_q   <= respond && (!mapped || refused);
-      refused_q <= respond && refused;
-      if (respond) begin
-        prdata_q <= mapped && !pwrite ? read_word : '0;
-        if (!pwrite && paddr == LBS_REG_SLOT_LO) begin
-          slot_high_q <= slot_time.slot[47:32];
-        end
+    end else if (sample) begin
+      error_q   <= !mapped || refused;
+      refused_q <= refused;
+      prdata_q  <= mapped && !pwrite ? read_word : '0;
+      if (!pwrite && paddr == LBS_REG_SLOT_LO) begin
+        slot_high_q <= slot_time.slot[47:32];
       end
     end
   end
@@ -600,12 +595,6 @@ module lbs_csr
 
   assert property (@(posedge clk) disable iff (!preset_n) access && refused_q |-> pslverr)
   else $error("refused write answered without PSLVERR");
-
-  assert property (@(posedge clk) disable iff (!preset_n) psel && !penable |=> !pready)
-  else $error("transfer completed without its wait state");
-
-  assert property (@(posedge clk) disable iff (!preset_n) pready |-> psel && penable)
-  else $error("pready outside an access phase");
 
   assert property (@(posedge clk) disable iff (!preset_n) write_ok |-> !refused_q && mapped)
   else $error("write taken that the wait cycle refused");

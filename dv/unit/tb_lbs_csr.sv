@@ -504,10 +504,11 @@ module tb_lbs_csr;
     end
     access_cycle = cycle;
 
-    // Outside isolation and reset the response comes in the second cycle of the access phase
+    // Outside isolation and reset an access completes in its first cycle
     checks++;
-    if (!held && waits != 1) begin
-      fail($sformatf("access to %h completed after %0d wait cycles, expected 1", address, waits));
+    if (!held && waits != 0) begin
+      fail($sformatf("access to %h completed after %0d wait cycles, expected none", address, waits
+           ));
     end
     foreach (snapshot[i]) snapshot[i] = settled[i];
     status_snapshot = status_settled;
