@@ -1156,10 +1156,10 @@ than one class, and sequence numbers beyond modulo 2.
 Register port
 -------------
 
-The register port is an APB4 completer whose response is registered, so every transfer takes one
-wait state. After the setup cycle, ``pready`` is low in the first cycle of the access phase (the
-wait cycle) and high in the second, which carries ``prdata`` and ``pslverr``. A transfer therefore
-takes three cycles, and a read followed at once by a write takes six.
+The register port is an APB4 completer without wait states. Its response is registered: the
+address is decoded, a write is checked against the refusal rules and the read data is sampled in
+the cycle before the access completes, normally the setup cycle, and the registers drive
+``prdata`` and ``pslverr`` in the access cycle. A transfer takes two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1173,25 +1173,19 @@ takes three cycles, and a read followed at once by a write takes six.
    * - 0
      - 1
      - 0
-     - 0
-     - Setup.
+     - 1
+     - Setup. The address is decoded, a write is checked and the read data is sampled.
    * - 1
-     - 1
-     - 1
-     - 0
-     - Wait cycle. The address is decoded, a write is checked against the refusal rules and the
-       read data is sampled.
-   * - 2
      - 1
      - 1
      - 1
      - ``prdata`` and ``pslverr`` are valid. A write takes effect at the end of this cycle.
 
-A read returns the counters and status as they stood in the wait cycle. A write is refused or
-accepted on the state of the wait cycle, and the configuration and commands it carries reach the
-datapath one cycle after the access phase. While the register domain is isolated or in reset,
-``pready`` stays low (see `Resets`_). A transfer that waits through that time gets its wait cycle
-once isolation has lifted, so its read data and its checks come from the reset state.
+A read therefore returns the counters and status as they stood in the setup cycle, and a write is
+refused or accepted on the state of that cycle. The configuration and commands that a write carries
+reach the datapath one cycle after the access. While the register domain is isolated or in reset,
+``pready`` stays low (see `Resets`_). The sampling is repeated in every cycle of such a wait, so a
+transfer that waits through a reset completes on the state of the cycle before ``pready`` rises.
 
 Counters and interrupts
 -----------------------
