@@ -1084,7 +1084,8 @@ Concurrent requests
        same cycle.
    * - APB write to the active table's window
      - Refused with ``PSLVERR``, the table is unchanged and ``CNT_WRITE_REFUSED`` counts it.
-   * - APB write to a table in the cycle the input stage picks that table
+   * - APB write to a table that the input stage picks between the setup cycle of the write and
+       the cycle after its access
      - The write completes without ``PSLVERR`` but the entry is not written, and
        ``CNT_WRITE_REFUSED`` counts it. Software avoids this by writing only a table that is not
        ready.
