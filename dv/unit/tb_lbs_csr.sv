@@ -487,7 +487,10 @@ module tb_lbs_csr;
   task automatic apb(input logic [15:0] address, input logic write, input word_t data,
                      input logic [3:0] strobe, output word_t read_data, output logic error,
                      output int access_cycle);
+    int   waits;
+    logic held;
     @(posedge clk);
+    held = iso || !preset_n;
     psel <= 1'b1;
     penable <= 1'b0;
     paddr <= address;
@@ -497,13 +500,23 @@ module tb_lbs_csr;
     if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
     @(posedge clk);
     penable <= 1'b1;
+    waits = 0;
     forever begin
       #1;
+      held = held || iso || !preset_n;
       if (pready) break;
       if (!write && address == LBS_REG_SLOT_LO) slot_high_model = word_t'(slot_time.slot[47:32]);
       @(posedge clk);
+      waits++;
     end
     access_cycle = cycle;
+
+    // Outside isolation and reset an access completes in its first cycle
+    checks++;
+    if (!held && waits != 0) begin
+      fail($sformatf("access to %h completed after %0d wait cycles, expected none", address, waits
+           ));
+    end
     foreach (snapshot[i]) snapshot[i] = settled[i];
     status_snapshot = status_settled;
     read_data = prdata;
