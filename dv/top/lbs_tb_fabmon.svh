@@ -8,6 +8,13 @@ class lbs_tb_flight;
   lbs_tb_cell item;
 endclass
 
+typedef struct {
+  int flow;
+  longint   seq;
+  longint   match_slot;
+  longint   cycle;
+} lbs_tb_launch_t;
+
 class lbs_tb_fabric_monitor;
   int unsigned nodes;
   lbs_tb_timebase timebase;
@@ -72,6 +79,25 @@ class lbs_tb_fabric_monitor;
   longint focus_delay_max = 0;
   longint focus_delay_count = 0;
 
+  // After a loss of lock under test the node sends nothing from lock_quiet_from until its first
+  // syncing status cell, then nothing but syncing status cells until it reports in service
+  longint lock_quiet_from[];
+  longint resync_cycle[];
+  longint words_after_loss = 0;
+
+  // Reference liveness on watched links, judged on the receive side with the receive checks
+  // that make a cell good: receive slot of the latest good cell, and the longest run of receive
+  // slots without one while the receiver was in service
+  bit liveness_watch[longint];
+  longint last_good[longint];
+  longint longest_gap[longint];
+  longint longest_gap_at[longint];
+
+  // First-stage cells launched per flow, and the launches of the flows under watch
+  longint launched_of_flow[int];
+  bit record_launches = 0;
+  lbs_tb_launch_t launches[$];
+
   logic [1:0] node_state[];
   bit node_reported[];
   bit rejoin_pending[];
@@ -123,6 +149,8 @@ class lbs_tb_fabric_monitor;
     syncing_since = new[nodes];
     first_syncing = new[nodes];
     focus = new[nodes];
+    lock_quiet_from = new[nodes];
+    resync_cycle = new[nodes];
     node_reported = new[nodes];
     rejoin_pending = new[nodes];
     launched_by = new[nodes];
@@ -141,6 +169,8 @@ class lbs_tb_fabric_monitor;
       syncing_since[i] = -1;
       first_syncing[i] = -1;
       focus[i] = 0;
+      lock_quiet_from[i] = -1;
+      resync_cycle[i] = -1;
       node_reported[i] = 0;
       rejoin_pending[i] = 1;
       launched_by[i] = 0;
@@ -229,6 +259,9 @@ class lbs_tb_fabric_monitor;
         )) begin
       first_silent[link_key(node, link_dst)] = cycle;
     end
+    if (valid === 1'b1 && lock_quiet_from[node] >= 0 && cycle >= lock_quiet_from[node]) begin
+      after_lock_loss(cycle, node, word);
+    end
     if (odd && sos === 1'b1) begin
       lbs_tb_log::fail("tx_sos", $sformatf("node %0d: fab_tx_sos high in odd cycle %0d", node, cycle
                        ));
@@ -295,6 +328,103 @@ class lbs_tb_fabric_monitor;
       delivered_to[link_dst]++;
       second_stage(cycle, node, link_dst, hdr, word);
     end
+  endfunction
+
+  // Arms the lock-loss watch of the node from the given cycle on
+  function void watch_lock_loss(int unsigned node, longint from_cycle);
+    lock_quiet_from[node] = from_cycle;
+    resync_cycle[node] = -1;
+  endfunction
+
+  function void after_lock_loss(longint cycle, int unsigned node, lbs_tb_word_t word);
+    lbs_tb_hdr_t hdr;
+    lbs_tb_status_t status;
+    string what;
+    hdr = lbs_tb_header(word);
+    status = lbs_tb_status(word);
+    what = hdr.is_data ? "a data cell" : $sformatf("a status cell in state %0d", status.node_state);
+    if (resync_cycle[node] < 0) begin
+      if (!hdr.is_data && status.node_state == LBS_TB_SYNCING) begin
+        resync_cycle[node] = cycle;
+        return;
+      end
+      words_after_loss++;
+      lbs_tb_log::fail("tx_after_lock_loss", $sformatf(
+                       "node %0d sent %s in cycle %0d; it lost lock and must be silent from cycle %0d",
+                       node,
+                       what,
+                       cycle,
+                       lock_quiet_from[node]
+                       ));
+      return;
+    end
+    if (hdr.is_data) begin
+      lbs_tb_log::fail("tx_while_syncing", $sformatf(
+                       "node %0d sent a data cell in cycle %0d while syncing since cycle %0d",
+                       node,
+                       cycle,
+                       resync_cycle[node]
+                       ));
+    end else if (status.node_state == LBS_TB_IN_SERVICE) begin
+      // At least N slots of syncing come before service
+      if (cycle - resync_cycle[node] < 2 * (longint'(nodes) - 1)) begin
+        lbs_tb_log::fail("service_early", $sformatf(
+                         "node %0d reports in service in cycle %0d, %0d cycles after its first syncing status cell",
+                         node,
+                         cycle,
+                         cycle - resync_cycle[node]
+                         ));
+      end
+      lock_quiet_from[node] = -1;
+    end
+  endfunction
+
+  // Receive side of node k in one cycle, for the reference liveness of its watched links
+  function void sample_rx(longint cycle, int unsigned k, int unsigned sender, longint receive_slot,
+                          logic valid, lbs_tb_word_t word);
+    longint key;
+    key = link_key(sender, k);
+    if (!liveness_watch.exists(key) || valid !== 1'b1 || sender == k) return;
+    if (!good_cell(cycle, k, sender, receive_slot, word)) return;
+    if (last_good.exists(key) && node_state[k] == LBS_TB_IN_SERVICE) begin
+      longint gap;
+      gap = receive_slot - last_good[key];
+      if (!longest_gap.exists(key) || gap > longest_gap[key]) begin
+        longest_gap[key] = gap;
+        longest_gap_at[key] = receive_slot;
+      end
+    end
+    last_good[key] = receive_slot;
+  endfunction
+
+  // CRC, connection and stamp checks as an in-service receiver applies them
+  function bit good_cell(longint cycle, int unsigned k, int unsigned sender, longint receive_slot,
+                         lbs_tb_word_t word);
+    lbs_tb_hdr_t hdr;
+    int unsigned distance;
+    hdr = lbs_tb_header(word);
+    if (hdr.crc != lbs_tb_crc::of_cell(word)) return 0;
+    distance = lbs_tb_mod(receive_slot - longint'(hdr.mslot), 4096);
+    if (!hdr.is_data) begin
+      lbs_tb_status_t status;
+      status = lbs_tb_status(word);
+      if (hdr.src != sender) return 0;
+      return status.node_state == LBS_TB_SYNCING || distance == 0;
+    end
+    if (cycle % 2 == 0) begin
+      return hdr.src == sender && distance >= LBS_L_SLOTS && distance <= LBS_L_SLOTS + nodes - 1 &&
+          lbs_tb_mod(longint'(hdr.mslot) + k, nodes) == 0;
+    end
+    return lbs_tb_mod(-longint'(hdr.mslot), nodes) == sender && distance == timebase.offset_d(k);
+  endfunction
+
+  function void watch_liveness(int unsigned src, int unsigned dst);
+    liveness_watch[link_key(src, dst)] = 1;
+    longest_gap.delete(link_key(src, dst));
+  endfunction
+
+  function longint last_good_on(int unsigned src, int unsigned dst);
+    return last_good.exists(link_key(src, dst)) ? last_good[link_key(src, dst)] : -1;
   endfunction
 
   function void status_cell(longint cycle, int unsigned node, int unsigned link_dst,
@@ -463,6 +593,16 @@ class lbs_tb_fabric_monitor;
       flow   = lbs_tb_model::key(hdr.src, hdr.dst, hdr.cls);
       number = last_seq.exists(flow) ? lbs_tb_unwrap(hdr.seq, LBS_SEQ_W, last_seq[flow]) : hdr.seq;
       if (!last_seq.exists(flow) || number > last_seq[flow]) last_seq[flow] = number;
+      if (launched_of_flow.exists(flow)) launched_of_flow[flow]++;
+      else launched_of_flow[flow] = 1;
+      if (record_launches) begin
+        lbs_tb_launch_t launch;
+        launch.flow = flow;
+        launch.seq = number;
+        launch.match_slot = t;
+        launch.cycle = cycle;
+        launches.push_back(launch);
+      end
     end
     if (unchecked[node]) begin
       flight = new();

@@ -21,7 +21,8 @@ module lbs_tb_fabric #(
 );
 
   localparam int unsigned DEPTH = 2 * MAX_LAMBDA + 2;
-  localparam int unsigned HISTORY = 8;
+  // Deep enough for a receive delay of NODES slots
+  localparam int unsigned HISTORY = 2 * NODES + 4;
 
   // Settings, changed by the testbench between cycles
   int unsigned lambda = 1;
@@ -31,6 +32,9 @@ module lbs_tb_fabric #(
   int marker_drop_slots[NODES];
   bit hold_reset[NODES];
   int rx_delay[NODES];
+
+  // Every cell a node sends leaves with this added to its slot stamp and a fresh CRC
+  int restamp[NODES];
 
   // Data words lost on cut links, by receiving node and cycle parity
   longint cut_data_words[NODES][2];
@@ -60,6 +64,7 @@ module lbs_tb_fabric #(
       marker_drop_slots[i] = 0;
       hold_reset[i] = 0;
       rx_delay[i] = 0;
+      restamp[i] = 0;
       cut_data_words[i][0] = 0;
       cut_data_words[i][1] = 0;
       for (int k = 0; k < NODES; k++) cut[i][k] = 0;
@@ -101,6 +106,10 @@ module lbs_tb_fabric #(
   // The receiver of the node sees every word and marker this many slots late
   task automatic delay_rx(int node, int slots);
     rx_delay[node] = slots;
+  endtask
+
+  task automatic restamp_node(int node, int slots);
+    restamp[node] = slots;
   endtask
 
   task automatic shift_marker(int node, int cycles);
@@ -155,6 +164,10 @@ module lbs_tb_fabric #(
         logic [WORD_W-1:0] word;
         src  = int'((longint'(k) + NODES * 64 - slot_of_cycle(cycle) % NODES) % NODES);
         word = tx_data[src];
+        if (restamp[src] != 0 && tx_valid[src] === 1'b1) begin
+          word[29:18] = word[29:18] + 12'(restamp[src]);
+          word = lbs_tb_pkg::lbs_tb_crc::seal(word);
+        end
         if (corrupt_armed && tx_valid[src] && !cut[src][k] && src == corrupt_src &&
             k == corrupt_dst && (corrupt_stage < 0 || corrupt_stage == int'(cycle % 2)) &&
             (!corrupt_data_only || word[0]) && corrupt_match(

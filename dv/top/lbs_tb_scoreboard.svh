@@ -15,6 +15,7 @@ class lbs_tb_scoreboard;
   longint accepted_to[int];
   longint lost_from[int];
   longint lost_to[int];
+  longint lost_pair[int];
   longint delivered_to[int];
 
   // Packets written off: toward a node that died, or outstanding when a new account starts
@@ -77,6 +78,7 @@ class lbs_tb_scoreboard;
     accepted_to.delete();
     lost_from.delete();
     lost_to.delete();
+    lost_pair.delete();
     delivered_to.delete();
     return count;
   endfunction
@@ -100,6 +102,7 @@ class lbs_tb_scoreboard;
       error_packets++;
       bump(lost_from, packet.src, 1);
       bump(lost_to, packet.dst, 1);
+      bump(lost_pair, packet.src * 32 + packet.dst, 1);
       if (!allow_loss)
         lbs_tb_log::fail("packet_error", $sformatf("%s flagged in error", packet.describe()));
       void'(expected[k].pop_front());
@@ -128,6 +131,7 @@ class lbs_tb_scoreboard;
     lost_packets += found;
     bump(lost_from, packet.src, found);
     bump(lost_to, packet.dst, found);
+    bump(lost_pair, packet.src * 32 + packet.dst, found);
     void'(expected[k].pop_front());
     delivered_packets++;
     bump(delivered_to, packet.dst, 1);

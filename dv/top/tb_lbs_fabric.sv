@@ -268,6 +268,15 @@ module `LBS_TB_MODULE;
       end
       for (int i = 0; i < N; i++) fabmon.sample_tx(cycle, i, tx_valid[i], tx_sos[i], tx_data[i]);
       if (timebase.known) for (int k = 0; k < REAL_NODES; k++) feed_reassembly(cycle, k);
+      if (timebase.known && fabmon.liveness_watch.size() != 0) begin
+        for (int k = 0; k < N; k++) begin
+          if (fabric.rx_delay[k] != 0) continue;
+          fabmon.sample_rx(
+              cycle, k, lbs_tb_mod(
+              longint'(k) - longint'(fabric.slot_of_cycle(cycle - 2 * fabric.lambda)), N),
+              timebase.slot_of_cycle(cycle) - timebase.lambda, rx_valid[k], rx_data[k]);
+        end
+      end
       if (timebase.known) begin
         longint slot;
         slot = timebase.slot_of_cycle(cycle);
@@ -426,6 +435,7 @@ module `LBS_TB_MODULE;
 `else
   `include "tb_lbs_fabric_regs.svh"
   `include "tb_lbs_fabric_faults.svh"
+  `include "tb_lbs_fabric_recovery.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -570,7 +580,7 @@ module `LBS_TB_MODULE;
       end
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
-          "egress_stall":
+          "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error":
       ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -602,6 +612,7 @@ module `LBS_TB_MODULE;
     model.quantum = quantum;
     void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
     fabmon = new(N, timebase, schedule, model);
+    fabmon.record_launches = test_name inside {"flush_burst", "flush_fence"};
     // With one lbs_top among stand-ins, the cells through it are reported on their own
     if (REAL_NODES != 0 && REAL_NODES < N) for (int i = 0; i < REAL_NODES; i++) fabmon.focus[i] = 1;
     foreach (fabmon.keeps_peers[i]) fabmon.keeps_peers[i] = i < REAL_NODES;

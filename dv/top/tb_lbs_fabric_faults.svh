@@ -1,6 +1,9 @@
 // Fault scenarios of the top-level tests: a peer that dies, resets, loss of lock, a cut link,
 // epoch switches and a long egress stall
 
+// Receive slots without a marker that make a node unlocked; it sends nothing from the next one
+localparam int unsigned LOCK_LOSS_SLOTS = 2;
+
 int unsigned victim = 2;
 int unsigned cut_src = 3;
 int unsigned cut_dst = 1;
@@ -28,6 +31,11 @@ task automatic run_scenario();
     "switch_missing": epoch_switch(int'(victim), -1);
     "switch_relock": epoch_switch(-1, int'(victim));
     "egress_stall": egress_stall();
+    "wrong_stamp": wrong_stamp();
+    "reset_twice": reset_twice(victim);
+    "flush_burst": flush_burst();
+    "flush_fence": flush_fence();
+    "ram_error": ram_error();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
@@ -82,10 +90,14 @@ task automatic quiesce(int unsigned limit, int flush_dst = -1);
     for (int i = 0; i < REAL_NODES && empty; i++) begin
       logic [31:0] voq_free;
       logic [31:0] egress_free;
+      longint unsigned voq_leaked;
+      longint unsigned egress_leaked;
       if (!live[i]) continue;
       apb[i].read(lbs_reg_pkg::LBS_REG_VOQ_FREE, voq_free);
       apb[i].read(lbs_reg_pkg::LBS_REG_EGRESS_FREE, egress_free);
-      if (voq_free != CFG.voq_cells || egress_free != CFG.egress_chunks) empty = 0;
+      leaked_entries(i, voq_leaked, egress_leaked);
+      if (voq_free + voq_leaked != CFG.voq_cells || egress_free + egress_leaked != CFG.egress_chunks)
+        empty = 0;
     end
     if (waited > limit) begin
       report_node_status();
@@ -130,6 +142,21 @@ task automatic quiesce(int unsigned limit, int flush_dst = -1);
     end
   end
   $display("quiet at cycle %0d", cycle_count);
+endtask
+
+// After a fatal RAM error the leaked cells and chunks stay out of the free counts until the next
+// datapath reset; they are counted where the specification says
+bit count_leaks = 0;
+
+task automatic leaked_entries(int unsigned node, output longint unsigned voq_leaked,
+                              output longint unsigned egress_leaked);
+  voq_leaked = 0;
+  egress_leaked = 0;
+  if (!count_leaks) return;
+  read_counter(node, lbs_reg_pkg::LBS_CNT_LEAKED, voq_leaked);
+`ifdef LBS_TB_EGRESS_LEAKED
+  read_counter(node, lbs_reg_pkg::`LBS_TB_EGRESS_LEAKED, egress_leaked);
+`endif
 endtask
 
 // A clean account from here: counters cleared and everything the testbench counts restarted
@@ -788,6 +815,9 @@ task automatic lock_loss(bit long_loss);
   enter_fault_phase();
   reasm_checked[victim] = 0;
   for (int q = 0; q < N; q++) fabmon.watch_silence(victim, q, start);
+  fabmon.syncing_since[victim] = start;
+  fabmon.first_syncing[victim] = -1;
+  fabmon.watch_lock_loss(victim, start + 2 * LOCK_LOSS_SLOTS);
   $display("node %0d: no marker for %0d slots from cycle %0d", victim, bad_slots, start);
   fork
     quiet_after_lock_loss(victim, start + 4);
@@ -832,6 +862,12 @@ task automatic lock_loss(bit long_loss);
     expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = 0;
   end
   wait_rejoin(victim, entries, 20_000, took);
+  if (fabmon.lock_quiet_from[victim] >= 0) begin
+    lbs_tb_log::fail("lock_loss", $sformatf(
+                     "node %0d back in service without a syncing status cell after the loss", victim
+                     ));
+  end
+  check_rejoin_frame(victim);
   $display("node %0d back in service and past its rejoin frame %0d cycles after the marker fault",
            victim, longint'(cycle_count) - start);
   $display("node %0d entered service %0d slots before its rejoin frame, which starts in slot %0d",
@@ -865,6 +901,30 @@ task automatic lock_loss(bit long_loss);
   traffic_for(traffic_cycles / 2);
   fault_expectations();
 endtask
+
+// Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f being the frame in which the node entered
+// service. Its first in-service status cell may go out in the slot after the entry.
+function automatic void check_rejoin_frame(int unsigned node);
+  longint entry;
+  longint expected[2];
+  entry = fabmon.service_entry_slot[node];
+  for (int n = 0; n < 2; n++) begin
+    expected[n] = timebase.frame_of(entry - n) + 3 + (fabric.lambda + 16 + N - 1) / N;
+    expected[n] = timebase.frame_start(expected[n]);
+  end
+  if (fabmon.rejoin_start[node] != expected[0] && fabmon.rejoin_start[node] != expected[1]) begin
+    lbs_tb_log::fail("rejoin_frame", $sformatf(
+                     "node %0d entered service in slot %0d and announced a rejoin frame starting in slot %0d, expected slot %0d",
+                     node,
+                     entry,
+                     fabmon.rejoin_start[node],
+                     expected[0]
+                     ));
+  end else begin
+    $display("node %0d: rejoin frame starts in slot %0d, %0d slots after it entered service", node,
+             fabmon.rejoin_start[node], fabmon.rejoin_start[node] - entry);
+  end
+endfunction
 
 // The second slot without a marker ends at the given cycle; the slot after it carries nothing
 task automatic quiet_after_lock_loss(int unsigned node, longint from_cycle);
@@ -902,36 +962,59 @@ task automatic fault_expectations();
 endtask
 
 // ---------------------------------------------------------------------------------------------
-// The receiver of one node sees the fabric one slot late for a while, so its slot count is off
-// by one, first behind and then, when the delay ends, ahead. It must find its own loss of
-// alignment, relock within N slots of each slip, and no peer may time it out.
+// One node's slot count slips by one against the fabric. Its peers see every cell it sends with
+// a stamp one slot off, and it sees every cell N slots late, so all its receive slots mismatch
+// while the sender of each still follows the cyclic order. It must find its own loss of
+// alignment and be syncing again within the bound below, and no peer may time it out. Both
+// faults end at its first syncing status cell, before it can load timing from a late status
+// cell, so it then learns the true timing and rejoins at its announced frame.
+
+// The first syncing status cell leaves in the odd cycle of slot b + N / 2 + 1, b being the
+// first slot that mismatches
+function automatic int unsigned slip_resync_slots();
+  return N / 2 + 1;
+endfunction
 
 task automatic slot_slip();
   int unsigned slip_slots;
+  int unsigned peers[$];
   longint slip_cycle[2];
   longint entries;
-  slip_slots = 12 * N;
+  bit among_stand_ins;
+  slip_slots = 4 * N;
   void'($value$plusargs("slip_slots=%d", slip_slots));
+  others_than(victim, peers);
+  among_stand_ins = REAL_NODES < N;
   traffic_for(traffic_cycles / 2);
+
+  // The stand-ins take any cell that reaches them, misrouted or not, so among them the slip
+  // happens on an idle fabric
+  if (among_stand_ins) quiesce(40_000);
   enter_fault_phase();
   reasm_checked[victim] = 0;
   cell_counts_checked   = 0;
+  foreach (peers[n]) fabmon.watch_liveness(victim, peers[n]);
+  wait_cycles(4 * N);
   for (int event_index = 0; event_index < 2; event_index++) begin
     longint syncing_at;
     longint limit;
     entries = fabmon.service_entries[victim];
     while (cycle_count % 2 != 1) @(posedge clk);
     between_edges();
-    fabric.delay_rx(victim, event_index == 0 ? 1 : 0);
+    fabric.delay_rx(victim, N);
+    fabric.restamp_node(victim, 1);
     slip_cycle[event_index] = longint'(cycle_count) + 1;
     fabmon.unchecked[victim] = 1;
     fabmon.syncing_since[victim] = slip_cycle[event_index];
     fabmon.first_syncing[victim] = -1;
-    // Syncing again by the end of receive slot b + N / 2 + 2, so its next status cell says so
-    limit = slip_cycle[event_index] + 2 * (N / 2 + 3) + 1;
+    limit = slip_cycle[event_index] + 2 * slip_resync_slots() + 1;
+    fabmon.watch_lock_loss(victim, limit + 1);
     while (longint'(cycle_count) <= limit + 4 * N && fabmon.first_syncing[victim] < 0) begin
       @(posedge clk);
     end
+    between_edges();
+    fabric.delay_rx(victim, 0);
+    fabric.restamp_node(victim, 0);
     syncing_at = fabmon.first_syncing[victim];
     if (syncing_at < 0 || syncing_at > limit) begin
       lbs_tb_log::fail("slip_relock", $sformatf(
@@ -942,20 +1025,29 @@ task automatic slot_slip();
                        limit
                        ));
     end else begin
-      $display("slip %0d of node %0d in cycle %0d: syncing status cell %0d slots later",
+      $display("slip %0d of node %0d in cycle %0d: syncing status cell %0d slots later, bound %0d",
                event_index, victim, slip_cycle[event_index],
-               (syncing_at - slip_cycle[event_index]) / 2);
+               (syncing_at - slip_cycle[event_index]) / 2, slip_resync_slots());
     end
-    if (event_index == 0) wait_cycles(2 * slip_slots);
+    if (event_index == 0) begin
+      longint took;
+      fabmon.unchecked[victim] = 0;
+      wait_rejoin(victim, entries, 20_000, took);
+      check_rejoin_frame(victim);
+      wait_cycles(2 * slip_slots);
+    end
   end
   fabmon.unchecked[victim] = 0;
   begin
     longint took;
     wait_rejoin(victim, entries, 20_000, took);
   end
+  check_rejoin_frame(victim);
+  check_liveness_gaps(victim, peers);
   expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = 0;
   expected_node_counts[victim*1024+lbs_reg_pkg::LBS_CNT_MISALIGN] = 2;
   check_others_aligned(victim);
+  if (among_stand_ins) resume_exact();
   traffic_for(recovery_cycles);
   quiesce(40_000);
   foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
@@ -964,6 +1056,34 @@ task automatic slot_slip();
   fault_expectations();
   expected_totals[lbs_reg_pkg::LBS_CNT_EPOCH_ERR] = -1;
 endtask
+
+// No peer went 2N receive slots without a good cell from the node, so none may time it out
+function automatic void check_liveness_gaps(int unsigned node, int unsigned peers[$]);
+  longint worst;
+  worst = 0;
+  foreach (peers[n]) begin
+    longint key;
+    key = lbs_tb_fabric_monitor::link_key(node, peers[n]);
+    if (!fabmon.longest_gap.exists(key)) begin
+      lbs_tb_log::fail("liveness", $sformatf(
+                       "node %0d: no good cell from %0d seen twice", peers[n], node));
+      continue;
+    end
+    if (fabmon.longest_gap[key] > worst) worst = fabmon.longest_gap[key];
+    if (fabmon.longest_gap[key] > 2 * N) begin
+      lbs_tb_log::fail("liveness", $sformatf(
+                       "node %0d went %0d receive slots without a good cell from %0d, up to slot %0d; the timeout is 2N = %0d",
+                       peers[n],
+                       fabmon.longest_gap[key],
+                       node,
+                       fabmon.longest_gap_at[key],
+                       2 * N
+                       ));
+    end
+  end
+  $display("node %0d: longest run between good cells at any peer %0d receive slots, timeout %0d",
+           node, worst, 2 * N);
+endfunction
 
 // ---------------------------------------------------------------------------------------------
 // One direction of one link is cut. The two ends fence each other, the fence reports reach the
