@@ -83,6 +83,7 @@ class lbs_tb_fabric_monitor;
   // syncing status cell, then nothing but syncing status cells until it reports in service
   longint lock_quiet_from[];
   longint resync_cycle[];
+  longint back_in_service[];
   longint words_after_loss = 0;
 
   // Reference liveness on watched links, judged on the receive side with the receive checks
@@ -151,6 +152,7 @@ class lbs_tb_fabric_monitor;
     focus = new[nodes];
     lock_quiet_from = new[nodes];
     resync_cycle = new[nodes];
+    back_in_service = new[nodes];
     node_reported = new[nodes];
     rejoin_pending = new[nodes];
     launched_by = new[nodes];
@@ -171,6 +173,7 @@ class lbs_tb_fabric_monitor;
       focus[i] = 0;
       lock_quiet_from[i] = -1;
       resync_cycle[i] = -1;
+      back_in_service[i] = -1;
       node_reported[i] = 0;
       rejoin_pending[i] = 1;
       launched_by[i] = 0;
@@ -261,6 +264,8 @@ class lbs_tb_fabric_monitor;
     end
     if (valid === 1'b1 && lock_quiet_from[node] >= 0 && cycle >= lock_quiet_from[node]) begin
       after_lock_loss(cycle, node, word);
+    end else if (valid === 1'b1 && back_in_service[node] >= 0) begin
+      stale_after_rejoin(cycle, node, word);
     end
     if (odd && sos === 1'b1) begin
       lbs_tb_log::fail("tx_sos", $sformatf("node %0d: fab_tx_sos high in odd cycle %0d", node, cycle
@@ -376,6 +381,25 @@ class lbs_tb_fabric_monitor;
                          ));
       end
       lock_quiet_from[node] = -1;
+      back_in_service[node] = cycle;
+    end
+  endfunction
+
+  // A syncing status cell prepared before the node entered service must not follow it out
+  function void stale_after_rejoin(longint cycle, int unsigned node, lbs_tb_word_t word);
+    lbs_tb_status_t status;
+    if (cycle > back_in_service[node] + 4 * nodes) begin
+      back_in_service[node] = -1;
+      return;
+    end
+    status = lbs_tb_status(word);
+    if (!word[0] && status.node_state == LBS_TB_SYNCING) begin
+      lbs_tb_log::fail("stale_status", $sformatf(
+                       "node %0d sent a syncing status cell in cycle %0d, after its first in-service one in cycle %0d",
+                       node,
+                       cycle,
+                       back_in_service[node]
+                       ));
     end
   endfunction
 

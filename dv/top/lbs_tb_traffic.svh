@@ -172,8 +172,10 @@ class lbs_tb_traffic;
     for (int c = 0; c < 8; c++) begin
       int k;
       k = lbs_tb_model::key(node, dst, c);
+      // Without predictions the model keeps every cell, so the launches tell what is left
       if (model != null && model.streams.exists(k)) begin
-        count += model.streams[k].waiting.size();
+        count += model.exact ? model.streams[k].waiting.size() :
+            model.streams[k].cells - model.streams[k].sent;
       end
     end
     return count;

@@ -112,9 +112,9 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // One node is reset twice a few slots apart, rejoins and sends again, and is reset once more, so
-// that its peers purge its contexts twice. The peers' egress stalls from before the first purge
-// to after the second, so the discards of the first are still waiting when the second comes,
-// and both find partial packets. No chunk may be lost and the peers' account of the other
+// that its peers purge its contexts twice, with a gap purge in between. The peers' egress stalls
+// from before the first purge to after the last, so the discards of each are still waiting when
+// the next comes, and each finds partial packets. No chunk may be lost and the peers' account of the other
 // sources must close.
 
 task automatic pulse_reset(int unsigned node, int unsigned hold_cycles);
@@ -176,10 +176,15 @@ task automatic reset_twice(int unsigned node);
   refence_cleared(node, peers);
   wait_rejoin(node, entries, 40_000 + CFG.voq_cells, took);
 
-  // It sends again, leaving partial packets at its peers, and is reset once more
+  // It sends again, leaving partial packets at its peers. One of its cells is damaged on the
+  // way to its intermediate, so an output purges one of its contexts for a gap while the
+  // discards of the reset purge still wait. Then it is reset once more.
   traffic[node].enabled = 1;
   launched = fabmon.launched_by[node];
-  while (fabmon.launched_by[node] < launched + 4 * N) @(posedge clk);
+  while (fabmon.launched_by[node] < launched + 2 * N) @(posedge clk);
+  #1 fabric.corrupt_next(node, (node + 1) % N, 0, 128 + 8 * 100 + 3, 1);
+  while (fabmon.launched_by[node] < launched + 6 * N) @(posedge clk);
+  if (!fabric.corrupt_done) lbs_tb_log::fail("corrupt", "no cell of the node was damaged");
   pause_input(node);
   entries = fabmon.service_entries[node];
   fabmon.syncing_since[node] = longint'(cycle_count);
@@ -272,15 +277,15 @@ task automatic check_others_account(int unsigned node);
 endtask
 
 // ---------------------------------------------------------------------------------------------
-// Flush commands in consecutive APB writes while traffic runs. Each flush removes the cells of
-// its destination appended at least two cycles before it takes effect; a cell appended before
-// the write and matched after the flush's latest effect (plus E slots for the selection) means
-// the flush was lost. Afterwards every cell formed was launched or removed and counted.
+// Flush commands in consecutive APB writes while traffic runs, with the queues of the flushing
+// node kept deep. Each flush removes the cells of its destination appended at least two cycles
+// before it takes effect; a cell appended before the write and matched after the flush's latest
+// effect (plus E slots for the selection) means the flush was lost. Afterwards every cell formed
+// was launched or removed and counted.
 
-// A flush takes effect in the second cycle after its write, or within C + 2 cycles of the one
-// before it
-localparam int unsigned FLUSH_EFFECT_CYCLES = 2;
-localparam int unsigned FLUSH_QUEUED_CYCLES = CFG.classes + 2;
+// Pending flushes are served one at a time, G = 2C + 8 cycles apart, each within N G + 2 cycles
+// of its write, and a cycle later when the selector dequeues from that destination as well
+localparam int unsigned FLUSH_LATEST_CYCLES = N * (2 * CFG.classes + 8) + 3;
 
 typedef struct {
   int unsigned node;
@@ -297,8 +302,15 @@ task automatic flush_commands(int unsigned node, int unsigned destinations[$]);
     entry.node = node;
     entry.dst = destinations[n];
     entry.written = longint'(cycle_count);
-    entry.deadline = entry.written + FLUSH_EFFECT_CYCLES + n * FLUSH_QUEUED_CYCLES;
+    entry.deadline = entry.written + FLUSH_LATEST_CYCLES;
     flush_log.push_back(entry);
+
+    // The traffic takes the flushed queues as empty again
+    for (int c = 0; c < 8; c++) begin
+      int flow;
+      flow = lbs_tb_model::key(node, destinations[n], c);
+      if (model.streams.exists(flow)) model.streams[flow].sent = model.streams[flow].cells;
+    end
   end
   $display("node %0d: %0d flush commands written back to back, the last in cycle %0d", node,
            destinations.size(), cycle_count);
@@ -415,6 +427,12 @@ task automatic check_flush_account(bit fences);
   if (total_flushed == 0) lbs_tb_log::fail("flush_account", "no flush removed any cell");
 endtask
 
+// Keeps every queue of the node about 32 cells deep, above its rate
+task automatic keep_backlog(int unsigned node, bit on);
+  traffic[node].backlog_limit = 32;
+  foreach (traffic[node].backlogged[k]) traffic[node].backlogged[k] = on;
+endtask
+
 task automatic flush_burst();
   int unsigned two[$];
   int unsigned many[$];
@@ -423,6 +441,8 @@ task automatic flush_burst();
   void'($value$plusargs("flushes=%d", burst));
   traffic_for(traffic_cycles / 4);
   enter_fault_phase();
+  keep_backlog(victim, 1);
+  traffic_for(traffic_cycles / 8);
 
   // Two destinations, then a long burst cycling over all of them, on one node
   two.push_back((victim + 1) % N);
@@ -445,6 +465,7 @@ task automatic flush_burst();
       wait fork;
     end
   join
+  keep_backlog(victim, 0);
   traffic_for(recovery_cycles);
   quiesce(40_000);
   check_flushes_took_effect();
@@ -473,6 +494,9 @@ task automatic flush_fence();
   reasm_checked[target] = 0;
   cell_counts_checked = 0;
   one.push_back(target);
+  keep_backlog(victim, 1);
+  keep_backlog(other, 1);
+  traffic_for(traffic_cycles / 8);
 
   // Fence, then flush, at the victim
   apb[victim].write(lbs_reg_pkg::LBS_REG_FENCE_SET, 1 << target);
@@ -487,6 +511,8 @@ task automatic flush_fence();
   fabmon.quiet_from[lbs_tb_fabric_monitor::link_key(other, target)] = fence_cycle[1] + 2 * 4;
 
   // Cells for the target and from it would only pile up while it is fenced
+  keep_backlog(victim, 0);
+  keep_backlog(other, 0);
   traffic[target].enabled = 0;
   foreach (traffic[i]) traffic[i].dst_enabled[target] = 0;
   traffic_for(traffic_cycles / 4);
@@ -687,7 +713,8 @@ int unsigned ecc_counters[$] = '{
     lbs_reg_pkg::LBS_CNT_CTX_SEC,
     lbs_reg_pkg::LBS_CNT_CTX_DED,
     lbs_reg_pkg::LBS_CNT_EGRESS_SEC,
-    lbs_reg_pkg::LBS_CNT_EGRESS_DED
+    lbs_reg_pkg::LBS_CNT_EGRESS_DED,
+    EGRESS_POINTER_DED
 };
 
 task automatic check_irq_cause(int unsigned node, int unsigned cause, string name);
@@ -743,6 +770,15 @@ task automatic ram_single_all(string group);
   traffic_for(traffic_cycles / 4);
 endtask
 
+// Traffic until the double error has been read, or the limit
+task automatic wait_double_error(int unsigned ded, output longint unsigned value);
+  for (int waited = 0; waited < 40_000; waited += 256) begin
+    read_counter(0, ded, value);
+    if (value != 0) break;
+    wait_cycles(256);
+  end
+endtask
+
 // A double error in one entry of the group; the named counters must show it once, the fatal
 // cause must be raised, and the account must close with the losses counted. The recovery is
 // a datapath reset of the node.
@@ -766,23 +802,31 @@ task automatic ram_double(string group);
     quiesce(40_000);
     resume_exact();
     enter_fault_phase();
-    index = 0;
     between_edges();
+    ram_flip(ram, 0, 2);
+    $display("two bits flipped in entry 0 of %s in cycle %0d", ram, cycle_count);
+    wait_double_error(ded, value);
   end else begin
+    // Deep queues, so that a fresh link entry is read from the RAM when its cell becomes the
+    // head. An entry rewritten before it was read lost its error, and the error is planted again.
     enter_fault_phase();
-    ram_fresh_entry(rams, ram, index);
+    keep_backlog(0, group == "voq_link");
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      ram_fresh_entry(rams, ram, index);
+      ram_flip(ram, index, 2);
+      ram_snapshot(ram, copy);
+      $display("two bits flipped in entry %0d of %s in cycle %0d", index, ram, cycle_count);
+      value = 0;
+      for (int waited = 0; waited < 4000 && value == 0; waited += 64) begin
+        wait_cycles(64);
+        read_counter(0, ded, value);
+        if (value == 0 && ram_changed(ram, copy) != 0) break;
+      end
+      if (value != 0) break;
+    end
+    keep_backlog(0, 0);
   end
   reasm_checked[0] = 0;
-  ram_flip(ram, index, 2);
-  ram_snapshot(ram, copy);
-  $display("two bits flipped in entry %0d of %s in cycle %0d", index, ram, cycle_count);
-
-  // Traffic until the entry has been read
-  for (int waited = 0; waited < 40_000; waited += 256) begin
-    read_counter(0, ded, value);
-    if (value != 0) break;
-    wait_cycles(256);
-  end
   check_count("node 0", $sformatf("counter %0d of double errors", ded), value, 1);
   check_irq_cause(0, lbs_reg_pkg::LBS_IRQ_ECC_FATAL, "ECC_FATAL");
   foreach (ecc_counters[n]) begin
