@@ -145,6 +145,29 @@ class lbs_tb_scoreboard;
     return count;
   endfunction
 
+  // The flows that still wait for packets, and the oldest packet of each
+  function string outstanding_flows();
+    string text;
+    text = "";
+    foreach (expected[k]) begin
+      if (expected[k].size() != 0) begin
+        text = {
+          text,
+          $sformatf(
+              "; %0d on %0d->%0d class %0d from %s, first beat in cycle %0d",
+              expected[k].size(),
+              k >> 8,
+              (k >> 3) & 31,
+              k & 7,
+              expected[k][0].describe(),
+              expected[k][0].beat_cycle.size() != 0 ? expected[k][0].beat_cycle[0] : -1
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
   function void report();
     $display("packets: %0d accepted, %0d delivered, %0d lost, %0d in error, %0d outstanding",
              accepted_packets, delivered_packets, lost_packets, error_packets, outstanding());

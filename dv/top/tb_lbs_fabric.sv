@@ -493,10 +493,11 @@ module `LBS_TB_MODULE;
     wait_cycles(8 * N);
     if (scoreboard.outstanding() != 0 || model.cells_waiting() != 0) begin
       lbs_tb_log::fail("drain", $sformatf(
-                       "%0d packets and %0d cells still outstanding %0d cycles after the traffic stopped",
+                       "%0d packets and %0d cells still outstanding %0d cycles after the traffic stopped%s",
                        scoreboard.outstanding(),
                        model.cells_waiting(),
-                       waited
+                       waited,
+                       scoreboard.outstanding_flows()
                        ));
     end
   endtask

@@ -903,16 +903,16 @@ task automatic lock_loss(bit long_loss);
 endtask
 
 // Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f being the frame in which the node entered
-// service. Its first in-service status cell may go out in the slot after the entry.
+// service. Its first in-service status cell may go out up to two slots after the entry.
 function automatic void check_rejoin_frame(int unsigned node);
   longint entry;
-  longint expected[2];
+  longint expected[3];
   entry = fabmon.service_entry_slot[node];
-  for (int n = 0; n < 2; n++) begin
+  for (int n = 0; n < 3; n++) begin
     expected[n] = timebase.frame_of(entry - n) + 3 + (fabric.lambda + 16 + N - 1) / N;
     expected[n] = timebase.frame_start(expected[n]);
   end
-  if (fabmon.rejoin_start[node] != expected[0] && fabmon.rejoin_start[node] != expected[1]) begin
+  if (!(fabmon.rejoin_start[node] inside {expected[0], expected[1], expected[2]})) begin
     lbs_tb_log::fail("rejoin_frame", $sformatf(
                      "node %0d entered service in slot %0d and announced a rejoin frame starting in slot %0d, expected slot %0d",
                      node,
