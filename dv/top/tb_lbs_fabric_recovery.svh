@@ -427,10 +427,14 @@ task automatic check_flush_account(bit fences);
   if (total_flushed == 0) lbs_tb_log::fail("flush_account", "no flush removed any cell");
 endtask
 
-// Keeps every queue of the node about 32 cells deep, above its rate
+// Keeps every queue of the node about 32 cells deep, above its rate. A packet length drawn while
+// backlogged may exceed the credit of a frame, so the next lengths are drawn again afterwards.
 task automatic keep_backlog(int unsigned node, bit on);
   traffic[node].backlog_limit = 32;
-  foreach (traffic[node].backlogged[k]) traffic[node].backlogged[k] = on;
+  foreach (traffic[node].backlogged[k]) begin
+    traffic[node].backlogged[k] = on;
+    traffic[node].next_length[k] = 0;
+  end
 endtask
 
 task automatic flush_burst();
