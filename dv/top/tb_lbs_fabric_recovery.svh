@@ -733,43 +733,80 @@ task automatic check_irq_cause(int unsigned node, int unsigned cause, string nam
   end
 endtask
 
-// Single errors in every entry of a group of free rings while the node is quiet; each one read
-// is corrected and counted, several banks at once, and the traffic goes on exactly
+// Single errors in free-ring entries as they are written, while traffic runs. A fresh entry
+// holds a free pointer, so it is read once before it can be written again, and several banks
+// are read in one cycle. Every corrupted entry rewritten by the end was read, and whatever is
+// still queued ahead may have been read as well, so the counter lies between the two. Traffic
+// goes on exactly, since every error is corrected.
 task automatic ram_single_all(string group);
   string rams[$];
-  ram_word_t copies[$][$];
+  ram_word_t previous[$][$];
+  ram_word_t corrupted[$][$];
+  bit flipped[$][$];
   int unsigned sec;
   int unsigned ded;
+  longint flips;
   longint read_entries;
   longint unsigned value;
+  int unsigned window;
+  int depth;
+  int width;
   ram_group(group, rams, sec, ded);
+  window = 2000;
+  void'($value$plusargs("flip_window=%d", window));
   traffic_for(traffic_cycles / 4);
-  quiesce(40_000);
-  resume_exact();
-  between_edges();
-  foreach (rams[n]) begin
-    int depth;
-    int width;
-    ram_word_t word;
+  foreach (rams[r]) begin
     ram_word_t copy[$];
-    ram_access(rams[n], 0, -1, depth, width, word);
-    for (int index = 0; index < depth; index++) ram_flip(rams[n], index, 1);
-    ram_snapshot(rams[n], copy);
-    copies.push_back(copy);
+    bit none[$];
+    ram_snapshot(rams[r], copy);
+    previous.push_back(copy);
+    corrupted.push_back(copy);
+    foreach (copy[n]) none.push_back(0);
+    flipped.push_back(none);
   end
-  $display("one bit flipped in every entry of %s in cycle %0d", group, cycle_count);
+  flips = 0;
+  for (int cycle = 0; cycle < int'(window); cycle++) begin
+    between_edges();
+    foreach (rams[r]) begin
+      ram_word_t now[$];
+      ram_snapshot(rams[r], now);
+      foreach (now[n]) begin
+        if (now[n] != previous[r][n] && !flipped[r][n]) begin
+          ram_flip(rams[r], n, 1);
+          ram_access(rams[r], n, -1, depth, width, corrupted[r][n]);
+          now[n] = corrupted[r][n];
+          flipped[r][n] = 1;
+          flips++;
+        end
+      end
+      previous[r] = now;
+    end
+  end
+  $display("one bit flipped in %0d fresh entries of %s from cycle %0d", flips, group,
+           longint'(cycle_count) - window);
   traffic_for(traffic_cycles / 2);
   quiesce(40_000);
   read_entries = 0;
-  foreach (rams[n]) read_entries += ram_changed(rams[n], copies[n]);
+  foreach (rams[r]) begin
+    ram_word_t now[$];
+    ram_snapshot(rams[r], now);
+    foreach (now[n]) if (flipped[r][n] && now[n] != corrupted[r][n]) read_entries++;
+  end
   read_counter(0, sec, value);
-  check_count("node 0", $sformatf("counter %0d of corrected errors", sec), value, read_entries);
-  if (read_entries == 0) lbs_tb_log::fail("ram_error", "no corrupted entry was ever read");
+  if (value < read_entries || value > flips || read_entries == 0) begin
+    lbs_tb_log::fail("ram_error", $sformatf(
+                     "%s: counter %0d of corrected errors reads %0d, but %0d corrupted entries were read and %0d corrupted",
+                     group,
+                     sec,
+                     value,
+                     read_entries,
+                     flips
+                     ));
+  end
   check_irq_cause(0, lbs_reg_pkg::LBS_IRQ_ECC_CORRECTED, "ECC_CORRECTED");
-  expected_node_counts[0*1024+sec] = read_entries;
-  expected_totals[sec] = read_entries;
-  $display("%s: %0d corrupted entries read, counter %0d reads %0d", group, read_entries, sec,
-           value);
+  expected_totals[sec] = -1;
+  $display("%s: %0d entries corrupted, %0d of them read and rewritten, counter %0d reads %0d", group,
+           flips, read_entries, sec, value);
   resume_exact();
   traffic_for(traffic_cycles / 4);
 endtask
