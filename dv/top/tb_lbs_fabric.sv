@@ -268,6 +268,15 @@ module `LBS_TB_MODULE;
       end
       for (int i = 0; i < N; i++) fabmon.sample_tx(cycle, i, tx_valid[i], tx_sos[i], tx_data[i]);
       if (timebase.known) for (int k = 0; k < REAL_NODES; k++) feed_reassembly(cycle, k);
+      if (timebase.known && fabmon.liveness_watch.size() != 0) begin
+        for (int k = 0; k < N; k++) begin
+          if (fabric.rx_delay[k] != 0) continue;
+          fabmon.sample_rx(
+              cycle, k, lbs_tb_mod(
+              longint'(k) - longint'(fabric.slot_of_cycle(cycle - 2 * fabric.lambda)), N),
+              timebase.slot_of_cycle(cycle) - timebase.lambda, rx_valid[k], rx_data[k]);
+        end
+      end
       if (timebase.known) begin
         longint slot;
         slot = timebase.slot_of_cycle(cycle);
@@ -427,6 +436,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_regs.svh"
   `include "tb_lbs_fabric_faults.svh"
   `include "tb_lbs_fabric_targets.svh"
+  `include "tb_lbs_fabric_recovery.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -484,10 +494,11 @@ module `LBS_TB_MODULE;
     wait_cycles(8 * N);
     if (scoreboard.outstanding() != 0 || model.cells_waiting() != 0) begin
       lbs_tb_log::fail("drain", $sformatf(
-                       "%0d packets and %0d cells still outstanding %0d cycles after the traffic stopped",
+                       "%0d packets and %0d cells still outstanding %0d cycles after the traffic stopped%s",
                        scoreboard.outstanding(),
                        model.cells_waiting(),
-                       waited
+                       waited,
+                       scoreboard.outstanding_flows()
                        ));
     end
   endtask
@@ -571,7 +582,7 @@ module `LBS_TB_MODULE;
       end
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
-          "egress_stall":
+          "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error":
       ;
       "efficiency", "silent_peer", "settled_backlog": ;
       default: $fatal(1, "unknown test %s", test_name);
@@ -604,6 +615,7 @@ module `LBS_TB_MODULE;
     model.quantum = quantum;
     void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
     fabmon = new(N, timebase, schedule, model);
+    fabmon.record_launches = test_name inside {"flush_burst", "flush_fence"};
     // With one lbs_top among stand-ins, the cells through it are reported on their own
     if (REAL_NODES != 0 && REAL_NODES < N) for (int i = 0; i < REAL_NODES; i++) fabmon.focus[i] = 1;
     foreach (fabmon.keeps_peers[i]) fabmon.keeps_peers[i] = i < REAL_NODES;
