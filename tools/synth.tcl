@@ -1,4 +1,5 @@
 # Synthesis of one module at the slow corner: gatesyn tools/synth.tcl top T files F sdc S out D
+# [stages DIR] [param NAME=VALUE]
 
 set params {}
 set args_left $argv
@@ -58,7 +59,11 @@ set_layout_estimate -figures {pin_trees 4}
 set_thread_count $threads
 
 read_sdc $opt(sdc)
-synthesize
+if {[info exists opt(stages)]} {
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 # Reports, each under a line that starts with "=="
 puts "== results"
