@@ -2,11 +2,14 @@
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eq.mk
+include tools/gate.mk
 include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab sim synth help regs regs-check mutants-ci
+.PHONY: all lint test elab sim synth pnr eq gate help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
 
 all: lint test elab
@@ -17,6 +20,9 @@ help:
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
 	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
+	@echo "make pnr            layout of the layout build (N = 8, 1,024-cell buffer), unit by unit"
+	@echo "make eq             equivalence of each routed unit with its RTL"
+	@echo "make gate           the single-node power-on test on the synthesized layout build"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
 	@echo "make regs           regenerate the register package, header and table"
@@ -49,6 +55,15 @@ elab:
 
 synth:
 	@$(MAKE) --no-print-directory synth-top
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-all
+
+eq:
+	@$(MAKE) --no-print-directory -k eq-all
+
+gate:
+	@$(MAKE) --no-print-directory gate-top
 
 # Units whose every mutant is caught run their share of the mutants in CI
 MUTANTS_CI_UNITS := reasm csr

@@ -1,0 +1,31 @@
+# Layout of one unit of lbs_top in the layout build (LBS_CFG_PNR)
+
+LBS_UNIT ?= lbs_top
+LBS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LBS_UNIT)
+export DESIGN_NICKNAME = $(LBS_UNIT)
+
+# Synthesis gives the netlist. The sources are named here for the record only.
+export VERILOG_FILES = $(LBS_ROOT)/rtl/$(LBS_UNIT).sv
+export SDC_FILE = $(LBS_ROOT)/syn/lbs_top.sdc
+
+# Every macro the RAM wrappers can pick. They have one Liberty corner, which serves both.
+LBS_MACROS = $(basename $(notdir $(wildcard $(LBS_ROOT)/dv/models/fake*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(LBS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LBS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY = 0.6
