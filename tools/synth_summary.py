@@ -162,7 +162,9 @@ def main():
         failed = False
         for folder in args.table:
             folder = Path(folder)
-            summary = summarize(folder.name, folder)
+            # Layout runs keep their synthesis in <module>/synth
+            module = folder.parent.name if folder.name == "synth" else folder.name
+            summary = summarize(module, folder)
             failed |= bool(summary["problems"])
             print(table_row(summary) + ("  RUN FAILED" if summary["problems"] else ""))
         return 1 if failed else 0
