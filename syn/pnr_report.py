@@ -90,9 +90,11 @@ def read_number(path):
 def check_unit(unit, folder):
     """Figures of one unit and the list of criteria it misses"""
     status = read_number(folder / "status")
-    if status != 0:
-        raise ReportError(f"the flow exited with {status} ({folder / 'flow.log'})")
     base = f"asap7/{unit}/base"
+    if status != 0:
+        route_log = folder / "logs" / base / "5_2_route.log"
+        routed = f", {read_route_log(route_log)} router DRC violations" if route_log.exists() else ""
+        raise ReportError(f"the flow exited with {status}{routed} ({folder / 'flow.log'})")
     figures = read_signoff(folder / "reports" / base / "signoff.txt")
     figures["drc"] = read_drc(folder / "reports" / base / "5_route_drc.rpt")
     router_count = read_route_log(folder / "logs" / base / "5_2_route.log")
@@ -142,7 +144,7 @@ def main():
             figures, misses = check_unit(unit, folder)
         except ReportError as error:
             failed = True
-            print(f"{unit:<16} not laid out or unreadable: {error}")
+            print(f"{unit:<16} FAIL: {error}")
             continue
         failed |= bool(misses)
         print(row(unit, figures, "pass" if not misses else "FAIL: " + ", ".join(misses)))
