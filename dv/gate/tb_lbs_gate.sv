@@ -3,13 +3,9 @@
 
 module tb_lbs_gate;
 
-  // Both reset controllers lift their isolation within six cycles of the release
-  localparam int unsigned SETTLE = 8;
-
   tb_lbs_top tb ();
 
-  int unsigned dp_high = 0;
-  int unsigned reg_high = 0;
+  bit released = 0;
   longint unsigned checked = 0;
   int unsigned unknown = 0;
 
@@ -24,10 +20,10 @@ module tb_lbs_gate;
     tb.irq
   };
 
+  // From the first cycle with both resets released, including any later lone reset
   always @(posedge tb.clk) begin
-    dp_high <= tb.rst_n === 1'b1 ? dp_high + 1 : 0;
-    reg_high <= tb.preset_n === 1'b1 ? reg_high + 1 : 0;
-    if (dp_high >= SETTLE && reg_high >= SETTLE) begin
+    if (tb.rst_n === 1'b1 && tb.preset_n === 1'b1) released <= 1'b1;
+    if (released) begin
       checked <= checked + 1;
       if ($isunknown(control)) begin
         unknown <= unknown + 1;
