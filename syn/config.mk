@@ -23,8 +23,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan. The units have thousands of ports, which need a die edge long enough for them at one
+# pin per track, so the utilization of the widest ones is lowered.
+LBS_UTILIZATION_lbs_fab_rx = 20
+LBS_UTILIZATION_lbs_fab_tx = 25
+export CORE_UTILIZATION = $(or $(LBS_UTILIZATION_$(LBS_UNIT)),40)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
