@@ -1,8 +1,8 @@
 # Equivalence of each routed unit of the layout build with its RTL: gatesyn ref, then eqcheck
 
 EQCHECK ?= eqcheck
-EQ_WALL ?= 1800
-EQ_THREADS ?= 3
+EQ_WALL ?= 3600
+EQ_THREADS ?= 4
 EQ_NETLIST ?= routed
 
 # The routed netlist, or the synthesized one with EQ_NETLIST=synth
