@@ -1,0 +1,203 @@
+// Proof harness of the match epochs: the slot timer driving the schedule table
+module lbs_epoch_formal
+  import lbs_pkg::*;
+  import lbs_formal_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_FORMAL_T8
+) (
+    input logic clk,
+
+    // Held constant after the first cycle
+    input logic [  LBS_NODE_W-1:0] node_id,
+    input logic [LBS_LAMBDA_W-1:0] lambda,
+    input logic [  LBS_FLEN_W-1:0] cold_len,
+    input logic [ LBS_EPOCH_W-1:0] cold_epoch,
+
+    input logic                                                enable_in,
+    input logic                                                master_in,
+    input logic                                                sos_in,
+    input logic                                                good_valid_in,
+    input lbs_rx_good_t                                        good_in,
+    input logic                                                misalign_in,
+    input logic                                                arm_in,
+    input logic                                                disarm_in,
+    input logic         [    LBS_FRAME_W-1:0]                  arm_frame_in,
+    input logic         [    LBS_EPOCH_W-1:0]                  arm_epoch_in,
+    input logic         [     LBS_FLEN_W-1:0]                  arm_len_in,
+    input logic         [                1:0]                  tbl_ready_in,
+    input logic         [                1:0][LBS_EPOCH_W-1:0] tbl_epoch_in,
+    input logic         [2*LBS_MAX_NODES-1:0]                  peer_in,
+    input logic         [  LBS_MAX_NODES-1:0]                  fence_in,
+    input logic                                                tbl_wr_valid,
+    input lbs_tbl_wr_t                                         tbl_wr
+);
+
+  localparam int unsigned N = CFG.nodes;
+  localparam int unsigned NODE_BITS = $clog2(N);
+
+  function automatic logic legal_len(logic [LBS_FLEN_W-1:0] len);
+    return (NODE_BITS'(len) == '0) && (32'(len) >= N) && (32'(len) <= CFG.max_frame);
+  endfunction
+
+  // Reset in the first cycle, free constants from then on
+  logic                    rst_n = 1'b0;
+  logic [  LBS_NODE_W-1:0] node_id_q;
+  logic [LBS_LAMBDA_W-1:0] lambda_q;
+  logic [  LBS_FLEN_W-1:0] cold_len_q;
+  logic [ LBS_EPOCH_W-1:0] cold_epoch_q;
+
+  always_ff @(posedge clk) begin
+    rst_n        <= 1'b1;
+    node_id_q    <= node_id;
+    lambda_q     <= lambda;
+    cold_len_q   <= cold_len;
+    cold_epoch_q <= cold_epoch;
+  end
+
+  always_comb begin
+    assume (32'(node_id) < N);
+    assume (lambda != '0);
+    assume (legal_len(cold_len));
+    if (rst_n) begin
+      assume (node_id == node_id_q);
+      assume (lambda == lambda_q);
+      assume (cold_len == cold_len_q);
+      assume (cold_epoch == cold_epoch_q);
+    end
+  end
+
+  // Time base
+  lbs_time_t     slot_time;
+  lbs_timer_ev_t timer_ev;
+  lbs_ctrl_t     ctrl;
+  lbs_rx_good_t  good;
+
+  always_comb begin
+    good = good_in;
+    if (good_valid_in && good_in.is_status &&
+        (good_in.status.node_state == LBS_NODE_IN_SERVICE)) begin
+      assume (legal_len(good_in.status.frame_len));
+      assume (LBS_FLEN_W'(good_in.status.pos) < good_in.status.frame_len);
+      if (good_in.status.switch_armed) assume (legal_len(good_in.status.switch_len));
+    end
+  end
+
+  lbs_slot_timer #(
+      .CFG(CFG)
+  ) u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .init_done    (1'b1),
+      .fab_rx_sos   (sos_in),
+      .rx_good_valid(good_valid_in),
+      .rx_good      (good),
+      .misalign     (misalign_in),
+      .slot_time    (slot_time),
+      .ev           (timer_ev)
+  );
+
+  // Register file: arm and drop of a switch
+  logic                   armed_q = 1'b0;
+  logic                   taken_q = 1'b0;
+  logic [LBS_FRAME_W-1:0] arm_frame_q;
+  logic [LBS_EPOCH_W-1:0] arm_epoch_q;
+  logic [ LBS_FLEN_W-1:0] arm_len_q;
+  logic                   arm_ok;
+  logic [LBS_FRAME_W-1:0] frame_ahead;
+
+  always_comb begin
+    frame_ahead = arm_frame_in - slot_time.frame;
+    arm_ok = (slot_time.node_state == LBS_NODE_IN_SERVICE) && !slot_time.switch_armed &&
+        !armed_q && legal_len(arm_len_in) && (frame_ahead >= 2) && !frame_ahead[LBS_FRAME_W-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      taken_q <= 1'b0;
+    end else if (arm_in && arm_ok) begin
+      armed_q     <= 1'b1;
+      taken_q     <= 1'b0;
+      arm_frame_q <= arm_frame_in;
+      arm_epoch_q <= arm_epoch_in;
+      arm_len_q   <= arm_len_in;
+    end else if (armed_q && slot_time.switch_armed) begin
+      taken_q <= 1'b1;
+    end else if (disarm_in && taken_q && !slot_time.switch_armed) begin
+      armed_q <= 1'b0;
+      taken_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    ctrl                = '0;
+    ctrl.enable         = enable_in;
+    ctrl.node_id        = node_id;
+    ctrl.lambda         = lambda;
+    ctrl.master_start   = master_in;
+    ctrl.cold_frame_len = cold_len;
+    ctrl.cold_epoch     = cold_epoch;
+    ctrl.switch_armed   = armed_q;
+    ctrl.switch_frame   = arm_frame_q;
+    ctrl.switch_epoch   = arm_epoch_q;
+    ctrl.switch_len     = arm_len_q;
+    ctrl.tbl_ready      = tbl_ready_in;
+    ctrl.tbl_epoch      = tbl_epoch_in;
+  end
+
+  // Schedule table
+  lbs_peer_state_e                     peer_state   [LBS_MAX_NODES];
+  logic            [LBS_MAX_NODES-1:0] fence_view   [LBS_MAX_NODES];
+  logic                                match_valid;
+  lbs_match_t                          match;
+  logic                                active_table;
+  logic                                active_valid;
+  lbs_sched_ev_t                       sched_ev;
+
+  always_comb begin
+    for (int p = 0; p < LBS_MAX_NODES; p++) begin
+      peer_state[p] = lbs_peer_state_e'(peer_in[2*p+:2]);
+      fence_view[p] = fence_in;
+      assume (peer_in[2*p+:2] != 2'd3);
+    end
+  end
+
+  lbs_sched_tbl #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_time   (slot_time),
+      .ctrl        (ctrl),
+      .peer_state  (peer_state),
+      .fence_view  (fence_view),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr      (tbl_wr),
+      .match_valid (match_valid),
+      .match       (match),
+      .active_table(active_table),
+      .active_valid(active_valid),
+      .ev          (sched_ev)
+  );
+
+  lbs_epoch_props u_props (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot_time  (slot_time),
+      .match_valid(match_valid),
+      .match      (match)
+  );
+
+  // Reachability of the cases the properties speak about
+  c_match_checked :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service);
+  c_switch_checked :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service &&
+                  (slot_time.slot == slot_time.epoch_slot) &&
+                  (slot_time.epoch != slot_time.prev_epoch));
+
+  c_miss_checked :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && !active_valid);
+
+endmodule

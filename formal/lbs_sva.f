@@ -1,0 +1,6 @@
+formal/lbs_voq_props.sv
+formal/lbs_mid_props.sv
+formal/lbs_reasm_props.sv
+formal/lbs_epoch_props.sv
+formal/lbs_order_props.sv
+formal/lbs_arrival_props.sv
