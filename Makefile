@@ -5,6 +5,7 @@ include tools/synth.mk
 include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab sim synth help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
