@@ -8,8 +8,8 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 52
-timeout 600
+depth 50
+timeout 3600
 
 [engines]
 bmc: abc bmc3

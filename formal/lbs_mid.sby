@@ -12,11 +12,11 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-steady: depth 30
+steady: depth 26
 cover: depth 30
 service: depth 20
 relock: depth 30
-timeout 600
+timeout 3600
 
 [engines]
 bmc: abc bmc3

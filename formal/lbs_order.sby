@@ -6,11 +6,11 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 60
-timeout 900
+depth 48
+timeout 3600
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

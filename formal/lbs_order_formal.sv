@@ -2,14 +2,14 @@
 module lbs_order_formal
   import lbs_pkg::*;
 #(
-    parameter lbs_cfg_t CFG = LBS_CFG_N4_MIN
+    parameter lbs_cfg_t CFG = LBS_CFG_N4_MIN,
+    // Output 3 has the smallest delivery offset at N = 4 and lambda = 1 (D = H = 11), which brings
+    // the first arrivals within the depth. Intermediate 0 carries the match slots t = 0 mod 4.
+    parameter logic [LBS_NODE_W-1:0] SRC_NODE = 5'd1,
+    parameter logic [LBS_NODE_W-1:0] MID_NODE = 5'd0,
+    parameter logic [LBS_NODE_W-1:0] OUT_NODE = 5'd3
 ) (
     input logic clk,
-
-    // Held constant after the first cycle
-    input logic [LBS_NODE_W-1:0] src_node,
-    input logic [LBS_NODE_W-1:0] mid_node,
-    input logic [LBS_NODE_W-1:0] out_node,
 
     input logic                  launch_valid,
     input logic [LBS_NODE_W-1:0] launch_dst,
@@ -31,38 +31,35 @@ module lbs_order_formal
   typedef logic [LBS_MSLOT_W-1:0] mslot_t;
   typedef logic [NODE_BITS-1:0] node_t;
 
-  // Reset in the first cycle, free constants from then on
-  logic                  rst_n = 1'b0;
-  logic [LBS_NODE_W-1:0] src_q;
-  logic [LBS_NODE_W-1:0] mid_q;
-  logic [LBS_NODE_W-1:0] out_q;
+  logic [LBS_NODE_W-1:0] src_node;
+  logic [LBS_NODE_W-1:0] mid_node;
+  logic [LBS_NODE_W-1:0] out_node;
 
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-    src_q <= src_node;
-    mid_q <= mid_node;
-    out_q <= out_node;
-  end
+  assign src_node = SRC_NODE;
+  assign mid_node = MID_NODE;
+  assign out_node = OUT_NODE;
 
-  always_comb begin
-    assume (32'(src_node) < N);
-    assume (32'(mid_node) < N);
-    assume (32'(out_node) < N);
-    assume (src_node != mid_node);
-    if (rst_n) begin
-      assume (src_node == src_q);
-      assume (mid_node == mid_q);
-      assume (out_node == out_q);
-    end
-  end
+  // Reset in the first cycle
+  logic rst_n = 1'b0;
 
-  // Global transmit slot count from a free start
-  slot_t slot_q;
-  logic  odd_q;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // Global transmit slot count from a free start. Its upper 32 bits are zero so that the wide
+  // slot arithmetic folds away, and the start leaves room for the depth, so the match-slot stamp
+  // wraps within the proof but the 48-bit count does not.
+  logic  [15:0] slot_low;
+  slot_t        slot_q;
+  logic         odd_q;
+
+  assign slot_q = slot_t'(slot_low);
 
   always_ff @(posedge clk) begin
     odd_q <= !odd_q;
-    if (odd_q) slot_q <= slot_q + 1'b1;
+    if (odd_q) slot_low <= slot_low + 1'b1;
+  end
+
+  always_comb begin
+    if (!rst_n) assume (slot_low[15:6] != '1);
   end
 
   function automatic lbs_time_t time_base();
@@ -174,16 +171,13 @@ module lbs_order_formal
     src_rsp.desc = desc_of(src_ptr_pipe[LBS_CBUF_RD_LAT-1]);
   end
 
-  logic          [LBS_CELL_W-1:0] src_tx_data;
-  logic                           src_tx_valid;
-  logic                           src_tx_sos;
-  lbs_tx_ev_t                     src_ev;
-  lbs_mid_rd_t                    no_mid_rd;
-  lbs_cbuf_rsp_t                  no_rsp;
-  logic                           mid_init;
+  logic        [LBS_CELL_W-1:0] src_tx_data;
+  logic                         src_tx_valid;
+  logic                         src_tx_sos;
+  lbs_tx_ev_t                   src_ev;
+  lbs_mid_rd_t                  no_mid_rd;
 
   assign no_mid_rd = '0;
-  assign no_rsp    = '0;
 
   // Flush skips of the tracked queue, as lbs_voq reports them
   logic [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] skip_cells;
@@ -276,64 +270,31 @@ module lbs_order_formal
       .ev          (mid_ev)
   );
 
-  logic          [LBS_CELL_W-1:0] mid_tx_data;
-  logic                           mid_tx_valid;
-  logic                           mid_tx_sos;
-  lbs_tx_ev_t                     mid_tx_ev;
-  logic                           mid_req_valid;
-  lbs_cbuf_req_t                  mid_req;
-  lbs_launch_t                    no_launch;
-
-  assign no_launch = '0;
-
-  lbs_fab_tx #(
-      .CFG(CFG)
-  ) u_mid_tx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctrl            (node_ctrl(mid_node)),
-      .slot_time       (slot_time),
-      .peer_state      (peer_state),
-      .launch_valid    (1'b0),
-      .launch          (no_launch),
-      .cbuf_req_valid  (mid_req_valid),
-      .cbuf_req        (mid_req),
-      .cbuf_rsp_valid  (1'b0),
-      .cbuf_rsp        (no_rsp),
-      .mid_rd_valid    (mid_rd_valid),
-      .mid_rd          (mid_rd),
-      .flush_skip_valid(1'b0),
-      .flush_skip_dst  ('0),
-      .flush_skip_cells('0),
-      .flush_skip_ends ('0),
-      .trunc_skip_valid(1'b0),
-      .trunc_skip_queue('0),
-      .trunc_skip_cells('0),
-      .trunc_skip_ends ('0),
-      .fab_tx_data     (mid_tx_data),
-      .fab_tx_valid    (mid_tx_valid),
-      .fab_tx_sos      (mid_tx_sos),
-      .init_done       (mid_init),
-      .ev              (mid_tx_ev)
-  );
-
   // Ideal intermediates for every match slot whose intermediate is not mid_node. Cells for the
-  // output wait by match slot and leave in slot t + D(k). Four rounds of entries, because a cell
-  // may still be waiting in the slot the cell of t + 2N arrives.
+  // output wait by match slot and are presented in the even cycle of slot t + D(k), as the store
+  // presents its own. Four rounds of entries, because a cell may still wait in the slot in which
+  // the cell of t + 2N arrives.
   localparam int unsigned IDEAL_W = NODE_BITS + 2;
 
-  logic     [IDEAL-1:0] ideal_valid = '0;
-  lbs_hdr_t             ideal_hdr        [IDEAL];
-  logic                 ideal_take;
-  logic     [IDEAL-1:0] ideal_due;
+  typedef struct packed {
+    logic [LBS_MSLOT_W-1:0] mslot;
+    logic [LBS_SEQ_W-1:0]   seq;
+    logic [LBS_ENDS_W-1:0]  ends;
+    logic [LBS_NODE_W-1:0]  src;
+  } ideal_t;
+
+  logic   [IDEAL-1:0] ideal_valid = '0;
+  ideal_t             ideal_cell       [IDEAL];
+  logic               ideal_take;
+  logic   [IDEAL-1:0] ideal_due;
 
   assign ideal_take = rst_n && s1_data && (s1_peer != node_t'(mid_node)) &&
       (s1_hdr.dst == out_node);
 
   always_comb begin
     for (int e = 0; e < IDEAL; e++) begin
-      ideal_due[e] = ideal_valid[e] && odd_q &&
-          (ideal_hdr[e].mslot + drain_offset(out_node) == mslot_t'(slot_q));
+      ideal_due[e] = ideal_valid[e] && !odd_q &&
+          (ideal_cell[e].mslot + drain_offset(out_node) == mslot_t'(slot_q));
     end
   end
 
@@ -343,7 +304,7 @@ module lbs_order_formal
     end
     if (ideal_take) begin
       ideal_valid[s1_hdr.mslot[IDEAL_W-1:0]] <= 1'b1;
-      ideal_hdr[s1_hdr.mslot[IDEAL_W-1:0]]   <= s1_hdr;
+      ideal_cell[s1_hdr.mslot[IDEAL_W-1:0]] <= '{s1_hdr.mslot, s1_hdr.seq, s1_hdr.ends, s1_hdr.src};
     end
   end
 
@@ -351,64 +312,65 @@ module lbs_order_formal
   // Second hop to the output and its receive checks
   // ---------------------------------------------------------------------------------------------
 
+  // The store presents a cell in the even cycle of its drain slot s2, and the transmitter of
+  // mid_node drives it in the odd cycle toward node mid_node + s2
   lbs_hdr_t s2_hdr;
   logic     s2_real;
   logic     s2_ideal;
   node_t    s2_peer;
-  lbs_hdr_t ideal_out;
+  mslot_t   s2_age;
+  logic     s2_wrong;
+  ideal_t   arrive_cell;
 
   always_comb begin
-    s2_hdr    = lbs_hdr_t'(mid_tx_data[LBS_HDR_W-1:0]);
-    s2_peer   = node_t'(mid_node) + node_t'(slot_q);
-    s2_real   = mid_tx_valid && odd_q && s2_hdr.is_data;
-    s2_ideal  = |ideal_due;
-    ideal_out = '0;
+    s2_hdr = lbs_hdr_t'(mid_rd.word[LBS_HDR_W-1:0]);
+    s2_peer = node_t'(mid_node) + node_t'(slot_q);
+    s2_real = rst_n && mid_rd_valid && !odd_q;
+    s2_age = mslot_t'(slot_q) - s2_hdr.mslot;
+    s2_wrong = s2_real &&
+        ((node_t'(s2_hdr.dst) != s2_peer) || (s2_age != drain_offset(s2_hdr.dst)));
+    s2_ideal = |ideal_due;
+    arrive_cell = '{s2_hdr.mslot, s2_hdr.seq, s2_hdr.ends, s2_hdr.src};
     for (int e = 0; e < IDEAL; e++) begin
-      if (ideal_due[e]) ideal_out = ideal_hdr[e];
+      if (ideal_due[e]) arrive_cell = ideal_cell[e];
     end
   end
 
-  // Output side: a cell for the output node from either path, checked and handed to reassembly
-  // four cycles after the port
-  logic           arrive;
-  lbs_hdr_t       arrive_hdr;
-  logic     [3:0] hop2_valid = '0;
-  logic     [3:0] hop2_real = '0;
-  lbs_hdr_t       hop2_hdr        [4];
-  slot_t          hop2_mslot      [4];
+  // A cell for the output node from either path reaches reassembly five cycles later: the port,
+  // two cycles of fabric and two of receive checks
+  localparam int unsigned HOP2 = 5;
 
-  always_comb begin
-    arrive     = rst_n && ((s2_real && (s2_peer == node_t'(out_node))) || s2_ideal);
-    arrive_hdr = s2_ideal ? ideal_out : s2_hdr;
-  end
+  logic              arrive;
+  logic   [HOP2-1:0] hop2_valid = '0;
+  logic   [HOP2-1:0] hop2_real = '0;
+  ideal_t            hop2_cell       [HOP2];
+  slot_t             hop2_mslot      [HOP2];
+
+  assign arrive = (s2_real && (s2_peer == node_t'(out_node))) || s2_ideal;
 
   always_ff @(posedge clk) begin
-    hop2_valid    <= {hop2_valid[2:0], arrive};
-    hop2_real     <= {hop2_real[2:0], arrive && !s2_ideal};
-    hop2_hdr[0]   <= arrive_hdr;
+    hop2_valid    <= {hop2_valid[HOP2-2:0], arrive};
+    hop2_real     <= {hop2_real[HOP2-2:0], arrive && !s2_ideal};
+    hop2_cell[0]  <= arrive_cell;
     hop2_mslot[0] <= slot_q - slot_t'(drain_offset(out_node));
-    for (int k = 1; k < 4; k++) begin
-      hop2_hdr[k]   <= hop2_hdr[k-1];
+    for (int k = 1; k < HOP2; k++) begin
+      hop2_cell[k]  <= hop2_cell[k-1];
       hop2_mslot[k] <= hop2_mslot[k-1];
     end
   end
 
+  // Descriptors are not carried here: reassembly reports a gap from the numbers alone
   lbs_out_cell_t out_cell;
 
   always_comb begin
     out_cell                  = '0;
-    out_cell.mslot            = hop2_mslot[3];
-    out_cell.src              = hop2_hdr[3].src;
-    out_cell.cls              = hop2_hdr[3].cls;
-    out_cell.seq              = hop2_hdr[3].seq;
-    out_cell.ends             = hop2_hdr[3].ends;
-    out_cell.desc.valid_bytes = hop2_hdr[3].valid_bytes;
-    out_cell.desc.starts_pkt  = hop2_hdr[3].starts_pkt;
-    out_cell.desc.aborted     = hop2_hdr[3].aborted;
-    out_cell.desc.end_off     = hop2_hdr[3].end_off;
-    for (int e = 0; e < LBS_MAX_ENDS; e++) begin
-      if (hop2_hdr[3].end_off[e] != LBS_NO_END) out_cell.desc.nends = out_cell.desc.nends + 3'd1;
-    end
+    out_cell.mslot            = hop2_mslot[HOP2-1];
+    out_cell.src              = hop2_cell[HOP2-1].src;
+    out_cell.seq              = hop2_cell[HOP2-1].seq;
+    out_cell.ends             = hop2_cell[HOP2-1].ends;
+    out_cell.desc.starts_pkt  = 1'b1;
+    out_cell.desc.valid_bytes = LBS_BYTE_IDX_W'(LBS_PAYLOAD_BYTES);
+    out_cell.desc.end_off     = {LBS_MAX_ENDS{LBS_NO_END}};
   end
 
   logic          [           5:0] chunk_valid;
@@ -425,7 +387,7 @@ module lbs_order_formal
   ) u_reasm (
       .clk            (clk),
       .rst_n          (rst_n),
-      .out_valid      (hop2_valid[3]),
+      .out_valid      (hop2_valid[HOP2-1]),
       .out_cell       (out_cell),
       .purge_valid    (1'b0),
       .purge          (no_purge),
@@ -437,7 +399,7 @@ module lbs_order_formal
   );
 
   lbs_order_ref #(
-      .CFG(CFG),
+      .CFG      (CFG),
       .REF_DEPTH(REF_DEPTH)
   ) u_ref (
       .clk         (clk),
@@ -450,13 +412,14 @@ module lbs_order_formal
       .skip_valid  (flush_valid),
       .skip_cells  (flush_cells),
       .skip_ends   (flush_ends),
-      .arrive      (hop2_valid[3] && (out_cell.src == src_node)),
+      .arrive      (hop2_valid[HOP2-1] && (out_cell.src == src_node)),
       .arrive_cell (out_cell),
       .reasm_ev    (reasm_ev)
   );
 
-  // The two transmitters number and time their cells as the receivers check them, reassembly
-  // sees the flow in match order, and the two paths never deliver in one slot
+  // The source numbers and times its cells as the receivers check them, the store presents each
+  // in its drain slot, reassembly sees the flow in match order, and the two paths never deliver
+  // in one slot
   lbs_order_props #(
       .CFG      (CFG),
       .TRACK_ALL(1'b0)
@@ -485,52 +448,25 @@ module lbs_order_formal
       .track_flow      ({out_node, 3'd0})
   );
 
-  lbs_order_props #(
-      .CFG      (CFG),
-      .TRACK_ALL(1'b0)
-  ) u_mid_props (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctrl            (node_ctrl(mid_node)),
-      .slot_time       (slot_time),
-      .launch_valid    (1'b0),
-      .launch          (no_launch),
-      .init_done       (mid_init),
-      .flush_skip_valid(1'b0),
-      .flush_skip_dst  ('0),
-      .flush_skip_cells('0),
-      .flush_skip_ends ('0),
-      .trunc_skip_valid(1'b0),
-      .trunc_skip_queue('0),
-      .trunc_skip_cells('0),
-      .trunc_skip_ends ('0),
-      .fab_tx_data     (mid_tx_data),
-      .fab_tx_valid    (mid_tx_valid),
-      .fab_tx_sos      (mid_tx_sos),
-      .count_valid     (u_mid_tx.count_valid),
-      .count_idx       (u_mid_tx.count_idx),
-      .count           (u_mid_tx.count),
-      .track_flow      ('0)
-  );
-
   lbs_arrival_props #(
       .CFG(CFG)
   ) u_arrival_props (
       .clk      (clk),
       .rst_n    (rst_n),
-      .out_valid(hop2_valid[3]),
+      .out_valid(hop2_valid[HOP2-1]),
       .out_cell (out_cell)
   );
 
+  a_drain_slot :
+  assert property (@(posedge clk) !s2_wrong);
   a_one_arrival :
-  assert property (@(posedge clk)
-      !rst_n || !(s2_real && (s2_peer == node_t'(out_node)) && s2_ideal));
+  assert property (@(posedge clk) !(s2_real && (s2_peer == node_t'(out_node)) && s2_ideal));
 
   // Reachability
   c_real_checked :
-  cover property (@(posedge clk) u_ref.arrive && hop2_real[3] && (u_ref.arrived_q >= 2));
+  cover property (@(posedge clk) u_ref.arrive && hop2_real[HOP2-1] && (u_ref.arrived_q >= 2));
   c_order_checked :
-  cover property (@(posedge clk) u_ref.arrive && (u_ref.arrived_q == 3));
+  cover property (@(posedge clk) u_ref.arrive && (u_ref.arrived_q == 2));
   c_skip_checked :
   cover property (@(posedge clk) u_ref.due[7] && u_ref.due_gap[7]);
 

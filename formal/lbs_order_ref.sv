@@ -28,7 +28,7 @@ module lbs_order_ref
   localparam int unsigned REF_W = $clog2(REF_DEPTH);
   localparam int unsigned SKIP_HOLD = 2;
 
-  typedef logic [LBS_SLOT_W-1:0] slot_t;
+  typedef logic [LBS_MSLOT_W-1:0] mslot_t;
 
   // Numbers the flow's next launch gets. A skip applies to launches from two cycles after its
   // message, because cells dequeued before the flush are still being launched until then.
@@ -52,30 +52,30 @@ module lbs_order_ref
   end
 
   // Launches not yet arrived, oldest first
-  logic  [       REF_W:0] launched_q;
-  logic  [       REF_W:0] arrived_q;
-  slot_t                  ref_mslot  [REF_DEPTH];
-  logic  [ LBS_SEQ_W-1:0] ref_seq    [REF_DEPTH];
-  logic  [LBS_ENDS_W-1:0] ref_ends   [REF_DEPTH];
-  logic                   skipped    [REF_DEPTH];
-  logic  [     REF_W-1:0] head;
-  logic                   pending;
-  slot_t                  due_slot;
-  logic                   late;
-  slot_t                  overdue;
-  logic                   wrong_cell;
-  logic                   checked_q;
-  logic                   skipped_q;
-  logic  [ LBS_SEQ_W-1:0] last_seq_q;
+  logic   [       REF_W:0] launched_q;
+  logic   [       REF_W:0] arrived_q;
+  mslot_t                  ref_mslot  [REF_DEPTH];
+  logic   [ LBS_SEQ_W-1:0] ref_seq    [REF_DEPTH];
+  logic   [LBS_ENDS_W-1:0] ref_ends   [REF_DEPTH];
+  logic                    skipped    [REF_DEPTH];
+  logic   [     REF_W-1:0] head;
+  logic                    pending;
+  mslot_t                  due_slot;
+  logic                    late;
+  mslot_t                  overdue;
+  logic                    wrong_cell;
+  logic                    checked_q;
+  logic                    skipped_q;
+  logic   [ LBS_SEQ_W-1:0] last_seq_q;
 
   always_comb begin
     head = arrived_q[REF_W-1:0];
     pending = launched_q != arrived_q;
-    due_slot = ref_mslot[head] + slot_t'(offset_d(CFG, 4'd1, flow_dst));
-    // Reassembly takes the cell four cycles after the odd cycle of its drain slot
-    overdue = slot - due_slot - slot_t'(3);
-    late = pending && !odd && !overdue[LBS_SLOT_W-1];
-    wrong_cell = arrive && (!pending || (arrive_cell.mslot != ref_mslot[head]) ||
+    due_slot = ref_mslot[head] + offset_d(CFG, 4'd1, flow_dst);
+    // Reassembly takes the cell five cycles after the even cycle of its drain slot
+    overdue = mslot_t'(slot) - due_slot - mslot_t'(3);
+    late = pending && !odd && !overdue[LBS_MSLOT_W-1];
+    wrong_cell = arrive && (!pending || (mslot_t'(arrive_cell.mslot) != ref_mslot[head]) ||
                             (arrive_cell.seq != ref_seq[head]) ||
                             (arrive_cell.ends != ref_ends[head]));
   end
@@ -101,7 +101,7 @@ module lbs_order_ref
       next_seq  <= launch_seq + LBS_SEQ_W'(mine);
       next_ends <= launch_ends + (mine ? LBS_ENDS_W'(launch.nends) : '0);
       if (mine) begin
-        ref_mslot[launched_q[REF_W-1:0]] <= launch.mslot;
+        ref_mslot[launched_q[REF_W-1:0]] <= mslot_t'(launch.mslot);
         ref_seq[launched_q[REF_W-1:0]] <= launch_seq;
         ref_ends[launched_q[REF_W-1:0]] <= launch_ends;
         launched_q <= launched_q + 1'b1;

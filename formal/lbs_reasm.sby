@@ -9,7 +9,7 @@ cover
 bmc: mode bmc
 cover: mode cover
 depth 20
-timeout 600
+timeout 3600
 
 [engines]
 bmc: abc bmc3

@@ -13,7 +13,7 @@ cover: mode cover
 pointer: depth 20
 count: depth 16
 cover: depth 20
-timeout 600
+timeout 3600
 
 [engines]
 bmc: abc bmc3

@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -105,17 +107,18 @@ def read_tasks(sby):
     """Tasks of an .sby file with the mode and depth each one runs at."""
     text = sby.read_text()
     sections = dict(re.findall(r"^\[(\w+)\]\n(.*?)(?=^\[|\Z)", text, re.MULTILINE | re.DOTALL))
-    tasks = [line.split()[0] for line in sections.get("tasks", "").splitlines() if line.strip()]
-    tasks = tasks or [""]
+    # A task line names the task and then any tags that option lines may use as prefixes
+    tasks = [line.split() for line in sections.get("tasks", "").splitlines() if line.strip()]
+    tasks = tasks or [[""]]
     result = []
-    for task in tasks:
+    for task, *tags in tasks:
         mode, depth = None, None
         for line in sections["options"].splitlines():
             words = line.split()
             if not words:
                 continue
             if words[0].endswith(":"):
-                if words[0][:-1] != task:
+                if words[0][:-1] not in [task] + tags:
                     continue
                 words = words[1:]
             if words[0] == "mode":
@@ -131,10 +134,15 @@ def run_task(sby, task, mode, depth, build, timeout):
     workdir = build / (sby.stem + (f"_{task}" if task else ""))
     command = ["sby", "-f", "-d", str(workdir), str(sby)] + ([task] if task else [])
     start = time.time()
+    # SymbiYosys enforces the time limit of the .sby file. This one is a backstop, and it ends the
+    # whole process group, because the solvers outlive a killed SymbiYosys.
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        run = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = run.stdout + run.stderr
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         output = "wall-clock limit reached"
     elapsed = time.time() - start
     status_file = workdir / "status"
@@ -152,7 +160,7 @@ def main():
     parser.add_argument("--rtl", default="rtl", help="RTL folder to prove")
     parser.add_argument("--build", default="build/formal", help="work folder")
     parser.add_argument("-j", "--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per task (s)")
+    parser.add_argument("--timeout", type=int, default=4000, help="wall-clock limit per task (s)")
     parser.add_argument("--faults", action="store_true",
                         help="run each planted fault of faults.tsv against its proof")
     args = parser.parse_args()
