@@ -142,6 +142,9 @@ module lbs_order_formal
       assume (!launched_q || ((last_launch_slot_q != slot_q) && !launch_step[LBS_SLOT_W-1]));
     end
     if (flush_valid) assume (rst_n && src_init && (flush_gap_q == '0));
+`ifdef LBS_FORMAL_NO_SKIP
+    assume (!flush_valid);
+`endif
   end
 
 

@@ -156,7 +156,7 @@ def run_task(sby, task, mode, depth, build, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("proofs", nargs="*", help="proof names (default: every .sby in formal/)")
+    parser.add_argument("proofs", nargs="*", help="proofs or tasks (default: every .sby in formal/)")
     parser.add_argument("--rtl", default="rtl", help="RTL folder to prove")
     parser.add_argument("--build", default="build/formal", help="work folder")
     parser.add_argument("-j", "--jobs", type=int, default=4)
@@ -171,10 +171,12 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     copy_rtl((ROOT / args.rtl).resolve(), build / "rtl")
 
+    # A name selects a proof (lbs_mid) or one of its tasks (lbs_mid.steady)
+    def wanted(sby, task):
+        return not args.proofs or sby.stem in args.proofs or f"{sby.stem}.{task}" in args.proofs
+
     files = sorted((ROOT / "formal").glob("*.sby"))
-    if args.proofs:
-        files = [f for f in files if f.stem in args.proofs]
-    jobs = [(sby, *task) for sby in files for task in read_tasks(sby)]
+    jobs = [(sby, *task) for sby in files for task in read_tasks(sby) if wanted(sby, task[0])]
     if not jobs:
         print("FAIL  formal: no proofs found")
         print("0 passed, 1 failed")

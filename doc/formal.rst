@@ -1,0 +1,322 @@
+Formal proofs
+=============
+
+We prove five properties of the datapath with SymbiYosys at N = 4: conservation through the
+virtual output queues, no overwrite in the intermediate store, per-flow order through two nodes,
+exact gap counts in reassembly, and one epoch per frame. Each proof has a harness
+(``formal/lbs_<proof>_formal.sv``) that instantiates the units and replaces their neighbours by
+free inputs held to the specification's rules, and property modules (``formal/*_props.sv``) that
+hold the checks. The same property modules are bound into the units of the top-level testbench,
+so every property also runs as a concurrent assertion in simulation.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every ``formal/*.sby`` file, four at a time (``FORMAL_JOBS``),
+and prints one line per task with its kind and depth, then ``N passed, N failed``. A task passes
+only if SymbiYosys reports PASS. A failed, undecided or timed-out task and a cover that is not
+reached within its depth all fail, and the target exits with 1. A task named under "Failing
+tests" in the known-issues list (for example ``formal.lbs_mid.service``) is printed as ``KNOWN``
+and does not fail the run. ``make formal P=lbs_mid`` runs one proof, and ``FORMAL_RTL=dir``
+proves another copy of the RTL. Work folders and counterexample traces are kept in
+``build/formal/<proof>_<task>/``.
+
+``make formal-faults`` applies each planted fault of ``formal/faults.tsv`` to a copy of the RTL
+and runs the proof that must catch it. It passes when every fault fails its proof on an assertion.
+
+How the proofs are built
+------------------------
+
+The proofs read the RTL as simulation does, without the ``SYNTHESIS`` define, so every RAM
+wrapper is a flop array. The units' own concurrent assertions use implications, which the formal
+front end cannot read, so the proofs take a copy of the RTL in which each ``ifndef SYNTHESIS``
+block is switched off. Nothing else in the copy changes.
+
+A property module has each check twice: a clocked ``assert property`` of one expression for the
+proof (under ``FORMAL``) and the concurrent form with implications and delays for simulation.
+Where a unit holds many elements, the module tracks one of them in the proof, chosen by a free
+constant input, and every one of them in simulation. The slot count of a harness starts from a
+free value, so sequence numbers, match slots and frame numbers cross their wrap points in the
+proofs as anywhere else.
+
+Depths are clock cycles counted from the reset in the first cycle. The bounded tasks use ABC's
+``bmc3``. Every proof has a ``cover`` task (Yices through ``smtbmc``) that must reach, within the
+same depth, the cases its properties speak about, so that no bounded pass is empty.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 36 30
+
+   * - Proof
+     - Units and build
+     - Properties
+     - Environment
+   * - ``lbs_voq``
+     - lbs_voq, N = 4, one class, 8 cells, SECDED left out
+     - A pointer is allocated only when free. A dequeue returns the head of its queue, so every
+       cell leaves once and in order. Only flushed cells go back through the reclaim chain, and a
+       read returns the cell's data. The free count, the non-empty flags, the flow skips of a
+       flush and the cells the reclaim chain gives back agree with a reference count of every
+       queue.
+     - An enqueue is held until taken. A dequeue comes every other cycle at most, to a queue shown
+       non-empty. The transmitter reads and frees only pointers it was given, each once. Flushes
+       come at any time after initialization.
+   * - ``lbs_mid``
+     - lbs_mid, N = 4, SECDED left out
+     - The cell that leaves for an entry is the first that arrived for its match slot, and each
+       later one is counted as a conflict. Each cell is delivered or dropped with a count, once.
+       Nothing leaves without an arrival, a first arrival is a conflict only with a cell of its own
+       match slot, and cells leave only in service.
+     - Cells come in even cycles as lbs_fab_rx passes them: two cycles after a port cycle in
+       service, L to L + N − 1 slots after their match slot, with this node as their intermediate.
+       The slot count may jump while the node is out of service, which lasts at least N + 2 slots.
+   * - ``lbs_order``
+     - lbs_fab_tx of a source node (1), lbs_mid of an intermediate (0), lbs_reasm of an output (3),
+       N = 4, one class, λ = 1
+     - Each launch of a flow gets the next sequence number and end count in match order, with
+       flush skips added, and its first-stage cell carries them. First-stage cells leave L to
+       L + N − 1 slots after their match slot toward j(t), and the intermediate presents each
+       cell in slot t + D(k) for the output it is connected to then. At the output the flow's cells
+       arrive in strictly increasing match slots and in launch order, each by t + D(k) + 2, with
+       the numbers it was launched with, and reassembly reports a gap exactly where a flush
+       skipped numbers, of that many cells.
+     - Launches come as the slot selector makes them: one a slot at most, in its match slot or the
+       next, in increasing match slots, toward any output. Flush skips of the output's flow come
+       at most once in eight cycles. Match slots whose intermediate is not node 0 pass through an
+       ideal intermediate that delivers at t + D(k). The receive checks of lbs_fab_rx are modelled
+       in the harness, and the CRC generators are cut, since nothing here reads a CRC.
+   * - ``lbs_reasm``
+     - lbs_reasm, N = 4, eight classes, SECDED left out
+     - For every cell of the tracked context the gap flag, the lost cells, the lost packets and the
+       purge count equal those of a reference written from the rules of the specification.
+     - Cells every other cycle at most with a legal boundary descriptor and any source, class,
+       sequence number and end count. Purges of any source at any time.
+   * - ``lbs_epoch``
+     - lbs_slot_timer driving lbs_sched_tbl, N = 4, frames of up to 8 slots
+     - Every lookup made in service carries the epoch in force at its match slot, and the lookups
+       of one frame carry one epoch. The time base changes its epoch only at a frame start.
+     - Markers, good cells and misalignment reports are free. A good status cell carries legal
+       frame and switch lengths and a position inside its frame. Switches are armed as the
+       register file allows them (in service, none pending, at least two frames ahead). Table
+       contents, ready bits and epochs, peer states and fence reports are free.
+
+The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` checks the tracked
+pointer and ``count`` the reference counts of every queue. The ``lbs_order`` proof has two:
+``order`` runs without flush skips to the depth at which the flow's cells reach the output, and
+``skips`` adds flush skips and checks the numbering at the source to a smaller depth, because the
+sums of skips make each step far slower. The ``lbs_mid`` proof has three bounded tasks. In ``steady`` the node enters service once and
+stays, with λ = 1 and node 0, and every property is checked. In ``service`` the node may leave
+and re-enter service and the slot count may jump, with any λ and node, and the in-service
+property is checked. In ``relock`` the same transitions come with λ = 1 and node 0, and the
+tracker properties are checked.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 8 10 54
+
+   * - Task
+     - Kind
+     - Depth
+     - Result
+     - Notes
+   * - ``lbs_voq.pointer``
+     - bmc
+     - 20
+     - pass
+     - 184 s
+   * - ``lbs_voq.count``
+     - bmc
+     - 16
+     - pass
+     - 63 s
+   * - ``lbs_voq.cover``
+     - cover
+     - 20
+     - pass
+     - 67 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
+   * - ``lbs_mid.steady``
+     - bmc
+     - 26
+     - pass
+     - 470 s
+   * - ``lbs_mid.service``
+     - bmc
+     - 20
+     - fail
+     - ``a_in_service`` at 9 cycles, see below. 125 s
+   * - ``lbs_mid.relock``
+     - bmc
+     - 30
+     - fail
+     - ``a_first_no_conflict`` at 25 cycles, see below. 388 s
+   * - ``lbs_mid.cover``
+     - cover
+     - 30
+     - pass
+     - 55 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+       at 13 cycles.
+   * - ``lbs_order.order``
+     - bmc
+     - 48
+     - ORDER_RESULT
+     - ORDER_NOTE
+   * - ``lbs_order.skips``
+     - bmc
+     - 18
+     - SKIPS_RESULT
+     - SKIPS_NOTE
+   * - ``lbs_order.cover``
+     - cover
+     - 48
+     - pass
+     - 697 s. Three arrivals in order, one through the real intermediate, at 39 cycles, and a gap
+       of a flush reported at 45.
+   * - ``lbs_reasm.bmc``
+     - bmc
+     - 20
+     - pass
+     - 237 s
+   * - ``lbs_reasm.cover``
+     - cover
+     - 20
+     - pass
+     - 37 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
+       checked by 12 cycles.
+   * - ``lbs_epoch.bmc``
+     - bmc
+     - 50
+     - pass
+     - 130 s
+   * - ``lbs_epoch.cover``
+     - cover
+     - 50
+     - pass
+     - 376 s. The first lookup checked in service, one in the first slot of a new epoch and one
+       without a table, all at 48 cycles.
+
+No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
+wall-clock times of one run on the shared build machine while it carried a load of 80 to 170 on
+eight cores, so they are far longer than CI will see, and they include the two to six minutes
+that the front end takes to read each design.
+
+Faults found
+------------
+
+Two tasks of ``lbs_mid`` fail on the RTL as it stands, and both failures are faults of the
+store, not of the harness. They are listed as known issues.
+
+``lbs_mid.service`` fails ``a_in_service`` at 9 cycles. A first-stage cell that comes through the
+receive checks for the cut-through in the cycle in which the node leaves service is still
+presented at the store's output, because the cut-through decision uses the service state sampled
+a slot earlier. lbs_fab_tx sends nothing while the node is out of service, and the store counts no
+stale drop for a cut-through cell, so the cell is lost without a count. In the trace the node is
+in service in cycles 6 and 7 and out of service from cycle 8, in which the cell arrives and is
+presented. The same assertion fails in simulation in ``top_lock_loss_short``.
+
+``lbs_mid.relock`` fails ``a_first_no_conflict`` at 25 cycles. A cell stored in the cycle the
+node leaves service is marked doomed and stays valid until the drain check of its entry comes
+round. While the node is out of service its slot count is reloaded, which moves that check, and the
+node is back in service N + 2 slots later with the entry still valid. The first new cell for the
+entry, of another match slot, is then dropped and counted as a conflict, where the specification
+counts a conflict only for a second cell of the same match slot.
+
+Planted faults
+--------------
+
+Each proof was shown to fail on a copy of the RTL with one fault planted in it. The faults are
+listed in ``formal/faults.tsv`` and run by ``make formal-faults``. They are test faults for the
+proofs only and never a switch in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 40 24
+
+   * - Fault
+     - Task
+     - Change
+     - Caught
+   * - ``voq_head_stuck``
+     - ``lbs_voq.pointer``
+     - lbs_voq keeps a queue's head when it is dequeued, so the head cell is given out twice
+     - ``a_deq_head``, 17 cycles
+   * - ``mid_overwrite``
+     - ``lbs_mid.steady``
+     - lbs_mid stores a second cell for an entry that is already held
+     - ``a_second_counted``, 13 cycles
+   * - ``reasm_gap_wrap``
+     - ``lbs_reasm.bmc``
+     - lbs_reasm reports no lost cells when the sequence number wrapped past 4,095 in the gap
+     - ``a_gap_counts``, 12 cycles
+   * - ``epoch_lookup_time``
+     - ``lbs_epoch.bmc``
+     - lbs_sched_tbl tags a lookup with the epoch of the lookup cycle instead of its match slot
+     - ``a_match_epoch``, 48 cycles
+   * - ``order_no_bypass``
+     - ``lbs_order.order``
+     - lbs_fab_tx_seq loses the bypass of its count RAM, so two launches of one flow in a row get
+       the same sequence number
+     - ``a_count_in_order``, 13 cycles
+
+Simulation
+----------
+
+The property modules are listed in ``formal/lbs_sva.f``, which the top-level testbench
+``tb_lbs_fabric`` compiles, and bind themselves into every instance of their unit. In simulation
+they check every entry, pointer, context and flow, and each prints the number of checks it made
+at the end of the run (``SVA ... checks``), which shows that it was exercised.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Module
+     - Bound into
+     - Properties
+   * - ``lbs_voq_props``
+     - lbs_voq
+     - the pointer and count properties of ``lbs_voq``
+   * - ``lbs_mid_props``
+     - lbs_mid
+     - the properties of ``lbs_mid``
+   * - ``lbs_order_props``
+     - lbs_fab_tx
+     - numbering in match order and the launch and drain slots of ``lbs_order``
+   * - ``lbs_arrival_props``
+     - lbs_reasm
+     - arrival of every context in increasing match slots of ``lbs_order``
+   * - ``lbs_reasm_props``
+     - lbs_reasm
+     - the gap counts of ``lbs_reasm``
+   * - ``lbs_epoch_props``
+     - lbs_sched_tbl
+     - the properties of ``lbs_epoch``
+
+SIM_RESULTS
+
+The end-to-end reference of ``lbs_order`` (``formal/lbs_order_ref.sv``) needs both ends of a flow
+and runs in the proof only. In simulation the testbench's scoreboard checks the same thing on
+every delivered cell.
+
+What the proofs leave out
+-------------------------
+
+SECDED is left out of the intermediate store, the VOQ and reassembly, because decoding a
+2,048-bit word through a RAM makes each proof step too slow. The VOQ proof uses one class and
+eight cells, so it does not see a flush that detaches several classes. The order proof fixes the
+three nodes and λ = 1, keeps them in service with every peer up, and models the receive checks of
+lbs_fab_rx and the second-stage transmit of the intermediate in the harness. Its slot count starts
+below 2\ :sup:`16`, so the 12-bit match-slot stamp wraps within the proof but the 48-bit count
+does not, and flush skips are checked at the source only to 18 cycles.
+
+The epoch proof starts the slot timer from reset, and the first lookup in service is checked at 48
+cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 50 therefore
+checks the first lookups after the node enters service with any learned timing, an epoch switch
+learned from a status cell and a missing table, but not a relock. A relock is covered in
+simulation only, where ``lbs_epoch_props`` runs in ``top_switch_during_relock`` and the lock-loss
+tests.
