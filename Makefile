@@ -18,6 +18,8 @@ help:
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
 	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
+	@echo "make formal [P=..]  formal proofs, or those of the named proofs or tasks"
+	@echo "make formal-faults  each planted fault of formal/faults.tsv against its proof"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
 	@echo "make regs           regenerate the register package, header and table"

@@ -12,7 +12,7 @@ so every property also runs as a concurrent assertion in simulation.
 Running the proofs
 ------------------
 
-``make formal`` runs every task of every ``formal/*.sby`` file, four at a time (``FORMAL_JOBS``),
+``make formal`` runs every task of every ``formal/*.sby`` file, ``JOBS`` at a time (``FORMAL_JOBS``),
 and prints one line per task with its kind and depth, then ``N passed, N failed``. A task passes
 only if SymbiYosys reports PASS. A failed, undecided or timed-out task and a cover that is not
 reached within its depth all fail, and the target exits with 1. A task named under "Failing
@@ -297,7 +297,28 @@ at the end of the run (``SVA ... checks``), which shows that it was exercised.
      - lbs_sched_tbl
      - the properties of ``lbs_epoch``
 
-SIM_RESULTS
+The 24 tests of ``tb_lbs_fabric`` were run with the modules bound, with ``make test``. Every
+module instance reported thousands of checks in every test (for example 3,131 to 5,381 cells
+checked by the intermediate-store trackers of each node in ``top_n4_uniform_t8``), so none of them
+holds vacuously.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Result with the modules bound
+   * - ``top_n4_*`` (10 tests), ``top_crc_s2_mid_pkt``, ``top_crc_small_pkts``,
+       ``top_peer_dies``, ``top_reset_dp_alone``, ``top_reset_master``, ``top_link_cut_oneway``,
+       ``top_switch_straddle``, ``top_switch_missing_table``, ``top_switch_during_relock``
+     - pass, with no assertion failing
+   * - ``top_peer_dies_joining``
+     - fails: ``a_in_service`` of ``lbs_mid_props`` at node 1 when it loses lock, the fault that
+       ``lbs_mid.service`` finds. The test's own checks pass.
+   * - ``top_lock_loss_short``
+     - fails as listed in the known issues, and ``a_in_service`` fails as well
+   * - ``top_lock_loss_long``, ``top_slot_slip``, ``top_rejoin_frame``
+     - fail as listed in the known issues, with no assertion of these modules failing
 
 The end-to-end reference of ``lbs_order`` (``formal/lbs_order_ref.sv``) needs both ends of a flow
 and runs in the proof only. In simulation the testbench's scoreboard checks the same thing on

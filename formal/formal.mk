@@ -1,12 +1,12 @@
 # Formal proofs with SymbiYosys
 
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_RTL ?= rtl
 FORMAL_BUILD ?= $(BUILD)/formal
 
 .PHONY: formal
 
-# P selects proofs by name, for example make formal P=lbs_mid
+# P selects proofs or tasks by name, for example make formal P="lbs_mid lbs_voq.count"
 formal:
 	$(PYTHON) formal/run_formal.py -j $(FORMAL_JOBS) --rtl $(FORMAL_RTL) --build $(FORMAL_BUILD) $(P)
 

@@ -16,7 +16,8 @@ cover: depth 48
 timeout 3600
 
 [engines]
-bmc: smtbmc yices
+order: abc bmc3
+skips: smtbmc yices
 cover: smtbmc yices
 
 [script]

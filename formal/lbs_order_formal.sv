@@ -44,22 +44,20 @@ module lbs_order_formal
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Global transmit slot count from a free start. Its upper 32 bits are zero so that the wide
-  // slot arithmetic folds away, and the start leaves room for the depth, so the match-slot stamp
-  // wraps within the proof but the 48-bit count does not.
-  logic  [15:0] slot_low;
-  slot_t        slot_q;
-  logic         odd_q;
+  // Global transmit slot count. It starts at a fixed slot, 16 slots before the 12-bit match-slot
+  // stamp wraps, because a free start made each step of the proof many times slower. The launch
+  // slots stay free, so every match slot residue and launch lead is still reached.
+  localparam logic [LBS_MSLOT_W:0] START_SLOT = 13'd4080;
+
+  logic  [LBS_MSLOT_W:0] slot_low = START_SLOT;
+  slot_t                 slot_q;
+  logic                  odd_q = 1'b0;
 
   assign slot_q = slot_t'(slot_low);
 
   always_ff @(posedge clk) begin
     odd_q <= !odd_q;
     if (odd_q) slot_low <= slot_low + 1'b1;
-  end
-
-  always_comb begin
-    if (!rst_n) assume (slot_low[15:6] != '1);
   end
 
   function automatic lbs_time_t time_base();

@@ -40,8 +40,11 @@ module lbs_order_props
   localparam int unsigned N = CFG.nodes;
   localparam int unsigned Classes = CFG.classes;
   localparam int unsigned NodeW = $clog2(N);
-  localparam int unsigned Entries = 2 * N;
   localparam int unsigned IdxW = NodeW + 1;
+  // A cell may leave up to L + N - 1 slots after its match slot, later than the launch of the
+  // match slot 2N on, which reuses its launch-table entry, so the reference keeps 4N entries
+  localparam int unsigned Entries = 4 * N;
+  localparam int unsigned RefW = NodeW + 2;
   localparam int unsigned Trackers = TRACK_ALL ? N * Classes : 1;
   localparam int unsigned ClassW = (Classes > 1) ? $clog2(Classes) : 0;
 
@@ -132,12 +135,12 @@ module lbs_order_props
     logic [   Entries-1:0] due;
     logic [ LBS_SEQ_W-1:0] due_seq        [  Entries];
     logic [LBS_ENDS_W-1:0] due_ends       [  Entries];
-    logic [      IdxW-1:0] sent_idx;
+    logic [      RefW-1:0] sent_idx;
     logic                  sent_mine;
     logic                  wrong_numbers;
     logic                  sent_twice;
     logic                  mine_q;
-    logic [      IdxW-1:0] mine_idx_q;
+    logic [      RefW-1:0] mine_idx_q;
     logic                  wrong_count;
 
     always_comb begin
@@ -161,14 +164,14 @@ module lbs_order_props
       skip_seq = held_seq[FlushHold-1] + trunc_held_seq[TruncHold-1];
       skip_ends = held_ends[FlushHold-1] + trunc_held_ends[TruncHold-1];
 
-      sent_idx = IdxW'(sent.mslot);
+      sent_idx = RefW'(sent.mslot);
       sent_mine = sent_data && (sent.dst == dst) && (sent.cls == cls);
       wrong_numbers = sent_mine && due[sent_idx] &&
           ((sent.seq != due_seq[sent_idx]) || (sent.ends != due_ends[sent_idx]));
       sent_twice = sent_mine && !due[sent_idx];
 
       // The launch of the previous cycle gets its numbers now
-      wrong_count = mine_q && !(count_valid && (count_idx == mine_idx_q) &&
+      wrong_count = mine_q && !(count_valid && (count_idx == IdxW'(mine_idx_q)) &&
           (count == {due_seq[mine_idx_q], due_ends[mine_idx_q]}));
     end
 
@@ -185,7 +188,7 @@ module lbs_order_props
         mine_idx_q      <= '0;
       end else begin
         mine_q       <= mine;
-        mine_idx_q   <= IdxW'(launch.mslot);
+        mine_idx_q   <= RefW'(launch.mslot);
         held_seq[0]  <= flush_seq;
         held_ends[0] <= flush_ends;
         for (int h = 1; h < FlushHold; h++) begin
@@ -201,9 +204,9 @@ module lbs_order_props
         next_seq  <= next_seq + skip_seq + LBS_SEQ_W'(mine);
         next_ends <= next_ends + skip_ends + (mine ? LBS_ENDS_W'(launch.nends) : '0);
         if (mine) begin
-          due[IdxW'(launch.mslot)]      <= 1'b1;
-          due_seq[IdxW'(launch.mslot)]  <= next_seq + skip_seq;
-          due_ends[IdxW'(launch.mslot)] <= next_ends + skip_ends;
+          due[RefW'(launch.mslot)]      <= 1'b1;
+          due_seq[RefW'(launch.mslot)]  <= next_seq + skip_seq;
+          due_ends[RefW'(launch.mslot)] <= next_ends + skip_ends;
         end
         if (sent_mine) due[sent_idx] <= 1'b0;
       end
