@@ -1,47 +1,49 @@
 Formal proofs
 =============
 
-We prove five properties of the datapath with SymbiYosys at N = 4: conservation through the
-virtual output queues, no overwrite in the intermediate store, per-flow order through two nodes,
-exact gap counts in reassembly, and one epoch per frame. Each proof has a harness
-(``formal/lbs_<proof>_formal.sv``) that instantiates the units and replaces their neighbours by
-free inputs held to the specification's rules, and property modules (``formal/*_props.sv``) that
-hold the checks. The same property modules are bound into the units of the top-level testbench,
-so every property also runs as a concurrent assertion in simulation.
+We prove five properties of the datapath with SymbiYosys at N = 4: conservation through the virtual
+output queues, no overwrite in the intermediate store, per-flow order through two nodes, exact gap
+counts in reassembly, and one epoch per frame. Each proof has a harness
+(``formal/lbs_<proof>_formal.sv``) that instantiates the units and replaces their neighbours by free
+inputs held to the specification's rules, and property modules (``formal/*_props.sv``) that hold the
+checks. The same property modules are bound into the units of the top-level testbench, so every
+property also runs as a concurrent assertion in simulation.
 
 Running the proofs
 ------------------
 
-``make formal`` runs every task of every ``formal/*.sby`` file, ``JOBS`` at a time (``FORMAL_JOBS``),
-and prints one line per task with its kind and depth, then ``N passed, N failed``. A task passes
-only if SymbiYosys reports PASS. A failed, undecided or timed-out task and a cover that is not
-reached within its depth all fail, and the target exits with 1. A task named under "Failing
-tests" in the known-issues list (for example ``formal.lbs_mid.service``) is printed as ``KNOWN``
-and does not fail the run. ``make formal P=lbs_mid`` runs one proof, and ``FORMAL_RTL=dir``
-proves another copy of the RTL. Work folders and counterexample traces are kept in
-``build/formal/<proof>_<task>/``.
+``make formal`` runs every task of every ``formal/*.sby`` file, ``FORMAL_JOBS`` at a time (by
+default ``JOBS``), and prints one line per task with its kind and depth, then ``N passed, N
+failed``. A task passes only if SymbiYosys reports PASS. A failed, undecided or timed-out task and a
+cover that is not reached within its depth all fail, and the target exits with 1. A task named under
+"Failing tests" in the known-issues list (for example ``formal.lbs_mid.service``) is printed as
+``KNOWN`` and does not fail the run. ``make formal P=lbs_mid`` runs one proof and
+``P=lbs_mid.steady`` one task, and ``FORMAL_RTL=dir`` proves another copy of the RTL. Work folders
+and counterexample traces are kept in ``build/formal/<proof>_<task>/``.
 
-``make formal-faults`` applies each planted fault of ``formal/faults.tsv`` to a copy of the RTL
-and runs the proof that must catch it. It passes when every fault fails its proof on an assertion.
+``make formal-faults`` applies each planted fault of ``formal/faults.tsv`` to a copy of the RTL and
+runs the proof that must catch it. It passes when every fault fails its proof on an assertion.
 
 How the proofs are built
 ------------------------
 
-The proofs read the RTL as simulation does, without the ``SYNTHESIS`` define, so every RAM
-wrapper is a flop array. The units' own concurrent assertions use implications, which the formal
-front end cannot read, so the proofs take a copy of the RTL in which each ``ifndef SYNTHESIS``
-block is switched off. Nothing else in the copy changes.
+The proofs read the RTL as simulation does, without the ``SYNTHESIS`` define, so every RAM wrapper
+is a flop array. The units' own concurrent assertions use implications, which the formal front end
+cannot read, so the proofs take a copy of the RTL in which each ``ifndef SYNTHESIS`` block is
+switched off. Nothing else in the copy changes.
 
 A property module has each check twice: a clocked ``assert property`` of one expression for the
-proof (under ``FORMAL``) and the concurrent form with implications and delays for simulation.
-Where a unit holds many elements, the module tracks one of them in the proof, chosen by a free
-constant input, and every one of them in simulation. The slot count of a harness starts from a
-free value, so sequence numbers, match slots and frame numbers cross their wrap points in the
-proofs as anywhere else.
+proof (under ``FORMAL``) and the concurrent form with implications and delays for simulation. Where
+a unit holds many elements, the module tracks one of them in the proof, chosen by a free constant
+input, and every one of them in simulation. The slot count of a harness starts from a free value, so
+sequence numbers, match slots and frame numbers cross their wrap points in the proofs as anywhere
+else. The order proof is the exception: it starts at slot 4,080, 16 slots before the 12-bit
+match-slot stamp wraps, because a free start made each of its steps many times slower.
 
 Depths are clock cycles counted from the reset in the first cycle. The bounded tasks use ABC's
-``bmc3``. Every proof has a ``cover`` task (Yices through ``smtbmc``) that must reach, within the
-same depth, the cases its properties speak about, so that no bounded pass is empty.
+``bmc3``, except ``lbs_order.skips``, which runs faster on Yices through ``smtbmc``. Every proof has
+a ``cover`` task (Yices) that must reach, within the depth of its bounded tasks, the cases its
+properties speak about, so that no bounded pass is empty.
 
 Proofs
 ------
@@ -107,11 +109,11 @@ The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` chec
 pointer and ``count`` the reference counts of every queue. The ``lbs_order`` proof has two:
 ``order`` runs without flush skips to the depth at which the flow's cells reach the output, and
 ``skips`` adds flush skips and checks the numbering at the source to a smaller depth, because the
-sums of skips make each step far slower. The ``lbs_mid`` proof has three bounded tasks. In ``steady`` the node enters service once and
-stays, with λ = 1 and node 0, and every property is checked. In ``service`` the node may leave
-and re-enter service and the slot count may jump, with any λ and node, and the in-service
-property is checked. In ``relock`` the same transitions come with λ = 1 and node 0, and the
-tracker properties are checked.
+sums of skips make each step far slower. The ``lbs_mid`` proof has three bounded tasks. In
+``steady`` the node enters service once and stays, with λ = 1 and node 0, and every property is
+checked. In ``service`` the node may leave and re-enter service and the slot count may jump, with
+any λ and node, and the in-service property is checked. In ``relock`` the same transitions come with
+λ = 1 and node 0, and the tracker properties are checked.
 
 Results
 -------
@@ -157,26 +159,26 @@ Results
      - ``a_first_no_conflict`` at 25 cycles, see below. 388 s
    * - ``lbs_mid.cover``
      - cover
-     - 30
+     - 26
      - pass
-     - 55 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+     - 12 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
        at 13 cycles.
    * - ``lbs_order.order``
      - bmc
      - 48
-     - ORDER_RESULT
-     - ORDER_NOTE
+     - pass
+     - 252 s
    * - ``lbs_order.skips``
      - bmc
      - 18
-     - SKIPS_RESULT
-     - SKIPS_NOTE
+     - pass
+     - 63 s. A depth of 30 was still on its 24th step after five minutes.
    * - ``lbs_order.cover``
      - cover
      - 48
      - pass
-     - 697 s. Three arrivals in order, one through the real intermediate, at 39 cycles, and a gap
-       of a flush reported at 45.
+     - 222 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
+       real intermediate at 44, and the gap of a flush reported at 46.
    * - ``lbs_reasm.bmc``
      - bmc
      - 20
@@ -202,29 +204,29 @@ Results
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
 wall-clock times of one run on the shared build machine while it carried a load of 80 to 170 on
-eight cores, so they are far longer than CI will see, and they include the two to six minutes
-that the front end takes to read each design.
+eight cores, so they are far longer than CI will see, and they include the two to six minutes that
+the front end takes to read each design.
 
 Faults found
 ------------
 
-Two tasks of ``lbs_mid`` fail on the RTL as it stands, and both failures are faults of the
-store, not of the harness. They are listed as known issues.
+Two tasks of ``lbs_mid`` fail on the RTL as it stands, and both failures are faults of the store,
+not of the harness. They are listed as known issues.
 
 ``lbs_mid.service`` fails ``a_in_service`` at 9 cycles. A first-stage cell that comes through the
-receive checks for the cut-through in the cycle in which the node leaves service is still
-presented at the store's output, because the cut-through decision uses the service state sampled
-a slot earlier. lbs_fab_tx sends nothing while the node is out of service, and the store counts no
-stale drop for a cut-through cell, so the cell is lost without a count. In the trace the node is
-in service in cycles 6 and 7 and out of service from cycle 8, in which the cell arrives and is
+receive checks for the cut-through in the cycle in which the node leaves service is still presented
+at the store's output, because the cut-through decision uses the service state sampled a slot
+earlier. lbs_fab_tx sends nothing while the node is out of service, and the store counts no stale
+drop for a cut-through cell, so the cell is lost without a count. In the trace the node is in
+service in cycles 6 and 7 and out of service from cycle 8, in which the cell arrives and is
 presented. The same assertion fails in simulation in ``top_lock_loss_short``.
 
-``lbs_mid.relock`` fails ``a_first_no_conflict`` at 25 cycles. A cell stored in the cycle the
-node leaves service is marked doomed and stays valid until the drain check of its entry comes
-round. While the node is out of service its slot count is reloaded, which moves that check, and the
-node is back in service N + 2 slots later with the entry still valid. The first new cell for the
-entry, of another match slot, is then dropped and counted as a conflict, where the specification
-counts a conflict only for a second cell of the same match slot.
+``lbs_mid.relock`` fails ``a_first_no_conflict`` at 25 cycles. A cell stored in the cycle the node
+leaves service is marked doomed and stays valid until the drain check of its entry comes round.
+While the node is out of service its slot count is reloaded, which moves that check, and the node is
+back in service N + 2 slots later with the entry still valid. The first new cell for the entry, of
+another match slot, is then dropped and counted as a conflict, where the specification counts a
+conflict only for a second cell of the same match slot.
 
 Planted faults
 --------------
@@ -261,15 +263,15 @@ proofs only and never a switch in the design.
      - ``lbs_order.order``
      - lbs_fab_tx_seq loses the bypass of its count RAM, so two launches of one flow in a row get
        the same sequence number
-     - ``a_count_in_order``, 13 cycles
+     - ``a_count_in_order``, 14 cycles
 
 Simulation
 ----------
 
 The property modules are listed in ``formal/lbs_sva.f``, which the top-level testbench
 ``tb_lbs_fabric`` compiles, and bind themselves into every instance of their unit. In simulation
-they check every entry, pointer, context and flow, and each prints the number of checks it made
-at the end of the run (``SVA ... checks``), which shows that it was exercised.
+they check every entry, pointer, context and flow, and each prints the number of checks it made at
+the end of the run (``SVA ... checks``), which shows that it was exercised.
 
 .. list-table::
    :header-rows: 1
@@ -297,10 +299,9 @@ at the end of the run (``SVA ... checks``), which shows that it was exercised.
      - lbs_sched_tbl
      - the properties of ``lbs_epoch``
 
-The 24 tests of ``tb_lbs_fabric`` were run with the modules bound, with ``make test``. Every
-module instance reported thousands of checks in every test (for example 3,131 to 5,381 cells
-checked by the intermediate-store trackers of each node in ``top_n4_uniform_t8``), so none of them
-holds vacuously.
+The 24 tests of ``tb_lbs_fabric`` were run with the modules bound, with ``make test``. Every module
+instance reported thousands of checks in every test (for example 3,131 to 5,381 cells checked by the
+intermediate-store trackers of each node in ``top_n4_uniform_t8``), so none of them holds vacuously.
 
 .. list-table::
    :header-rows: 1
@@ -311,33 +312,38 @@ holds vacuously.
    * - ``top_n4_*`` (10 tests), ``top_crc_s2_mid_pkt``, ``top_crc_small_pkts``,
        ``top_peer_dies``, ``top_reset_dp_alone``, ``top_reset_master``, ``top_link_cut_oneway``,
        ``top_switch_straddle``, ``top_switch_missing_table``, ``top_switch_during_relock``
-     - pass, with no assertion failing
+     - pass, with no assertion failing (``top_switch_straddle`` and ``top_link_cut_oneway`` on a
+       second run, after the first was ended by the machine's memory limit and the runner's time
+       limit)
    * - ``top_peer_dies_joining``
      - fails: ``a_in_service`` of ``lbs_mid_props`` at node 1 when it loses lock, the fault that
        ``lbs_mid.service`` finds. The test's own checks pass.
    * - ``top_lock_loss_short``
      - fails as listed in the known issues, and ``a_in_service`` fails as well
-   * - ``top_lock_loss_long``, ``top_slot_slip``, ``top_rejoin_frame``
-     - fail as listed in the known issues, with no assertion of these modules failing
+   * - ``top_slot_slip``
+     - fails as listed in the known issues, with no assertion of these modules failing
+   * - ``top_lock_loss_long``, ``top_rejoin_frame``
+     - reached the 900 s limit of the test runner on the loaded machine, with no assertion of
+       these modules failing in the part that ran (both are listed as failing)
 
 The end-to-end reference of ``lbs_order`` (``formal/lbs_order_ref.sv``) needs both ends of a flow
-and runs in the proof only. In simulation the testbench's scoreboard checks the same thing on
-every delivered cell.
+and runs in the proof only. In simulation the testbench's scoreboard checks the same thing on every
+delivered cell.
 
 What the proofs leave out
 -------------------------
 
-SECDED is left out of the intermediate store, the VOQ and reassembly, because decoding a
-2,048-bit word through a RAM makes each proof step too slow. The VOQ proof uses one class and
-eight cells, so it does not see a flush that detaches several classes. The order proof fixes the
-three nodes and λ = 1, keeps them in service with every peer up, and models the receive checks of
-lbs_fab_rx and the second-stage transmit of the intermediate in the harness. Its slot count starts
-below 2\ :sup:`16`, so the 12-bit match-slot stamp wraps within the proof but the 48-bit count
-does not, and flush skips are checked at the source only to 18 cycles.
+SECDED is left out of the intermediate store, the VOQ and reassembly, because decoding a 2,048-bit
+word through a RAM makes each proof step too slow. The VOQ proof uses one class and eight cells, so
+it does not see a flush that detaches several classes. The order proof fixes the three nodes and λ =
+1, keeps them in service with every peer up, and models the receive checks of lbs_fab_rx and the
+second-stage transmit of the intermediate in the harness. It runs from one start slot, so the 12-bit
+match-slot stamp wraps within the proof but the 48-bit count does not, and flush skips are checked
+at the source only, to 18 cycles.
 
 The epoch proof starts the slot timer from reset, and the first lookup in service is checked at 48
 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 50 therefore
 checks the first lookups after the node enters service with any learned timing, an epoch switch
-learned from a status cell and a missing table, but not a relock. A relock is covered in
-simulation only, where ``lbs_epoch_props`` runs in ``top_switch_during_relock`` and the lock-loss
-tests.
+learned from a status cell and a missing table, but not a relock. A relock is covered in simulation
+only, where ``lbs_epoch_props`` runs in ``top_switch_during_relock`` and the lock-loss tests.
+

@@ -13,7 +13,7 @@ cover
 bmc: mode bmc
 cover: mode cover
 steady: depth 26
-cover: depth 30
+cover: depth 26
 service: depth 20
 relock: depth 30
 timeout 3600
