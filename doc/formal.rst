@@ -131,75 +131,75 @@ Results
      - bmc
      - 20
      - pass
-     - 184 s
+     - 50 s
    * - ``lbs_voq.count``
      - bmc
      - 16
      - pass
-     - 63 s
+     - 24 s
    * - ``lbs_voq.cover``
      - cover
      - 20
      - pass
-     - 67 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
+     - 22 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
    * - ``lbs_mid.steady``
      - bmc
      - 26
      - pass
-     - 470 s
+     - 74 s
    * - ``lbs_mid.service``
      - bmc
      - 20
      - fail
-     - ``a_in_service`` at 9 cycles, see below. 125 s
+     - ``a_in_service`` at 9 cycles, see below. 11 s
    * - ``lbs_mid.relock``
      - bmc
      - 30
      - fail
-     - ``a_first_no_conflict`` at 25 cycles, see below. 388 s
+     - ``a_first_no_conflict`` at 25 cycles, see below. 89 s
    * - ``lbs_mid.cover``
      - cover
      - 26
      - pass
-     - 12 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+     - 9 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
        at 13 cycles.
    * - ``lbs_order.order``
      - bmc
      - 48
      - pass
-     - 252 s
+     - 126 s
    * - ``lbs_order.skips``
      - bmc
      - 18
      - pass
-     - 63 s. A depth of 30 was still on its 24th step after five minutes.
+     - 34 s. A depth of 30 was still on its 24th step after five minutes.
    * - ``lbs_order.cover``
      - cover
      - 48
      - pass
-     - 222 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
+     - 124 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
        real intermediate at 44, and the gap of a flush reported at 46.
    * - ``lbs_reasm.bmc``
      - bmc
      - 20
      - pass
-     - 237 s
+     - 61 s
    * - ``lbs_reasm.cover``
      - cover
      - 20
      - pass
-     - 37 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
+     - 10 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
      - 50
      - pass
-     - 130 s
+     - 38 s
    * - ``lbs_epoch.cover``
      - cover
      - 50
      - pass
-     - 376 s. The first lookup checked in service, one in the first slot of a new epoch and one
+     - 76 s. The first lookup checked in service, one in the first slot of a new epoch and one
        without a table, all at 48 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
