@@ -192,20 +192,21 @@ Results
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
-     - 50
+     - 56
      - pass
-     - 38 s
+     - 209 s, run after the others
    * - ``lbs_epoch.cover``
      - cover
-     - 50
+     - 56
      - pass
-     - 76 s. The first lookup checked in service, one in the first slot of a new epoch and one
-       without a table, all at 48 cycles.
+     - 136 s, run after the others. The first lookup checked in service, one in the first slot of a
+       new epoch and one without a table, all at 48 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
-wall-clock times of one run on the shared build machine while it carried a load of 80 to 170 on
-eight cores, so they are far longer than CI will see, and they include the two to six minutes that
-the front end takes to read each design.
+wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried
+a load of about 40 on eight cores, and include the front end's reading of each design. That run
+took five and a half minutes with the epoch proof at a depth of 50, and the two epoch tasks were
+then run again at 56. Runs under a load of 80 to 170 took up to ten times as long.
 
 Faults found
 ------------
@@ -342,7 +343,7 @@ match-slot stamp wraps within the proof but the 48-bit count does not, and flush
 at the source only, to 18 cycles.
 
 The epoch proof starts the slot timer from reset, and the first lookup in service is checked at 48
-cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 50 therefore
+cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 56 therefore
 checks the first lookups after the node enters service with any learned timing, an epoch switch
 learned from a status cell and a missing table, but not a relock. A relock is covered in simulation
 only, where ``lbs_epoch_props`` runs in ``top_switch_during_relock`` and the lock-loss tests.

@@ -8,7 +8,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 50
+depth 56
 timeout 3600
 
 [engines]
