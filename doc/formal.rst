@@ -83,8 +83,9 @@ Proofs
        L + N − 1 slots after their match slot toward j(t), and the intermediate presents each
        cell in slot t + D(k) for the output it is connected to then. At the output the flow's cells
        arrive in strictly increasing match slots and in launch order, each by t + D(k) + 2, with
-       the numbers it was launched with, and reassembly reports a gap exactly where a flush
-       skipped numbers, of that many cells.
+       the numbers it was launched with, and reassembly reports no gap for them. The reference
+       also expects a gap of the right size after a flush skip. The cover reaches one, but no
+       bounded task checks one within its depth.
      - Launches come as the slot selector makes them: one a slot at most, in its match slot or the
        next, in increasing match slots, toward any output. Flush skips of the output's flow come
        at most once in eight cycles. Match slots whose intermediate is not node 0 pass through an
@@ -220,14 +221,17 @@ at the store's output, because the cut-through decision uses the service state s
 earlier. lbs_fab_tx sends nothing while the node is out of service, and the store counts no stale
 drop for a cut-through cell, so the cell is lost without a count. In the trace the node is in
 service in cycles 6 and 7 and out of service from cycle 8, in which the cell arrives and is
-presented. The same assertion fails in simulation in ``top_lock_loss_short``.
+presented. The same assertion fails in simulation in ``top_lock_loss_short`` and
+``top_peer_dies_joining``, when a node loses lock.
 
 ``lbs_mid.relock`` fails ``a_first_no_conflict`` at 25 cycles. A cell stored in the cycle the node
 leaves service is marked doomed and stays valid until the drain check of its entry comes round.
 While the node is out of service its slot count is reloaded, which moves that check, and the node is
 back in service N + 2 slots later with the entry still valid. The first new cell for the entry, of
 another match slot, is then dropped and counted as a conflict, where the specification counts a
-conflict only for a second cell of the same match slot.
+conflict only for a second cell of the same match slot. The trace reloads the slot count several
+times while the node is out of service, which the harness allows, so it is not yet shown that the
+single reload of a real relock is enough to hit it.
 
 Planted faults
 --------------
