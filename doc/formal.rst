@@ -230,8 +230,8 @@ While the node is out of service its slot count is reloaded, which moves that ch
 back in service N + 2 slots later with the entry still valid. The first new cell for the entry, of
 another match slot, is then dropped and counted as a conflict, where the specification counts a
 conflict only for a second cell of the same match slot. The trace reloads the slot count several
-times while the node is out of service, which the harness allows, so it is not yet shown that the
-single reload of a real relock is enough to hit it.
+times while the node is out of service, which the harness allows, and a copy of the harness that
+allows only one reload in each period out of service fails the same way at 25 cycles.
 
 Planted faults
 --------------
