@@ -102,7 +102,8 @@ Proofs
      - Every lookup made in service carries the epoch in force at its match slot, and the lookups
        of one frame carry one epoch. The time base changes its epoch only at a frame start.
      - Markers, good cells and misalignment reports are free. A good status cell carries legal
-       frame and switch lengths and a position inside its frame. Switches are armed as the
+       frame and switch lengths, a position inside its frame, and an epoch that began at a frame
+       start. Switches are armed as the
        register file allows them (in service, none pending, at least two frames ahead). Table
        contents, ready bits and epochs, peer states and fence reports are free.
 
@@ -195,19 +196,19 @@ Results
      - bmc
      - 56
      - pass
-     - 209 s, run after the others
+     - 585 s, run after the others
    * - ``lbs_epoch.cover``
      - cover
      - 56
      - pass
-     - 136 s, run after the others. The first lookup checked in service, one in the first slot of a
+     - 216 s, run after the others. The first lookup checked in service, one in the first slot of a
        new epoch and one without a table, all at 48 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
 wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried
 a load of about 40 on eight cores, and include the front end's reading of each design. That run
 took five and a half minutes with the epoch proof at a depth of 50, and the two epoch tasks were
-then run again at 56. Runs under a load of 80 to 170 took up to ten times as long.
+then run again at 56, alongside other proofs. Runs under a load of 80 to 170 took up to ten times as long.
 
 Faults found
 ------------

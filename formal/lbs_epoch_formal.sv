@@ -67,10 +67,16 @@ module lbs_epoch_formal
   end
 
   // Time base
-  lbs_time_t     slot_time;
-  lbs_timer_ev_t timer_ev;
-  lbs_ctrl_t     ctrl;
-  lbs_rx_good_t  good;
+  lbs_time_t                      slot_time;
+  lbs_timer_ev_t                  timer_ev;
+  lbs_ctrl_t                      ctrl;
+  lbs_rx_good_t                   good;
+
+  // Slots from the first slot of the sender's epoch to the start of its current frame
+  logic          [LBS_SLOT_W-1:0] epoch_age;
+
+  assign epoch_age = good_in.status.slot - LBS_SLOT_W'(good_in.status.pos) -
+      good_in.status.epoch_slot;
 
   always_comb begin
     good = good_in;
@@ -79,6 +85,10 @@ module lbs_epoch_formal
       assume (legal_len(good_in.status.frame_len));
       assume (LBS_FLEN_W'(good_in.status.pos) < good_in.status.frame_len);
       if (good_in.status.switch_armed) assume (legal_len(good_in.status.switch_len));
+      // An epoch starts at a frame start, and every frame since has had the length in force. The
+      // lengths here are 4 or 8, so the mask takes the remainder.
+      assume (!epoch_age[LBS_SLOT_W-1]);
+      assume ((epoch_age & LBS_SLOT_W'(good_in.status.frame_len - 1'b1)) == '0);
     end
   end
 
