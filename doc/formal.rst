@@ -205,10 +205,12 @@ Results
        new epoch and one without a table, all at 48 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
-wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried
-a load of about 40 on eight cores, and include the front end's reading of each design. That run
-took five and a half minutes with the epoch proof at a depth of 50, and the two epoch tasks were
-then run again at 56, alongside other proofs. Runs under a load of 80 to 170 took up to ten times as long.
+wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried a
+load of about 40 on eight cores, and include the front end's reading of each design. That run took
+five and a half minutes with the epoch proof at a depth of 50, and the two epoch tasks were then run
+again at 56, alongside other proofs. The bounded epoch task is now the longest, so with a job per
+core it sets the time of the whole target. Runs under a load of 80 to 170 took up to ten times as
+long.
 
 Faults found
 ------------
