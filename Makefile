@@ -8,6 +8,7 @@ include tools/gate.mk
 include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab sim synth pnr eq gate help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
@@ -23,6 +24,8 @@ help:
 	@echo "make pnr            layout of the layout build (N = 8, 1,024-cell buffer), unit by unit"
 	@echo "make eq             equivalence of each routed unit with its RTL"
 	@echo "make gate           the single-node power-on test on the synthesized layout build"
+	@echo "make formal [P=..]  formal proofs, or those of the named proofs or tasks"
+	@echo "make formal-faults  each planted fault of formal/faults.tsv against its proof"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
 	@echo "make regs           regenerate the register package, header and table"
