@@ -1,0 +1,35 @@
+// Cover points of the three ways a class is chosen
+module lbs_cov_slot_sel
+  import lbs_pkg::*;
+#(
+    parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pick_valid
+);
+
+  // The selection terms live in the selector's class block, which a one-class build leaves out,
+  // so they are reached by upward reference from a block of the same condition.
+  if (CFG.classes > 1) begin : g_classes_cover
+    logic strict;
+    logic weighted;
+    logic reload;
+
+    always_comb begin
+      strict = pick_valid && (|g_classes.strict_ready);
+      weighted = pick_valid && !strict && g_classes.weighted_ready[g_classes.turn_cur] &&
+          (g_classes.credit_cur != '0);
+      reload = pick_valid && !strict && !weighted && (|g_classes.weighted_ready);
+    end
+
+    covergroup class_selection @(posedge clk);
+      strict_priority: coverpoint strict iff (rst_n) {bins hit = {1};}
+      deficit_round_robin: coverpoint weighted iff (rst_n) {bins hit = {1};}
+      credit_reload: coverpoint reload iff (rst_n) {bins hit = {1};}
+    endgroup
+
+    class_selection selection = new();
+  end
+
+endmodule

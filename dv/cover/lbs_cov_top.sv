@@ -1,0 +1,55 @@
+// Cover point of a packet that straddles an epoch switch at its output
+module lbs_cov_top
+  import lbs_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input lbs_time_t     slot_time,
+    input logic          out_valid,
+    input lbs_out_cell_t out_cell
+);
+
+  localparam int unsigned Contexts = LBS_MAX_NODES * LBS_MAX_CLASSES;
+
+  typedef logic [LBS_SLOT_W-1:0] slot_t;
+  typedef logic [LBS_QUEUE_W-1:0] context_t;
+
+  // Slot numbers wrap, so order is taken from the sign of the difference
+  function automatic logic earlier(slot_t first, slot_t second);
+    slot_t difference = first - second;
+    return difference[LBS_SLOT_W-1];
+  endfunction
+
+  slot_t                    last_slot[Contexts];
+  logic     [LBS_SEQ_W-1:0] last_seq [Contexts];
+  logic     [ Contexts-1:0] seen;
+  context_t                 index;
+  logic                     straddle;
+
+  // A continuation cell in sequence whose match slot is in the epoch in force while the previous
+  // cell of its flow was matched before that epoch began
+  always_comb begin
+    index = {out_cell.src, out_cell.cls};
+    straddle = out_valid && seen[index] && !out_cell.desc.starts_pkt &&
+        (out_cell.seq == last_seq[index] + LBS_SEQ_W'(1)) &&
+        earlier(last_slot[index], slot_time.epoch_slot) &&
+        !earlier(out_cell.mslot, slot_time.epoch_slot);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+    end else if (out_valid) begin
+      seen[index]      <= 1'b1;
+      last_slot[index] <= out_cell.mslot;
+      last_seq[index]  <= out_cell.seq;
+    end
+  end
+
+  covergroup epoch_switch @(posedge clk);
+    straddling_packet: coverpoint straddle iff (rst_n) {bins hit = {1};}
+  endgroup
+
+  epoch_switch switches = new();
+
+endmodule
