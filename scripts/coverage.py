@@ -1,0 +1,470 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ and the test plan's cover points, from Verilator runs of
+every test in dv/**/*.tests."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import resource
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "tools"))
+from run_tests import PASS_MARK, expand_filelist, known_failures, parse_lists  # noqa: E402
+
+WORK = ROOT / "build" / "coverage"
+CONFIG = ROOT / "dv" / "coverage.vlt"
+COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+NOT_RUN = ROOT / "dv" / "coverage_not_run.txt"
+BUILDS = ("default", "minimal")
+
+# Warnings do not stop a coverage build; make lint is where they are checked
+VERILATOR_OPTIONS = [
+    "--cc", "--exe", "--main", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+results = []
+lock = threading.Lock()
+
+
+def check(ok, name, note=""):
+    with lock:
+        results.append(ok)
+        print(f"{'PASS' if ok else 'FAIL'}  {name}{'  ' + note if note else ''}", flush=True)
+
+
+class Model:
+    """One Verilator model: a testbench top with one set of defines, and its tests."""
+
+    def __init__(self, top, folder, defines):
+        self.top = top
+        self.folder = folder
+        self.defines = defines
+        words = [top] + [re.sub(r"\W+", "_", d[2:]).strip("_") for d in defines]
+        self.name = "__".join(words)
+        self.work = WORK / "models" / self.name
+        self.tests = []
+        self.error = ""
+        try:
+            self.sources = expand_filelist(folder / f"{top}.f", ROOT)
+            self.sources += expand_filelist(COVER_LIST, ROOT)
+            self.builds = shipped_builds(self, self.sources)
+        except (OSError, ValueError) as exc:
+            self.error = f"file list: {exc}"
+            self.sources = []
+            self.builds = ()
+
+
+def shipped_builds(model, sources):
+    """The shipped builds a model stands for. A configuration whose name ends in _MIN is a
+    reduced minimal build and any other a reduced default build. A testbench that takes no
+    configuration tests shared modules, which both builds contain."""
+    config = next((d.split("=", 1)[1] for d in model.defines
+                   if d.startswith("-DLBS_TB_CFG=")), None)
+    texts = [Path(w).read_text(errors="replace") for w in sources
+             if w.endswith(".sv") and Path(w).is_relative_to(ROOT / "dv")]
+    if config is None:
+        found = [m.group(1) for t in texts
+                 for m in re.finditer(r"`define\s+LBS_TB_CFG\s+(\w+)", t)]
+        if not found:
+            return BUILDS
+        config = found[0]
+    return ("minimal",) if config.endswith("_MIN") else ("default",)
+
+
+# Builds and runs
+
+def runtime_objects(obj, prefix):
+    text = (obj / f"{prefix}_classes.mk").read_text().replace("\\\n", " ")
+    names = []
+    for match in re.finditer(r"^VM_GLOBAL_(?:FAST|SLOW) \+=(.*)$", text, re.M):
+        names += match.group(1).split()
+    return [f"{name}.o" for name in names]
+
+
+def build(model, args):
+    obj = model.work / "obj"
+    obj.mkdir(parents=True, exist_ok=True)
+    if model.error:
+        return model
+    (model.work / "files.f").write_text("\n".join(model.sources) + "\n")
+    verilate = [args.verilator, *VERILATOR_OPTIONS, str(CONFIG), "--top-module", model.top,
+                "-f", str(model.work / "files.f"), "-Mdir", str(obj), "-o", "sim",
+                "--build-jobs", str(args.build_jobs), *model.defines]
+    make = ["make", "-C", str(obj), "-f", f"V{model.top}.mk", f"-j{args.build_jobs}",
+            f"OPT_FAST={args.opt}", "VM_PARALLEL_BUILDS=1"]
+    (model.work / "command").write_text(shlex.join(verilate) + "\n" + shlex.join(make) + "\n")
+    (obj / "sim").unlink(missing_ok=True)
+
+    with open(model.work / "build.log", "w") as log:
+        code = subprocess.run(verilate, cwd=model.work, stdout=log, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+        if code == 0:
+            # Every model has the same options, so Verilator's run-time library is compiled
+            # once and copied into the others, where make finds it newer than its source.
+            cache = WORK / "runtime"
+            cache.mkdir(exist_ok=True)
+            objects = runtime_objects(obj, f"V{model.top}")
+            for name in objects:
+                if (cache / name).is_file():
+                    shutil.copy2(cache / name, obj / name)
+            log.flush()
+            code = subprocess.run(make, stdout=log, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL).returncode
+            for name in objects:
+                if code == 0 and not (cache / name).is_file():
+                    partial = cache / f"{name}.{threading.get_ident()}"
+                    shutil.copy2(obj / name, partial)
+                    os.replace(partial, cache / name)
+    if code != 0 or not (obj / "sim").is_file():
+        lines = (model.work / "build.log").read_text(errors="replace").splitlines()
+        model.error = next((l for l in lines if l.startswith("%Error")),
+                           next((l for l in lines if "error" in l.lower()), f"exit {code}"))
+    return model
+
+
+def run(test, model, args):
+    folder = WORK / "tests" / test.name
+    folder.mkdir(parents=True, exist_ok=True)
+    data = folder / "coverage.dat"
+    data.unlink(missing_ok=True)
+    if model.error:
+        return f"model {model.name} did not build"
+    # init=random names modules of the design, but Verilator can only randomize every variable
+    # at once, the testbench's too, so these tests start from zeros here
+    cmd = [str(model.work / "obj" / "sim"), f"+verilator+seed+{test.seed or 1}",
+           f"+verilator+coverage+file+{data}", *test.plusargs]
+    (folder / "command").write_text(shlex.join(cmd) + "\n")
+    with open(folder / "sim.log", "w") as log:
+        proc = subprocess.Popen(cmd, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = proc.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return f"time-out after {args.timeout:.0f} s"
+    lines = (folder / "sim.log").read_text(errors="replace").splitlines()
+    if code != 0:
+        first = next((l.strip() for l in lines if re.search(r"%(Error|Fatal)", l)), "")
+        return f"exit {code} {first}".strip()
+    if not any(l.startswith(PASS_MARK) for l in lines):
+        return f"no '{PASS_MARK}' line"
+    if not data.is_file():
+        return "no coverage data written"
+    return ""
+
+
+def build_and_run(models, args):
+    """Build the models in parallel, biggest first, and run each one's tests once it is built."""
+    known = known_failures()
+    passed = []
+    pending = []
+
+    def finished(test, started, future):
+        reason = future.result()
+        seconds = time.monotonic() - started
+        where = f"({(WORK / 'tests' / test.name / 'sim.log').relative_to(ROOT)})"
+        if not reason:
+            passed.append(test)
+            check(True, f"test.{test.name}", f"{seconds:.0f} s")
+        elif test.name in known:
+            with lock:
+                print(f"KNOWN test.{test.name}  {reason}  (known issue: {known[test.name]})",
+                      flush=True)
+        else:
+            check(False, f"test.{test.name}", f"{reason}  {where}")
+
+    with concurrent.futures.ThreadPoolExecutor(args.builds) as builders, \
+            concurrent.futures.ThreadPoolExecutor(args.jobs) as runners:
+        started = time.monotonic()
+        for future in concurrent.futures.as_completed(
+                [builders.submit(build, m, args) for m in models]):
+            model = future.result()
+            seconds = time.monotonic() - started
+            check(not model.error, f"build.{model.name}",
+                  model.error or f"{seconds:.0f} s, {' and '.join(model.builds)} build")
+            for test in model.tests:
+                begun = time.monotonic()
+                job = runners.submit(run, test, model, args)
+                job.add_done_callback(lambda f, t=test, b=begun: finished(t, b, f))
+                pending.append(job)
+        concurrent.futures.wait(pending)
+    return passed
+
+
+# Coverage data
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_data(path):
+    """Records of a Verilator coverage data file as (fields, count)."""
+    records = []
+    for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if raw.startswith("#") or not raw.strip():
+            continue
+        match = RECORD.match(raw)
+        items = [i.split("\x02", 1) for i in match.group(1).split("\x01") if i] if match else []
+        fields = dict(i for i in items if len(i) == 2)
+        if not match or len(fields) != len(items) or not {"f", "l", "t"} <= set(fields) \
+                or not fields["l"].isdigit():
+            raise ValueError(f"{path.relative_to(ROOT)}:{number}: cannot read '{raw[:80]}'")
+        records.append((fields, int(match.group(2))))
+    return records
+
+
+def write_data(path, records):
+    lines = ["# SystemC::Coverage-3"]
+    for fields, count in records:
+        text = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+        lines.append(f"C '{text}' {count}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def verilator_coverage(args, *words):
+    cmd = [args.verilator_coverage, *map(str, words)]
+    proc = subprocess.run(cmd, cwd=WORK, capture_output=True, text=True)
+    if proc.returncode != 0:
+        raise RuntimeError(f"{shlex.join(cmd)} exited {proc.returncode}: {proc.stderr[:300]}")
+    return proc.stdout
+
+
+class Exclusion:
+    """files | text [.. end text] | reason: the lines holding the text, or from there to the
+    next line holding the end text."""
+
+    def __init__(self, raw, where):
+        fields = [f.strip() for f in raw.split(" | ")]
+        if len(fields) != 3 or not all(fields):
+            raise ValueError(f"{where}: expected 'files | text | reason'")
+        self.pattern, text, self.reason = fields
+        self.start, _, self.end = (t.strip() for t in text.partition(" .. "))
+        self.where = where
+        self.lines = {}
+        self.points = dict.fromkeys(BUILDS, 0)
+
+    def apply(self):
+        for path in sorted((ROOT / "rtl").rglob("*.sv")):
+            rel = str(path.relative_to(ROOT))
+            if not fnmatch.fnmatch(rel, self.pattern):
+                continue
+            source = path.read_text(errors="replace").splitlines()
+            number = 0
+            while number < len(source):
+                if self.start in source[number]:
+                    first = number
+                    while self.end and number < len(source) and self.end not in source[number]:
+                        number += 1
+                    if number == len(source):
+                        raise ValueError(f"{self.where}: no '{self.end}' after {rel}:{first + 1}")
+                    self.lines.setdefault(rel, set()).update(range(first + 1, number + 2))
+                number += 1
+        if not self.lines:
+            raise ValueError(f"{self.where}: '{self.start}' is not found in {self.pattern}")
+
+
+def read_exclusions():
+    exclusions = []
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if raw.strip() and not raw.lstrip().startswith("#"):
+            exclusion = Exclusion(raw, f"{EXCLUSIONS.relative_to(ROOT)}:{number}")
+            exclusion.apply()
+            exclusions.append(exclusion)
+    return exclusions
+
+
+def source_points(records, exclusions, build):
+    """Line and branch points of rtl/, named by their place in the source, so that the copies
+    of one point in several instances and parameter sets add up when merged."""
+    kept = {}
+    for fields, count in records:
+        if fields["t"] not in ("line", "branch"):
+            continue
+        path = Path(fields["f"]).resolve()
+        if not path.is_relative_to(ROOT / "rtl"):
+            continue
+        rel = str(path.relative_to(ROOT))
+        line = int(fields["l"])
+        hit = [e for e in exclusions if line in e.lines.get(rel, ())]
+        if hit:
+            hit[0].points[build] += 1
+            continue
+        module = path.stem
+        key = tuple(dict(fields, f=str(path), page=f"v_{fields['t']}/{module}", h=module).items())
+        kept[key] = kept.get(key, 0) + count
+    return [(dict(key), count) for key, count in kept.items()]
+
+
+SUMMARY = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)$")
+
+
+def summary(text):
+    figures = {}
+    for line in text.splitlines():
+        if line.strip() and line.strip() != "Coverage Summary:":
+            match = SUMMARY.match(line)
+            if not match:
+                raise ValueError(f"cannot read the summary line '{line}'")
+            figures[match.group(1)] = (int(match.group(3)), int(match.group(4)))
+    return figures
+
+
+def cover_bins():
+    """Bins named in the cover modules, as covergroup.coverpoint.bin."""
+    names = []
+    for path in sorted(COVER_LIST.parent.glob("*.sv")):
+        group = None
+        for line in path.read_text().splitlines():
+            if match := re.match(r"\s*covergroup\s+(\w+)", line):
+                group = match.group(1)
+            elif match := re.match(r"\s*(\w+):\s*coverpoint\b.*\bbins\s+(\w+)", line):
+                names.append(f"{group}.{match.group(1)}.{match.group(2)}")
+    return names
+
+
+def report(passed, models, args):
+    exclusions = read_exclusions()
+    out = []
+
+    # Line and branch figures of each shipped build
+    out.append(f"Line and branch coverage of rtl/, target {args.target:g}%")
+    for build in BUILDS:
+        tests = [t for m in models if build in m.builds for t in m.tests if t in passed]
+        data = [WORK / "tests" / t.name / "coverage.dat" for t in tests]
+        if not data:
+            check(False, f"coverage.{build}", "no passing test, so no coverage data")
+            continue
+        raw = WORK / f"{build}_raw.dat"
+        verilator_coverage(args, "--write", raw, *data)
+        merged = WORK / f"{build}.dat"
+        write_data(merged, source_points(read_data(raw), exclusions, build))
+        shutil.rmtree(WORK / f"{build}_annotated", ignore_errors=True)
+        verilator_coverage(args, "--annotate", WORK / f"{build}_annotated", "--annotate-all",
+                           merged)
+        figures = summary(verilator_coverage(args, "--report", "summary", merged))
+        out.append(f"  {build} ({len(tests)} tests)")
+        for kind in ("line", "branch"):
+            if kind not in figures or figures[kind][1] == 0:
+                check(False, f"coverage.{build}.{kind}", "no such points in the summary")
+                continue
+            hit, total = figures[kind]
+            value = 100.0 * hit / total
+            out.append(f"    {kind:<7} {value:5.1f}%  ({hit}/{total})")
+            check(value >= args.target, f"coverage.{build}.{kind}",
+                  f"{value:.1f}% ({hit}/{total}), target {args.target:g}%")
+
+    out.append("")
+    out.append("Exclusions (points left out in the default and minimal builds)")
+    for e in exclusions:
+        spans = ", ".join(f"{rel}:{min(lines)}" for rel, lines in sorted(e.lines.items()))
+        out.append(f"  {e.points['default']:>4} {e.points['minimal']:>4}  {spans}: {e.reason}")
+
+    # Cover points, counted over every passing test
+    data = [WORK / "tests" / t.name / "coverage.dat" for t in passed]
+    hits = {}
+    if data:
+        verilator_coverage(args, "--write", WORK / "all.dat", *data)
+        for fields, count in read_data(WORK / "all.dat"):
+            if fields["t"] == "covergroup":
+                hits[fields["h"]] = hits.get(fields["h"], 0) + count
+    out.append("")
+    out.append("Cover points (hits over every passing test)")
+    expected = cover_bins()
+    if not expected:
+        check(False, "cover", f"no cover points found in {COVER_LIST.parent.relative_to(ROOT)}")
+    for name in expected:
+        count = hits.get(name)
+        out.append(f"  {name:<56} {'missing' if count is None else count}")
+        check(bool(count), f"cover.{name}",
+              "not in the coverage data" if count is None else f"{count} hits")
+    for name in sorted(set(hits) - set(expected)):
+        check(False, f"cover.{name}", "in the coverage data but not in the cover modules")
+
+    (WORK / "report.txt").write_text("\n".join(out) + "\n")
+    print("\n".join(out), flush=True)
+
+
+def read_not_run():
+    listed = {}
+    for number, raw in enumerate(NOT_RUN.read_text().splitlines(), 1):
+        if raw.strip() and not raw.lstrip().startswith("#"):
+            name, _, reason = (f.strip() for f in raw.partition(" | "))
+            if not reason:
+                raise ValueError(f"{NOT_RUN.relative_to(ROOT)}:{number}: expected 'test | reason'")
+            listed[name] = reason
+    return listed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-k", "--filter", default="", help="run only tests matching this regex")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--builds", type=int, default=0, help="models built at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compilers per model")
+    parser.add_argument("--timeout", type=float, default=900.0, help="limit of one test in s")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--opt", default="-O1", help="optimization of the models' C++")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the data files of the last run")
+    args = parser.parse_args()
+    args.builds = args.builds or max(1, args.jobs // args.build_jobs)
+    started = time.monotonic()
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    try:
+        not_run = read_not_run()
+        tests = parse_lists(ROOT)
+        for name in sorted(set(not_run) - {t.name for t in tests}):
+            check(False, f"not-run.{name}", "listed as not run but in no test list")
+        if args.filter:
+            tests = [t for t in tests if re.search(args.filter, t.name)]
+        for test in tests:
+            if test.error:
+                check(False, f"test.{test.name}", test.error)
+            elif test.name in not_run:
+                print(f"NOT RUN test.{test.name}  {not_run[test.name]}", flush=True)
+        models = {}
+        for test in tests:
+            if not test.error and test.name not in not_run:
+                key = (test.top, test.source.parent, tuple(test.defines))
+                models.setdefault(key, Model(*key[:2], list(test.defines))).tests.append(test)
+        models = sorted(models.values(), key=lambda m: (m.folder.name != "top", m.name))
+        if not models:
+            check(False, "coverage", "no tests selected")
+        else:
+            if args.report_only:
+                passed = [t for m in models for t in m.tests
+                          if (WORK / "tests" / t.name / "coverage.dat").is_file()]
+                print(f"Report from the data of {len(passed)} earlier test runs", flush=True)
+            else:
+                passed = build_and_run(models, args)
+            report(passed, models, args)
+    except (OSError, RuntimeError, ValueError) as exc:
+        check(False, "coverage", str(exc))
+
+    failed = results.count(False)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"Coverage run took {(time.monotonic() - started) / 60:.1f} min, "
+          f"{(usage.ru_utime + usage.ru_stime) / 60:.0f} min of processor time", flush=True)
+    print(f"{len(results) - failed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
