@@ -5,6 +5,7 @@ include tools/synth.mk
 include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
+include dv/coverage.mk
 
 .PHONY: all lint test elab sim synth help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
@@ -16,6 +17,7 @@ help:
 	@echo "make test [T=re]    unit and top-level tests, or those whose name matches re"
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
+	@echo "make coverage       line, branch and cover-point coverage of the tests in Verilator"
 	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
