@@ -1,4 +1,6 @@
-// Cover modules, bound into the units wherever a testbench instantiates them
+// Cover modules, bound into the units wherever a testbench instantiates them. Each covergroup
+// takes its values through sample() because Verilator 5.052 has every instance's covergroup read
+// the signals of the first instance when it samples them itself.
 
 bind lbs_pack lbs_cov_pack cover_pack (
     .clk  (clk),

@@ -5,10 +5,12 @@ module lbs_cov_csr (
     input logic refused
 );
 
-  covergroup csr_events @(posedge clk);
-    write_refused: coverpoint refused iff (preset_n) {bins hit = {1};}
+  covergroup csr_events with function sample (logic refused_in);
+    write_refused: coverpoint refused_in {bins hit = {1};}
   endgroup
 
   csr_events events = new();
+
+  always @(posedge clk) if (preset_n) events.sample(refused);
 
 endmodule

@@ -8,18 +8,20 @@ module lbs_cov_fab_rx
     input lbs_peer_state_e peer_state[LBS_MAX_NODES]
 );
 
-  covergroup rx_events @(posedge clk);
-    crc_err_s1: coverpoint ev.crc_err_s1 iff (rst_n) {bins hit = {1};}
-    crc_err_s2: coverpoint ev.crc_err_s2 iff (rst_n) {bins hit = {1};}
-    stamp_err: coverpoint ev.stamp_err iff (rst_n) {bins hit = {1};}
-    dst_err: coverpoint ev.dst_err iff (rst_n) {bins hit = {1};}
-    not_in_service: coverpoint ev.not_in_service iff (rst_n) {bins hit = {1};}
-    epoch_err: coverpoint ev.epoch_err iff (rst_n) {bins hit = {1};}
-    peer_down: coverpoint ev.peer_down iff (rst_n) {bins hit = {1};}
-    misalign: coverpoint ev.misalign iff (rst_n) {bins hit = {1};}
+  covergroup rx_events with function sample (lbs_rx_ev_t event_in);
+    crc_err_s1: coverpoint event_in.crc_err_s1 {bins hit = {1};}
+    crc_err_s2: coverpoint event_in.crc_err_s2 {bins hit = {1};}
+    stamp_err: coverpoint event_in.stamp_err {bins hit = {1};}
+    dst_err: coverpoint event_in.dst_err {bins hit = {1};}
+    not_in_service: coverpoint event_in.not_in_service {bins hit = {1};}
+    epoch_err: coverpoint event_in.epoch_err {bins hit = {1};}
+    peer_down: coverpoint event_in.peer_down {bins hit = {1};}
+    misalign: coverpoint event_in.misalign {bins hit = {1};}
   endgroup
 
   rx_events events = new();
+
+  always @(posedge clk) if (rst_n) events.sample(ev);
 
   // Peer-state moves of any peer in this cycle
   typedef struct packed {
@@ -57,14 +59,16 @@ module lbs_cov_fab_rx
     end
   end
 
-  covergroup peer_states @(posedge clk);
-    up_to_joining: coverpoint moves.up_to_joining iff (rst_n) {bins hit = {1};}
-    joining_to_up: coverpoint moves.joining_to_up iff (rst_n) {bins hit = {1};}
-    up_to_down: coverpoint moves.up_to_down iff (rst_n) {bins hit = {1};}
-    joining_to_down: coverpoint moves.joining_to_down iff (rst_n) {bins hit = {1};}
-    down_to_joining: coverpoint moves.down_to_joining iff (rst_n) {bins hit = {1};}
+  covergroup peer_states with function sample (moves_t moves_in);
+    up_to_joining: coverpoint moves_in.up_to_joining {bins hit = {1};}
+    joining_to_up: coverpoint moves_in.joining_to_up {bins hit = {1};}
+    up_to_down: coverpoint moves_in.up_to_down {bins hit = {1};}
+    joining_to_down: coverpoint moves_in.joining_to_down {bins hit = {1};}
+    down_to_joining: coverpoint moves_in.down_to_joining {bins hit = {1};}
   endgroup
 
   peer_states states = new();
+
+  always @(posedge clk) if (rst_n) states.sample(moves);
 
 endmodule

@@ -7,16 +7,18 @@ module lbs_cov_pack
     input lbs_pack_ev_t ev
 );
 
-  covergroup pack_events @(posedge clk);
-    drop_thresh: coverpoint ev.drop_thresh iff (rst_n) {bins hit = {1};}
-    drop_reserve: coverpoint ev.drop_reserve iff (rst_n) {bins hit = {1};}
-    oversize: coverpoint ev.oversize iff (rst_n) {bins hit = {1};}
-    malformed: coverpoint ev.malformed iff (rst_n) {bins hit = {1};}
-    cell_flushed: coverpoint ev.cell_flushed iff (rst_n) {bins hit = {1};}
-    pack_sec: coverpoint ev.sec iff (rst_n) {bins hit = {1};}
-    pack_ded: coverpoint ev.ded iff (rst_n) {bins hit = {1};}
+  covergroup pack_events with function sample (lbs_pack_ev_t event_in);
+    drop_thresh: coverpoint event_in.drop_thresh {bins hit = {1};}
+    drop_reserve: coverpoint event_in.drop_reserve {bins hit = {1};}
+    oversize: coverpoint event_in.oversize {bins hit = {1};}
+    malformed: coverpoint event_in.malformed {bins hit = {1};}
+    cell_flushed: coverpoint event_in.cell_flushed {bins hit = {1};}
+    pack_sec: coverpoint event_in.sec {bins hit = {1};}
+    pack_ded: coverpoint event_in.ded {bins hit = {1};}
   endgroup
 
   pack_events events = new();
+
+  always @(posedge clk) if (rst_n) events.sample(ev);
 
 endmodule

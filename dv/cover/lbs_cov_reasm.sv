@@ -11,14 +11,14 @@ module lbs_cov_reasm
     input lbs_reasm_ev_t ev
 );
 
-  covergroup reasm_events @(posedge clk);
-    gap: coverpoint ev.gap iff (rst_n) {bins hit = {1};}
-    lost_cells: coverpoint (ev.lost_cells != '0) iff (rst_n) {bins hit = {1};}
-    lost_pkts: coverpoint (ev.lost_pkts != '0) iff (rst_n) {bins hit = {1};}
-    aborted: coverpoint (ev.aborted != '0) iff (rst_n) {bins hit = {1};}
-    purged: coverpoint ev.purged iff (rst_n) {bins hit = {1};}
-    ctx_sec: coverpoint ev.ctx_sec iff (rst_n) {bins hit = {1};}
-    ctx_ded: coverpoint ev.ctx_ded iff (rst_n) {bins hit = {1};}
+  covergroup reasm_events with function sample (lbs_reasm_ev_t event_in);
+    gap: coverpoint event_in.gap {bins hit = {1};}
+    lost_cells: coverpoint (event_in.lost_cells != '0) {bins hit = {1};}
+    lost_pkts: coverpoint (event_in.lost_pkts != '0) {bins hit = {1};}
+    aborted: coverpoint (event_in.aborted != '0) {bins hit = {1};}
+    purged: coverpoint event_in.purged {bins hit = {1};}
+    ctx_sec: coverpoint event_in.ctx_sec {bins hit = {1};}
+    ctx_ded: coverpoint event_in.ctx_ded {bins hit = {1};}
   endgroup
 
   reasm_events                     events = new();
@@ -43,11 +43,13 @@ module lbs_cov_reasm
     end
   end
 
-  covergroup purge_resume @(posedge clk);
-    source_purged: coverpoint source_purge iff (rst_n) {bins hit = {1};}
-    packet_start_after_purge: coverpoint resume iff (rst_n) {bins hit = {1};}
+  covergroup purge_resume with function sample (logic purge_in, logic resume_in);
+    source_purged: coverpoint purge_in {bins hit = {1};}
+    packet_start_after_purge: coverpoint resume_in {bins hit = {1};}
   endgroup
 
   purge_resume purges = new();
+
+  always @(posedge clk) if (rst_n) purges.sample(source_purge, resume);
 
 endmodule

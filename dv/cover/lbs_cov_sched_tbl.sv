@@ -7,10 +7,12 @@ module lbs_cov_sched_tbl
     input lbs_sched_ev_t ev
 );
 
-  covergroup sched_events @(posedge clk);
-    table_miss: coverpoint ev.table_miss iff (rst_n) {bins hit = {1};}
+  covergroup sched_events with function sample (lbs_sched_ev_t event_in);
+    table_miss: coverpoint event_in.table_miss {bins hit = {1};}
   endgroup
 
   sched_events events = new();
+
+  always @(posedge clk) if (rst_n) events.sample(ev);
 
 endmodule

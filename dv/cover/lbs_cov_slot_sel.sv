@@ -23,13 +23,17 @@ module lbs_cov_slot_sel
       reload = pick_valid && !strict && !weighted && (|g_classes.weighted_ready);
     end
 
-    covergroup class_selection @(posedge clk);
-      strict_priority: coverpoint strict iff (rst_n) {bins hit = {1};}
-      deficit_round_robin: coverpoint weighted iff (rst_n) {bins hit = {1};}
-      credit_reload: coverpoint reload iff (rst_n) {bins hit = {1};}
+    covergroup class_selection with function sample (
+        logic strict_in, logic weighted_in, logic reload_in
+    );
+      strict_priority: coverpoint strict_in {bins hit = {1};}
+      deficit_round_robin: coverpoint weighted_in {bins hit = {1};}
+      credit_reload: coverpoint reload_in {bins hit = {1};}
     endgroup
 
     class_selection selection = new();
+
+    always @(posedge clk) if (rst_n) selection.sample(strict, weighted, reload);
   end
 
 endmodule

@@ -9,12 +9,14 @@ module lbs_cov_slot_timer
     input lbs_timer_ev_t ev
 );
 
-  covergroup timer_events @(posedge clk);
-    drift: coverpoint ev.drift iff (rst_n) {bins hit = {1};}
-    lock_lost: coverpoint ev.lock_lost iff (rst_n) {bins hit = {1};}
+  covergroup timer_events with function sample (lbs_timer_ev_t event_in);
+    drift: coverpoint event_in.drift {bins hit = {1};}
+    lock_lost: coverpoint event_in.lock_lost {bins hit = {1};}
   endgroup
 
   timer_events events = new();
+
+  always @(posedge clk) if (rst_n) events.sample(ev);
 
   typedef struct packed {
     logic unlocked_to_syncing;
@@ -52,14 +54,16 @@ module lbs_cov_slot_timer
     endcase
   end
 
-  covergroup node_states @(posedge clk);
-    unlocked_to_syncing: coverpoint moves.unlocked_to_syncing {bins hit = {1};}
-    syncing_to_in_service: coverpoint moves.syncing_to_in_service {bins hit = {1};}
-    master_to_in_service: coverpoint moves.master_to_in_service {bins hit = {1};}
-    syncing_to_unlocked: coverpoint moves.syncing_to_unlocked {bins hit = {1};}
-    in_service_to_unlocked: coverpoint moves.in_service_to_unlocked {bins hit = {1};}
+  covergroup node_states with function sample (moves_t moves_in);
+    unlocked_to_syncing: coverpoint moves_in.unlocked_to_syncing {bins hit = {1};}
+    syncing_to_in_service: coverpoint moves_in.syncing_to_in_service {bins hit = {1};}
+    master_to_in_service: coverpoint moves_in.master_to_in_service {bins hit = {1};}
+    syncing_to_unlocked: coverpoint moves_in.syncing_to_unlocked {bins hit = {1};}
+    in_service_to_unlocked: coverpoint moves_in.in_service_to_unlocked {bins hit = {1};}
   endgroup
 
   node_states states = new();
+
+  always @(posedge clk) states.sample(moves);
 
 endmodule

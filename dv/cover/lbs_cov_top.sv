@@ -46,10 +46,12 @@ module lbs_cov_top
     end
   end
 
-  covergroup epoch_switch @(posedge clk);
-    straddling_packet: coverpoint straddle iff (rst_n) {bins hit = {1};}
+  covergroup epoch_switch with function sample (logic straddle_in);
+    straddling_packet: coverpoint straddle_in {bins hit = {1};}
   endgroup
 
   epoch_switch switches = new();
+
+  always @(posedge clk) if (rst_n) switches.sample(straddle);
 
 endmodule

@@ -7,16 +7,18 @@ module lbs_cov_voq
     input lbs_voq_ev_t ev
 );
 
-  covergroup voq_events @(posedge clk);
-    cbuf_sec: coverpoint ev.cbuf_sec iff (rst_n) {bins hit = {1};}
-    cbuf_ded: coverpoint ev.cbuf_ded iff (rst_n) {bins hit = {1};}
-    link_sec: coverpoint ev.link_sec iff (rst_n) {bins hit = {1};}
-    link_ded: coverpoint ev.link_ded iff (rst_n) {bins hit = {1};}
-    free_sec: coverpoint ev.free_sec iff (rst_n) {bins hit = {1};}
-    free_ded: coverpoint ev.free_ded iff (rst_n) {bins hit = {1};}
-    leaked: coverpoint (ev.leaked != '0) iff (rst_n) {bins hit = {1};}
+  covergroup voq_events with function sample (lbs_voq_ev_t event_in);
+    cbuf_sec: coverpoint event_in.cbuf_sec {bins hit = {1};}
+    cbuf_ded: coverpoint event_in.cbuf_ded {bins hit = {1};}
+    link_sec: coverpoint event_in.link_sec {bins hit = {1};}
+    link_ded: coverpoint event_in.link_ded {bins hit = {1};}
+    free_sec: coverpoint event_in.free_sec {bins hit = {1};}
+    free_ded: coverpoint event_in.free_ded {bins hit = {1};}
+    leaked: coverpoint (event_in.leaked != '0) {bins hit = {1};}
   endgroup
 
   voq_events events = new();
+
+  always @(posedge clk) if (rst_n) events.sample(ev);
 
 endmodule
