@@ -58,6 +58,7 @@ class Model:
         self.work = WORK / "models" / self.name
         self.tests = []
         self.error = ""
+        self.seconds = 0.0
         try:
             self.sources = expand_filelist(folder / f"{top}.f", ROOT)
             self.sources += expand_filelist(COVER_LIST, ROOT)
@@ -96,6 +97,7 @@ def runtime_objects(obj, prefix):
 
 
 def build(model, args):
+    started = time.monotonic()
     obj = model.work / "obj"
     obj.mkdir(parents=True, exist_ok=True)
     if model.error:
@@ -106,7 +108,16 @@ def build(model, args):
                 "--build-jobs", str(args.build_jobs), *model.defines]
     make = ["make", "-C", str(obj), "-f", f"V{model.top}.mk", f"-j{args.build_jobs}",
             f"OPT_FAST={args.opt}", "VM_PARALLEL_BUILDS=1"]
-    (model.work / "command").write_text(shlex.join(verilate) + "\n" + shlex.join(make) + "\n")
+    # A model is built again unless its command is unchanged and it is newer than every source
+    command = shlex.join(verilate) + "\n" + shlex.join(make) + "\n"
+    stamp = model.work / "command"
+    sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
+               if p.suffix in (".sv", ".svh", ".v", ".vlt", ".f")]
+    if (obj / "sim").is_file() and stamp.is_file() and stamp.read_text() == command and \
+            (obj / "sim").stat().st_mtime > max(p.stat().st_mtime for p in sources):
+        model.seconds = time.monotonic() - started
+        return model
+    stamp.write_text(command)
     (obj / "sim").unlink(missing_ok=True)
 
     with open(model.work / "build.log", "w") as log:
@@ -133,10 +144,17 @@ def build(model, args):
         lines = (model.work / "build.log").read_text(errors="replace").splitlines()
         model.error = next((l for l in lines if l.startswith("%Error")),
                            next((l for l in lines if "error" in l.lower()), f"exit {code}"))
+    model.seconds = time.monotonic() - started
     return model
 
 
 def run(test, model, args):
+    started = time.monotonic()
+    reason = outcome(test, model, args)
+    return reason, time.monotonic() - started
+
+
+def outcome(test, model, args):
     folder = WORK / "tests" / test.name
     folder.mkdir(parents=True, exist_ok=True)
     data = folder / "coverage.dat"
@@ -174,9 +192,8 @@ def build_and_run(models, args):
     passed = []
     pending = []
 
-    def finished(test, started, future):
-        reason = future.result()
-        seconds = time.monotonic() - started
+    def finished(test, future):
+        reason, seconds = future.result()
         where = f"({(WORK / 'tests' / test.name / 'sim.log').relative_to(ROOT)})"
         if not reason:
             passed.append(test)
@@ -190,17 +207,14 @@ def build_and_run(models, args):
 
     with concurrent.futures.ThreadPoolExecutor(args.builds) as builders, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as runners:
-        started = time.monotonic()
         for future in concurrent.futures.as_completed(
                 [builders.submit(build, m, args) for m in models]):
             model = future.result()
-            seconds = time.monotonic() - started
             check(not model.error, f"build.{model.name}",
-                  model.error or f"{seconds:.0f} s, {' and '.join(model.builds)} build")
+                  model.error or f"{model.seconds:.0f} s, {' and '.join(model.builds)} build")
             for test in model.tests:
-                begun = time.monotonic()
                 job = runners.submit(run, test, model, args)
-                job.add_done_callback(lambda f, t=test, b=begun: finished(t, b, f))
+                job.add_done_callback(lambda f, t=test: finished(t, f))
                 pending.append(job)
         concurrent.futures.wait(pending)
     return passed
@@ -256,6 +270,7 @@ class Exclusion:
         self.where = where
         self.lines = {}
         self.points = dict.fromkeys(BUILDS, 0)
+        self.reached = 0
 
     def apply(self):
         for path in sorted((ROOT / "rtl").rglob("*.sv")):
@@ -302,6 +317,7 @@ def source_points(records, exclusions, build):
         hit = [e for e in exclusions if line in e.lines.get(rel, ())]
         if hit:
             hit[0].points[build] += 1
+            hit[0].reached += count > 0
             continue
         module = path.stem
         key = tuple(dict(fields, f=str(path), page=f"v_{fields['t']}/{module}", h=module).items())
@@ -367,11 +383,14 @@ def report(passed, models, args):
             check(value >= args.target, f"coverage.{build}.{kind}",
                   f"{value:.1f}% ({hit}/{total}), target {args.target:g}%")
 
+    # An excluded point that a test reaches was not unreachable
     out.append("")
     out.append("Exclusions (points left out in the default and minimal builds)")
     for e in exclusions:
         spans = ", ".join(f"{rel}:{min(lines)}" for rel, lines in sorted(e.lines.items()))
         out.append(f"  {e.points['default']:>4} {e.points['minimal']:>4}  {spans}: {e.reason}")
+        if e.reached:
+            check(False, f"exclusion.{e.where}", f"{e.reached} of its points were reached")
 
     # Cover points, counted over every passing test
     data = [WORK / "tests" / t.name / "coverage.dat" for t in passed]
@@ -412,6 +431,8 @@ def read_not_run():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", "--filter", default="", help="run only tests matching this regex")
+    parser.add_argument("-m", "--models", default="",
+                        help="run only the models whose names match this regex")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--builds", type=int, default=0, help="models built at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="compilers per model")
@@ -444,7 +465,8 @@ def main():
             if not test.error and test.name not in not_run:
                 key = (test.top, test.source.parent, tuple(test.defines))
                 models.setdefault(key, Model(*key[:2], list(test.defines))).tests.append(test)
-        models = sorted(models.values(), key=lambda m: (m.folder.name != "top", m.name))
+        models = sorted((m for m in models.values() if re.search(args.models, m.name)),
+                        key=lambda m: (m.folder.name != "top", m.name))
         if not models:
             check(False, "coverage", "no tests selected")
         else:
