@@ -417,6 +417,14 @@ def report(passed, models, args):
     print("\n".join(out), flush=True)
 
 
+def earlier_pass(test):
+    folder = WORK / "tests" / test.name
+    if not (folder / "coverage.dat").is_file() or not (folder / "sim.log").is_file():
+        return False
+    lines = (folder / "sim.log").read_text(errors="replace").splitlines()
+    return any(l.startswith(PASS_MARK) for l in lines)
+
+
 def read_not_run():
     listed = {}
     for number, raw in enumerate(NOT_RUN.read_text().splitlines(), 1):
@@ -471,8 +479,7 @@ def main():
             check(False, "coverage", "no tests selected")
         else:
             if args.report_only:
-                passed = [t for m in models for t in m.tests
-                          if (WORK / "tests" / t.name / "coverage.dat").is_file()]
+                passed = [t for m in models for t in m.tests if earlier_pass(t)]
                 print(f"Report from the data of {len(passed)} earlier test runs", flush=True)
             else:
                 passed = build_and_run(models, args)
