@@ -62,17 +62,20 @@ most of the time. The figures below therefore come from the models that were bui
 the target's own script (``-m`` to select it) and merged with ``--report-only``. They are figures of
 those tests only, not of the whole suite.
 
-=========  ============================================  ===============  ===============  ======
-Build      Tests merged                                  Lines            Branches         Target
-=========  ============================================  ===============  ===============  ======
-Default    19 of ``tb_lbs_fabric`` (N = 4), 2 CRC unit   94.1% (463/492)  93.2% (712/764)  met
-Minimal    ``top_n4_min``, 2 CRC unit                    87.4% (418/478)  86.4% (634/734)  missed
-=========  ============================================  ===============  ===============  ======
+=========  =============================================  ===============  ===============  ======
+Build      Tests merged                                   Lines            Branches         Target
+=========  =============================================  ===============  ===============  ======
+Default    19 of ``tb_lbs_fabric`` (N = 4), 4 register    95.5% (470/492)  93.5% (714/764)  met
+           unit tests, 2 CRC unit tests
+Minimal    ``top_n4_min``, ``csr_all_min``, 2 CRC unit    92.7% (443/478)  87.1% (639/734)  missed
+           tests
+=========  =============================================  ===============  ===============  ======
 
 The three tests of ``tb_lbs_fabric`` listed as failing in the known-issues list
 (``top_lock_loss_short``, ``top_lock_loss_long``, ``top_slot_slip``) fail in Verilator with the
-same messages and are not merged. The minimal figure rests on one top-level test, and the unit tests
-of the minimal configuration, which were not built in time, are what it lacks.
+same messages and are not merged. The minimal figure rests on one top-level test and one register
+test, and the other unit tests of the minimal configuration, which were not built in time, are what
+it lacks.
 
 Run time. A build of ``tb_lbs_fabric`` took 15 minutes of processor time (compiled with ``-O1``,
 three compilers), because Verilator generates the code of ``lbs_top`` once for every node instance
@@ -94,27 +97,6 @@ The counts are the points left out in the runs above.
 .. list-table::
    :header-rows: 1
    :widths: 40 10 10 40
-
-Cover points
-------------
-
-Each cover point is a covergroup bin in one of the modules of ``dv/cover/``, bound into the unit
-that produces the event, so the unit tests and the top-level tests both count. Verilator returns 0
-from ``get_coverage()``, so the hits are read from the coverage data files. The error counters are
-watched at the event outputs of the units, the node state at ``lbs_slot_timer``'s time base and the
-peer states at ``lbs_fab_rx``'s outputs. The class selection and the cut-through read signals
-inside ``lbs_slot_sel`` and ``lbs_mid`` by name, and the epoch straddle watches the second-stage
-cells into reassembly. A straddling packet is a cell that continues a packet (``starts_pkt``
-clear), follows the previous cell of its flow in sequence, and was matched in the epoch in force
-while that previous cell was matched before it.
-
-Every covergroup takes its values through ``sample()``. When a covergroup sampled the module's
-signals itself, Verilator 5.052 had every instance read the signals of the first instance, so a
-four-node fabric counted node 0 four times.
-
-The hits below are summed over the runs above. The runs of ``tb_lbs_fabric`` were built before
-the covergroups took their values through ``sample()``, so their hits are those of node 0, counted
-once per node (four times). A bin with no hit there may have been reached at another node.
 
    * - Where
      - Default
@@ -177,10 +159,31 @@ once per node (four times). A bin with no hit there may have been reached at ano
      - 1
      - The node state is a two-bit enum with three values, each with its own arm, and the state register is only ever loaded from those values.
 
+Cover points
+------------
+
+Each cover point is a covergroup bin in one of the modules of ``dv/cover/``, bound into the unit
+that produces the event, so the unit tests and the top-level tests both count. Verilator returns 0
+from ``get_coverage()``, so the hits are read from the coverage data files. The error counters are
+watched at the event outputs of the units, the node state at ``lbs_slot_timer``'s time base and the
+peer states at ``lbs_fab_rx``'s outputs. The class selection and the cut-through read signals
+inside ``lbs_slot_sel`` and ``lbs_mid`` by name, and the epoch straddle watches the second-stage
+cells into reassembly. A straddling packet is a cell that continues a packet (``starts_pkt``
+clear), follows the previous cell of its flow in sequence, and was matched in the epoch in force
+while that previous cell was matched before it.
+
+Every covergroup takes its values through ``sample()``. When a covergroup sampled the module's
+signals itself, Verilator 5.052 had every instance read the signals of the first instance, so a
+four-node fabric counted node 0 four times.
+
+The hits below are summed over the runs above. The runs of ``tb_lbs_fabric`` were built before
+the covergroups took their values through ``sample()``, so their hits are those of node 0, counted
+once per node (four times). A bin with no hit there may have been reached at another node.
+
 ==========================================  =======
 Cover point                                 Hits
 ==========================================  =======
-``csr_events.write_refused``                24
+``csr_events.write_refused``                135
 ``egress_events.overflow_drop``             0
 ``egress_events.egress_sec``                0
 ``egress_events.egress_ded``                0
@@ -248,4 +251,4 @@ Tests not run
 Verilator built and ran every test it was given. ``dv/coverage_not_run.txt`` lists the tests that
 it cannot run, and it is empty. The models that were not built in time (``tb_lbs_fabric`` at N = 8,
 ``tb_lbs_mixed``, ``tb_lbs_top``, the harness and hook testbenches, and the unit testbenches other
-than the CRC ones) are not measured.
+than the CRC and register ones) are not measured.
