@@ -9,6 +9,7 @@ include model/model.mk
 include dv/sched/sched.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage.mk
 
 .PHONY: all lint test elab sim synth pnr eq gate help regs regs-check mutants-ci
 .DEFAULT_GOAL := help
@@ -20,6 +21,7 @@ help:
 	@echo "make test [T=re]    unit and top-level tests, or those whose name matches re"
 	@echo "make sim T=name     one test, with its log on failure"
 	@echo "make elab           elaboration check for latches, loops and bad drivers"
+	@echo "make coverage       line, branch and cover-point coverage of the tests in Verilator"
 	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
 	@echo "make pnr            layout of the layout build (N = 8, 1,024-cell buffer), unit by unit"
 	@echo "make eq             equivalence of each routed unit with its RTL"

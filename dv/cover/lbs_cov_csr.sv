@@ -1,0 +1,16 @@
+// Cover point of a refused register write
+module lbs_cov_csr (
+    input logic clk,
+    input logic preset_n,
+    input logic refused
+);
+
+  covergroup csr_events with function sample (logic refused_in);
+    write_refused: coverpoint refused_in {bins hit = {1};}
+  endgroup
+
+  csr_events events = new();
+
+  always @(posedge clk) if (preset_n) events.sample(refused);
+
+endmodule
