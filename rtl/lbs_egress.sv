@@ -196,8 +196,10 @@ module lbs_egress #(
 
   // The work context's new state is written one cycle late, which keeps the allocation out of
   // the table's write fan-out. Every read of the table looks through this register first.
+  // The context is also kept decoded, so that no context compare sits in the table's fan-out.
   logic                wb_valid_q;
   logic [    CtxW-1:0] wb_ctx_q;
+  logic [Contexts-1:0] wb_hit_q;
   ctx_t                wb_q;
   logic                wb_mark_q;
 
@@ -206,20 +208,25 @@ module lbs_egress #(
 
   always_comb begin
     for (int c = 0; c < int'(Contexts); c++) begin
-      cur_table[c] = (wb_valid_q && (wb_ctx_q == CtxW'(c))) ? wb_q : table_q[c];
-      cur_marks[c] = (wb_valid_q && (wb_ctx_q == CtxW'(c))) ? wb_mark_q : mark_q[c];
+      cur_table[c] = wb_hit_q[c] ? wb_q : table_q[c];
+      cur_marks[c] = wb_hit_q[c] ? wb_mark_q : mark_q[c];
     end
   end
 
-  logic            work_any;
-  logic [CtxW-1:0] work_ctx;
-  logic [CtxW-1:0] next_ctx;
-  ctx_t            ctx_pre_q;
-  logic            mark_pre_q;
-  ctx_t            ctx_cur_q;
+  logic                work_any;
+  logic [    CtxW-1:0] work_ctx;
+  logic [Contexts-1:0] work_hit;
+  logic [    CtxW-1:0] next_ctx;
+  ctx_t                ctx_pre_q;
+  logic                mark_pre_q;
+  ctx_t                ctx_cur_q;
 
   assign work_any = work_valid_q != '0;
   assign work_ctx = ctx_of(work_lane_q[0].ctx);
+
+  always_comb begin
+    for (int c = 0; c < int'(Contexts); c++) work_hit[c] = work_any && (work_ctx == CtxW'(c));
+  end
 
   // The context of the next cycle's lanes is read a cycle early, with this cycle's changes
   // applied, so the wide table read stays out of the allocation path.
@@ -418,16 +425,17 @@ module lbs_egress #(
   // Table update, purge marks and the sweep of marked contexts
   // ---------------------------------------------------------------------------------------------
 
-  ctx_t            res_value;
-  logic            res_mark;
-  logic            self_discard;
-  logic            sweep_valid;
-  logic [CtxW-1:0] sweep_ctx;
-  logic            pick_valid_q;
-  logic [CtxW-1:0] pick_ctx_q;
-  logic            sweep_take;
-  logic [PtrW-1:0] sweep_head;
-  logic [CntW-1:0] sweep_count;
+  ctx_t                res_value;
+  logic                res_mark;
+  logic                self_discard;
+  logic                sweep_valid;
+  logic [    CtxW-1:0] sweep_ctx;
+  logic [    CtxW-1:0] pick_ctx_q;
+  logic [Contexts-1:0] pick_hit_q;
+  logic [Contexts-1:0] sweep_clear;
+  logic                sweep_take;
+  logic [    PtrW-1:0] sweep_head;
+  logic [    CntW-1:0] sweep_count;
 
   // The work context after its lanes, with a purge of its source applied last
   assign res_value = (work_purge && !ctx_new.open) ? '0 : ctx_new;
@@ -459,9 +467,16 @@ module lbs_egress #(
     sweep_ctx   = idx[0];
   end
 
-  assign sweep_take = pick_valid_q && cur_marks[pick_ctx_q] && !self_discard &&
-                      !(work_any && (work_ctx == pick_ctx_q));
-  assign sweep_head = cur_table[pick_ctx_q].head;
+  // The take is decided per context from the decoded pick, which keeps the wide select of the
+  // pick's mark out of the table update.
+  always_comb begin
+    for (int c = 0; c < int'(Contexts); c++) begin
+      sweep_clear[c] = pick_hit_q[c] && cur_marks[c] && !self_discard && !work_hit[c];
+    end
+  end
+
+  assign sweep_take  = sweep_clear != '0;
+  assign sweep_head  = cur_table[pick_ctx_q].head;
   assign sweep_count = cur_table[pick_ctx_q].count;
 
   // Every context after this cycle's sweep and purges, the work context aside
@@ -472,7 +487,7 @@ module lbs_egress #(
     for (int c = 0; c < int'(Contexts); c++) begin
       upd_table[c] = cur_table[c];
       upd_marks[c] = cur_marks[c];
-      if (sweep_take && (pick_ctx_q == CtxW'(c))) begin
+      if (sweep_clear[c]) begin
         upd_table[c] = '0;
         upd_marks[c] = 1'b0;
       end else if (purge_hit[c]) begin
@@ -486,6 +501,17 @@ module lbs_egress #(
   // wide table read, not before it as for the table update, to keep the read path short.
   ctx_t pre_value;
   logic pre_mark;
+  ctx_t chunk_read;
+  ctx_t hold_read;
+  logic chunk_read_mark;
+  logic hold_read_mark;
+
+  // Both candidates for the next context are read, and group_in only picks between the two
+  // results. Its lane valids arrive from the other unit with little of the cycle left.
+  assign chunk_read      = table_q[ctx_of(chunk[0].ctx)];
+  assign chunk_read_mark = mark_q[ctx_of(chunk[0].ctx)];
+  assign hold_read       = table_q[ctx_of(hold_lane_q[0].ctx)];
+  assign hold_read_mark  = mark_q[ctx_of(hold_lane_q[0].ctx)];
 
   always_comb begin
     logic next_purge;
@@ -495,8 +521,8 @@ module lbs_egress #(
         next_purge = 1'b1;
       end
     end
-    pre_value = table_q[next_ctx];
-    pre_mark  = mark_q[next_ctx];
+    pre_value = group_in ? chunk_read : hold_read;
+    pre_mark  = group_in ? chunk_read_mark : hold_read_mark;
     if (wb_valid_q && (wb_ctx_q == next_ctx)) begin
       pre_value = wb_q;
       pre_mark  = wb_mark_q;
@@ -529,26 +555,28 @@ module lbs_egress #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < int'(Contexts); c++) table_q[c] <= '0;
-      mark_q       <= '0;
-      wb_valid_q   <= 1'b0;
-      wb_ctx_q     <= '0;
-      wb_q         <= '0;
-      wb_mark_q    <= 1'b0;
-      pick_valid_q <= 1'b0;
-      pick_ctx_q   <= '0;
-      start_q      <= '0;
+      mark_q     <= '0;
+      wb_valid_q <= 1'b0;
+      wb_ctx_q   <= '0;
+      wb_hit_q   <= '0;
+      wb_q       <= '0;
+      wb_mark_q  <= 1'b0;
+      pick_ctx_q <= '0;
+      pick_hit_q <= '0;
+      start_q    <= '0;
     end else begin
-      start_q      <= bank_add(start_q, 1);
-      pick_valid_q <= sweep_valid;
-      pick_ctx_q   <= sweep_ctx;
-      wb_valid_q   <= work_any;
-      wb_ctx_q     <= work_ctx;
-      wb_q         <= res_value;
-      wb_mark_q    <= res_mark;
+      start_q    <= bank_add(start_q, 1);
+      pick_ctx_q <= sweep_ctx;
+      wb_valid_q <= work_any;
+      wb_ctx_q   <= work_ctx;
+      wb_hit_q   <= work_hit;
+      wb_q       <= res_value;
+      wb_mark_q  <= res_mark;
       // The work context's own state arrives through the write-back register next cycle
       for (int c = 0; c < int'(Contexts); c++) begin
-        table_q[c] <= upd_table[c];
-        mark_q[c]  <= upd_marks[c] && !(work_any && (work_ctx == CtxW'(c)));
+        table_q[c]    <= upd_table[c];
+        mark_q[c]     <= upd_marks[c] && !work_hit[c];
+        pick_hit_q[c] <= sweep_valid && (sweep_ctx == CtxW'(c));
       end
     end
   end
