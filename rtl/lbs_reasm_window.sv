@@ -13,11 +13,13 @@ module lbs_reasm_window (
   localparam int unsigned ExtBytes = 3 * LBS_BEAT_BYTES;
   localparam int unsigned CoarseBytes = 16;
   localparam int unsigned MidBytes = LBS_BEAT_BYTES + CoarseBytes;
+  localparam int unsigned Steps = ExtBytes / CoarseBytes;
+  localparam int unsigned PadSteps = PadBytes / CoarseBytes;
 
   // The payload sits above 128 zero bytes, so a negative offset (a partial beat in front) and an
   // offset past the payload both read zeros.
   logic [8*ExtBytes-1:0] extended;
-  logic [           9:0] start;
+  logic [     Steps-1:0] step_hit;
   logic [8*MidBytes-1:0] coarse;
   logic [8*MidBytes-1:0] coarse_q;
   logic [           3:0] fine_q;
@@ -28,14 +30,24 @@ module lbs_reasm_window (
   assign extended = {
     {(8 * (ExtBytes - PadBytes) - LBS_PAYLOAD_W) {1'b0}}, payload, {(8 * PadBytes) {1'b0}}
   };
-  assign start = offset + 10'(PadBytes);
 
-  // Coarse shift by 16-byte steps
-  assign coarse = (8 * MidBytes)'(extended >> (32'(start[9:4]) * 8 * CoarseBytes));
+  // Coarse shift by 16-byte steps, as a one-hot select. The step is decoded from the offset
+  // without adding the pad first (the pad is a whole number of steps), which keeps the adder
+  // carry out of the select's fan-out.
+  always_comb begin
+    for (int k = 0; k < int'(Steps); k++) begin
+      step_hit[k] = offset[9:4] == 6'(k - int'(PadSteps));
+    end
+    coarse = '0;
+    for (int k = 0; k < int'(Steps); k++) begin
+      coarse = coarse | ({(8 * MidBytes) {step_hit[k]}} &
+                         (8 * MidBytes)'(extended >> (k * 8 * CoarseBytes)));
+    end
+  end
 
   always_ff @(posedge clk) begin
     coarse_q <= coarse;
-    fine_q   <= start[3:0];
+    fine_q   <= offset[3:0];
     nbytes_q <= nbytes;
   end
 
