@@ -214,6 +214,8 @@ module lbs_reasm #(
 
   // Contexts without a baseline: all after reset, all of a source after its purge
   logic [      Contexts-1:0]                 stale_q;
+  logic                                      stale_next;
+  logic                                      stale_s2_q;
   logic [    StaleDelay-1:0]                 purge_pipe_valid;
   logic [    StaleDelay-1:0][LBS_NODE_W-1:0] purge_pipe_src;
 
@@ -254,7 +256,7 @@ module lbs_reasm #(
 
   assign forwarded = ctl_last_valid && (ctl_last_ctx == s2_meta.ctx);
   assign ctl_cur   = forwarded ? ctl_last : s2_ctl;
-  assign stale_cur = stale_q[s2_meta.ctx];
+  assign stale_cur = stale_s2_q;
   assign ded_reset = !stale_cur && !forwarded && s2_double;
   assign no_base   = stale_cur || ded_reset;
 
@@ -344,14 +346,28 @@ module lbs_reasm #(
     cand_valid[10] = (s2_meta.nends != '0) && (tail_len >= 10'd128);
   end
 
+  // The next cell's stale bit is read in stage 1, with this cycle's update applied, to keep the
+  // wide read out of the stage 2 decisions.
+  always_comb begin
+    stale_next = stale_q[s1_meta.ctx];
+    if (purge_pipe_valid[StaleDelay-1] &&
+        (NodeW'(s1_meta.ctx >> ClassW) == purge_pipe_src[StaleDelay-1][NodeW-1:0])) begin
+      stale_next = 1'b1;
+    end else if (s2_valid && (s1_meta.ctx == s2_meta.ctx)) begin
+      stale_next = 1'b0;
+    end
+  end
+
   // Stale bits and purge timing. A purge in cycle p reaches this stage's flops in cycle p + 3,
   // after the cell presented in cycle p and before the one presented in cycle p + 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q          <= '1;
+      stale_s2_q       <= 1'b1;
       purge_pipe_valid <= '0;
       purge_pipe_src   <= '0;
     end else begin
+      stale_s2_q       <= stale_next;
       purge_pipe_valid <= {purge_pipe_valid[StaleDelay-2:0], purge_valid};
       purge_pipe_src   <= {purge_pipe_src[StaleDelay-2:0], purge.src};
       for (int c = 0; c < int'(Contexts); c++) begin
@@ -728,6 +744,11 @@ module lbs_reasm #(
   assign src_purge       = token_src[TokenDelay-1];
 
 `ifndef SYNTHESIS
+  // The early stale read agrees with the stale bits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> stale_s2_q == stale_q[s2_meta.ctx])
+  else $error("lbs_reasm: early stale bit differs from the table");
+
   // Cells come at most one per slot
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid)
   else $error("lbs_reasm: cells in back-to-back cycles");
