@@ -501,17 +501,6 @@ module lbs_egress #(
   // wide table read, not before it as for the table update, to keep the read path short.
   ctx_t pre_value;
   logic pre_mark;
-  ctx_t chunk_read;
-  ctx_t hold_read;
-  logic chunk_read_mark;
-  logic hold_read_mark;
-
-  // Both candidates for the next context are read, and group_in only picks between the two
-  // results. Its lane valids arrive from the other unit with little of the cycle left.
-  assign chunk_read      = table_q[ctx_of(chunk[0].ctx)];
-  assign chunk_read_mark = mark_q[ctx_of(chunk[0].ctx)];
-  assign hold_read       = table_q[ctx_of(hold_lane_q[0].ctx)];
-  assign hold_read_mark  = mark_q[ctx_of(hold_lane_q[0].ctx)];
 
   always_comb begin
     logic next_purge;
@@ -521,8 +510,8 @@ module lbs_egress #(
         next_purge = 1'b1;
       end
     end
-    pre_value = group_in ? chunk_read : hold_read;
-    pre_mark  = group_in ? chunk_read_mark : hold_read_mark;
+    pre_value = table_q[next_ctx];
+    pre_mark  = mark_q[next_ctx];
     if (wb_valid_q && (wb_ctx_q == next_ctx)) begin
       pre_value = wb_q;
       pre_mark  = wb_mark_q;
