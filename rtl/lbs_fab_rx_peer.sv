@@ -83,6 +83,7 @@ module lbs_fab_rx_peer
   logic            [            N-1:0] went_up_q;
   logic            [LBS_MAX_NODES-1:0] view_q          [N];
 
+  logic            [            N-1:0] self;
   logic                                in_service;
   logic                                frame_tick;
   logic            [         WAIT_W:0] rejoin_ahead;
@@ -99,6 +100,7 @@ module lbs_fab_rx_peer
     frame_tick   = slot_time.frame_start && !slot_time.odd;
     rejoin_ahead = good_rejoin_lead - (WAIT_W + 1)'(frame_tick);
     rejoin_near  = good_rejoin_close && !rejoin_ahead[WAIT_W] && (rejoin_ahead[WAIT_W-1:0] != '0);
+    for (int p = 0; p < N; p++) self[p] = ctrl.node_id[NODE_BITS-1:0] == NODE_BITS'(p);
   end
 
   // Per-peer state
@@ -187,6 +189,17 @@ module lbs_fab_rx_peer
         went_down[p] = 1'b1;
         wait_next[p] = '0;
       end
+
+      // The node itself is always up. Its own loopback cells can fail the stamp check when the
+      // fabric corrupts what it sends, and a self-fence would silence its own slot for good.
+      if (self[p]) begin
+        state_next[p] = LBS_PEER_UP;
+        count_next[p] = '0;
+        wait_next[p]  = '0;
+        heard_next[p] = 1'b0;
+        went_down[p]  = 1'b0;
+        went_up[p]    = 1'b0;
+      end
     end
   end
 
@@ -251,11 +264,8 @@ module lbs_fab_rx_peer
         view_q[pair_src][{pair_index, 1'b1}] <= pair_bits[1];
       end
 
-      // The node tracks its own loopback like a peer but never counts itself
-      for (int p = 0; p < N; p++) begin
-        went_down_q[p] <= went_down[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
-        went_up_q[p]   <= went_up[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
-      end
+      went_down_q <= went_down;
+      went_up_q   <= went_up;
       down_pend_q <= down_pend_q + down_new - EVENT_W'(down_pend_q != '0);
       up_pend_q   <= up_pend_q + up_new - EVENT_W'(up_pend_q != '0);
       peer_down   <= (down_pend_q != '0);
@@ -283,14 +293,16 @@ module lbs_fab_rx_peer
   end
 
 `ifndef SYNTHESIS
-  // No wait while down, and no up peer while this node is out of service
+  // No wait while down, no other up peer while this node is out of service, and never down itself
   for (genvar p = 0; p < N; p++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         (state_q[p] == LBS_PEER_DOWN) |-> (wait_q[p] == '0));
     assert property (@(posedge clk) disable iff (!rst_n)
-        (state_q[p] == LBS_PEER_UP) && !in_service |-> $past(
+        (state_q[p] == LBS_PEER_UP) && !in_service && !self[p] |-> $past(
         in_service
     ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        self[p] |=> !self[p] || (state_q[p] == LBS_PEER_UP));
   end
   assert property (@(posedge clk) disable iff (!rst_n) (down_pend_q <= EVENT_W'(2 * N)));
   assert property (@(posedge clk) disable iff (!rst_n) (up_pend_q <= EVENT_W'(2 * N)));

@@ -1243,6 +1243,7 @@ module tb_lbs_fab;
   task automatic test_bad_stamp();
     int victim;
     longint last_good[N];
+    bit self_down;
     victim = 2;
     start_fabric();
     load_pct = 60;
@@ -1251,7 +1252,16 @@ module tb_lbs_fab;
     @(posedge clk);
     for (int o = 0; o < N; o++) last_good[o] = last_alive[o][victim];
     stamp_bad_src[victim] = 1'b1;
-    wait_cycles(2 * (4 * N + 10));
+
+    // Its own loopback cells fail as well, and it must still never hold itself down
+    self_down = 1'b0;
+    repeat (2 * (4 * N + 10)) begin
+      @(negedge clk);
+      if ((peer_state[victim][victim] != LBS_PEER_UP) || fence_vec[victim][victim])
+        self_down = 1'b1;
+    end
+    expect_eq("victim holds itself down", self_down, 0);
+
     for (int o = 0; o < N; o++) begin
       expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
       if (o == victim) continue;
