@@ -618,11 +618,14 @@ transmit slot and the fence report of the slot in its header, and the payload de
 service. ``rejoin_valid`` and ``rejoin_frame`` are set from the slot in which the node enters
 service until its rejoin frame begins.
 
-An in-service status cell is built two slots before its slot, and a syncing one in the cycle
-before the port register. A status cell goes out only while the node is in the state it carries,
-and nothing prepared in a cycle at the end of which the node changes state or replaces its slot
-count is sent at all. A node that has just entered service therefore sends no status cell for up to
-two slots, and one that relocks sends its first syncing status cell in the slot after the relock.
+An in-service status cell is built in the even cycle two slots before its slot, and a syncing one
+in the cycle before the port register. A status cell goes out only while the node is in the state
+it carries, and nothing prepared in a cycle at the end of which the node changes state or replaces
+its slot count is sent at all. A node that enters service in the odd cycle of slot *e* (see `Node
+states`_) therefore sends nothing in that cycle and no status cell in slots *e* + 1 and *e* + 2.
+Its first in-service status cell goes out in the even cycle of the first slot from *e* + 3 on
+whose peer is not down. A node that relocks sends its first syncing status cell in the slot after
+the relock.
 
 Receive checks
 ~~~~~~~~~~~~~~
@@ -772,14 +775,20 @@ frame as after any relock. The bound needs the mismatches of a slip: a peer that
 is not detected at all.
 
 On entering service the node loads the slot, frame, position, frame length, epoch, previous epoch,
-first slot of the epoch and pending switch from the status cell. It computes its rejoin frame
+first slot of the epoch and pending switch from the status cell. The loaded timing takes over at a
+slot boundary, and the node enters service in the odd cycle of that slot, which we call the entry
+slot *e*. It computes its rejoin frame
 
     F = f + 3 + ⌈(λ + 16) / N⌉,
 
-where *f* is the frame of the slot in which it enters service. F starts at least 2N + λ + 17 slots
-later, so every peer receives the announcement in at least two rounds before it. The node's
-intermediate and output roles work from the moment it enters service, and its input role from the
-first slot of frame F. The entry to service is counted in ``CNT_IN_SERVICE``.
+where *f* is the frame of *e* on the node's own transmit slot count. The receive count is not used.
+Note that *f* can be one frame before the frame of the first in-service status cell. For example,
+at T = 16, N = 4 and λ = 2, a node that enters service in slot 2847 (frame 177, position 15) sends
+its first in-service status cell in slot 2850 (frame 178) and announces F = 177 + 3 + 5 = 185,
+which starts in slot 2960. F starts at least 2N + λ + 17 slots after *e*, so every peer receives
+the announcement in at least two rounds before it. The node's intermediate and output roles work
+from the moment it enters service, and its input role from the first slot of frame F. The entry to
+service is counted in ``CNT_IN_SERVICE``.
 
 Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
 yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
