@@ -542,6 +542,8 @@ module lbs_slot_timer
       catching_q |-> (deficit_q <= DEFICIT_W'(LBS_LAMBDA_W'('1)) + DEFICIT_W'(4)));
   assert property (@(posedge clk) disable iff (!rst_n)
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
+  // Service starts in an odd cycle, so the rejoin frame is the frame of the entry slot itself
+  assert property (@(posedge clk) disable iff (!rst_n) entering_q |-> !cur_q.odd && !boundary);
   // Phase alternates while locked
   assert property (@(posedge clk) disable iff (!rst_n)
       locked_q && locked_next |=> (cur_q.odd != $past(

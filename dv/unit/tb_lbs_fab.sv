@@ -639,9 +639,10 @@ module tb_lbs_fab;
   bit                                  rejoin_seen    [N];
   lbs_peer_state_e                     prev_state     [N] [LBS_MAX_NODES];
   logic            [LBS_MAX_NODES-1:0] fence_hist     [N] [            8];
-  longint                              prev_frame     [N];
-  longint                              rejoin_want    [N] [            2];
+  longint                              rejoin_want    [N];
   bit                                  rejoin_known   [N];
+  longint                              entry_slot     [N];
+  bit                                  first_status   [N];
   logic                                prev_tx_enable [N];
   longint                              last_alive     [N] [            N];
   longint                              first_sync_tx  [N];
@@ -737,12 +738,26 @@ module tb_lbs_fab;
           if (st.rejoin_valid) begin
             rejoin_of[n]   = st.rejoin_frame;
             rejoin_seen[n] = 1'b1;
-            if (rejoin_known[n] && (longint'(st.rejoin_frame) != rejoin_want[n][0]) &&
-                (longint'(st.rejoin_frame) != rejoin_want[n][1])) begin
+            if (rejoin_known[n] && (longint'(st.rejoin_frame) != rejoin_want[n])) begin
               $error("node %0d: rejoin frame %0d, expected %0d from its entry to service", n,
-                     st.rejoin_frame, rejoin_want[n][1]);
+                     st.rejoin_frame, rejoin_want[n]);
               errors++;
             end
+          end
+
+          // First in-service status cell after entry slot e: the even cycle of e + 3, or later
+          // only when a peer is down
+          if (first_status[n]) begin
+            bit any_down;
+            any_down = 1'b0;
+            for (int q = 0; q < N; q++) if (prev_state[n][q] == LBS_PEER_DOWN) any_down = 1'b1;
+            if ((s < entry_slot[n] + 3) || tm[n].odd ||
+                ((s != entry_slot[n] + 3) && !any_down)) begin
+              $error("node %0d: first in-service status cell in slot %0d odd %0d, entry slot %0d",
+                     n, s, tm[n].odd, entry_slot[n]);
+              errors++;
+            end
+            first_status[n] = 1'b0;
           end
         end
         if ((tm[n].node_state == LBS_NODE_IN_SERVICE) &&
@@ -890,16 +905,20 @@ module tb_lbs_fab;
           tm[n].slot,
           tm[n].frame
       );
-    // Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f the frame of the entry to service;
-    // the entry can fall on a frame boundary, so the frames on both sides of it are allowed
+    // Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f the transmit frame of the entry slot,
+    // whose odd cycle is the first in service
     if ((tm[n].node_state == LBS_NODE_IN_SERVICE) && (prev_node_state[n] != LBS_NODE_IN_SERVICE))
     begin
       longint lead = 3 + (longint'(ctrl[n].lambda) + 16 + N - 1) / N;
-      rejoin_want[n][0] = (prev_frame[n] + lead) % (longint'(1) << LBS_FRAME_W);
-      rejoin_want[n][1] = (longint'(tm[n].frame) + lead) % (longint'(1) << LBS_FRAME_W);
-      rejoin_known[n]   = 1'b1;
+      if (!tm[n].odd) begin
+        $error("node %0d: entered service in an even cycle, slot %0d", n, tm[n].slot);
+        errors++;
+      end
+      rejoin_want[n]  = (longint'(tm[n].frame) + lead) % (longint'(1) << LBS_FRAME_W);
+      rejoin_known[n] = 1'b1;
+      entry_slot[n]   = longint'(tm[n].slot);
+      first_status[n] = 1'b1;
     end
-    prev_frame[n] = longint'(tm[n].frame);
     prev_node_state[n] = tm[n].node_state;
   endtask
 
@@ -1008,6 +1027,7 @@ module tb_lbs_fab;
       first_sync_tx[n] = -1;
       next_ptr[n] = 0;
       rejoin_seen[n] = 1'b0;
+      first_status[n] = 1'b0;
       for (int q = 0; q < N; q++) begin
         last_alive[n][q] = -1;
         down_rx_slot[n][q] = -1;
