@@ -190,10 +190,11 @@ module lbs_fab_rx_peer
         wait_next[p] = '0;
       end
 
-      // The node itself is always up. Its own loopback cells can fail the stamp check when the
-      // fabric corrupts what it sends, and a self-fence would silence its own slot for good.
+      // The node itself is always up, so its own entry idles and the outputs show it up. Its
+      // loopback cells fail the stamp check when the fabric corrupts what it sends, and a
+      // timeout there would silence its own slot for good.
       if (self[p]) begin
-        state_next[p] = LBS_PEER_UP;
+        state_next[p] = LBS_PEER_JOINING;
         count_next[p] = '0;
         wait_next[p]  = '0;
         heard_next[p] = 1'b0;
@@ -277,13 +278,13 @@ module lbs_fab_rx_peer
     end
   end
 
-  // Outputs, absent nodes shown down and not fenced
+  // Outputs, the node itself up, and absent nodes shown down and not fenced
   always_comb begin
     for (int p = 0; p < LBS_MAX_NODES; p++) begin
       if (p < N) begin
-        peer_state[p] = state_q[p];
+        peer_state[p] = self[p] ? LBS_PEER_UP : state_q[p];
         fence_view[p] = view_q[p];
-        fence_vec[p]  = (state_q[p] == LBS_PEER_DOWN);
+        fence_vec[p]  = !self[p] && (state_q[p] == LBS_PEER_DOWN);
       end else begin
         peer_state[p] = LBS_PEER_DOWN;
         fence_view[p] = '0;
@@ -293,16 +294,14 @@ module lbs_fab_rx_peer
   end
 
 `ifndef SYNTHESIS
-  // No wait while down, no other up peer while this node is out of service, and never down itself
+  // No wait while down, and no up peer while this node is out of service
   for (genvar p = 0; p < N; p++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         (state_q[p] == LBS_PEER_DOWN) |-> (wait_q[p] == '0));
     assert property (@(posedge clk) disable iff (!rst_n)
-        (state_q[p] == LBS_PEER_UP) && !in_service && !self[p] |-> $past(
+        (state_q[p] == LBS_PEER_UP) && !in_service |-> $past(
         in_service
     ));
-    assert property (@(posedge clk) disable iff (!rst_n)
-        self[p] |=> !self[p] || (state_q[p] == LBS_PEER_UP));
   end
   assert property (@(posedge clk) disable iff (!rst_n) (down_pend_q <= EVENT_W'(2 * N)));
   assert property (@(posedge clk) disable iff (!rst_n) (up_pend_q <= EVENT_W'(2 * N)));
