@@ -806,7 +806,10 @@ Peer states
 ~~~~~~~~~~~
 
 For every other node *p* a node keeps a state (up, joining or down) and a heard flag. A good cell
-from *p* sets the heard flag and refreshes *p*'s liveness.
+from *p* sets the heard flag and refreshes *p*'s liveness. The node itself is always up. Its own
+loopback cells never time it out, even when they fail their checks, and the bit of its own id is
+ignored in ``FENCE_SET`` and ``FENCE_CLEAR``. It reads 1 in ``PEER_UP`` and 0 in ``PEER_JOINING``,
+``PEER_DOWN`` and ``FENCE_VEC``.
 
 .. list-table::
    :header-rows: 1
