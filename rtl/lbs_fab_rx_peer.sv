@@ -83,6 +83,7 @@ module lbs_fab_rx_peer
   logic            [            N-1:0] went_up_q;
   logic            [LBS_MAX_NODES-1:0] view_q          [N];
 
+  logic            [            N-1:0] self;
   logic                                in_service;
   logic                                frame_tick;
   logic            [         WAIT_W:0] rejoin_ahead;
@@ -99,6 +100,7 @@ module lbs_fab_rx_peer
     frame_tick   = slot_time.frame_start && !slot_time.odd;
     rejoin_ahead = good_rejoin_lead - (WAIT_W + 1)'(frame_tick);
     rejoin_near  = good_rejoin_close && !rejoin_ahead[WAIT_W] && (rejoin_ahead[WAIT_W-1:0] != '0);
+    for (int p = 0; p < N; p++) self[p] = ctrl.node_id[NODE_BITS-1:0] == NODE_BITS'(p);
   end
 
   // Per-peer state
@@ -187,6 +189,18 @@ module lbs_fab_rx_peer
         went_down[p] = 1'b1;
         wait_next[p] = '0;
       end
+
+      // The node itself is always up, so its own entry idles and the outputs show it up. Its
+      // loopback cells fail the stamp check when the fabric corrupts what it sends, and a
+      // timeout there would silence its own slot for good.
+      if (self[p]) begin
+        state_next[p] = LBS_PEER_JOINING;
+        count_next[p] = '0;
+        wait_next[p]  = '0;
+        heard_next[p] = 1'b0;
+        went_down[p]  = 1'b0;
+        went_up[p]    = 1'b0;
+      end
     end
   end
 
@@ -251,11 +265,8 @@ module lbs_fab_rx_peer
         view_q[pair_src][{pair_index, 1'b1}] <= pair_bits[1];
       end
 
-      // The node tracks its own loopback like a peer but never counts itself
-      for (int p = 0; p < N; p++) begin
-        went_down_q[p] <= went_down[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
-        went_up_q[p]   <= went_up[p] && (ctrl.node_id[NODE_BITS-1:0] != NODE_BITS'(p));
-      end
+      went_down_q <= went_down;
+      went_up_q   <= went_up;
       down_pend_q <= down_pend_q + down_new - EVENT_W'(down_pend_q != '0);
       up_pend_q   <= up_pend_q + up_new - EVENT_W'(up_pend_q != '0);
       peer_down   <= (down_pend_q != '0);
@@ -267,13 +278,13 @@ module lbs_fab_rx_peer
     end
   end
 
-  // Outputs, absent nodes shown down and not fenced
+  // Outputs, the node itself up, and absent nodes shown down and not fenced
   always_comb begin
     for (int p = 0; p < LBS_MAX_NODES; p++) begin
       if (p < N) begin
-        peer_state[p] = state_q[p];
+        peer_state[p] = self[p] ? LBS_PEER_UP : state_q[p];
         fence_view[p] = view_q[p];
-        fence_vec[p]  = (state_q[p] == LBS_PEER_DOWN);
+        fence_vec[p]  = !self[p] && (state_q[p] == LBS_PEER_DOWN);
       end else begin
         peer_state[p] = LBS_PEER_DOWN;
         fence_view[p] = '0;
