@@ -902,27 +902,31 @@ task automatic lock_loss(bit long_loss);
   fault_expectations();
 endtask
 
-// Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f being the frame in which the node entered
-// service. Its first in-service status cell may go out up to two slots after the entry.
+// Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f being the frame of the entry slot e on the
+// transmit count. The first in-service status cell goes out in the first slot from e + 3 whose
+// peer the node does not hold down.
 function automatic void check_rejoin_frame(int unsigned node);
-  longint entry;
-  longint expected[3];
-  entry = fabmon.service_entry_slot[node];
-  for (int n = 0; n < 3; n++) begin
-    expected[n] = timebase.frame_of(entry - n) + 3 + (fabric.lambda + 16 + N - 1) / N;
-    expected[n] = timebase.frame_start(expected[n]);
-  end
-  if (!(fabmon.rejoin_start[node] inside {expected[0], expected[1], expected[2]})) begin
+  longint first_cell;
+  longint held;
+  longint expected;
+  int unsigned skipped;
+  first_cell = fabmon.service_entry_slot[node];
+  held = (fabmon.expected_fence[node] > 0) ? fabmon.expected_fence[node] : 0;
+  skipped = 0;
+  while (skipped < N && held[(longint'(node) + first_cell - 1 - skipped) % N]) skipped++;
+  expected = timebase.frame_of(first_cell - 3 - skipped) + 3 + (fabric.lambda + 16 + N - 1) / N;
+  expected = timebase.frame_start(expected);
+  if (fabmon.rejoin_start[node] != expected) begin
     lbs_tb_log::fail("rejoin_frame", $sformatf(
-                     "node %0d entered service in slot %0d and announced a rejoin frame starting in slot %0d, expected slot %0d",
+                     "node %0d sent its first in-service status cell in slot %0d and announced a rejoin frame starting in slot %0d, expected slot %0d",
                      node,
-                     entry,
+                     first_cell,
                      fabmon.rejoin_start[node],
-                     expected[0]
+                     expected
                      ));
   end else begin
-    $display("node %0d: rejoin frame starts in slot %0d, %0d slots after it entered service", node,
-             fabmon.rejoin_start[node], fabmon.rejoin_start[node] - entry);
+    $display("node %0d: rejoin frame starts in slot %0d, %0d slots after its first status cell",
+             node, fabmon.rejoin_start[node], fabmon.rejoin_start[node] - first_cell);
   end
 endfunction
 
