@@ -50,8 +50,6 @@ elab:
 synth:
 	@$(MAKE) --no-print-directory synth-top
 
-# Units whose every mutant is caught run their share of the mutants in CI
-MUTANTS_CI_UNITS := reasm csr
-
+# Every row of the mutant table runs in CI
 mutants-ci:
-	@$(MAKE) --no-print-directory mutants UNITS="$(MUTANTS_CI_UNITS)"
+	@$(MAKE) --no-print-directory mutants
