@@ -54,6 +54,8 @@ BROAD = ("random", "all")
 # status starts with "waived" gives its reason after the word. The proofs run at N = 4 with
 # and without the optional features, because the full-size builds are too large for them.
 PROOF_CONFIGS = ("N4", "N4_MIN")
+PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
+MAX_WAIVED = 2
 
 # Names of flags and flag vectors, for targets whose width alone does not tell
 CONTROL_NAMES = re.compile(
@@ -962,6 +964,16 @@ def run(args):
         return 1
     work = Path(args.work)
 
+    # A waiver needs its reason, and the whole table holds at most MAX_WAIVED of them
+    waived = [r for r in rows if r["status"].lower().startswith("waived")]
+    bad = [r["id"] for r in waived if len(r["status"].split(None, 1)) < 2]
+    if bad or len(waived) > MAX_WAIVED:
+        problem = (f"waivers without a reason: {' '.join(bad)}" if bad else
+                   f"{len(waived)} rows waived, at most {MAX_WAIVED} may be")
+        print(f"FAIL  mutant table {table}: {problem}")
+        print("0 passed, 1 failed")
+        return 1
+
     # The named tests must pass on the unmodified RTL, or a failure proves nothing
     baseline = {}
     names = sorted({r["test"] for r in selected if r["test"]})
@@ -1001,11 +1013,13 @@ def run(args):
                       ("killed by " + ", ".join(killers) if killers else "none kills it"))
         status = row["status"].split()[0].rstrip(":").lower() if row["status"].strip() else ""
         if verdict == "SURVIVED" and status == "equivalent":
-            failed = [c for c in PROOF_CONFIGS if not prove(row, c, folder, 2)]
+            scope = proof_scope(row)
+            failed = [c for c in scope["configs"] if not prove(row, c, folder, 2)]
             if failed:
                 reason = f"no proof of equivalence for {', '.join(failed)} ({folder / 'eqy'})"
             else:
-                verdict, reason = "EQUIVALENT", f"proved for {', '.join(PROOF_CONFIGS)}"
+                verdict, reason = "EQUIVALENT", (f"proved at {scope['top']} for "
+                                                 f"{', '.join(scope['configs'])}")
         elif verdict == "SURVIVED" and status == "waived":
             verdict, reason = "WAIVED", row["status"].split(None, 1)[-1]
         return verdict, "; ".join(x for x in (note, reason) if x)
@@ -1088,14 +1102,29 @@ def state_and_ports(script, work):
     return sorted(names)
 
 
+def proof_scope(row):
+    """Top module, configurations and extra source files of a row's proof: the unit's top at
+    every proof configuration unless proofs.tsv names a smaller module."""
+    scope = {"top": f"lbs_{row['unit']}", "configs": list(PROOF_CONFIGS), "sources": []}
+    for entry in read_table(PROOFS) if PROOFS.is_file() else []:
+        if entry["id"] == row["id"]:
+            scope["top"] = entry["top"]
+            scope["configs"] = entry["configs"].split()
+            scope["sources"] = [str(ROOT / s) for s in entry["sources"].split() if s != "-"]
+    return scope
+
+
 def prove(row, config, folder, jobs):
-    """Prove the mutant equal to the RTL at the unit's ports with eqy, in one configuration.
+    """Prove the mutant equal to the RTL at the ports of its proof's top module with eqy, in
+    one configuration.
 
     Only ports and registers are matched, so a changed value that no register or port ever
     takes in does not count as a difference.
     """
-    top = f"lbs_{row['unit']}"
+    scope = proof_scope(row)
+    top = scope["top"]
     models = " ".join(str(p) for p in sorted((ROOT / "dv" / "models").glob("*.sv")))
+    models = " ".join([models] + scope["sources"])
     work = folder / "eqy"
     work.mkdir(parents=True, exist_ok=True)
     scripts = {}
@@ -1132,6 +1161,7 @@ def prove_rows(args):
     ids = args.ids.replace(",", " ").split()
     rows = [r for r in read_table(Path(args.table)) if r["id"] in ids]
     failed = 0
+    total = 0
     for row in rows:
         folder = Path(args.work) / "proofs" / row["id"]
         number, note = prepare(row, folder)
@@ -1139,12 +1169,16 @@ def prove_rows(args):
             print(f"FAIL  {row['id']}  line gone")
             failed += 1
             continue
-        for config in args.configs.replace(",", " ").split():
+        scope = proof_scope(row)
+        configs = args.configs.replace(",", " ").split() if args.configs else scope["configs"]
+        for config in configs:
             ok = prove(row, config, folder, args.jobs)
-            log = (folder / "eqy" / f"{config.lower()}.log").relative_to(ROOT)
-            print(f"{'PASS' if ok else 'FAIL'}  {row['id']}  {config}  ({log})", flush=True)
+            log = folder / "eqy" / f"{config.lower()}.log"
+            print(f"{'PASS' if ok else 'FAIL'}  {row['id']}  {scope['top']}  {config}  ({log})",
+                  flush=True)
             failed += not ok
-    print(f"{len(rows) * len(args.configs.split()) - failed} passed, {failed} failed")
+            total += 1
+    print(f"{total - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
@@ -1178,7 +1212,8 @@ def main():
     prove_parser = commands.add_parser("prove", help="prove mutants equivalent with eqy")
     prove_parser.add_argument("--table", default=str(TABLE))
     prove_parser.add_argument("--ids", required=True)
-    prove_parser.add_argument("--configs", default=" ".join(PROOF_CONFIGS))
+    prove_parser.add_argument("--configs", default="",
+                              help="configurations, instead of those of the row's proof")
     prove_parser.add_argument("-j", "--jobs", type=int, default=4)
     prove_parser.add_argument("--work", default=str(WORK))
 
