@@ -70,8 +70,6 @@ eq:
 gate:
 	@$(MAKE) --no-print-directory gate-top
 
-# Units whose every mutant is caught run their share of the mutants in CI
-MUTANTS_CI_UNITS := reasm csr
-
+# Every row of the mutant table runs in CI
 mutants-ci:
-	@$(MAKE) --no-print-directory mutants UNITS="$(MUTANTS_CI_UNITS)"
+	@$(MAKE) --no-print-directory mutants
