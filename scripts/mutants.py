@@ -14,6 +14,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "tools"))
+from run_tests import known_failures  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 SEED = 20261220
@@ -1043,8 +1045,15 @@ def run(args):
             print(f"{verdict:<11}  {row['id']}  {row['unit']:<10}  {row['test']:<22}  {reason}",
                   flush=True)
 
-    passed = sum(1 for v, _ in results.values() if v in ("KILLED", "EQUIVALENT", "WAIVED"))
-    failed = len(results) - passed
+    # A row listed as failing in the known-issues list, as mutants.<id>, is reported and not
+    # counted, like a known failing test
+    known = known_failures()
+    good = ("KILLED", "EQUIVALENT", "WAIVED")
+    listed = {i for i, (v, _) in results.items() if v not in good and f"mutants.{i}" in known}
+    for row_id in sorted(listed):
+        print(f"KNOWN        {row_id}  (known issue: {known[f'mutants.{row_id}']})", flush=True)
+    passed = sum(1 for v, _ in results.values() if v in good)
+    failed = len(results) - passed - len(listed)
     counts = {}
     for verdict, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
