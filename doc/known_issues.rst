@@ -2,76 +2,122 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built and weaknesses
-found by tests, reviews or reasoning. Each entry has one line and its reason. The test runner
-reads the section "Failing tests": a test named there still runs in every ``make test`` and is
+found by tests, reviews or reasoning. Each entry has one line and its reason. The test runner, the
+formal runner and the mutant runner read the section "Failing tests": a test, proof task
+(``formal.<proof>.<task>``) or mutant (``mutants.<id>``) named there still runs every time and is
 reported as ``KNOWN``, but does not fail the run.
 
 Failing tests
 -------------
 
-* ``top_lock_loss_short``: after a loss of lock the node still sends the cell of the next slot, and
-  a status cell built before the loss that still says in service, because the transmit side acts on
-  the registered node state.
-* ``top_lock_loss_long``: the same fault as ``top_lock_loss_short``, with a longer loss.
-* ``top_rejoin_frame``: the same fault as ``top_lock_loss_short``, at N = 8; the rejoin-frame
-  checks themselves pass.
-* ``top_slot_slip``: a node whose slot count slips finds its own misalignment and sends its first
-  syncing status cell later than N slots after the slip (N/2 + 3 slots at N = 4 plus the relock).
+* ``top_backlog_t64``: frame 71 serves the pair 0 to 1 eleven times where ψ is 14. The reference
+  model matches the same cells, so the queue held no eligible cell at three match slots. The check
+  counts from the first frame that serves the pair, and at full size that frame comes while the
+  queue is still filling. ``top_backlog_settled_t64`` measures the target from a filled queue.
+* ``top_backlog_t320``: frames 19 to 22 serve the pair 0 to 1 51, 62, 68 and 70 times where ψ is
+  72, for the same reason. ``top_backlog_settled_t320`` measures the target.
+* ``top_switch_missing_table``: a cell appended 20 slots after the epoch switch waits 24 slots for
+  its match slot and is 79 cycles late against the target of 78. The shadow crossbar predicts the
+  same departure, so the wait comes from the backlog carried over the switch, which the test
+  exempts only for two frames of the new length. It passed before the register port took its
+  response from the setup cycle, which moves the moment the missing table becomes ready.
+* ``top_rst_reg_alone``: after the register reset 164 packets are missing at egress and the
+  counters account for 162. It passed before the egress changes for queued purges and pointer
+  errors; the two uncounted packets have not been traced.
+* ``top_rst_iso_dp_short``: an egress beat is changed or withdrawn before ``m_axis_tready`` around a
+  short datapath reset. It passed before the register port took its response from the setup
+  cycle; the cause has not been traced.
+* ``top_peer_dies_joining``: the bound assertion ``a_in_service`` of the intermediate-store
+  properties fires when node 1 loses lock (the fault of ``formal.lbs_mid.service``). The test's
+  own checks pass.
+* ``top_lock_loss_short``: the same assertion as ``top_peer_dies_joining``.
+* ``formal.lbs_mid.service``: a cell cut through in the cycle the node leaves service is still
+  presented after it left. The transmitter does not send it and the intermediate store counts no
+  stale drop, so it is lost without a count (9 cycles).
+* ``formal.lbs_mid.relock``: after the slot count is reloaded out of service, a cell held from
+  before stays in its entry past the return to service, so the next cell for that entry, of
+  another match slot, is dropped as a conflict (25 cycles).
+* ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
+  and is equivalent by reading, since every field is assigned after the default, but its proof at
+  lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
 
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement): lbs_top misses by
-  275 ps in the timing report and by 115 ps in the layout estimate. The failing paths are listed in
-  ``syn/README.rst``; the worst are the receive marker port into the slot counters (-275 ps with
-  40% of the cycle as input delay), the packer's queue-state repair (-196 ps), its partial-cell
-  write word (-116 ps) and flush request (-111 ps), and the egress context table (-107 ps).
-* Clock at full size, ``lbs_voq`` on its own: synthesis of ``lbs_voq`` at the default configuration (no placement) misses
-  2,350 ps by 30 to 380 ps on the path from the dequeue request through the 256-way head select to
-  the read address of the 16,384-entry link RAM and the RAM wrapper's write-bypass compare.
-  Candidate fixes are a per-queue head cache in flops or a cheaper bypass; neither is done.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement): the layout estimate
+  meets the clock, but the timing report still shows negative slack on paths in the egress
+  context table, the reassembly window, the chunk-valid port path from lbs_reasm into lbs_egress,
+  the packer's flush scanner, the VOQ free count into the packer's RAM write and the slot timer
+  into the schedule table's switch check. The figures are in ``syn/README.rst``.
+* ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
+  reader's walk state), with the estimate met by 6 ps.
+* Layout (``make pnr``, N = 8, unit by unit): lbs_sched_tbl ends with 1,038 router DRC violations
+  (best of three trials 517), 948 of them on M4 at the pin edges of a few of its 16
+  fakeregfile_128x64 macros. lbs_voq ends with 1,420 violations and one open net.
+* Layout: lbs_egress (166,200 cells) and lbs_reasm (166,861 cells) were not laid out, because each
+  would take well over an hour on this machine.
+* The seven units that pass layout were laid out from the RTL of an earlier commit than the one in
+  the tree, as ``syn/README.rst`` states.
+* Coverage (``make coverage``): the target is built but has never run to its end. The builds of the
+  top-level testbench take about 15 processor minutes each in the open simulator, so the whole run
+  is far past the CI budget, and CI does not run it. From a subset of the tests the minimal build
+  reached 92.7% of lines and 87.1% of branches, below the 90% target.
+* CI time: with the full-size runs and the bound formal properties in the top-level testbench, the
+  test suite takes longer than before, and the half-hour aim with coverage included is missed.
 
 Features not yet built
 ----------------------
 
-* ``make pnr`` (layout of the N = 8 build), equivalence of the routed netlist and the gate-level
-  test from unknown state are not built. A trial layout stopped at hold repair: the port delays of
-  the constraints are on the real clock with a 20 ps minimum, so input registers see the whole
-  clock-tree latency as hold violations; the port delays must count from the clock at the
-  registers before a layout can close.
-* Line and branch coverage (``make coverage``) and the formal proofs (``make formal``) are not yet
-  built.
-* Mutants (``make mutants``): in the first run 14 of the 30 were caught and 16 survived their
-  named test (m02, m03, m09, m13, m14, m15, m17, m18, m19, m20, m22, m25, m26, m27, m29, m30). Each
-  survivor still needs a stronger test or a proof of equivalence; m02 (``classes > 2`` for
-  ``classes > 1``) is equivalent for every build, whose classes are 1 or 8. Only the shares of
-  ``lbs_reasm`` and ``lbs_csr``, all caught, run in CI.
+* Line and branch coverage in CI (above).
+* Layout of lbs_top as a whole, and of lbs_egress and lbs_reasm.
+* Reset recovery and removal into the units, and paths between units, are not timed by the
+  unit-by-unit layout.
 
 Weaknesses
 ----------
 
-* ``lbs_csr`` has functions that read the configuration, the time base and the switch registers
-  without taking them as arguments (synthesis warns about it). Synthesis follows them at once and
-  simulation may not, so the netlist and the RTL can disagree there.
-* ``lbs_ram_1p`` can index its row read data past the end of a one-row macro tiling (synthesis
-  warning); no test builds such a tiling.
-* ``lbs_fab_tx`` drives ``cbuf_req`` straight from its launch-table lookup instead of a register,
-  which leaves little of the cycle to the cell buffer's bank choice.
-* A node that slips its slot count detects the slip within N/2 + 3 slots. At N = 4 that is more
-  than the N slots the second review asked for, although the node keeps transmitting and no peer
-  fences it.
-* A peer whose stamps are always wrong (for example with a wrong ``LAMBDA``) is never fenced. Its
-  cells are dropped and counted as stamp errors.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
-* ``lbs_voq`` holds one pending flush destination and one truncated queue at a time toward
-  ``lbs_fab_tx``; an assertion guards the case of a second one.
-* ``lbs_egress`` counts at most one corrected and one uncorrectable error per cycle across its
-  RAMs. A double error in a free-list or completion-queue entry loses those chunks and is not
-  tested.
-* A second purge of one source that arrives before the first purge's discards are queued in
-  ``lbs_egress`` would lose a chain. It is asserted, not handled.
-* ``lbs_mid`` tags an entry with 12 bits of its match slot, so a time jump of an exact multiple of
-  4,096 slots is not caught by the tag. Cells held when the node leaves service are always dropped,
-  which covers this in practice.
+* A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
+  behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
+  back.
+* A wrong-stamp peer's second-stage cells read as connection failures, which can delay the down
+  decision by one slot, still within slot g + 2N + 1.
+* In-service status cells carry the fence vector as it stood up to two slots before their slot.
+* lbs_voq spaces flow skips G cycles apart on the assumption that lbs_fab_tx writes a flush skip
+  back within 2C + 3 cycles. There is no handshake between the two, and an assertion in the
+  transmitter fires if that changes.
+* A link double error read by a queue refill whose queue is flushed while the read is in flight is
+  counted twice in ``CNT_LINK_DED``.
+* After a link cut in lbs_voq, dequeues answer empty for up to 2G + 2 cycles, so the input stage
+  sends no data cell for that long.
+* lbs_egress drops a packet when the bank its next chunk needs is empty, even if other banks have
+  room. Drops normally come only when the buffer is nearly full, but no margin is guaranteed.
+* Chunks and cells lost to pointer double errors stay unusable until the next datapath reset. They
+  are counted.
+* After a fatal error in a reassembly context the lost-packet counts are no longer exact.
+* lbs_sched_tbl ties its table RAM wrapper's reset high, because the tables take register writes
+  during a datapath reset. The register-domain reset should be routed into it.
+* In macro builds a RAM write issued in the cycle before a reset asserts is dropped. Every user
+  re-initializes its RAM after reset except the schedule tables, which are not reset by the
+  datapath.
+* The register port checks an access against the state of its setup cycle, one cycle before a
+  write takes effect.
+* From unknown values at ``LBS_CFG_PNR`` (no test list runs this), a read of a never-written
+  location returns an unknown ``prdata``, and the interrupt-cause assertion of lbs_csr_counters
+  fires in the register tests of the gate-level testbench.
+* ``top_reg_map`` at ``LBS_CFG_PNR`` expects ``pslverr`` at 0x2ffc and 0x3ffc and gets none; no test
+  list runs it in that build.
+* lbs_mid tags an entry with 12 bits of its match slot, so a time jump of an exact multiple of
+  4,096 slots is not caught by the tag.
 * The open cell of the queue that took the latest ingress beat is served from a register in
-  ``lbs_pack``, so an error in its RAM copy is not seen until the queue's next packet.
+  lbs_pack, so an error in its RAM copy is not seen until the queue's next packet.
+* The payload efficiency at full size is measured with the flush timeout at 0, so partial cells
+  closed by the timeout are not in the figure. The silent-peer test silences a behavioral peer on
+  a quiet fabric; a peer dying under full traffic at N = 32 is not covered.
+* The top-level RAM error tests reach the storage arrays by hierarchical name, so they break if a
+  wrapper or instance is renamed.
+* The order proof fixes the nodes, λ = 1 and the start slot, and models the receive checks in its
+  harness. The epoch proof's depth covers entry into service, a switch learned from a status cell
+  and a missing table, but not a relock. SECDED is left out of the VOQ, intermediate-store and
+  reassembly proofs.
+* Mutants m02 and m20 are waived (``dv/mutants/README.rst`` gives the reasons).
