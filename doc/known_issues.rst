@@ -44,11 +44,11 @@ Failing tests
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement): the layout estimate
-  meets the clock, but the timing report still shows negative slack on paths in the egress
-  context table, the reassembly window, the chunk-valid port path from lbs_reasm into lbs_egress,
-  the packer's flush scanner, the VOQ free count into the packer's RAM write and the slot timer
-  into the schedule table's switch check. The figures are in ``syn/README.rst``.
+* Clock at full size (``make synth`` on commit 4ae71e8, slow corner, 2,350 ps, before placement):
+  the layout estimate meets the clock by 3 ps, but the timing report has a worst slack of -200 ps
+  (port ``paddr`` into the register block's read data) and eight endpoint groups below zero, the
+  worst register-to-register one -80 ps in the slot timer's shadow registers. The list is in
+  ``syn/README.rst``.
 * ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
   reader's walk state), with the estimate met by 6 ps.
 * Layout (``make pnr``, N = 8, unit by unit): lbs_sched_tbl ends with 1,038 router DRC violations
