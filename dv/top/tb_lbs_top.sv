@@ -1344,7 +1344,7 @@ module tb_lbs_top;
     end
     counted = delta[LBS_CNT_DROP_THRESH] + delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED] +
         delta[LBS_CNT_LOST_PKTS] + delta[LBS_CNT_PURGED] + delta[LBS_CNT_ABORTED] +
-        delta[LBS_CNT_OVERFLOW_DROP];
+        delta[LBS_CNT_OVERFLOW_DROP] + delta[LBS_CNT_EGRESS_LOST];
     if (!loss_only && taken != delta[LBS_CNT_PKT_ACCEPTED] + delta[LBS_CNT_DROP_THRESH] +
         delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED]) begin
       fail("account_ingress", $sformatf(
