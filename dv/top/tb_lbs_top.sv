@@ -504,9 +504,10 @@ module tb_lbs_top;
     valid = egress_if.tvalid === 1'b1;
     ready = egress_if.tready === 1'b1;
 
-    // A beat on offer stays until it is taken, unless a datapath reset intervened
+    // A beat on offer stays until it is taken, unless a datapath reset intervened. Isolation may
+    // start one cycle before the era boundary, which counts from its latest allowed cycle.
     if (egress_held && era_of(
-            c
+            c + 1
         ) == era_of(
             c - 1
         ) && !(valid && egress_if.tdata === held_data && egress_if.tkeep === held_keep &&
