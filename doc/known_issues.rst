@@ -22,11 +22,10 @@ Failing tests
   exempts only for two frames of the new length. It passed before the register port took its
   response from the setup cycle, which moves the moment the missing table becomes ready.
 * ``top_rst_reg_alone``: after the register reset 164 packets are missing at egress and the
-  counters account for 162. It passed before the egress changes for queued purges and pointer
-  errors; the two uncounted packets have not been traced.
-* ``top_rst_iso_dp_short``: an egress beat is changed or withdrawn before ``m_axis_tready`` around a
-  short datapath reset. It passed before the register port took its response from the setup
-  cycle; the cause has not been traced.
+  counters account for 162. The first cells of the node's own class-1 flow were dropped as not in
+  service and as fenced when the reset was lifted, before that flow's reassembly context had a
+  baseline, so its first good cell set the baseline and one purge stood for three lost packets, as
+  the specification describes. The test's exact account does not allow for this.
 * ``top_peer_dies_joining``: the bound assertion ``a_in_service`` of the intermediate-store
   properties fires when node 1 loses lock (the fault of ``formal.lbs_mid.service``). The test's
   own checks pass.
@@ -107,6 +106,9 @@ Weaknesses
   fires in the register tests of the gate-level testbench.
 * ``top_reg_map`` at ``LBS_CFG_PNR`` expects ``pslverr`` at 0x2ffc and 0x3ffc and gets none; no test
   list runs it in that build.
+* The exact packet account holds only for flows that delivered at least one cell before a loss.
+  Packets in a flow's first lost cells after power-on or a reset are counted at most once in
+  ``CNT_PURGED``.
 * lbs_mid tags an entry with 12 bits of its match slot, so a time jump of an exact multiple of
   4,096 slots is not caught by the tag.
 * The open cell of the queue that took the latest ingress beat is served from a register in
