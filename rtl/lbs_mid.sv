@@ -16,7 +16,7 @@ module lbs_mid
     input logic clk,
     input logic rst_n,
 
-    // Only the slot, its parity and the node state are used.
+    // Only the slot, its parity, the node state and tx_hold are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t slot_time,
     // Only the node id and the fabric latency are used.
@@ -44,15 +44,18 @@ module lbs_mid
 
   typedef logic [LBS_SLOT_W-1:0] slot_t;
 
-  // Peers up at this node; the node itself always is
+  // Peers up at this node; the node itself always is. The transmitter sends nothing in a cycle
+  // with tx_hold, which in service comes just before the node leaves it.
   logic         in_service;
   logic         in_service_q;
+  logic         send_ok;
   logic         leaving;
   logic [N-1:0] node_up;
 
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     leaving = in_service_q && !in_service;
+    send_ok = in_service && !slot_time.tx_hold;
     for (int n = 0; n < N; n++) begin
       node_up[n] = peer_state[n] == LBS_PEER_UP;
     end
@@ -142,7 +145,7 @@ module lbs_mid
   always_comb begin
     cut_match = mid_wr_valid && !slot_time.odd && (mid_wr.dst == LBS_NODE_W'(cur_out)) &&
         (mid_wr.mslot == cur_mslot);
-    cut_take = cut_match && !cur_busy && cur_service && cur_up;
+    cut_take = cut_match && !cur_busy && cur_service && send_ok && cur_up;
   end
 
   // Write stage, odd cycle: the arrival is classified by its drain slot
@@ -158,6 +161,7 @@ module lbs_mid
   logic                   wr_fenced;
   logic                   wr_stale;
   logic                   wr_claim;
+  logic                   wr_evict;
 
   always_comb begin
     wr_offset = offset_d(CFG, ctrl.lambda, wr_dst);
@@ -175,6 +179,7 @@ module lbs_mid
     wr_fenced = 1'b0;
     wr_stale = 1'b0;
     wr_claim = 1'b0;
+    wr_evict = 1'b0;
     if (wr_stage) begin
       if (wr_cut_conflict) begin
         wr_conflict = 1'b1;
@@ -192,14 +197,18 @@ module lbs_mid
         end else begin
           wr_claim = !next_held;
           if (next_held) wr_conflict = 1'b1;
-          else if (!next_service) wr_stale = 1'b1;
+          else if (!next_service || !send_ok) wr_stale = 1'b1;
           else if (!next_up) wr_fenced = 1'b1;
           else wr_bypass = 1'b1;
         end
-      end else if (entry_valid[wr_addr]) begin
+      end else if (entry_valid[wr_addr] && (!entry_doomed[wr_addr] ||
+                   entry_tag[wr_addr] == wr_mslot[TAG_W-1:0])) begin
         wr_conflict = 1'b1;
       end else begin
+        // A doomed cell of another match slot was left behind by a slot count reload, which moved
+        // its drain check. It is replaced, and its stale drop is counted later.
         wr_store = 1'b1;
+        wr_evict = entry_valid[wr_addr];
       end
     end
   end
@@ -326,8 +335,8 @@ module lbs_mid
       if (mid_wr_valid && !slot_time.odd) begin
         wr_cut          <= cut_take;
         wr_cut_conflict <= cut_match && cur_busy;
-        wr_cut_stale    <= cut_match && !cur_busy && !cur_service;
-        wr_cut_fenced   <= cut_match && !cur_busy && cur_service && !cur_up;
+        wr_cut_stale    <= cut_match && !cur_busy && !(cur_service && send_ok);
+        wr_cut_fenced   <= cut_match && !cur_busy && cur_service && send_ok && !cur_up;
         wr_dst          <= mid_wr.dst;
         wr_mslot        <= mid_wr.mslot;
         wr_age          <= slot_time.slot - mid_wr.mslot;
@@ -347,7 +356,7 @@ module lbs_mid
     if (!rst_n) begin
       rd_hold_valid <= 1'b0;
     end else if (slot_time.odd) begin
-      rd_hold_valid <= wr_bypass || (read_send && !read_ded);
+      rd_hold_valid <= wr_bypass || (read_send && !read_ded && send_ok);
     end else begin
       rd_hold_valid <= 1'b0;
     end
@@ -356,9 +365,35 @@ module lbs_mid
   // The cut-through only steers the valid. The word mux is selected by a flop to keep the receive
   // path short.
   always_comb begin
-    mid_rd_valid = rd_hold_valid || cut_take;
+    mid_rd_valid = (rd_hold_valid && send_ok) || cut_take;
     mid_rd       = '0;
     mid_rd.word  = rd_hold_valid ? rd_hold : mid_wr.word;
+  end
+
+  // Late stale drops
+  //
+  // Cells lost to a service change after their drain check, and doomed cells replaced in the write
+  // stage, are counted when the stale event of a cycle is free. We wait for a cycle with no
+  // arrival in the write stage or no held entry at the drain check, so that every other event
+  // stays in the cycle that belongs to its own cell.
+  localparam int unsigned OWED_W = ADDR_W + 2;
+
+  logic [OWED_W-1:0] owed;
+  logic [OWED_W-1:0] owed_add;
+  logic              owed_free;
+  logic              owed_take;
+
+  always_comb begin
+    owed_add = OWED_W'(wr_evict);
+    if (slot_time.odd) owed_add += OWED_W'(read_send && !read_ded && !send_ok);
+    else owed_add += OWED_W'(rd_hold_valid && !send_ok);
+    owed_free = slot_time.odd ? !wr_valid : !entry_valid[check_addr];
+    owed_take = owed_free && (owed != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed <= '0;
+    else owed <= owed + owed_add - OWED_W'(owed_take);
   end
 
   // Events
@@ -370,7 +405,7 @@ module lbs_mid
     ev_next.sec         = slot_time.odd && read_send && read_sec;
     ev_next.ded         = slot_time.odd && read_send && read_ded;
     ev_next.fenced_drop = wr_fenced || check_fenced;
-    ev_next.stale_drop  = wr_stale || check_stale;
+    ev_next.stale_drop  = wr_stale || check_stale || owed_take;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -384,7 +419,12 @@ module lbs_mid
   a_rd_even :
   assert property (@(posedge clk) disable iff (!rst_n) mid_rd_valid |-> !slot_time.odd);
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> !entry_valid[ram_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we |-> !entry_valid[ram_addr] || entry_doomed[ram_addr]);
+  a_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= OWED_W'(2 * ENTRIES));
+  a_owed_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_take |-> !wr_stale && !check_stale);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_hold_valid && cut_take));
   a_one_outcome :
