@@ -152,6 +152,13 @@ module tb_lbs_mid;
     return 0;
   endfunction
 
+  // A cell that passed its drain decision is still dropped as stale if the node leaves service in
+  // its drain slot, because the transmitter no longer sends it
+  function automatic bit left_at_drain(longint drain);
+    foreach (syncing_from[w]) if (drain == syncing_from[w]) return 1;
+    return 0;
+  endfunction
+
   function automatic bit output_up_at_drain(int k, longint drain);
     return k == node || state_at(k, drain - 1) == LBS_PEER_UP;
   endfunction
@@ -227,6 +234,10 @@ module tb_lbs_mid;
           continue;
         end
         want.sec++;
+      end
+      if (left_at_drain(c.drain)) begin
+        want.stale++;
+        continue;
       end
       if (expected.exists(c.drain)) $fatal(1, "two cells drained in slot %0d", c.drain);
       expected[c.drain] = c.word;
