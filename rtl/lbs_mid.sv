@@ -201,14 +201,17 @@ module lbs_mid
           else if (!next_up) wr_fenced = 1'b1;
           else wr_bypass = 1'b1;
         end
-      end else if (entry_valid[wr_addr] && (!entry_doomed[wr_addr] ||
-                   entry_tag[wr_addr] == wr_mslot[TAG_W-1:0])) begin
-        wr_conflict = 1'b1;
-      end else begin
+      end else if (entry_valid[wr_addr]) begin
         // A doomed cell of another match slot was left behind by a slot count reload, which moved
         // its drain check. It is replaced, and its stale drop is counted later.
+        if (entry_doomed[wr_addr] && (entry_tag[wr_addr] != wr_mslot[TAG_W-1:0])) begin
+          wr_store = 1'b1;
+          wr_evict = 1'b1;
+        end else begin
+          wr_conflict = 1'b1;
+        end
+      end else begin
         wr_store = 1'b1;
-        wr_evict = entry_valid[wr_addr];
       end
     end
   end
