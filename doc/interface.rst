@@ -671,7 +671,16 @@ with a later drain slot is stored, and it leaves in the odd cycle of its drain s
 *k* is up at this node is sampled one slot before the drain slot. If it is not, the cell is dropped
 and counted in ``CNT_MID_FENCED_DROP``. When the node leaves service, every held cell, and every
 cell that arrives while it is not in service, is dropped within 2N slots and counted in
-``CNT_STALE_DROP``.
+``CNT_STALE_DROP``. This includes a cell that passed its drain check but is due in the slot in
+which the node leaves, because the transmitter sends nothing out of service. The store shows a cell
+only in a cycle in which the node is in service and the transmitter is not held, so such a cell is
+never shown and lost without a count.
+
+A slot count reload while the node is out of service moves the drain checks, so a held cell may
+still be in its entry when the node returns. If the first cell of a later match slot arrives for
+that entry, the held cell is replaced and counted as a stale drop, and the new cell is stored. This
+is not a conflict, which is counted only for a second cell of the same match slot. The stale drops
+of these two cases can be counted a few cycles late, in the first cycle with no other store event.
 
 Node states
 ~~~~~~~~~~~
