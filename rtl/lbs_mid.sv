@@ -197,8 +197,9 @@ module lbs_mid
         end else begin
           wr_claim = !next_held;
           if (next_held) wr_conflict = 1'b1;
-          else if (!next_service || !send_ok) wr_stale = 1'b1;
+          else if (!next_service) wr_stale = 1'b1;
           else if (!next_up) wr_fenced = 1'b1;
+          else if (!send_ok) wr_stale = 1'b1;
           else wr_bypass = 1'b1;
         end
       end else if (entry_valid[wr_addr]) begin
@@ -338,8 +339,8 @@ module lbs_mid
       if (mid_wr_valid && !slot_time.odd) begin
         wr_cut          <= cut_take;
         wr_cut_conflict <= cut_match && cur_busy;
-        wr_cut_stale    <= cut_match && !cur_busy && !(cur_service && send_ok);
-        wr_cut_fenced   <= cut_match && !cur_busy && cur_service && send_ok && !cur_up;
+        wr_cut_stale    <= cut_match && !cur_busy && !(cur_service && (send_ok || !cur_up));
+        wr_cut_fenced   <= cut_match && !cur_busy && cur_service && !cur_up;
         wr_dst          <= mid_wr.dst;
         wr_mslot        <= mid_wr.mslot;
         wr_age          <= slot_time.slot - mid_wr.mslot;
