@@ -268,6 +268,8 @@ module tb_lbs_mid;
     slot_time.tx_enable    = 1'b1;
     slot_time.input_enable = in_service_at(slot);
     slot_time.node_state   = in_service_at(slot) ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
+    // The slot timer holds the transmitter in the cycle before a state change
+    slot_time.tx_hold      = odd && (in_service_at(slot) != in_service_at(slot + 1));
     for (int k = 0; k < LBS_MAX_NODES; k++) begin
       peer_state[k] = (k < N) ? state_at(k, slot) : LBS_PEER_DOWN;
     end
