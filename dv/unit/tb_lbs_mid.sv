@@ -152,6 +152,13 @@ module tb_lbs_mid;
     return 0;
   endfunction
 
+  // A cell that passed its drain decision is still dropped as stale if the node leaves service in
+  // its drain slot, because the transmitter no longer sends it
+  function automatic bit left_at_drain(longint drain);
+    foreach (syncing_from[w]) if (drain == syncing_from[w]) return 1;
+    return 0;
+  endfunction
+
   function automatic bit output_up_at_drain(int k, longint drain);
     return k == node || state_at(k, drain - 1) == LBS_PEER_UP;
   endfunction
@@ -228,6 +235,10 @@ module tb_lbs_mid;
         end
         want.sec++;
       end
+      if (left_at_drain(c.drain)) begin
+        want.stale++;
+        continue;
+      end
       if (expected.exists(c.drain)) $fatal(1, "two cells drained in slot %0d", c.drain);
       expected[c.drain] = c.word;
     end
@@ -257,6 +268,8 @@ module tb_lbs_mid;
     slot_time.tx_enable    = 1'b1;
     slot_time.input_enable = in_service_at(slot);
     slot_time.node_state   = in_service_at(slot) ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
+    // The slot timer holds the transmitter in the cycle before a state change
+    slot_time.tx_hold      = odd && (in_service_at(slot) != in_service_at(slot + 1));
     for (int k = 0; k < LBS_MAX_NODES; k++) begin
       peer_state[k] = (k < N) ? state_at(k, slot) : LBS_PEER_DOWN;
     end
