@@ -152,13 +152,13 @@ Results
    * - ``lbs_mid.service``
      - bmc
      - 20
-     - fail
-     - ``a_in_service`` at 9 cycles, see below. 11 s
+     - pass
+     - 26 s, after the fix below
    * - ``lbs_mid.relock``
      - bmc
      - 30
      - fail
-     - ``a_first_no_conflict`` at 25 cycles, see below. 89 s
+     - ``a_accounted`` at 12 cycles, see below. 34 s
    * - ``lbs_mid.cover``
      - cover
      - 26
@@ -215,26 +215,24 @@ long.
 Faults found
 ------------
 
-Two tasks of ``lbs_mid`` fail on the RTL as it stands, and both failures are faults of the store,
-not of the harness. They are listed as known issues.
+Two tasks of ``lbs_mid`` found faults of the store, both since fixed in the RTL.
 
-``lbs_mid.service`` fails ``a_in_service`` at 9 cycles. A first-stage cell that comes through the
-receive checks for the cut-through in the cycle in which the node leaves service is still presented
-at the store's output, because the cut-through decision uses the service state sampled a slot
-earlier. lbs_fab_tx sends nothing while the node is out of service, and the store counts no stale
-drop for a cut-through cell, so the cell is lost without a count. In the trace the node is in
-service in cycles 6 and 7 and out of service from cycle 8, in which the cell arrives and is
-presented. The same assertion fails in simulation in ``top_lock_loss_short`` and
-``top_peer_dies_joining``, when a node loses lock.
+``lbs_mid.service`` failed ``a_in_service`` at 9 cycles. A first-stage cell that came through the
+receive checks for the cut-through in the cycle in which the node left service was still presented
+at the store's output, and since lbs_fab_tx sends nothing out of service and the store counted no
+stale drop for it, the cell was lost without a count. The same assertion failed in simulation in
+``top_lock_loss_short`` and ``top_peer_dies_joining``. The store now presents a cell only in
+service and outside the transmit hold, and counts every cell it does not present as a stale drop.
+The task passes.
 
-``lbs_mid.relock`` fails ``a_first_no_conflict`` at 25 cycles. A cell stored in the cycle the node
-leaves service is marked doomed and stays valid until the drain check of its entry comes round.
-While the node is out of service its slot count is reloaded, which moves that check, and the node is
-back in service N + 2 slots later with the entry still valid. The first new cell for the entry, of
-another match slot, is then dropped and counted as a conflict, where the specification counts a
-conflict only for a second cell of the same match slot. The trace reloads the slot count several
-times while the node is out of service, which the harness allows, and a copy of the harness that
-allows only one reload in each period out of service fails the same way at 25 cycles.
+``lbs_mid.relock`` failed ``a_first_no_conflict`` at 25 cycles. A cell stored as the node left
+service stayed valid past a reload of the slot count, and the first new cell for its entry, of
+another match slot, was dropped as a conflict. The store now replaces such a left-behind cell and
+counts it as stale. The task still fails, now on ``a_accounted`` at 12 cycles: a cell whose drain
+slot is the one in which the node leaves service is counted as a stale drop a few cycles later,
+which the specification allows, while the property wants it counted in the drain cycle itself. The
+task is listed as a known issue. With ``a_accounted`` taken out, the other relock properties hold
+to depth 30.
 
 Planted faults
 --------------

@@ -26,16 +26,11 @@ Failing tests
   service and as fenced when the reset was lifted, before that flow's reassembly context had a
   baseline, so its first good cell set the baseline and one purge stood for three lost packets, as
   the specification describes. The test's exact account does not allow for this.
-* ``top_peer_dies_joining``: the bound assertion ``a_in_service`` of the intermediate-store
-  properties fires when node 1 loses lock (the fault of ``formal.lbs_mid.service``). The test's
-  own checks pass.
-* ``top_lock_loss_short``: the same assertion as ``top_peer_dies_joining``.
-* ``formal.lbs_mid.service``: a cell cut through in the cycle the node leaves service is still
-  presented after it left. The transmitter does not send it and the intermediate store counts no
-  stale drop, so it is lost without a count (9 cycles).
-* ``formal.lbs_mid.relock``: after the slot count is reloaded out of service, a cell held from
-  before stays in its entry past the return to service, so the next cell for that entry, of
-  another match slot, is dropped as a conflict (25 cycles).
+* ``formal.lbs_mid.relock``: the property ``a_accounted`` wants a held cell whose drain slot is
+  the one in which the node leaves service to be counted as a stale drop in that same cycle. The
+  intermediate store learns of the departure only in that cycle and counts the drop a few cycles
+  later, which the specification allows, so the property is stricter than the specification (12
+  cycles). With that property taken out, the other relock properties hold to depth 30.
 * ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
   and is equivalent by reading, since every field is assigned after the default, but its proof at
   lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
