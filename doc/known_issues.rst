@@ -31,6 +31,9 @@ Failing tests
   intermediate store learns of the departure only in that cycle and counts the drop a few cycles
   later, which the specification allows, so the property is stricter than the specification (12
   cycles). With that property taken out, the other relock properties hold to depth 30.
+* ``top_slot_slip``: the bound property ``a_accounted`` of the intermediate-store properties fires
+  when the node leaves service on its slip, for the reason given under ``formal.lbs_mid.relock``.
+  The test passed with the intermediate store as it was before the fix of ``formal.lbs_mid.service``.
 * ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
   and is equivalent by reading, since every field is assigned after the default, but its proof at
   lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
