@@ -35,9 +35,13 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
   at a programmed frame number.
 - Class selection by strict priority over deficit round robin.
 - Intermediate store of 2N cells with conflict detection and cut-through.
-- CRC-32 on every cell, SECDED on every buffer and pointer RAM, slot-stamp and epoch checks,
-  sequence-gap detection with purge, dead-peer fencing with fence reports, loss-of-lock relock and
-  rejoin at a frame boundary, egress overflow with whole-packet drops. Every error has a counter.
+- CRC-32 on every cell, SECDED on every buffer and pointer RAM with a defined outcome for a double
+  error in each, slot-stamp and epoch checks, sequence-gap detection with purge, dead-peer fencing
+  (a peer is alive only on fully checked cells) with fence reports, loss-of-lock and own-slip relock
+  and rejoin at a frame boundary, egress overflow with whole-packet drops. Every error has a
+  counter, and several errors in one cycle are all counted.
+- Flush commands queued per destination, so back-to-back flushes and a flush meeting a fence all
+  take effect.
 - Build options in one configuration struct: SECDED, cell packing and classes beyond one can be
   left out (`LBS_CFG_MIN`).
 
@@ -46,17 +50,22 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
 - `doc/interface.rst`: ports, cell format, timing, rules and registers (the specification).
 - `doc/architecture.rst`: the design as a new colleague should learn it.
 - `doc/design_review.rst`: the faults found in the plan and what covers each.
+- `doc/formal.rst`: the formal proofs of `make formal`, their depths and planted faults.
+- `doc/coverage.rst`: line, branch and cover-point coverage of `make coverage`.
+- `dv/mutants/README.rst`: the table of deliberate test bugs and how each is caught.
 - `doc/known_issues.rst`: failing tests, missed targets, features not yet built and weaknesses.
-- `syn/README.rst`: synthesis constraints and the timing results of `make synth`.
+- `syn/README.rst`: constraints, the timing results of `make synth` and the layout results of
+  `make pnr`.
 - `sw/lbs_regs.h`: the register header for software.
 - `tools/README.rst`: the simulator, synthesis, layout and equivalence tools and which step uses
   which.
 
 ## Measured results
 
-Figures from `make test` (simulation, four reduced nodes at N = 4 joined by a behavioral cyclic
-fabric, fabric latency of one slot). Delay counts from a cell's append to its VOQ to its
-acceptance at the output; the target is T + 2N − 1 slots plus 32 cycles.
+Figures from `make test` (simulation) on commit c36012a. The four-node tests join four reduced
+nodes at N = 4 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts
+from a cell's append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
+slots plus 32 cycles.
 
 | Test | Traffic | Worst delay | Target |
 |---|---|---|---|
@@ -64,43 +73,57 @@ acceptance at the output; the target is T + 2N − 1 slots plus 32 cycles.
 | `top_n4_uniform_t16` | uniform, T = 16, load 0.9 | 66 cycles | 78 cycles |
 | `top_n4_diagonal_t8` | diagonal, T = 8, load 0.9 | 52 cycles | 62 cycles |
 | `top_n4_diagonal_t16` | diagonal, T = 16, load 0.9 | 66 cycles | 78 cycles |
-| `top_n4_min` | uniform, T = 16, minimal build | 67 cycles | 78 cycles |
+| `top_n4_min` | uniform, T = 16, minimal build | 66 cycles | 78 cycles |
 
 The full-size node (`LBS_CFG_DEFAULT`, N = 32) runs against 31 behavioral peers written from the
-specification's timing rules. Figures are for the cells that pass through the full-size node as
-input, intermediate or output.
+specification's timing rules. Delay figures are for every cell of the run, the behavioral peers'
+own cells included.
 
 | Test | Traffic | Worst delay | Target |
 |---|---|---|---|
-| `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 275 cycles | 286 cycles |
-| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 767 cycles | 798 cycles |
-| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 242 cycles | 286 cycles |
-| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 634 cycles | 798 cycles |
+| `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
+| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 252 cycles | 286 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles (earlier RTL) | 798 cycles |
+| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 646 cycles (earlier RTL) | 798 cycles |
 
-In every one of these tests each second-stage cell arrived at exactly its shadow crossbar's
-departure slot plus the output's fixed offset, within 2N slots of its launch, every packet was
-delivered byte-exact and in order, and the conservation account closed. `top_n4_backlog` checks
-that a continuously backlogged pair is served exactly ψ_ik cells in every frame after the first.
+The two T = 320 figures were measured on the RTL before the timing and recovery changes of the
+current release and were not taken again. In every delay test each second-stage cell arrived at
+exactly its shadow crossbar's departure slot plus the output's fixed offset, within 2N slots of
+its launch, every packet was delivered byte-exact and in order, and the conservation account
+closed.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Payload bytes carrying packet data, 64 to 1,518-byte packets | 99.88% | at least 95% | `make test T=pack_efficiency` |
+| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,048 cells) | at least 95% | `make test T=top_efficiency_t64` |
+| The same without packing, to show the check can fail | 86.99% | must miss | `make test T=top_efficiency_nopack` |
+| Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
+| The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
+| Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
-| Dead peer declared after its last good cell | 2N + 1 slots | within 2N + 2 | `make test T=fabric_dead` |
 
-Not yet met or measured: timing closure at full size (`make synth` reports the paths that miss)
-and layout. See `doc/known_issues.rst`.
+`top_backlog_t64` and `top_backlog_t320`, which count from the first frame that serves the pair,
+fail while the queue is still filling (see the known issues).
+
+Synthesis of the full-size design (`make synth`, commit 4ae71e8) meets 2,350 ps in the layout
+estimate by 3 ps, but its timing report still has negative slack, worst -200 ps on the register
+port. Seven of the eleven units of the N = 8 layout build pass layout at both corners and are
+proved equal to their RTL (`make pnr`, `make eq`), and the synthesized layout build passes the
+power-on test from unknown values (`make gate`). The tables are in `syn/README.rst`, and the misses
+in `doc/known_issues.rst`.
 
 ## Build and test
 
 The tools are those listed in `tools/README.rst`, on PATH. The test command, which CI runs, is:
 
 ```
-make lint mutants-ci test elab
+make lint mutants-ci test elab formal
 ```
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
-`make model` runs the protocol models, `make schedules` regenerates the frame schedules,
-`make regs` regenerates the register package, header and table, and `make mutants` runs the
-deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (`mutants-ci` runs the share
-of the units listed in the Makefile, whose every mutant is caught).
+`make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
+`dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
+cover points in the open simulator. It is not in CI, because its builds take far longer than the CI
+budget. `make synth` synthesizes the full-size design, `make pnr` lays out the layout build unit by
+unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on test on
+the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
+the frame schedules and `make regs` regenerates the register package, header and table.
