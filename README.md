@@ -106,8 +106,8 @@ fail while the queue is still filling (see the known issues).
 
 Synthesis of the full-size design (`make synth`, commit 4ae71e8) meets 2,350 ps in the layout
 estimate by 3 ps, but its timing report still has negative slack, worst -200 ps on the register
-port. Seven of the eleven units of the N = 8 layout build pass layout at both corners and are
-proved equal to their RTL (`make pnr`, `make eq`), and the synthesized layout build passes the
+port. Seven of the eleven units of the N = 8 layout build, laid out from the RTL of an earlier commit
+(7102e6d), pass layout at both corners and are proved equal to that RTL (`make pnr`, `make eq`), and the synthesized layout build passes the
 power-on test from unknown values (`make gate`). The tables are in `syn/README.rst`, and the misses
 in `doc/known_issues.rst`.
 
