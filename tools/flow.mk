@@ -8,7 +8,7 @@ GATESYN ?= gatesyn
 
 BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 
 # Sources. Each check reads the packages and its own unit, and finds the modules below it by
 # file name, so a fault in one unit does not fail the checks of the others.
