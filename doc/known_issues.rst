@@ -120,4 +120,7 @@ Weaknesses
   harness. The epoch proof's depth covers entry into service, a switch learned from a status cell
   and a missing table, but not a relock. SECDED is left out of the VOQ, intermediate-store and
   reassembly proofs.
+* The simulator sometimes restarts a run at a slower level after an internal fault ("a turn of
+  policy did not end"), which made one run of ``top_ram_ded_voq_free`` pass the old 900 s
+  wall-clock limit on a loaded machine. The limit is now 1,800 s.
 * Mutants m02 and m20 are waived (``dv/mutants/README.rst`` gives the reasons).

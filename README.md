@@ -83,11 +83,10 @@ own cells included.
 |---|---|---|---|
 | `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
 | `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 252 cycles | 286 cycles |
-| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles (earlier RTL) | 798 cycles |
-| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 646 cycles (earlier RTL) | 798 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles | 798 cycles |
+| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 644 cycles | 798 cycles |
 
-The two T = 320 figures were measured on the RTL before the timing and recovery changes of the
-current release and were not taken again. In every delay test each second-stage cell arrived at
+In every delay test each second-stage cell arrived at
 exactly its shadow crossbar's departure slot plus the output's fixed offset, within 2N slots of
 its launch, every packet was delivered byte-exact and in order, and the conservation account
 closed.
