@@ -34,6 +34,10 @@ Failing tests
 * ``top_slot_slip``: the bound property ``a_accounted`` of the intermediate-store properties fires
   when the node leaves service on its slip, for the reason given under ``formal.lbs_mid.relock``.
   The test passed with the intermediate store as it was before the fix of ``formal.lbs_mid.service``.
+* ``top_ram_ded_voq_free``: after two bits are flipped in entry 0 of node 0's first free ring,
+  ``CNT_FREE_DED`` reads 0 where the testbench counted one double error, and ``ECC_FATAL`` is not
+  pending. The test passed on the RTL with the VOQ, packer and first output changes merged, and
+  the change that broke it has not been traced.
 * ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
   and is equivalent by reading, since every field is assigned after the default, but its proof at
   lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
