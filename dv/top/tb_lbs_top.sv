@@ -159,6 +159,14 @@ module tb_lbs_top;
   longint rx_s1_count = 0;
   longint rx_s2_count = 0;
 
+  // Second-stage cells as they reach the node, for the reassembly baselines
+  typedef struct {
+    longint cycle;
+    int unsigned flow;
+    int unsigned ends;
+  } arrival_t;
+  arrival_t arrivals[$];
+
   initial begin
     foreach (line_valid[n]) line_valid[n] = 1'b0;
     fab_rx_data  = '0;
@@ -177,7 +185,16 @@ module tb_lbs_top;
     line_valid[arrival%LINE] = fab_loop && fab_tx_valid === 1'b1 && (arrival / 2) % N == 0;
     if (fab_rx_valid === 1'b1 && fab_rx_data[0]) begin
       if (now % 2 == 0) rx_s1_count++;
-      else rx_s2_count++;
+      else begin
+        lbs_tb_hdr_t hdr;
+        arrival_t seen;
+        hdr = lbs_tb_header(fab_rx_data);
+        seen.cycle = now;
+        seen.flow = effective_class(hdr.cls);
+        seen.ends = hdr.ends;
+        arrivals.push_back(seen);
+        rx_s2_count++;
+      end
     end
     fab_rx_valid <= line_valid[next%LINE];
     fab_rx_data  <= line_valid[next%LINE] ? line_data[next%LINE] : '0;
@@ -1321,6 +1338,62 @@ module tb_lbs_top;
     wait_cycles(2 * flush_timeout + 64);
   endtask
 
+  // Packets lost in the cells before a flow's first one at reassembly are counted nowhere. A test
+  // that loses such cells lists here every total that the timing rules allow, else it is 0.
+  longint uncounted_choices[$];
+
+  // Totals of packets counted nowhere that the baselines allow. A flow with no cell at reassembly
+  // before the loss takes its baseline from its first cell after it, and the packets ended in
+  // the cells before that one (the cell's end count) are not counted. Cells that arrive in
+  // [edge_from, edge_to] may or may not find the node in service, so both outcomes are allowed.
+  function automatic void baseline_losses(longint edge_from, longint edge_to, ref longint totals[$]);
+    totals.delete();
+    totals.push_back(0);
+    for (int unsigned flow = 0; flow < C; flow++) begin
+      longint options[$];
+      longint sums[$];
+      int early;
+      int near;
+      int late;
+      early = -1;
+      near = -1;
+      late  = -1;
+      foreach (arrivals[n]) begin
+        if (arrivals[n].flow != flow) continue;
+        if (arrivals[n].cycle < edge_from) begin
+          if (early < 0) early = n;
+        end else if (arrivals[n].cycle <= edge_to) begin
+          if (near < 0) near = n;
+        end else if (late < 0) late = n;
+      end
+      if (early >= 0) options.push_back(arrivals[early].ends);
+      else begin
+        if (near >= 0) options.push_back(arrivals[near].ends);
+        if (late >= 0) options.push_back(arrivals[late].ends);
+        else options.push_back(missing_of(flow));
+      end
+      foreach (totals[m]) begin
+        foreach (options[o]) begin
+          if (!(totals[m] + options[o] inside {sums})) sums.push_back(totals[m] + options[o]);
+        end
+      end
+      totals = sums;
+    end
+  endfunction
+
+  function automatic longint missing_of(int unsigned flow);
+    longint count;
+    count = 0;
+    foreach (npkts[n]) begin
+      if (npkts[n].flow == flow && npkts[n].era == era_of(
+              cyc()
+          ) && npkts[n].complete && !npkts[n].malformed && !npkts[n].delivered) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // Every packet taken from cycle from on must be delivered or counted as dropped or lost
   task automatic account(int base, int final_index, longint from, string where, bit loss_only = 0);
     longint unsigned delta[LBS_NUM_COUNTERS];
@@ -1357,9 +1430,15 @@ module tb_lbs_top;
                                         delta[LBS_CNT_MALFORMED]
            ));
     end
-    if (missing != counted) begin
+    if (uncounted_choices.size() == 0) uncounted_choices.push_back(0);
+    if (!(missing - counted inside {uncounted_choices})) begin
       fail("account_loss", $sformatf(
-           "%s: %0d packets missing at egress, counters account for %0d", where, missing, counted));
+           "%s: %0d packets missing at egress, counters account for %0d, uncounted may be %p",
+           where,
+           missing,
+           counted,
+           uncounted_choices
+           ));
     end
     if (!loss_only && delivered != delta[LBS_CNT_PKT_SENT]) begin
       fail("account_egress", $sformatf(
@@ -2396,6 +2475,9 @@ module tb_lbs_top;
     run_traffic(1500);
     drain(4000, 60000);
     read_counters(2);
+    baseline_losses(reg_rise + LIFT_MIN - 2, reg_rise + LIFT_MAX + 4 + 2 * fab_lambda,
+                    uncounted_choices);
+    $display("packets the baselines leave uncounted: %p", uncounted_choices);
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
