@@ -109,6 +109,7 @@ module tb_lbs_top;
   int unsigned cold_epoch = 0;
   int unsigned hold_min = 4;
   int unsigned hold_max = 60;
+  bit first_access = 0;
 
   // Reset history, as first low and first high cycles
   longint dp_fall = -1;
@@ -2126,6 +2127,7 @@ module tb_lbs_top;
     longint snapshot;
     longint early;
     int unsigned errors_kept[$];
+    int unsigned waiting_id;
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -2149,9 +2151,15 @@ module tb_lbs_top;
       if (LBS_REG_KINDS[n] == 1) reg_check(LBS_REG_ADDRS[n], shadow[n]);
     end
 
-    // The packet on the port stays on offer, and those not yet offered are given up
+    // The packet on the port stays on offer, and those not yet offered are given up. With
+    // first_access the port is idle at the fall, so that the first beat after the reset is the
+    // first beat of a packet.
     hold = rng.range(hold_min, hold_max);
     wait_cycles(rng.below(8));
+    if (first_access) begin
+      traffic_on = 0;
+      while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    end
     dp_reset_assert();
     fall_at = dp_fall;
     traffic_on = 0;
@@ -2173,6 +2181,8 @@ module tb_lbs_top;
 
     // Register access during the reset
     wait_until(fall_at + ISOLATED_AFTER);
+    waiting_id = next_id;
+    if (first_access) queue_packet(node_id, rng.below(8), pick_length(64, 700));
     apb.timeout_cycles = 16;
     refused = counters[0][LBS_CNT_WRITE_REFUSED];
     read_node_status(status);
@@ -2188,9 +2198,32 @@ module tb_lbs_top;
     reg_check(LBS_REG_FENCE_VEC, 32'h0);
     while (!release_done) read_node_status(status);
 
-    // First command after INIT_DONE
+    // First command after INIT_DONE. With first_access the commands go back to back from the
+    // release on, and every one checked in a cycle at or after the first one with s_axis_tready
+    // high must be taken.
+    if (first_access) begin
+      logic [31:0] unused;
+      logic slverr;
+      do begin
+        apb_access(1, LBS_REG_VOQ_FLUSH, (node_id + 1) % N, 4'hf, unused, slverr);
+        if (slverr === 1'b1) refused++;
+        if (slverr !== 1'b0 && dp_first_high[0] >= 0 && apb_setup_cycle >= dp_first_high[0]) begin
+          fail("first_command", $sformatf(
+               "VOQ_FLUSH refused with its setup in cycle %0d, s_axis_tready high from %0d",
+               apb_setup_cycle,
+               dp_first_high[0]
+               ));
+        end
+        if (cyc() > dp_rise + LIFT_MAX + INIT_LIMIT + 64) begin
+          fail("first_command", "VOQ_FLUSH still refused after the initialization");
+          break;
+        end
+      end while (slverr !== 1'b0);
+      $display("first flush command taken with its setup in cycle %0d, s_axis_tready first high in %0d",
+               apb_setup_cycle, dp_first_high[0]);
+    end
     wait_init_done(INIT_LIMIT + 200);
-    reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
+    if (!first_access) reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
     apb.timeout_cycles = 1000;
     $display("datapath released in cycle %0d, INIT_DONE seen in cycle %0d, tready first in %0d",
              dp_rise, dp_init_seen, dp_first_high[0]);
@@ -2258,6 +2291,25 @@ module tb_lbs_top;
     run_traffic(1500);
     drain(3000, 40000);
     read_counters(3);
+
+    // The packet offered through the reset is taken in the first cycle the port is ready
+    if (first_access) begin
+      longint key;
+      key = longint'(waiting_id) * 256;
+      if (!npkt_of.exists(key)) begin
+        fail("first_beat", $sformatf("packet %0d offered through the reset was never taken",
+                                     waiting_id));
+      end else if (npkts[npkt_of[key]].first_cycle != dp_first_high[0] ||
+                   !npkts[npkt_of[key]].delivered) begin
+        fail("first_beat", $sformatf(
+             "packet %0d taken in cycle %0d with s_axis_tready first high in %0d, delivered %0b",
+             waiting_id,
+             npkts[npkt_of[key]].first_cycle,
+             dp_first_high[0],
+             npkts[npkt_of[key]].delivered
+             ));
+      end
+    end
 
     // Packets taken between the reset and the first snapshot were all accepted
     early = 0;
@@ -2521,6 +2573,7 @@ module tb_lbs_top;
     void'($value$plusargs("frame=%d", frame_len));
     void'($value$plusargs("hold_min=%d", hold_min));
     void'($value$plusargs("hold_max=%d", hold_max));
+    void'($value$plusargs("first_access=%d", first_access));
     rng = new(seed);
     traffic_rng = new(seed * 7 + 1);
     sink_rng = new(seed * 13 + 2);
