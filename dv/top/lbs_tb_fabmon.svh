@@ -809,15 +809,19 @@ class lbs_tb_fabric_monitor;
         if (delay > focus_delay_max) focus_delay_max = delay;
       end
       if (flight.item.conforming) begin
+        longint target;
+        // The bound takes the frame length of the epoch that matched the cell
+        target = target_cycles + 2 * (longint'(timebase.frame_len_at(flight.item.match_slot)) -
+                                      longint'(timebase.frame_len));
         if (delay > delay_max_conforming) delay_max_conforming = delay;
-        if (target_cycles != 0 && delay > target_cycles) begin
+        if (target_cycles != 0 && delay > target) begin
           delay_over_target++;
           lbs_tb_log::fail("delay_target", $sformatf(
                            "%s: %0d cycles from VOQ append in slot %0d, target %0d",
                            what,
                            delay,
                            flight.item.append_slot,
-                           target_cycles
+                           target
                            ));
         end
       end

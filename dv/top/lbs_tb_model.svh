@@ -39,6 +39,11 @@ class lbs_tb_timebase;
     return found;
   endfunction
 
+  function bit switches_at(longint slot);
+    foreach (switches[n]) if (switches[n].start_slot == slot) return 1;
+    return 0;
+  endfunction
+
   function int unsigned epoch_at(longint slot);
     int n;
     n = epoch_index(slot);
@@ -245,6 +250,10 @@ class lbs_tb_model;
   longint lag_histogram[longint];
   longint nonconforming = 0;
   bit backlogged_pair[int];
+
+  // Fewest eligible cells a backlogged pair held at its match slots, per frame, keyed as the
+  // fabric monitor's served count
+  int backlog_depth[longint];
   longint next_match[];
   longint input_start[];
   longint cells_formed = 0;
@@ -253,15 +262,15 @@ class lbs_tb_model;
   longint cells_matched = 0;
   longint cells_launched = 0;
 
-  // Cells appended in [exempt_from, exempt_to), or from an exempt input, are reported but not
-  // held to the delay bound
-  longint exempt_from = 0;
-  longint exempt_to = 0;
-  bit exempt_source[int];
-
-  // A pair that had an arrival over Psi stays out of the bound until its queue has emptied,
-  // because the extra cell delays the ones behind it
+  // A pair stays out of the delay bound until its queue has emptied once it had an arrival over
+  // Psi, held cells when its schedule changed, or took cells while its input matched nothing.
+  // The cells behind are delayed too, so the bound's premise of an empty start no longer holds.
   bit tainted[int];
+  longint cells_carried = 0;
+
+  // Peers an input holds down, keyed node * 32 + peer; entries toward them or through them as
+  // intermediate are masked
+  bit peer_down[int];
 
   // Slots in which an input matches nothing, [from, to) per node, for a node without a table
   longint masked_from[int][$];
@@ -377,10 +386,8 @@ class lbs_tb_model;
     for (int n = 0; n < history[pair].size(); n++) begin
       if (timebase.frame_of(history[pair][n]) == timebase.frame_of(item.append_slot)) aligned++;
     end
-    if (sliding > limit) tainted[pair] = 1;
-    item.conforming = sliding <= limit && !tainted.exists(pair) && !backlogged_pair.exists(pair) &&
-        !(item.append_slot >= exempt_from && item.append_slot < exempt_to) &&
-        !exempt_source.exists(item.src);
+    if (sliding > limit || input_masked(item.src, item.append_slot)) tainted[pair] = 1;
+    item.conforming = sliding <= limit && !tainted.exists(pair) && !backlogged_pair.exists(pair);
     item.aligned_conforming = aligned <= limit;
     if (!item.conforming) nonconforming++;
   endfunction
@@ -499,6 +506,57 @@ class lbs_tb_model;
     return -1;
   endfunction
 
+  function bit masked_by_peer(int unsigned src, int unsigned dst, longint t);
+    return peer_down.exists(int'(src * 32 + dst)) ||
+        peer_down.exists(int'(src * 32 + timebase.intermediate(t)));
+  endfunction
+
+  // Queues of the input that hold cells appended before match slot t leave the bound
+  function void carry_over(int unsigned src, longint t);
+    foreach (streams[k]) begin
+      lbs_tb_stream s;
+      bit held;
+      if ((k >> 8) != src) continue;
+      s = streams[k];
+      held = 0;
+      foreach (s.waiting[n]) if (s.waiting[n].append_seen && s.waiting[n].append_slot < t) held = 1;
+      if (!held) continue;
+      tainted[int'(src*32+((k>>3)&31))] = 1;
+      foreach (s.waiting[n]) begin
+        if (s.waiting[n].append_seen && s.waiting[n].conforming) begin
+          s.waiting[n].conforming = 0;
+          nonconforming++;
+          cells_carried++;
+        end
+      end
+    end
+  endfunction
+
+  function void note_backlog(int unsigned src, int unsigned dst, longint t);
+    longint frame_key;
+    int depth;
+    frame_key = (longint'(src * 32 + dst) << 32) | timebase.frame_of(t);
+    depth = 0;
+    for (int c = 0; c < int'(classes); c++) begin
+      lbs_tb_stream s;
+      s = stream(src, dst, c);
+      foreach (s.waiting[n]) begin
+        if (s.waiting[n].timing_known && s.waiting[n].append_seen &&
+            s.waiting[n].append_slot <= t - LBS_E_SLOTS)
+          depth++;
+      end
+    end
+    if (!backlog_depth.exists(frame_key) || depth < backlog_depth[frame_key]) begin
+      backlog_depth[frame_key] = depth;
+    end
+  endfunction
+
+  function int fewest_waiting(int unsigned src, int unsigned dst, longint frame);
+    longint frame_key;
+    frame_key = (longint'(src * 32 + dst) << 32) | frame;
+    return backlog_depth.exists(frame_key) ? backlog_depth[frame_key] : -1;
+  endfunction
+
   // Shadow crossbar decisions for every match slot up to now
   function void advance(longint now_slot);
     if (!exact || !timebase.known || !timebase.frame_known) return;
@@ -509,7 +567,9 @@ class lbs_tb_model;
         int unsigned pos;
         lbs_tb_schedule in_force;
         t = next_match[i]++;
-        if (t < input_start[i] || input_masked(i, t)) continue;
+        if (t < input_start[i]) continue;
+        if (input_masked(i, t) || timebase.switches_at(t)) carry_over(i, t);
+        if (input_masked(i, t)) continue;
         pos = timebase.pos_of(t);
         in_force = timebase.schedule_at(t);
         if (in_force == null) in_force = schedule;
@@ -517,6 +577,8 @@ class lbs_tb_model;
           int unsigned k;
           int c;
           k = in_force.out(i, pos);
+          if (masked_by_peer(i, k, t)) continue;
+          if (backlogged_pair.exists(int'(i * 32 + k))) note_backlog(i, k, t);
           c = pick_class(i, k, t);
           if (c >= 0) begin
             lbs_tb_stream s;

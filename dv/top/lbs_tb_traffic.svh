@@ -22,6 +22,7 @@ class lbs_tb_traffic;
   bit backlogged[];
   bit dst_enabled[];
   int unsigned backlog_limit = 16;
+  bit backlog_first = 0;
   lbs_tb_model model;
 
   longint credit[];
@@ -181,15 +182,17 @@ class lbs_tb_traffic;
     return count;
   endfunction
 
-  // Picks a packet that keeps every window within Psi if sent now
+  // Picks a packet that keeps every window within Psi if sent now. With backlog_first the
+  // backlogged outputs are offered the port before the others.
   function lbs_tb_packet pick(longint cycle);
     int unsigned start;
     start = rng.below(nodes);
-    for (int n = 0; n < int'(nodes); n++) begin
+    for (int n = backlog_first ? 0 : int'(nodes); n < 2 * int'(nodes); n++) begin
       int unsigned k;
       longint beat_cycle[$];
       longint slots[$];
       k = (start + n) % nodes;
+      if (n < int'(nodes) && !backlogged[k]) continue;
       if (!dst_enabled[k] || schedule.psi[node][k] == 0) continue;
       if (next_length[k] == 0) choose_next(k);
       if (next_length[k] == 0) continue;

@@ -650,8 +650,12 @@ module `LBS_TB_MODULE;
       driver[i].idle();
       apb[i].idle();
     end
+    // The backlogged pair takes the ingress port first and keeps a frame's cells and 16 more
+    // waiting, so that a run of its entries never empties the queue between two packets
     if (backlog_src >= 0) begin
       traffic[backlog_src].backlogged[backlog_dst] = 1;
+      traffic[backlog_src].backlog_first = 1;
+      traffic[backlog_src].backlog_limit = schedule.psi[backlog_src][backlog_dst] + 16;
       model.backlogged_pair[backlog_src*32+backlog_dst] = 1;
     end
     objects_ready = 1;
@@ -685,6 +689,10 @@ module `LBS_TB_MODULE;
           fabric.corrupt_filter(corrupt_min_ends, corrupt_mid_packet);
         end
       join_none
+    end
+    // The backlog starts with a frame, so that its queue is full before the next one
+    if (backlog_src >= 0) begin
+      while (timebase.pos_of(timebase.slot_of_cycle(longint'(cycle_count))) != 0) @(posedge clk);
     end
     $display("traffic starts at cycle %0d", cycle_count);
     foreach (traffic[i]) traffic[i].enabled = 1;
@@ -724,15 +732,19 @@ module `LBS_TB_MODULE;
     $finish;
   end
 
-  // Every whole frame after the first of the traffic serves the backlogged pair exactly Psi times
+  // Every whole frame after the first of the traffic serves the backlogged pair exactly Psi times.
+  // The model must have held an eligible cell of the pair at each of its match slots, or the
+  // frame was not a backlogged one and the stimulus is at fault.
   task automatic check_backlogged_pair();
     longint first;
     longint last;
     int unsigned limit;
     longint frames;
-    limit = schedule.psi[backlog_src][backlog_dst];
-    first = -1;
-    last  = -1;
+    int fewest;
+    limit  = schedule.psi[backlog_src][backlog_dst];
+    fewest = -1;
+    first  = -1;
+    last   = -1;
     foreach (fabmon.served[key]) begin
       if ((key >> 32) == backlog_src * 32 + backlog_dst) begin
         longint frame;
@@ -745,7 +757,18 @@ module `LBS_TB_MODULE;
     last   = timebase.frame_of(traffic_stop_slot) - 1;
     frames = 0;
     for (longint frame = first + 1; frame <= last; frame++) begin
+      int depth;
       frames++;
+      depth = model.fewest_waiting(backlog_src, backlog_dst, frame);
+      if (fewest < 0 || depth < fewest) fewest = depth;
+      if (depth <= 0) begin
+        lbs_tb_log::fail("backlog_stimulus", $sformatf(
+                         "frame %0d: the model's queue %0d->%0d held no eligible cell at one of its match slots",
+                         frame,
+                         backlog_src,
+                         backlog_dst
+                         ));
+      end
       if (fabmon.served_in_frame(backlog_src, backlog_dst, frame) != limit) begin
         lbs_tb_log::fail("backlog_service", $sformatf(
                          "frame %0d served %0d->%0d %0d times, Psi is %0d",
@@ -760,8 +783,9 @@ module `LBS_TB_MODULE;
       end
     end
     if (frames < 10) lbs_tb_log::fail("backlog_service", $sformatf("only %0d frames", frames));
-    $display("backlogged pair %0d->%0d: %0d whole frames checked at Psi = %0d", backlog_src,
-             backlog_dst, frames, limit);
+    $display(
+        "backlogged pair %0d->%0d: %0d whole frames checked at Psi = %0d, at least %0d eligible cells at each match slot",
+        backlog_src, backlog_dst, frames, limit, fewest);
   endtask
 
 endmodule

@@ -1226,14 +1226,7 @@ task automatic epoch_switch(int missing, int relock);
   traffic_for(traffic_cycles / 4);
   arm_switch(next, 1, missing, switch_frame);
   switch_slot = timebase.frame_start(switch_frame);
-  if (missing >= 0) begin
-    model.mask_input(missing, switch_slot, longint'(1) << 60);
-    model.exempt_source[missing] = 1;
-  end
-
-  // Cells whose arrival window straddles the switch are not held to the bound
-  model.exempt_from = switch_slot - 2 * frame_len;
-  model.exempt_to = switch_slot + 2 * next_len;
+  if (missing >= 0) model.mask_input(missing, switch_slot, longint'(1) << 60);
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   if (relock >= 0) begin
     longint took;
@@ -1251,6 +1244,7 @@ task automatic epoch_switch(int missing, int relock);
     $display("node %0d back in service and past its rejoin frame %0d cycles later", relock, took);
   end
   wait_slot(switch_slot + 2 * next_len);
+  $display("%0d queued cells carried over the switch leave the delay bound", model.cells_carried);
   for (int i = 0; i < REAL_NODES; i++) begin
     longint unsigned switches;
     read_counter(i, lbs_reg_pkg::LBS_CNT_EPOCH_SWITCH, switches);
@@ -1274,12 +1268,20 @@ task automatic epoch_switch(int missing, int relock);
     // three slots before the next frame takes it
     traffic_for(6 * 2 * next_len);
     wait_slot(timebase.frame_start(timebase.frame_of(timebase.slot_of_cycle(cycle_count)) + 1));
-    resume_frame = timebase.frame_of(timebase.slot_of_cycle(cycle_count)) + 1;
     apb[missing].write(lbs_reg_pkg::LBS_REG_TABLE1_CFG,
                        (1 << lbs_reg_pkg::LBS_TABLE1_CFG_READY_LSB) |
                        (1 << lbs_reg_pkg::LBS_TABLE1_CFG_EPOCH_LSB));
-    if (timebase.pos_of(timebase.slot_of_cycle(cycle_count)) >= next_len - 3) begin
-      $fatal(1, "the table write took too long to be sure of the frame it acts in");
+
+    // The ready bit reaches the datapath a cycle after the access, and the first frame whose
+    // pick, 3 slots before its start, comes later uses the table. The access may take any number
+    // of cycles, so the frame is taken from the cycle the write completed in.
+    resume_frame = first_pick_after(longint'(cycle_count));
+    if (first_pick_after(longint'(cycle_count) + 2) != resume_frame) begin
+      lbs_tb_log::fail("table_ready", $sformatf(
+                       "the table write completed in cycle %0d, at the pick of frame %0d",
+                       cycle_count,
+                       resume_frame
+                       ));
     end
     model.unmask_input(missing, timebase.frame_start(resume_frame));
     miss_frames = resume_frame - switch_frame;
@@ -1310,6 +1312,10 @@ task automatic epoch_switch(int missing, int relock);
   end
   traffic_for(traffic_cycles / 2);
 endtask
+
+function automatic longint first_pick_after(longint ready_cycle);
+  return timebase.frame_of(timebase.slot_of_cycle(ready_cycle) + 3) + 1;
+endfunction
 
 function automatic int unsigned live_real_nodes();
   int unsigned count;
