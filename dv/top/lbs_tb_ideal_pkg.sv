@@ -26,6 +26,9 @@ package lbs_tb_ideal_pkg;
     bit packing = 1;
     bit [5:0] table_row[];
 
+    // Peers held down, whose entries are masked as output and as intermediate
+    bit down[int];
+
     // Planted faults for the checker self-tests
     int unsigned late_every = 0;
     int unsigned skip_seq_every = 0;
@@ -152,6 +155,7 @@ package lbs_tb_ideal_pkg;
       pos = lbs_tb_mod(t - epoch_slot, frame_len);
       if (!table_row[pos][5]) return;
       k = table_row[pos][4:0];
+      if (down.exists(k) || down.exists(int'(lbs_tb_mod(-t, nodes)))) return;
       if (!current.exists(k)) begin
         current[k]   = 0;
         remaining[k] = 0;

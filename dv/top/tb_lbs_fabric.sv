@@ -43,6 +43,10 @@ module `LBS_TB_MODULE;
   logic                  irq                  [N];
   logic                  flush_request = 1'b0;
 
+  // Peers that the stand-ins hold down, taken up at each event
+  bit                    stand_ins_down       [N];
+  event                  stand_ins_masked;
+
   lbs_tb_clock_if clock_if (.clk(clk));
   assign clock_if.cycle = cycle_count;
 
@@ -584,7 +588,7 @@ module `LBS_TB_MODULE;
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
           "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error":
       ;
-      "efficiency", "silent_peer", "settled_backlog": ;
+      "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

@@ -47,3 +47,6 @@ lbs_tb_ideal_node #(
     .pslverr(apb_if.pslverr),
     .irq(irq[i])
 );
+
+// A dead peer masked at the stand-in, as its own fence would
+always @(stand_ins_masked) foreach (stand_ins_down[p]) if (stand_ins_down[p]) node.core.down[p] = 1;
