@@ -1298,11 +1298,12 @@ module tb_lbs_top;
     traffic_on = 0;
   endtask
 
-  function automatic int outstanding();
+  // Packets of this era not yet delivered, of one class or of all (-1)
+  function automatic int outstanding(int class_index = -1);
     int count;
     count = 0;
     foreach (npkts[n]) begin
-      if (npkts[n].era == era_of(
+      if ((class_index < 0 || npkts[n].flow == class_index) && npkts[n].era == era_of(
               cyc()
           ) && npkts[n].complete && !npkts[n].malformed && !npkts[n].delivered) begin
         count++;
@@ -1347,20 +1348,21 @@ module tb_lbs_top;
   // before the loss takes its baseline from its first cell after it, and the packets ended in
   // the cells before that one (the cell's end count) are not counted. Cells that arrive in
   // [edge_from, edge_to] may or may not find the node in service, so both outcomes are allowed.
-  function automatic void baseline_losses(longint edge_from, longint edge_to, ref longint totals[$]);
+  function automatic void baseline_losses(longint edge_from, longint edge_to,
+                                          ref longint totals[$]);
     totals.delete();
     totals.push_back(0);
-    for (int unsigned flow = 0; flow < C; flow++) begin
+    for (int unsigned class_index = 0; class_index < C; class_index++) begin
       longint options[$];
       longint sums[$];
       int early;
       int near;
       int late;
       early = -1;
-      near = -1;
+      near  = -1;
       late  = -1;
       foreach (arrivals[n]) begin
-        if (arrivals[n].flow != flow) continue;
+        if (arrivals[n].flow != class_index) continue;
         if (arrivals[n].cycle < edge_from) begin
           if (early < 0) early = n;
         end else if (arrivals[n].cycle <= edge_to) begin
@@ -1371,7 +1373,7 @@ module tb_lbs_top;
       else begin
         if (near >= 0) options.push_back(arrivals[near].ends);
         if (late >= 0) options.push_back(arrivals[late].ends);
-        else options.push_back(missing_of(flow));
+        else options.push_back(outstanding(class_index));
       end
       foreach (totals[m]) begin
         foreach (options[o]) begin
@@ -1380,19 +1382,6 @@ module tb_lbs_top;
       end
       totals = sums;
     end
-  endfunction
-
-  function automatic longint missing_of(int unsigned flow);
-    longint count;
-    count = 0;
-    foreach (npkts[n]) begin
-      if (npkts[n].flow == flow && npkts[n].era == era_of(
-              cyc()
-          ) && npkts[n].complete && !npkts[n].malformed && !npkts[n].delivered) begin
-        count++;
-      end
-    end
-    return count;
   endfunction
 
   // Every packet taken from cycle from on must be delivered or counted as dropped or lost
@@ -2219,8 +2208,9 @@ module tb_lbs_top;
           break;
         end
       end while (slverr !== 1'b0);
-      $display("first flush command taken with its setup in cycle %0d, s_axis_tready first high in %0d",
-               apb_setup_cycle, dp_first_high[0]);
+      $display(
+          "first flush command taken with its setup in cycle %0d, s_axis_tready first high in %0d",
+          apb_setup_cycle, dp_first_high[0]);
     end
     wait_init_done(INIT_LIMIT + 200);
     if (!first_access) reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
@@ -2297,8 +2287,8 @@ module tb_lbs_top;
       longint key;
       key = longint'(waiting_id) * 256;
       if (!npkt_of.exists(key)) begin
-        fail("first_beat", $sformatf("packet %0d offered through the reset was never taken",
-                                     waiting_id));
+        fail("first_beat", $sformatf(
+             "packet %0d offered through the reset was never taken", waiting_id));
       end else if (npkts[npkt_of[key]].first_cycle != dp_first_high[0] ||
                    !npkts[npkt_of[key]].delivered) begin
         fail("first_beat", $sformatf(
