@@ -109,6 +109,7 @@ module tb_lbs_top;
   int unsigned cold_epoch = 0;
   int unsigned hold_min = 4;
   int unsigned hold_max = 60;
+  bit first_access = 0;
 
   // Reset history, as first low and first high cycles
   longint dp_fall = -1;
@@ -159,6 +160,14 @@ module tb_lbs_top;
   longint rx_s1_count = 0;
   longint rx_s2_count = 0;
 
+  // Second-stage cells as they reach the node, for the reassembly baselines
+  typedef struct {
+    longint cycle;
+    int unsigned flow;
+    int unsigned ends;
+  } arrival_t;
+  arrival_t arrivals[$];
+
   initial begin
     foreach (line_valid[n]) line_valid[n] = 1'b0;
     fab_rx_data  = '0;
@@ -177,7 +186,16 @@ module tb_lbs_top;
     line_valid[arrival%LINE] = fab_loop && fab_tx_valid === 1'b1 && (arrival / 2) % N == 0;
     if (fab_rx_valid === 1'b1 && fab_rx_data[0]) begin
       if (now % 2 == 0) rx_s1_count++;
-      else rx_s2_count++;
+      else begin
+        lbs_tb_hdr_t hdr;
+        arrival_t seen;
+        hdr = lbs_tb_header(fab_rx_data);
+        seen.cycle = now;
+        seen.flow = effective_class(hdr.cls);
+        seen.ends = hdr.ends;
+        arrivals.push_back(seen);
+        rx_s2_count++;
+      end
     end
     fab_rx_valid <= line_valid[next%LINE];
     fab_rx_data  <= line_valid[next%LINE] ? line_data[next%LINE] : '0;
@@ -1280,11 +1298,12 @@ module tb_lbs_top;
     traffic_on = 0;
   endtask
 
-  function automatic int outstanding();
+  // Packets of this era not yet delivered, of one class or of all (-1)
+  function automatic int outstanding(int class_index = -1);
     int count;
     count = 0;
     foreach (npkts[n]) begin
-      if (npkts[n].era == era_of(
+      if ((class_index < 0 || npkts[n].flow == class_index) && npkts[n].era == era_of(
               cyc()
           ) && npkts[n].complete && !npkts[n].malformed && !npkts[n].delivered) begin
         count++;
@@ -1320,6 +1339,50 @@ module tb_lbs_top;
     end
     wait_cycles(2 * flush_timeout + 64);
   endtask
+
+  // Packets lost in the cells before a flow's first one at reassembly are counted nowhere. A test
+  // that loses such cells lists here every total that the timing rules allow, else it is 0.
+  longint uncounted_choices[$];
+
+  // Totals of packets counted nowhere that the baselines allow. A flow with no cell at reassembly
+  // before the loss takes its baseline from its first cell after it, and the packets ended in
+  // the cells before that one (the cell's end count) are not counted. Cells that arrive in
+  // [edge_from, edge_to] may or may not find the node in service, so both outcomes are allowed.
+  function automatic void baseline_losses(longint edge_from, longint edge_to,
+                                          ref longint totals[$]);
+    totals.delete();
+    totals.push_back(0);
+    for (int unsigned class_index = 0; class_index < C; class_index++) begin
+      longint options[$];
+      longint sums[$];
+      int early;
+      int near;
+      int late;
+      early = -1;
+      near  = -1;
+      late  = -1;
+      foreach (arrivals[n]) begin
+        if (arrivals[n].flow != class_index) continue;
+        if (arrivals[n].cycle < edge_from) begin
+          if (early < 0) early = n;
+        end else if (arrivals[n].cycle <= edge_to) begin
+          if (near < 0) near = n;
+        end else if (late < 0) late = n;
+      end
+      if (early >= 0) options.push_back(arrivals[early].ends);
+      else begin
+        if (near >= 0) options.push_back(arrivals[near].ends);
+        if (late >= 0) options.push_back(arrivals[late].ends);
+        else options.push_back(outstanding(class_index));
+      end
+      foreach (totals[m]) begin
+        foreach (options[o]) begin
+          if (!(totals[m] + options[o] inside {sums})) sums.push_back(totals[m] + options[o]);
+        end
+      end
+      totals = sums;
+    end
+  endfunction
 
   // Every packet taken from cycle from on must be delivered or counted as dropped or lost
   task automatic account(int base, int final_index, longint from, string where, bit loss_only = 0);
@@ -1357,9 +1420,15 @@ module tb_lbs_top;
                                         delta[LBS_CNT_MALFORMED]
            ));
     end
-    if (missing != counted) begin
+    if (uncounted_choices.size() == 0) uncounted_choices.push_back(0);
+    if (!(missing - counted inside {uncounted_choices})) begin
       fail("account_loss", $sformatf(
-           "%s: %0d packets missing at egress, counters account for %0d", where, missing, counted));
+           "%s: %0d packets missing at egress, counters account for %0d, uncounted may be %p",
+           where,
+           missing,
+           counted,
+           uncounted_choices
+           ));
     end
     if (!loss_only && delivered != delta[LBS_CNT_PKT_SENT]) begin
       fail("account_egress", $sformatf(
@@ -2047,6 +2116,7 @@ module tb_lbs_top;
     longint snapshot;
     longint early;
     int unsigned errors_kept[$];
+    int unsigned waiting_id;
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -2070,9 +2140,15 @@ module tb_lbs_top;
       if (LBS_REG_KINDS[n] == 1) reg_check(LBS_REG_ADDRS[n], shadow[n]);
     end
 
-    // The packet on the port stays on offer, and those not yet offered are given up
+    // The packet on the port stays on offer, and those not yet offered are given up. With
+    // first_access the port is idle at the fall, so that the first beat after the reset is the
+    // first beat of a packet.
     hold = rng.range(hold_min, hold_max);
     wait_cycles(rng.below(8));
+    if (first_access) begin
+      traffic_on = 0;
+      while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    end
     dp_reset_assert();
     fall_at = dp_fall;
     traffic_on = 0;
@@ -2094,6 +2170,8 @@ module tb_lbs_top;
 
     // Register access during the reset
     wait_until(fall_at + ISOLATED_AFTER);
+    waiting_id = next_id;
+    if (first_access) queue_packet(node_id, rng.below(8), pick_length(64, 700));
     apb.timeout_cycles = 16;
     refused = counters[0][LBS_CNT_WRITE_REFUSED];
     read_node_status(status);
@@ -2109,9 +2187,33 @@ module tb_lbs_top;
     reg_check(LBS_REG_FENCE_VEC, 32'h0);
     while (!release_done) read_node_status(status);
 
-    // First command after INIT_DONE
+    // First command after INIT_DONE. With first_access the commands go back to back from the
+    // release on, and every one checked in a cycle at or after the first one with s_axis_tready
+    // high must be taken.
+    if (first_access) begin
+      logic [31:0] unused;
+      logic slverr;
+      do begin
+        apb_access(1, LBS_REG_VOQ_FLUSH, (node_id + 1) % N, 4'hf, unused, slverr);
+        if (slverr === 1'b1) refused++;
+        if (slverr !== 1'b0 && dp_first_high[0] >= 0 && apb_setup_cycle >= dp_first_high[0]) begin
+          fail("first_command", $sformatf(
+               "VOQ_FLUSH refused with its setup in cycle %0d, s_axis_tready high from %0d",
+               apb_setup_cycle,
+               dp_first_high[0]
+               ));
+        end
+        if (cyc() > dp_rise + LIFT_MAX + INIT_LIMIT + 64) begin
+          fail("first_command", "VOQ_FLUSH still refused after the initialization");
+          break;
+        end
+      end while (slverr !== 1'b0);
+      $display(
+          "first flush command taken with its setup in cycle %0d, s_axis_tready first high in %0d",
+          apb_setup_cycle, dp_first_high[0]);
+    end
     wait_init_done(INIT_LIMIT + 200);
-    reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
+    if (!first_access) reg_write(LBS_REG_VOQ_FLUSH, (node_id + 1) % N);
     apb.timeout_cycles = 1000;
     $display("datapath released in cycle %0d, INIT_DONE seen in cycle %0d, tready first in %0d",
              dp_rise, dp_init_seen, dp_first_high[0]);
@@ -2179,6 +2281,25 @@ module tb_lbs_top;
     run_traffic(1500);
     drain(3000, 40000);
     read_counters(3);
+
+    // The packet offered through the reset is taken in the first cycle the port is ready
+    if (first_access) begin
+      longint key;
+      key = longint'(waiting_id) * 256;
+      if (!npkt_of.exists(key)) begin
+        fail("first_beat", $sformatf(
+             "packet %0d offered through the reset was never taken", waiting_id));
+      end else if (npkts[npkt_of[key]].first_cycle != dp_first_high[0] ||
+                   !npkts[npkt_of[key]].delivered) begin
+        fail("first_beat", $sformatf(
+             "packet %0d taken in cycle %0d with s_axis_tready first high in %0d, delivered %0b",
+             waiting_id,
+             npkts[npkt_of[key]].first_cycle,
+             dp_first_high[0],
+             npkts[npkt_of[key]].delivered
+             ));
+      end
+    end
 
     // Packets taken between the reset and the first snapshot were all accepted
     early = 0;
@@ -2396,6 +2517,9 @@ module tb_lbs_top;
     run_traffic(1500);
     drain(4000, 60000);
     read_counters(2);
+    baseline_losses(reg_rise + LIFT_MIN - 2, reg_rise + LIFT_MAX + 4 + 2 * fab_lambda,
+                    uncounted_choices);
+    $display("packets the baselines leave uncounted: %p", uncounted_choices);
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
@@ -2439,6 +2563,7 @@ module tb_lbs_top;
     void'($value$plusargs("frame=%d", frame_len));
     void'($value$plusargs("hold_min=%d", hold_min));
     void'($value$plusargs("hold_max=%d", hold_max));
+    void'($value$plusargs("first_access=%d", first_access));
     rng = new(seed);
     traffic_rng = new(seed * 7 + 1);
     sink_rng = new(seed * 13 + 2);
