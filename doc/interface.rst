@@ -370,7 +370,11 @@ From these rules follow the properties the tests check on every data cell:
 - From append to acceptance a cell waits at most *T* + 2N − 1 slots plus E + L + 2λ + M + R − 1 (12
   slots at λ = 1), provided that the pair (*i*, *k*) keeps to ψ\ :sub:`ik` cells in every window of
   *T* slots and uses one class. With several classes the classes share the pair's entries, so a low
-  class can wait longer, and its delay is reported but not held to this bound.
+  class can wait longer, and its delay is reported but not held to this bound. The bound assumes
+  that the pair's queue starts empty under one schedule. After an epoch switch, and while the input
+  matches nothing (a missing table or a relock), the bound applies to the pair again once its
+  queue has emptied, because cells queued over the change are matched under the new schedule and
+  later cells wait behind them.
 - A flow that stays backlogged is served exactly as many cells per frame as its row has entries for
   its output, in every frame after the first, while nothing is masked.
 

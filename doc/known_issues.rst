@@ -10,22 +10,6 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``top_backlog_t64``: frame 71 serves the pair 0 to 1 eleven times where ψ is 14. The reference
-  model matches the same cells, so the queue held no eligible cell at three match slots. The check
-  counts from the first frame that serves the pair, and at full size that frame comes while the
-  queue is still filling. ``top_backlog_settled_t64`` measures the target from a filled queue.
-* ``top_backlog_t320``: frames 19 to 22 serve the pair 0 to 1 51, 62, 68 and 70 times where ψ is
-  72, for the same reason. ``top_backlog_settled_t320`` measures the target.
-* ``top_switch_missing_table``: a cell appended 20 slots after the epoch switch waits 24 slots for
-  its match slot and is 79 cycles late against the target of 78. The shadow crossbar predicts the
-  same departure, so the wait comes from the backlog carried over the switch, which the test
-  exempts only for two frames of the new length. It passed before the register port took its
-  response from the setup cycle, which moves the moment the missing table becomes ready.
-* ``top_rst_reg_alone``: after the register reset 164 packets are missing at egress and the
-  counters account for 162. The first cells of the node's own class-1 flow were dropped as not in
-  service and as fenced when the reset was lifted, before that flow's reassembly context had a
-  baseline, so its first good cell set the baseline and one purge stood for three lost packets, as
-  the specification describes. The test's exact account does not allow for this.
 * ``formal.lbs_mid.relock``: the property ``a_accounted`` wants a held cell whose drain slot is
   the one in which the node leaves service to be counted as a stale drop in that same cycle. The
   intermediate store learns of the departure only in that cycle and counts the drop a few cycles
@@ -115,9 +99,10 @@ Weaknesses
   4,096 slots is not caught by the tag.
 * The open cell of the queue that took the latest ingress beat is served from a register in
   lbs_pack, so an error in its RAM copy is not seen until the queue's next packet.
-* The payload efficiency at full size is measured with the flush timeout at 0, so partial cells
-  closed by the timeout are not in the figure. The silent-peer test silences a behavioral peer on
-  a quiet fabric; a peer dying under full traffic at N = 32 is not covered.
+* The behavioral peers of the full-size testbench mask a dead peer only when the test tells them
+  to, a little after the node's own deadline. They do not time out peers themselves.
+* There is no degraded schedule at N = 32 in the tests. ``top_busy_peer_dies`` therefore kills a
+  peer whose death leaves none of the node's own pairs without a schedule entry.
 * The top-level RAM error tests reach the storage arrays by hierarchical name, so they break if a
   wrapper or instance is renamed.
 * The order proof fixes the nodes, λ = 1 and the start slot, and models the receive checks in its

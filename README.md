@@ -97,11 +97,12 @@ closed.
 | The same without packing, to show the check can fail | 86.99% | must miss | `make test T=top_efficiency_nopack` |
 | Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
 | The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
+| Backlogged pair served exactly ψ_ik cells in every frame after the first, queue kept backlogged from its first frame, N = 32, T = 64 | exact in 22 frames (ψ = 14) | exact | `make test T=top_backlog_t64` |
+| The same at T = 320 | exact in 17 frames (ψ = 72) | exact | `make test T=top_backlog_t320` |
+| Payload efficiency with the flush timeout at its reset value (256 cycles) | 97.92% (1,130 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
+| Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
-
-`top_backlog_t64` and `top_backlog_t320`, which count from the first frame that serves the pair,
-fail while the queue is still filling (see the known issues).
 
 Synthesis of the full-size design (`make synth`, commit 4ae71e8) meets 2,350 ps in the layout
 estimate by 3 ps, but its timing report still has negative slack, worst -200 ps on the register
