@@ -224,7 +224,6 @@ module lbs_voq #(
 
   // Queue views after this cycle's link word
   logic   [Queues-1:0]      append_hit;
-  logic   [Queues-1:0]      append_empty;
   logic   [Queues-1:0]      detach_hit;
   count_t [Queues-1:0]      count_live;
   ends_t  [Queues-1:0]      ends_live;
@@ -447,12 +446,14 @@ module lbs_voq #(
 
   // Per-queue next state
   for (genvar q = 0; q < Queues; q++) begin : gen_queue
+    logic              deq_pass;
     logic              deq_hit;
     logic              arrive_hit;
     logic              trunc_hit;
     logic              clear;
     logic              at_least_4;
-    logic              one_left;
+    logic              empty_pass;
+    logic              one_left_pass;
     count_t            count_next;
     logic              nonempty_next;
     logic              multi_next;
@@ -464,8 +465,9 @@ module lbs_voq #(
 
     // Local terms only, so that the 256-way selection of the request stays off these paths
     assign append_hit[q] = append_q && (append_queue_q == queue_t'(q));
-    assign deq_hit = deq_valid && (deq_queue == queue_t'(q)) && nonempty_q[q] && !detach_hit[q]
-        && !trunc_block;
+    assign deq_pass = deq_valid && (deq_queue == queue_t'(q)) && nonempty_q[q] && !detach_hit[q]
+        && (trunc_count == '0);
+    assign deq_hit = deq_pass && !step_trunc;
     assign arrive_hit = arrive && (arrive_queue_q == queue_t'(q));
     assign trunc_hit = arrive_hit && link_ded;
     assign detach_hit[q] = detach_onehot[q/Classes];
@@ -486,8 +488,6 @@ module lbs_voq #(
     assign count_now[q] = count_q[q] - count_t'(taken_q[q]);
     assign at_least_4 = count_now[q] > count_t'(3);
     assign clear = detach_hit[q] || trunc_hit;
-    assign append_empty[q] = clear || !nonempty_q[q] || (deq_hit && !multi_q[q]);
-    assign one_left = !clear && (deq_hit ? (multi_q[q] && !three_q[q]) : (nonempty_q[q] && !multi_q[q]));
     assign count_next = clear ? count_t'(append_hit[q]) : count_now[q] + count_t'(append_hit[q]);
 
     always_comb begin
@@ -538,13 +538,25 @@ module lbs_voq #(
       end
     end
 
+    // Head and second cell. A cut in this cycle refuses every dequeue, and its double error
+    // arrives late from the link RAM's register, so it picks between two next states that are
+    // formed without it. Without a cut only a flush clears the queue.
+    assign empty_pass = detach_hit[q] || !nonempty_q[q] || (deq_pass && !multi_q[q]);
+    assign one_left_pass = !detach_hit[q]
+        && (deq_pass ? (multi_q[q] && !three_q[q]) : (nonempty_q[q] && !multi_q[q]));
+
     // Head: a new cell in an empty queue, else the second cell on a dequeue, else the word
     // that arrives after a dequeue found the second cell still on its way
     always_ff @(posedge clk) begin
-      if (append_hit[q] && append_empty[q]) begin
+      if (step_trunc) begin
+        if (append_hit[q] && (arrive_hit || detach_hit[q] || !nonempty_q[q])) begin
+          head_q[q]       <= append_ptr_q;
+          head_nends_q[q] <= append_nends_q;
+        end
+      end else if (append_hit[q] && empty_pass) begin
         head_q[q]       <= append_ptr_q;
         head_nends_q[q] <= append_nends_q;
-      end else if (deq_hit) begin
+      end else if (deq_pass) begin
         head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
         head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
       end else if (arrive_hit && taken_q[q]) begin
@@ -555,13 +567,21 @@ module lbs_voq #(
 
     // Second cell: a new cell behind a lone head, else the word of a refill
     always_ff @(posedge clk) begin
-      if (append_hit[q] && one_left) begin
+      if (step_trunc) begin
+        if (append_hit[q] && !arrive_hit && !detach_hit[q] && nonempty_q[q] && !multi_q[q]) begin
+          second_q[q]       <= append_ptr_q;
+          second_nends_q[q] <= append_nends_q;
+        end
+      end else if (append_hit[q] && one_left_pass) begin
         second_q[q]       <= append_ptr_q;
         second_nends_q[q] <= append_nends_q;
-      end else if (arrive_hit && !taken_q[q] && !deq_hit) begin
+      end else if (arrive_hit && !taken_q[q] && !deq_pass) begin
         second_q[q]       <= link_next_ptr;
         second_nends_q[q] <= link_next_nends;
       end
+    end
+
+    always_ff @(posedge clk) begin
       if (append_hit[q]) begin
         tail_q[q] <= append_ptr_q;
       end

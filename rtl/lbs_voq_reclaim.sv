@@ -85,16 +85,44 @@ module lbs_voq_reclaim #(
 
   // Splice
   logic [CountW-1:0] remaining;
+  logic              drained;
   logic              empty_after;
-  logic              splice_take;
+  logic              kept_take;
 
   assign remaining    = count_q - CountW'(consume);
-  assign empty_after  = (remaining == '0) || truncate;
+  assign drained      = remaining == '0;
+  assign empty_after  = drained || truncate;
   assign link_wr_req  = splice_valid && !empty_after;
   assign link_wr_addr = tail_q;
   assign link_wr_ptr  = splice_head;
   assign splice_ready = empty_after || link_wr_gnt;
-  assign splice_take  = splice_valid && splice_ready;
+  assign kept_take    = splice_valid && (drained || link_wr_gnt);
+
+  // Chain state with and without a truncation in this cycle. The link word's double error
+  // comes straight from a register and only picks between the two, so that no adder follows it.
+  logic [  PtrW-1:0] head_kept;
+  logic [  PtrW-1:0] tail_kept;
+  logic [CountW-1:0] count_kept;
+  logic [  PtrW-1:0] head_cut;
+  logic [  PtrW-1:0] tail_cut;
+  logic [CountW-1:0] count_cut;
+
+  always_comb begin
+    head_kept  = arrive ? link_rd_ptr : head_q;
+    tail_kept  = tail_q;
+    count_kept = remaining;
+    if (kept_take) begin
+      tail_kept  = splice_tail;
+      count_kept = remaining + splice_count;
+      if (drained) begin
+        head_kept = splice_head;
+      end
+    end
+
+    head_cut  = splice_valid ? splice_head : link_rd_ptr;
+    tail_cut  = splice_valid ? splice_tail : tail_q;
+    count_cut = splice_valid ? splice_count : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,20 +132,9 @@ module lbs_voq_reclaim #(
       inflight_q <= '0;
     end else begin
       inflight_q <= {inflight_q[0], link_rd_req && link_rd_gnt};
-
-      if (splice_take && empty_after) begin
-        head_q  <= splice_head;
-        tail_q  <= splice_tail;
-        count_q <= splice_count;
-      end else begin
-        if (arrive) begin
-          head_q <= link_rd_ptr;
-        end
-        if (splice_take) begin
-          tail_q <= splice_tail;
-        end
-        count_q <= (truncate ? '0 : remaining) + (splice_take ? splice_count : '0);
-      end
+      head_q     <= truncate ? head_cut : head_kept;
+      tail_q     <= truncate ? tail_cut : tail_kept;
+      count_q    <= truncate ? count_cut : count_kept;
     end
   end
 
