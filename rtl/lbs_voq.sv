@@ -446,14 +446,11 @@ module lbs_voq #(
 
   // Per-queue next state
   for (genvar q = 0; q < Queues; q++) begin : gen_queue
-    logic              deq_pass;
     logic              deq_hit;
     logic              arrive_hit;
     logic              trunc_hit;
     logic              clear;
     logic              at_least_4;
-    logic              empty_pass;
-    logic              one_left_pass;
     count_t            count_next;
     logic              nonempty_next;
     logic              multi_next;
@@ -465,9 +462,8 @@ module lbs_voq #(
 
     // Local terms only, so that the 256-way selection of the request stays off these paths
     assign append_hit[q] = append_q && (append_queue_q == queue_t'(q));
-    assign deq_pass = deq_valid && (deq_queue == queue_t'(q)) && nonempty_q[q] && !detach_hit[q]
-        && (trunc_count == '0);
-    assign deq_hit = deq_pass && !step_trunc;
+    assign deq_hit = deq_valid && (deq_queue == queue_t'(q)) && nonempty_q[q] && !detach_hit[q]
+        && !trunc_block;
     assign arrive_hit = arrive && (arrive_queue_q == queue_t'(q));
     assign trunc_hit = arrive_hit && link_ded;
     assign detach_hit[q] = detach_onehot[q/Classes];
@@ -538,27 +534,23 @@ module lbs_voq #(
       end
     end
 
-    // Head and second cell. A cut in this cycle refuses every dequeue, and its double error
-    // arrives late from the link RAM's register, so it picks between two next states that are
-    // formed without it. Without a cut only a flush clears the queue.
-    assign empty_pass = detach_hit[q] || !nonempty_q[q] || (deq_pass && !multi_q[q]);
-    assign one_left_pass = !detach_hit[q]
-        && (deq_pass ? (multi_q[q] && !three_q[q]) : (nonempty_q[q] && !multi_q[q]));
-
     // Head: a new cell in an empty queue, else the second cell on a dequeue, else the word
-    // that arrives after a dequeue found the second cell still on its way
+    // that arrives after a dequeue found the second cell still on its way. The dequeue decision
+    // comes late (the request's queue, and a cut by this cycle's link word), so it makes the
+    // outer selection here and in the second cell. A dequeue never meets a flush or a cut of its
+    // own queue.
     always_ff @(posedge clk) begin
-      if (step_trunc) begin
-        if (append_hit[q] && (arrive_hit || detach_hit[q] || !nonempty_q[q])) begin
+      if (deq_hit) begin
+        if (append_hit[q] && !multi_q[q]) begin
           head_q[q]       <= append_ptr_q;
           head_nends_q[q] <= append_nends_q;
+        end else begin
+          head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
+          head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
         end
-      end else if (append_hit[q] && empty_pass) begin
+      end else if (append_hit[q] && (clear || !nonempty_q[q])) begin
         head_q[q]       <= append_ptr_q;
         head_nends_q[q] <= append_nends_q;
-      end else if (deq_pass) begin
-        head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
-        head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
       end else if (arrive_hit && taken_q[q]) begin
         head_q[q]       <= link_next_ptr;
         head_nends_q[q] <= link_next_nends;
@@ -567,15 +559,15 @@ module lbs_voq #(
 
     // Second cell: a new cell behind a lone head, else the word of a refill
     always_ff @(posedge clk) begin
-      if (step_trunc) begin
-        if (append_hit[q] && !arrive_hit && !detach_hit[q] && nonempty_q[q] && !multi_q[q]) begin
+      if (deq_hit) begin
+        if (append_hit[q] && multi_q[q] && !three_q[q]) begin
           second_q[q]       <= append_ptr_q;
           second_nends_q[q] <= append_nends_q;
         end
-      end else if (append_hit[q] && one_left_pass) begin
+      end else if (append_hit[q] && !clear && nonempty_q[q] && !multi_q[q]) begin
         second_q[q]       <= append_ptr_q;
         second_nends_q[q] <= append_nends_q;
-      end else if (arrive_hit && !taken_q[q] && !deq_pass) begin
+      end else if (arrive_hit && !taken_q[q]) begin
         second_q[q]       <= link_next_ptr;
         second_nends_q[q] <= link_next_nends;
       end
