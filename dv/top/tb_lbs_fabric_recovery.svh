@@ -558,10 +558,8 @@ endtask
 // ---------------------------------------------------------------------------------------------
 // SECDED errors planted in the pointer RAMs of node 0 by flipping bits of their storage. Two
 // flips in one word make a double error whatever the code's bit order, and one flip a single
-// error. A ring of free pointers is full while the node is quiet, so all of it can be
-// corrupted then; every entry that traffic later pops is read once and rewritten before it can
-// be read again, so the entries that differ from the corrupted copy afterwards are exactly the
-// ones read. Other RAMs get their error in the entry written most recently, which is read soon.
+// error. Errors go into entries just written, which are read soon. A free-ring entry is read
+// once before it can be written again.
 
 `define LBS_TB_RAM_CASE(NAME, PATH) \
   NAME: begin \
@@ -839,13 +837,16 @@ task automatic ram_double(string group);
   ram = rams[0];
   traffic_for(traffic_cycles / 4);
   if (group == "voq_free" || group == "egress_free") begin
-    // A full ring, read from wherever its head stands
+    // A free ring reads a few entries ahead into its prefetch queue, so the entries just behind
+    // its read pointer name no free cell and may never be read again. The error goes into the
+    // first entry written after traffic resumes, which names a returned cell and is read
+    // before that cell is handed out again.
     quiesce(40_000);
     resume_exact();
     enter_fault_phase();
-    between_edges();
-    ram_flip(ram, 0, 2);
-    $display("two bits flipped in entry 0 of %s in cycle %0d", ram, cycle_count);
+    ram_fresh_entry(rams, ram, index);
+    ram_flip(ram, index, 2);
+    $display("two bits flipped in entry %0d of %s in cycle %0d", index, ram, cycle_count);
     wait_double_error(ded, value);
   end else begin
     // Deep queues, so that a fresh link entry is read from the RAM when its cell becomes the
