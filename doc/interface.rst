@@ -1213,7 +1213,10 @@ buffer cells above closed. The three cases are:
   therefore sends no data cell from its queues for up to 2 · *G* + 2 cycles after a cut.
 - The flushed cells are returned to the free rings by following their links. A bad entry there
   loses the flushed cells still behind it. They were already counted in ``CNT_FLUSHED``.
-- A bad free-ring entry loses the one free cell it named. No packet is lost.
+- A bad free-ring entry loses the one free cell it named. No packet is lost. An error is seen
+  only when the entry is read, and each ring reads up to four entries ahead of allocation. An
+  entry that has been read and not yet written again names no cell, so an error in it is never
+  counted and is cleared by the next write.
 
 Each of the cell buffer, the link RAM and the free rings reports at most one error per cycle, and
 errors of several RAMs in one cycle are each counted in their own counter.
