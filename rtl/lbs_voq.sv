@@ -219,6 +219,7 @@ module lbs_voq #(
   logic   [ LinkW-1:0]      link_rdata;
   logic                     link_sec;
   logic                     link_ded;
+  logic                     link_walk_ded;
   ptr_t                     link_next_ptr;
   logic   [       2:0]      link_next_nends;
 
@@ -378,16 +379,18 @@ module lbs_voq #(
   lbs_voq_link #(
       .CFG(CFG)
   ) u_link (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .we    (link_we),
-      .waddr (link_waddr),
-      .wdata (link_wdata),
-      .re    (link_re),
-      .raddr (link_raddr),
-      .rdata (link_rdata),
-      .rd_sec(link_sec),
-      .rd_ded(link_ded)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (link_we),
+      .waddr    (link_waddr),
+      .wdata    (link_wdata),
+      .re       (link_re),
+      .walk_read(!read_q),
+      .raddr    (link_raddr),
+      .rdata    (link_rdata),
+      .rd_sec   (link_sec),
+      .rd_ded   (link_ded),
+      .walk_ded (link_walk_ded)
   );
 
   // Truncation skips wait here and leave SkipGap cycles apart. Every dequeue is refused from a
@@ -648,7 +651,7 @@ module lbs_voq #(
       .link_rd_addr(reclaim_rd_addr),
       .link_rd_gnt (!read_q),
       .link_rd_ptr (link_next_ptr),
-      .link_rd_ded (link_ded),
+      .link_rd_ded (link_walk_ded),
       .push_valid  (reclaim_push_valid),
       .push_ptr    (reclaim_push_ptr),
       .push_ready  (reclaim_push_ready),

@@ -14,10 +14,12 @@ module lbs_voq_link #(
     input logic [LinkW-1:0] wdata,
 
     input  logic             re,
+    input  logic             walk_read,
     input  logic [ PtrW-1:0] raddr,
     output logic [LinkW-1:0] rdata,
     output logic             rd_sec,
-    output logic             rd_ded
+    output logic             rd_ded,
+    output logic             walk_ded
 );
 
   localparam int unsigned CheckW = CFG.secded ? lbs_pkg::secded_check_bits(LinkW) : 0;
@@ -32,6 +34,8 @@ module lbs_voq_link #(
   logic [LinkW-1:0] rdata_q;
   logic             sec_q;
   logic             ded_q;
+  logic             walk_q;
+  logic             walk_ded_q;
 
   lbs_ram_1r1w #(
       .DEPTH(CFG.voq_cells),
@@ -70,16 +74,21 @@ module lbs_voq_link #(
     assign double_err = 1'b0;
   end
 
-  // Output register
+  // Output register. The reclaim walker gets a double-error flag of its own, so that it does
+  // not sit at the end of the buffer tree that carries rd_ded to every queue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q <= 1'b0;
-      sec_q  <= 1'b0;
-      ded_q  <= 1'b0;
+      read_q     <= 1'b0;
+      sec_q      <= 1'b0;
+      ded_q      <= 1'b0;
+      walk_q     <= 1'b0;
+      walk_ded_q <= 1'b0;
     end else begin
-      read_q <= re;
-      sec_q  <= read_q && single_err && !double_err;
-      ded_q  <= read_q && double_err;
+      read_q     <= re;
+      sec_q      <= read_q && single_err && !double_err;
+      ded_q      <= read_q && double_err;
+      walk_q     <= re && walk_read;
+      walk_ded_q <= walk_q && double_err;
     end
   end
 
@@ -89,9 +98,10 @@ module lbs_voq_link #(
     end
   end
 
-  assign rdata  = rdata_q;
+  assign rdata = rdata_q;
   assign rd_sec = sec_q;
   assign rd_ded = ded_q;
+  assign walk_ded = walk_ded_q;
 
 `ifndef SYNTHESIS
   a_no_same_address :
