@@ -1275,7 +1275,7 @@ Concurrent requests
        same cycle.
    * - APB write to the active table's window
      - Refused with ``PSLVERR``, the table is unchanged and ``CNT_WRITE_REFUSED`` counts it.
-   * - APB write to a table that the input stage picks between the setup cycle of the write and
+   * - APB write to a table that the input stage picks between the wait cycle of the write and
        the cycle after its access
      - The write completes without ``PSLVERR`` but the entry is not written, and
        ``CNT_WRITE_REFUSED`` counts it. Software avoids this by writing only a table that is not
@@ -1361,10 +1361,12 @@ than one class, and sequence numbers beyond modulo 2.
 Register port
 -------------
 
-The register port is an APB4 completer without wait states. Its response is registered: the
-address is decoded, a write is checked against the refusal rules and the read data is sampled in
-the cycle before the access completes, normally the setup cycle, and the registers drive
-``prdata`` and ``pslverr`` in the access cycle. A transfer takes two cycles.
+The register port is an APB4 completer with one wait state. The request is registered in the
+setup cycle, so that no port drives more than the handshake logic before a flop. In the first
+access cycle (the wait state) the address is decoded, a write is checked against the refusal rules
+and the read data is sampled. In the second access cycle ``pready`` is high and registers drive
+``prdata`` and ``pslverr``. A transfer takes three cycles, and a new one can start in the cycle
+after it ends.
 
 .. list-table::
    :header-rows: 1
@@ -1378,19 +1380,26 @@ the cycle before the access completes, normally the setup cycle, and the registe
    * - 0
      - 1
      - 0
-     - 1
-     - Setup. The address is decoded, a write is checked and the read data is sampled.
+     - 0
+     - Setup. The request is registered.
    * - 1
+     - 1
+     - 1
+     - 0
+     - Wait. The address is decoded, a write is checked and the read data is sampled.
+   * - 2
      - 1
      - 1
      - 1
      - ``prdata`` and ``pslverr`` are valid. A write takes effect at the end of this cycle.
 
-A read therefore returns the counters and status as they stood in the setup cycle, and a write is
+A read therefore returns the counters and status as they stood in the wait cycle, and a write is
 refused or accepted on the state of that cycle. The configuration and commands that a write carries
 reach the datapath one cycle after the access. While the register domain is isolated or in reset,
-``pready`` stays low (see `Resets`_). The sampling is repeated in every cycle of such a wait, so a
-transfer that waits through a reset completes on the state of the cycle before ``pready`` rises.
+``pready`` stays low (see `Resets`_). The sampling is repeated in every further cycle of such a
+wait, so a transfer that waits through a reset completes on the state of the cycle before
+``pready`` rises. Software must not rely on the number of wait states, which APB4 leaves to the
+completer.
 
 Counters and interrupts
 -----------------------

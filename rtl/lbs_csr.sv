@@ -1,7 +1,7 @@
 // APB4 register block: configuration, commands, table loading, status, counters and the
-// interrupt line. The address is decoded, a write checked and the read data sampled in the setup
-// cycle, into registers that drive the response in the access cycle, so accesses need no wait
-// state and no address decode reaches pslverr. A write takes effect at the end of the access.
+// interrupt line. The request is registered in the setup cycle and decoded in the first access
+// cycle, a wait state in which the write is checked and the read data sampled, and the registers
+// drive the response in the second access cycle. A write takes effect at the end of the access.
 module lbs_csr
   import lbs_pkg::*;
   import lbs_reg_pkg::*;
@@ -91,6 +91,12 @@ module lbs_csr
   // ---------------------------------------------------------------------------------------------
 
   logic                      active_q;
+  logic                      held_q;
+  logic                      ready_q;
+  logic [LBS_APB_ADDR_W-1:0] addr_q;
+  word_t                     wdata_q;
+  logic  [              3:0] strb_q;
+  logic                      write_q;
   logic                      sample;
   logic                      error_q;
   logic                      refused_q;
@@ -116,34 +122,55 @@ module lbs_csr
   word_t                     write_word;
   word_t                     reg_value;
 
-  // The response is taken in every cycle of a transfer before the one that completes it
-  assign pready = active_q && !iso;
+  // Request registers, loaded in every cycle of a transfer before the one that completes it, so
+  // that the ports reach nothing but these flops and the handshake
+  always_ff @(posedge clk or negedge preset_n) begin
+    if (!preset_n) begin
+      held_q  <= 1'b0;
+      addr_q  <= '0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+      write_q <= 1'b0;
+    end else begin
+      held_q <= psel && !access;
+      if (psel && !access) begin
+        addr_q  <= paddr;
+        wdata_q <= pwdata;
+        strb_q  <= pstrb;
+        write_q <= pwrite;
+      end
+    end
+  end
+
+  // The response is taken in every cycle of a transfer after the request is registered and
+  // before the one that completes it
+  assign pready = ready_q && active_q && !iso;
   assign pslverr = error_q;
   assign access = psel && penable && pready;
-  assign write = access && pwrite;
-  assign sample = psel && !access;
-  assign aligned = paddr[1:0] == 2'b00;
+  assign write = access && write_q;
+  assign sample = held_q && psel && !access;
+  assign aligned = addr_q[1:0] == 2'b00;
 
-  assign counter_hit = aligned && (paddr >= LBS_CNT_BASE) && (paddr < CounterEnd);
-  assign counter_index = CounterIndexW'((paddr - LBS_CNT_BASE) >> 2);
+  assign counter_hit = aligned && (addr_q >= LBS_CNT_BASE) && (addr_q < CounterEnd);
+  assign counter_index = CounterIndexW'((addr_q - LBS_CNT_BASE) >> 2);
 
   // Table windows, one word per frame position
   always_comb begin
     table_hit = 1'b0;
     table_sel = 1'b0;
-    if (aligned && (paddr >= LBS_TABLE0_BASE) && (paddr < LBS_TABLE0_BASE + TableWindow)) begin
+    if (aligned && (addr_q >= LBS_TABLE0_BASE) && (addr_q < LBS_TABLE0_BASE + TableWindow)) begin
       table_hit = 1'b1;
     end
-    if (aligned && (paddr >= LBS_TABLE1_BASE) && (paddr < LBS_TABLE1_BASE + TableWindow)) begin
+    if (aligned && (addr_q >= LBS_TABLE1_BASE) && (addr_q < LBS_TABLE1_BASE + TableWindow)) begin
       table_hit = 1'b1;
       table_sel = 1'b1;
     end
   end
 
-  assign table_pos = LBS_POS_W'((paddr - (table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE)) >> 2);
+  assign table_pos = LBS_POS_W'((addr_q - (table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE)) >> 2);
 
   always_comb begin
-    case (paddr)
+    case (addr_q)
       LBS_REG_ID, LBS_REG_BUILD, LBS_REG_BUILD_VOQ, LBS_REG_BUILD_FRAME, LBS_REG_BUILD_EGRESS,
       LBS_REG_CTRL, LBS_REG_NODE_ID, LBS_REG_LAMBDA, LBS_REG_COLD_FRAME, LBS_REG_SWITCH_FRAME,
       LBS_REG_SWITCH_CFG, LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG, LBS_REG_TABLE_STATUS,
@@ -162,7 +189,7 @@ module lbs_csr
   assign mapped = reg_hit || counter_hit || table_hit;
 
   // Register value after a write with byte strobes
-  assign write_word = merge(reg_value, pwdata, pstrb);
+  assign write_word = merge(reg_value, wdata_q, strb_q);
 
   // ---------------------------------------------------------------------------------------------
   // Refused writes
@@ -171,11 +198,11 @@ module lbs_csr
   // A switch may be armed in service, with no switch pending here or in the datapath, for a frame
   // length that is a multiple of N within the build's range, and at least two frames ahead.
   // ARMED reads the datapath's pending switch, so an arm needs its own byte lane written.
-  assign arm_request = (paddr == LBS_REG_SWITCH_CFG) && pstrb[LBS_SWITCH_CFG_ARMED_LSB/8] &&
-      pwdata[LBS_SWITCH_CFG_ARMED_LSB];
+  assign arm_request = (addr_q == LBS_REG_SWITCH_CFG) && strb_q[LBS_SWITCH_CFG_ARMED_LSB/8] &&
+      wdata_q[LBS_SWITCH_CFG_ARMED_LSB];
   assign arm_len = get(
       merge(
-          word_t'(switch_len_q) << LBS_SWITCH_CFG_LEN_LSB, pwdata, pstrb
+          word_t'(switch_len_q) << LBS_SWITCH_CFG_LEN_LSB, wdata_q, strb_q
       ),
       LBS_SWITCH_CFG_LEN_LSB,
       LBS_SWITCH_CFG_LEN_W
@@ -186,10 +213,10 @@ module lbs_csr
       (arm_len >= CFG.nodes) && (arm_len <= CFG.max_frame) && (frame_ahead >= 2) &&
       !frame_ahead[31];
 
-  assign dp_command = (paddr == LBS_REG_VOQ_FLUSH) || (paddr == LBS_REG_FENCE_SET) ||
-      (paddr == LBS_REG_FENCE_CLEAR);
+  assign dp_command = (addr_q == LBS_REG_VOQ_FLUSH) || (addr_q == LBS_REG_FENCE_SET) ||
+      (addr_q == LBS_REG_FENCE_CLEAR);
 
-  assign refused = pwrite && ((table_hit && active_valid && (table_sel == active_table)) ||
+  assign refused = write_q && ((table_hit && active_valid && (table_sel == active_table)) ||
                               (dp_command && !init_done) || (arm_request && !arm_ok));
 
   // A write is checked in the cycle before the access completes and takes effect at its end
@@ -211,8 +238,8 @@ module lbs_csr
   word_t counter_value;
 
   // The counter clear is registered once more inside the counter block
-  assign counter_clear = write_ok && (paddr == LBS_REG_COUNTER_CLEAR) &&
-      pwdata[LBS_COUNTER_CLEAR_CLEAR_LSB];
+  assign counter_clear = write_ok && (addr_q == LBS_REG_COUNTER_CLEAR) &&
+      wdata_q[LBS_COUNTER_CLEAR_CLEAR_LSB];
 
   always_ff @(posedge clk or negedge preset_n) begin
     if (!preset_n) begin
@@ -259,7 +286,7 @@ module lbs_csr
       tbl_wr_valid <= 1'b0;
 
       if (write_ok) begin
-        case (paddr)
+        case (addr_q)
           LBS_REG_CTRL: begin
             ctrl.enable <= write_word[LBS_CTRL_ENABLE_LSB];
             ctrl.master_start <= write_word[LBS_CTRL_MASTER_LSB];
@@ -288,14 +315,14 @@ module lbs_csr
             ));
           end
           LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
-            ctrl.tbl_epoch[paddr==LBS_REG_TABLE1_CFG] <= LBS_EPOCH_W'(get(
+            ctrl.tbl_epoch[addr_q==LBS_REG_TABLE1_CFG] <= LBS_EPOCH_W'(get(
                 write_word, LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W
             ));
-            ctrl.tbl_ready[paddr==LBS_REG_TABLE1_CFG] <= write_word[LBS_TABLE0_CFG_READY_LSB];
+            ctrl.tbl_ready[addr_q==LBS_REG_TABLE1_CFG] <= write_word[LBS_TABLE0_CFG_READY_LSB];
           end
           LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
           LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7: begin
-            ctrl.class_thresh[3'((paddr-LBS_REG_THRESH0)>>2)] <=
+            ctrl.class_thresh[3'((addr_q-LBS_REG_THRESH0)>>2)] <=
                 LBS_THRESH_W'(get(write_word, LBS_THRESH0_CELLS_LSB, LBS_THRESH0_CELLS_W));
           end
           LBS_REG_RESERVE: begin
@@ -316,18 +343,18 @@ module lbs_csr
           end
           LBS_REG_QUANTUM_LO, LBS_REG_QUANTUM_HI: begin
             for (int unsigned c = 0; c < 4; c++) begin
-              ctrl.class_quantum[4*(paddr==LBS_REG_QUANTUM_HI)+c] <= write_word[8*c+:8];
+              ctrl.class_quantum[4*(addr_q==LBS_REG_QUANTUM_HI)+c] <= write_word[8*c+:8];
             end
           end
           LBS_REG_VOQ_FLUSH: begin
             ctrl.voq_flush <= 1'b1;
-            ctrl.voq_flush_dst <= LBS_NODE_W'(pwdata);
+            ctrl.voq_flush_dst <= LBS_NODE_W'(wdata_q);
           end
           LBS_REG_FENCE_SET: begin
-            ctrl.fence_set <= pwdata;
+            ctrl.fence_set <= wdata_q;
           end
           LBS_REG_FENCE_CLEAR: begin
-            ctrl.fence_clear <= pwdata;
+            ctrl.fence_clear <= wdata_q;
           end
           LBS_REG_IRQ_ENABLE: begin
             irq_enable_q <= LBS_NUM_CAUSES'(write_word);
@@ -340,8 +367,8 @@ module lbs_csr
           tbl_wr_valid <= 1'b1;
           tbl_wr.table_sel <= table_sel;
           tbl_wr.addr <= table_pos;
-          tbl_wr.entry.valid <= pwdata[LBS_TABLE_VALID_LSB];
-          tbl_wr.entry.out <= LBS_NODE_W'(get(pwdata, LBS_TABLE_OUT_LSB, LBS_TABLE_OUT_W));
+          tbl_wr.entry.valid <= wdata_q[LBS_TABLE_VALID_LSB];
+          tbl_wr.entry.out <= LBS_NODE_W'(get(wdata_q, LBS_TABLE_OUT_LSB, LBS_TABLE_OUT_W));
         end
       end
 
@@ -373,8 +400,8 @@ module lbs_csr
       end
 
       // Interrupts: a cause that meets its clear stays pending
-      irq_status_q <= (irq_status_q & ~((write_ok && (paddr == LBS_REG_IRQ_STATUS)) ?
-          LBS_NUM_CAUSES'(pwdata) : '0)) | cause;
+      irq_status_q <= (irq_status_q & ~((write_ok && (addr_q == LBS_REG_IRQ_STATUS)) ?
+          LBS_NUM_CAUSES'(wdata_q) : '0)) | cause;
       irq <= |(irq_status_q & irq_enable_q);
     end
   end
@@ -402,7 +429,7 @@ module lbs_csr
   // Current value of the addressed register, as read and as the base of a partial write
   always_comb begin
     reg_value = '0;
-    case (paddr)
+    case (addr_q)
       LBS_REG_ID: reg_value = LBS_RST_ID;
       LBS_REG_BUILD: begin
         reg_value = field(LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes) |
@@ -436,11 +463,11 @@ module lbs_csr
         reg_value = field(
             LBS_TABLE0_CFG_EPOCH_LSB,
             LBS_TABLE0_CFG_EPOCH_W,
-            word_t'(ctrl.tbl_epoch[paddr==LBS_REG_TABLE1_CFG])
+            word_t'(ctrl.tbl_epoch[addr_q==LBS_REG_TABLE1_CFG])
         ) | field(
             LBS_TABLE0_CFG_READY_LSB,
             LBS_TABLE0_CFG_READY_W,
-            word_t'(ctrl.tbl_ready[paddr==LBS_REG_TABLE1_CFG])
+            word_t'(ctrl.tbl_ready[addr_q==LBS_REG_TABLE1_CFG])
         );
       end
       LBS_REG_TABLE_STATUS: begin
@@ -460,7 +487,7 @@ module lbs_csr
       end
       LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
       LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7:
-      reg_value = word_t'(ctrl.class_thresh[3'((paddr-LBS_REG_THRESH0)>>2)]);
+      reg_value = word_t'(ctrl.class_thresh[3'((addr_q-LBS_REG_THRESH0)>>2)]);
       LBS_REG_RESERVE: reg_value = word_t'(ctrl.reserve_cells);
       LBS_REG_FLUSH_TIMEOUT: reg_value = word_t'(ctrl.flush_timeout);
       LBS_REG_MAX_PKT: reg_value = word_t'(ctrl.max_pkt_bytes);
@@ -514,16 +541,20 @@ module lbs_csr
   // Response, read data and the high slot word
   always_ff @(posedge clk or negedge preset_n) begin
     if (!preset_n) begin
+      ready_q     <= 1'b0;
       error_q     <= 1'b0;
       refused_q   <= 1'b0;
       prdata_q    <= '0;
       slot_high_q <= '0;
-    end else if (sample) begin
-      error_q   <= !mapped || refused;
-      refused_q <= refused;
-      prdata_q  <= mapped && !pwrite ? read_word : '0;
-      if (!pwrite && paddr == LBS_REG_SLOT_LO) begin
-        slot_high_q <= slot_time.slot[47:32];
+    end else begin
+      ready_q <= sample;
+      if (sample) begin
+        error_q   <= !mapped || refused;
+        refused_q <= refused;
+        prdata_q  <= mapped && !write_q ? read_word : '0;
+        if (!write_q && addr_q == LBS_REG_SLOT_LO) begin
+          slot_high_q <= slot_time.slot[47:32];
+        end
       end
     end
   end
@@ -581,6 +612,12 @@ module lbs_csr
 
   assert property (@(posedge clk) disable iff (!preset_n) psel && !penable |=> penable)
   else $error("APB setup phase not followed by the access phase");
+
+  assert property (@(posedge clk) disable iff (!preset_n) psel && !penable |=> !pready)
+  else $error("pready high in the first access cycle");
+
+  assert property (@(posedge clk) disable iff (!preset_n) pready |-> psel && penable)
+  else $error("pready high outside an access");
 
   assert property (@(posedge clk) disable iff (!preset_n) iso |-> !pready)
   else $error("pready high while isolated");

@@ -511,11 +511,10 @@ module tb_lbs_csr;
     end
     access_cycle = cycle;
 
-    // Outside isolation and reset an access completes in its first cycle
+    // Outside isolation and reset an access completes after exactly one wait cycle
     checks++;
-    if (!held && waits != 0) begin
-      fail($sformatf("access to %h completed after %0d wait cycles, expected none", address, waits
-           ));
+    if (!held && waits != 1) begin
+      fail($sformatf("access to %h completed after %0d wait cycles, expected one", address, waits));
     end
     foreach (snapshot[i]) snapshot[i] = settled[i];
     status_snapshot = status_settled;
