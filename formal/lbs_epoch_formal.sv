@@ -178,6 +178,7 @@ module lbs_epoch_formal
   ) u_sched (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset_n    (rst_n),
       .slot_time   (slot_time),
       .ctrl        (ctrl),
       .peer_state  (peer_state),

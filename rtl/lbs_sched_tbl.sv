@@ -15,6 +15,8 @@ module lbs_sched_tbl
 ) (
     input logic clk,
     input logic rst_n,
+    // Register-domain reset, for the table RAM alone
+    input logic preset_n,
 
     // Only the timing fields, the marker lock, the node state and the input role are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -169,13 +171,14 @@ module lbs_sched_tbl
   assign ram_raddr = {read_table, read_pos};
 
   // The tables outlive a datapath reset and take writes from the register file during one, so
-  // the RAM's pending-write flag must not see this unit's reset.
+  // the RAM's pending-write flag follows the register domain, whose reset also clears the ready
+  // bits of both tables.
   lbs_ram_1r1w #(
       .DEPTH(2 * DEPTH),
       .WIDTH(ENTRY_W)
   ) u_table_ram (
       .clk  (clk),
-      .rst_n(1'b1),
+      .rst_n(preset_n),
       .re   (read_valid),
       .raddr(ram_raddr),
       .rdata(ram_rdata),

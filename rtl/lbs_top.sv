@@ -263,6 +263,7 @@ module lbs_top
   ) u_sched_tbl (
       .clk         (clk),
       .rst_n       (dp_rst_n),
+      .preset_n    (reg_rst_n),
       .slot_time   (slot_time),
       .ctrl        (ctrl),
       .peer_state  (peer_state),

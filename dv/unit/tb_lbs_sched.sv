@@ -20,6 +20,7 @@ module tb_lbs_sched;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic preset_n = 1'b1;  // low only at power-on, so the later resets are the datapath's alone
 
   always #5 clk = ~clk;
 
@@ -48,6 +49,7 @@ module tb_lbs_sched;
   ) u_tbl (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset_n    (preset_n),
       .slot_time   (slot_time),
       .ctrl        (ctrl),
       .peer_state  (peer_state),
@@ -368,6 +370,7 @@ module tb_lbs_sched;
 
     // Inputs of this cycle
     rst_n         = !reset_request;
+    if (!reset_request) preset_n = 1'b1;
     slot_time     = tt;
     slot_time.odd = odd;
     ctrl          = ctrl_next;
@@ -986,6 +989,7 @@ module tb_lbs_sched;
 
   initial begin
     #1 rst_n = 1'b0;
+    preset_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "load";
     if (!$value$plusargs("node=%d", node)) node = 0;
     ctrl_next = '0;
