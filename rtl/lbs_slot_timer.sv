@@ -108,9 +108,6 @@ module lbs_slot_timer
   logic                               catching_next;
   logic                               finishing_q;
   logic                               finishing_next;
-  logic                               epoch_fix_q;
-  logic                               epoch_fix_next;
-  logic            [  LBS_SLOT_W-1:0] epoch_start_fix;
   logic                               entering_q;
   logic                               entering_next;
   logic            [   DEFICIT_W-1:0] deficit_q;
@@ -218,12 +215,9 @@ module lbs_slot_timer
       .skipped     (skipped_live)
   );
 
-  // A switch inside a catch-up step leaves the epoch's first slot to the next cycle, which takes
-  // it from the slot and the age and so keeps a 48-bit add off the step
   lbs_slot_timer_step #(
-      .CFG             (CFG),
-      .time_t          (time_t),
-      .DEFER_EPOCH_SLOT(1'b1)
+      .CFG   (CFG),
+      .time_t(time_t)
   ) u_step_shadow (
       .cur         (shadow_q),
       .step        (shadow_step),
@@ -309,8 +303,6 @@ module lbs_slot_timer
     deficit_next = deficit_q;
     catching_next = catching_q;
     finishing_next = 1'b0;
-    epoch_fix_next = 1'b0;
-    epoch_start_fix = shadow_q.slot - LBS_SLOT_W'(shadow_q.epoch_age);
     prime_next = prime_q;
     entering_next = 1'b0;
     input_enable_next = input_enable_q;
@@ -347,16 +339,13 @@ module lbs_slot_timer
                 '1 : span_sum[LBS_SPAN_W-1:0];
           end
         end else if (finishing_q) begin
-          cur_next = boundary ? shadow_plus_one : shadow_q;
-          if (epoch_fix_q) cur_next.epoch_slot = epoch_start_fix;
+          cur_next      = boundary ? shadow_plus_one : shadow_q;
           cur_next.odd  = odd_next;
           cur_jump      = 1'b1;
           catching_next = 1'b0;
           entering_next = 1'b1;
         end else if (catching_q) begin
           shadow_next = shadow_stepped;
-          if (epoch_fix_q) shadow_next.epoch_slot = epoch_start_fix;
-          epoch_fix_next = shadow_q.switch_armed && !shadow_stepped.switch_armed && !skipped_shadow;
           deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
           finishing_next = (deficit_q <= DEFICIT_W'(N)) && !boundary;
         end else if (sync_slots_q == MIN_SYNC) begin
@@ -453,7 +442,6 @@ module lbs_slot_timer
       silent_q        <= '0;
       catching_q      <= 1'b0;
       finishing_q     <= 1'b0;
-      epoch_fix_q     <= 1'b0;
       prime_q         <= '0;
       diff_half_q     <= '0;
       diff_low_q      <= '0;
@@ -484,7 +472,6 @@ module lbs_slot_timer
       silent_q <= silent_next;
       catching_q <= catching_next;
       finishing_q <= finishing_next;
-      epoch_fix_q <= epoch_fix_next;
       prime_q <= prime_next;
       diff_half_q <= diff_half;
       diff_low_q <= diff_half_q[LBS_AGE_W-1:0];
