@@ -1,8 +1,9 @@
 // This node's row of the frame schedule, double-buffered, with the epoch switch and the peer
 // masks. A lookup runs three slots ahead of its match slot: the time of match slot t is stepped
-// forward from slot t-3 in that slot's odd cycle, the table is read in slot t-2 and the masked
-// match is presented in the even cycle of slot t-1. A table is picked at each frame start by its
-// epoch number, so a node that relearns its timing after a switch still finds the right table.
+// forward from slot t-3 in that slot's even cycle and used in its odd cycle, the table is read in
+// slot t-2 and the masked match is presented in the even cycle of slot t-1. A table is picked at
+// each frame start by its epoch number, so a node that relearns its timing after a switch still
+// finds the right table.
 module lbs_sched_tbl
   import lbs_pkg::*;
 #(
@@ -50,30 +51,22 @@ module lbs_sched_tbl
   // Time of match slot t, stepped by the timer's own rule so that frame ends and epoch switches
   // land exactly where the timer puts them. Only some of its fields are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  time_t ahead;
+  time_t                  ahead_next;
+  time_t                  ahead;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  in_service;
-  logic  role_ahead;
-  logic  lookup_fire;
+  logic                   in_service;
+  logic                   role_ahead;
+  logic                   lookup_fire;
 
-  // A switch closer than H + N slots to the previous one is skipped. The distance is the same in
-  // every slot of a frame, so it is taken in the even cycle for the lookup in the odd cycle.
-  logic  switch_allow;
-  logic  switch_allow_q;
+  // A switch closer than H + N slots to the previous one is skipped, by the span rule of the
+  // slot timer
+  logic  [LBS_SPAN_W-1:0] min_span_q;
+  logic                   switch_allow;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  ahead_skipped;  // counted by the slot timer
+  logic                   ahead_skipped;  // counted by the slot timer
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign switch_allow = (slot_time.slot - slot_time.epoch_slot +
-      LBS_SLOT_W'(slot_time.frame_len - LBS_FLEN_W'(slot_time.pos))) >=
-      (LBS_SLOT_W'(offset_h(
-      CFG, ctrl.lambda
-  )) + LBS_SLOT_W'(N));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) switch_allow_q <= 1'b0;
-    else switch_allow_q <= switch_allow;
-  end
+  assign switch_allow = slot_time.epoch_span >= min_span_q;
 
   lbs_slot_timer_step #(
       .CFG   (CFG),
@@ -81,10 +74,22 @@ module lbs_sched_tbl
   ) u_ahead (
       .cur         (slot_time),
       .step        (STEP_W'(LOOKAHEAD)),
-      .switch_allow(switch_allow_q),
-      .next        (ahead),
+      .switch_allow(switch_allow),
+      .next        (ahead_next),
       .skipped     (ahead_skipped)
   );
+
+  // The time of a slot is the same in both its cycles while the node is locked, so the step is
+  // taken in the even cycle and registered for the lookup in the odd one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_span_q <= '0;
+      ahead      <= '0;
+    end else begin
+      min_span_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
+      ahead      <= ahead_next;
+    end
+  end
 
   // The input role starts at the first slot of the rejoin frame. The cycle phase is only
   // trusted while the marker is locked, because the timer repeats an odd cycle when it locks to a
