@@ -305,7 +305,6 @@ endfunction
 task automatic arm_switch(lbs_tb_schedule next, int unsigned next_epoch, int skip_ready,
                           output longint switch_frame);
   logic [31:0] frame_now;
-  apb[first_live()].read(lbs_reg_pkg::LBS_REG_FRAME, frame_now);
   for (int i = 0; i < REAL_NODES; i++) begin
     if (!live[i]) continue;
     for (int p = 0; p < next.frame_len; p++) begin
@@ -324,7 +323,9 @@ task automatic arm_switch(lbs_tb_schedule next, int unsigned next_epoch, int ski
     end
   end
 
-  // An arm for the next frame is refused; the real one is six frames ahead of the read
+  // An arm for the next frame is refused; the real one is six frames ahead of the read. The frame
+  // is read after the tables are loaded, because loading them takes several frames.
+  apb[first_live()].read(lbs_reg_pkg::LBS_REG_FRAME, frame_now);
   switch_frame = longint'(frame_now) + 6;
   write_all(lbs_reg_pkg::LBS_REG_SWITCH_FRAME, frame_now + 1);
   write_all(lbs_reg_pkg::LBS_REG_SWITCH_CFG,
