@@ -199,6 +199,17 @@ module tb_lbs_sched;
     return nxt;
   endfunction
 
+  // Age and span of the epoch, saturated, which the timer keeps beside the epoch's first slot
+  function automatic lbs_time_t with_epoch_span(lbs_time_t t);
+    longint unsigned age;
+    longint unsigned span;
+    age = longint'(t.slot - t.epoch_slot);
+    span = age + longint'(t.frame_len) - longint'(t.pos);
+    t.epoch_age = (age >> LBS_AGE_W) != 0 ? '1 : LBS_AGE_W'(age);
+    t.epoch_span = (span >> LBS_SPAN_W) != 0 ? '1 : LBS_SPAN_W'(span);
+    return t;
+  endfunction
+
   function automatic lbs_time_t time_of(longint slot);
     if (!timeline.exists(slot)) begin
       if (jump_to.exists(slot)) timeline[slot] = jump_to[slot];
@@ -371,7 +382,7 @@ module tb_lbs_sched;
     // Inputs of this cycle
     rst_n         = !reset_request;
     if (!reset_request) preset_n = 1'b1;
-    slot_time     = tt;
+    slot_time     = with_epoch_span(tt);
     slot_time.odd = odd;
     ctrl          = ctrl_next;
     tbl_wr_valid  = wr_pending;
