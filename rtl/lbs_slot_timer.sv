@@ -108,6 +108,9 @@ module lbs_slot_timer
   logic                               catching_next;
   logic                               finishing_q;
   logic                               finishing_next;
+  logic                               epoch_fix_q;
+  logic                               epoch_fix_next;
+  logic            [  LBS_SLOT_W-1:0] epoch_start_fix;
   logic                               entering_q;
   logic                               entering_next;
   logic            [   DEFICIT_W-1:0] deficit_q;
@@ -151,6 +154,19 @@ module lbs_slot_timer
   logic                               status_usable;
   logic            [   NODE_BITS-1:0] rx_low;
   logic                               go_unlocked;
+
+  // First slot of the epoch from the slot and the age. The age is short, so the subtract works on
+  // the low bits and a borrow picks the decremented upper bits, which keeps a 48-bit carry chain
+  // off the catch-up.
+  function automatic logic [LBS_SLOT_W-1:0] epoch_start(logic [LBS_SLOT_W-1:0] slot,
+                                                        logic [LBS_AGE_W-1:0] age);
+    logic [LBS_AGE_W:0] low;
+    low = {1'b0, slot[LBS_AGE_W-1:0]} - {1'b0, age};
+    return {
+      low[LBS_AGE_W] ? slot[LBS_SLOT_W-1:LBS_AGE_W] - 1'b1 : slot[LBS_SLOT_W-1:LBS_AGE_W],
+      low[LBS_AGE_W-1:0]
+    };
+  endfunction
 
   // Marker phase. The marker is registered at the port, so sos_q shows the previous cycle. A
   // slot is faulty when its even cycle has no marker (known in its odd cycle) or its odd cycle
@@ -215,9 +231,12 @@ module lbs_slot_timer
       .skipped     (skipped_live)
   );
 
+  // A switch inside a catch-up step leaves the epoch's first slot to the next cycle, which takes
+  // it from the slot and the age and so keeps a 48-bit add off the step
   lbs_slot_timer_step #(
-      .CFG   (CFG),
-      .time_t(time_t)
+      .CFG             (CFG),
+      .time_t          (time_t),
+      .DEFER_EPOCH_SLOT(1'b1)
   ) u_step_shadow (
       .cur         (shadow_q),
       .step        (shadow_step),
@@ -303,6 +322,8 @@ module lbs_slot_timer
     deficit_next = deficit_q;
     catching_next = catching_q;
     finishing_next = 1'b0;
+    epoch_fix_next = 1'b0;
+    epoch_start_fix = epoch_start(shadow_q.slot, shadow_q.epoch_age);
     prime_next = prime_q;
     entering_next = 1'b0;
     input_enable_next = input_enable_q;
@@ -339,13 +360,16 @@ module lbs_slot_timer
                 '1 : span_sum[LBS_SPAN_W-1:0];
           end
         end else if (finishing_q) begin
-          cur_next      = boundary ? shadow_plus_one : shadow_q;
+          cur_next = boundary ? shadow_plus_one : shadow_q;
+          if (epoch_fix_q) cur_next.epoch_slot = epoch_start_fix;
           cur_next.odd  = odd_next;
           cur_jump      = 1'b1;
           catching_next = 1'b0;
           entering_next = 1'b1;
         end else if (catching_q) begin
           shadow_next = shadow_stepped;
+          if (epoch_fix_q) shadow_next.epoch_slot = epoch_start_fix;
+          epoch_fix_next = shadow_q.switch_armed && !shadow_stepped.switch_armed && !skipped_shadow;
           deficit_next = deficit_sum - DEFICIT_W'(shadow_step);
           finishing_next = (deficit_q <= DEFICIT_W'(N)) && !boundary;
         end else if (sync_slots_q == MIN_SYNC) begin
@@ -442,6 +466,7 @@ module lbs_slot_timer
       silent_q        <= '0;
       catching_q      <= 1'b0;
       finishing_q     <= 1'b0;
+      epoch_fix_q     <= 1'b0;
       prime_q         <= '0;
       diff_half_q     <= '0;
       diff_low_q      <= '0;
@@ -472,6 +497,7 @@ module lbs_slot_timer
       silent_q <= silent_next;
       catching_q <= catching_next;
       finishing_q <= finishing_next;
+      epoch_fix_q <= epoch_fix_next;
       prime_q <= prime_next;
       diff_half_q <= diff_half;
       diff_low_q <= diff_half_q[LBS_AGE_W-1:0];

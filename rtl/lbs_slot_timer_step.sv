@@ -1,13 +1,15 @@
 // Advances a time base by 0 to N slots. At most one frame boundary can be crossed, because no
 // frame is shorter than N slots. A pending switch for the next frame takes effect at that
 // boundary, or is dropped there when switch_allow is low (too close to the previous switch).
-// MAX_STEP bounds the step, which keeps the arithmetic of a one-slot step short.
+// MAX_STEP bounds the step, which keeps the arithmetic of a one-slot step short. With
+// DEFER_EPOCH_SLOT the first slot of a new epoch is left for the caller to take from the age.
 module lbs_slot_timer_step
   import lbs_pkg::*;
 #(
     parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
     parameter type time_t = lbs_time_t,
     parameter int unsigned MAX_STEP = CFG.nodes,
+    parameter bit DEFER_EPOCH_SLOT = 1'b0,
     localparam int unsigned STEP_W = $clog2(CFG.nodes) + 1
 ) (
     input  time_t              cur,
@@ -62,7 +64,8 @@ module lbs_slot_timer_step
       next.frame_len  = cur.switch_len;
       // The frame ends within this step, so the distance to its end fits the step's width
       if (MAX_STEP == 1) next.epoch_slot = next.slot;
-      else next.epoch_slot = advance(cur.slot, STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
+      else if (!DEFER_EPOCH_SLOT)
+        next.epoch_slot = advance(cur.slot, STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
       next.epoch_age    = LBS_AGE_W'(next.pos);
       next.epoch_span   = LBS_SPAN_W'(cur.switch_len);
       next.switch_armed = 1'b0;
