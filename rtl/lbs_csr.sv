@@ -143,12 +143,13 @@ module lbs_csr
   end
 
   // The response is taken in every cycle of a transfer after the request is registered and
-  // before the one that completes it
+  // before the one that completes it. A held request keeps psel and penable high until pready,
+  // so pready alone marks the access, and psel and penable reach only the request registers.
   assign pready = ready_q && active_q && !iso;
   assign pslverr = error_q;
-  assign access = psel && penable && pready;
+  assign access = pready;
   assign write = access && write_q;
-  assign sample = held_q && psel && !access;
+  assign sample = held_q && !access;
   assign aligned = addr_q[1:0] == 2'b00;
 
   assign counter_hit = aligned && (addr_q >= LBS_CNT_BASE) && (addr_q < CounterEnd);
