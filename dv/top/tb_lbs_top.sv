@@ -1030,6 +1030,11 @@ module tb_lbs_top;
     end
   endtask
 
+  function automatic bit in_table_window(logic [15:0] addr);
+    return (addr >= LBS_TABLE0_BASE && addr < LBS_TABLE0_BASE + 16'(4 * CFG.max_frame)) ||
+        (addr >= LBS_TABLE1_BASE && addr < LBS_TABLE1_BASE + 16'(4 * CFG.max_frame));
+  endfunction
+
   function automatic logic [15:0] counter_addr(int unsigned index);
     return LBS_CNT_BASE + 16'(4 * index);
   endfunction
@@ -1749,7 +1754,10 @@ module tb_lbs_top;
     unmapped.push_back(counter_addr(LBS_NUM_COUNTERS));
     unmapped.push_back(LBS_TABLE0_BASE + 16'(4 * CFG.max_frame));
     unmapped.push_back(LBS_TABLE1_BASE + 16'(4 * CFG.max_frame));
+    // The table windows grow with the largest frame, and at 1,024 slots they take in the ends of
+    // their 4 KiB blocks, which are then mapped
     foreach (unmapped[n]) begin
+      if (in_table_window(unmapped[n])) continue;
       reg_read(unmapped[n], data, 1);
       reg_write(unmapped[n], 32'hffff_ffff, 1);
     end
