@@ -155,13 +155,13 @@ module lbs_slot_timer
   logic            [   NODE_BITS-1:0] rx_low;
   logic                               go_unlocked;
 
-  // First slot of the epoch from the slot and the age. The age is short, so the subtract works on
-  // the low bits and a borrow picks the decremented upper bits, which keeps a 48-bit carry chain
-  // off the catch-up.
-  function automatic logic [LBS_SLOT_W-1:0] epoch_start(logic [LBS_SLOT_W-1:0] slot,
-                                                        logic [LBS_AGE_W-1:0] age);
+  // A slot count less a short amount (an age or the fabric latency). The subtract works on the
+  // low bits and a borrow picks the decremented upper bits, which keeps a 48-bit carry chain off
+  // the loads of the shadow and the live time.
+  function automatic logic [LBS_SLOT_W-1:0] slot_back(logic [LBS_SLOT_W-1:0] slot,
+                                                      logic [LBS_AGE_W-1:0] amount);
     logic [LBS_AGE_W:0] low;
-    low = {1'b0, slot[LBS_AGE_W-1:0]} - {1'b0, age};
+    low = {1'b0, slot[LBS_AGE_W-1:0]} - {1'b0, amount};
     return {
       low[LBS_AGE_W] ? slot[LBS_SLOT_W-1:LBS_AGE_W] - 1'b1 : slot[LBS_SLOT_W-1:LBS_AGE_W],
       low[LBS_AGE_W-1:0]
@@ -270,7 +270,7 @@ module lbs_slot_timer
 
     learned = '0;
     learned.slot = rx_good.status.slot;
-    learned.rx_slot = rx_good.status.slot - LBS_SLOT_W'(lambda_q);
+    learned.rx_slot = slot_back(rx_good.status.slot, LBS_AGE_W'(lambda_q));
     learned.frame = rx_good.status.frame;
     learned.pos = rx_good.status.pos;
     learned.frame_len = rx_good.status.frame_len;
@@ -323,7 +323,7 @@ module lbs_slot_timer
     catching_next = catching_q;
     finishing_next = 1'b0;
     epoch_fix_next = 1'b0;
-    epoch_start_fix = epoch_start(shadow_q.slot, shadow_q.epoch_age);
+    epoch_start_fix = slot_back(shadow_q.slot, shadow_q.epoch_age);
     prime_next = prime_q;
     entering_next = 1'b0;
     input_enable_next = input_enable_q;
