@@ -1398,8 +1398,7 @@ refused or accepted on the state of that cycle. The configuration and commands t
 reach the datapath one cycle after the access. While the register domain is isolated or in reset,
 ``pready`` stays low (see `Resets`_). The sampling is repeated in every further cycle of such a
 wait, so a transfer that waits through a reset completes on the state of the cycle before
-``pready`` rises. Software must not rely on the number of wait states, which APB4 leaves to the
-completer.
+``pready`` rises.
 
 Counters and interrupts
 -----------------------
