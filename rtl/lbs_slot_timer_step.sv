@@ -65,7 +65,7 @@ module lbs_slot_timer_step
       // The frame ends within this step, so the distance to its end fits the step's width
       if (MAX_STEP == 1) next.epoch_slot = next.slot;
       else if (!DEFER_EPOCH_SLOT)
-        next.epoch_slot = cur.slot + LBS_SLOT_W'(STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
+        next.epoch_slot = advance(cur.slot, STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
       next.epoch_age    = LBS_AGE_W'(next.pos);
       next.epoch_span   = LBS_SPAN_W'(cur.switch_len);
       next.switch_armed = 1'b0;
