@@ -18,10 +18,6 @@ Failing tests
 * ``top_slot_slip``: the bound property ``a_accounted`` of the intermediate-store properties fires
   when the node leaves service on its slip, for the reason given under ``formal.lbs_mid.relock``.
   The test passed with the intermediate store as it was before the fix of ``formal.lbs_mid.service``.
-* ``top_ram_ded_voq_free``: after two bits are flipped in entry 0 of node 0's first free ring,
-  ``CNT_FREE_DED`` reads 0 where the testbench counted one double error, and ``ECC_FATAL`` is not
-  pending. The test passed on the RTL with the VOQ, packer and first output changes merged, and
-  the change that broke it has not been traced.
 * ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
   and is equivalent by reading, since every field is assigned after the default, but its proof at
   lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
@@ -29,11 +25,13 @@ Failing tests
 Missed targets
 --------------
 
-* Clock at full size (``make synth`` on commit 4ae71e8, slow corner, 2,350 ps, before placement):
-  the layout estimate meets the clock by 3 ps, but the timing report has a worst slack of -200 ps
-  (port ``paddr`` into the register block's read data) and eight endpoint groups below zero, the
-  worst register-to-register one -80 ps in the slot timer's shadow registers. The list is in
-  ``syn/README.rst``.
+* Clock at full size (``make synth`` on commit c4fd2b4, slow corner, 2,350 ps, before placement):
+  the layout estimate misses the clock by 13 ps (the frame count of the slot timer into the rejoin
+  check of lbs_fab_rx), and the timing report has a worst slack of -167 ps (the class credits of
+  lbs_slot_sel), a total negative slack of -89,392 ps and eleven endpoint groups below zero, in
+  lbs_slot_sel, lbs_pack, lbs_egress and lbs_fab_rx. The register port, the slot timer and the
+  schedule table have none. The figures move by up to 100 ps between runs of unchanged units. The
+  list is in ``syn/README.rst``.
 * ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
   reader's walk state), with the estimate met by 6 ps.
 * Layout (``make pnr``, N = 8, unit by unit): lbs_sched_tbl ends with 1,038 router DRC violations
@@ -80,18 +78,20 @@ Weaknesses
 * Chunks and cells lost to pointer double errors stay unusable until the next datapath reset. They
   are counted.
 * After a fatal error in a reassembly context the lost-packet counts are no longer exact.
-* lbs_sched_tbl ties its table RAM wrapper's reset high, because the tables take register writes
-  during a datapath reset. The register-domain reset should be routed into it.
 * In macro builds a RAM write issued in the cycle before a reset asserts is dropped. Every user
   re-initializes its RAM after reset except the schedule tables, which are not reset by the
   datapath.
-* The register port checks an access against the state of its setup cycle, one cycle before a
+* The register port checks an access against the state of its wait cycle, one cycle before a
   write takes effect.
 * From unknown values at ``LBS_CFG_PNR`` (no test list runs this), a read of a never-written
   location returns an unknown ``prdata``, and the interrupt-cause assertion of lbs_csr_counters
   fires in the register tests of the gate-level testbench.
-* ``top_reg_map`` at ``LBS_CFG_PNR`` expects ``pslverr`` at 0x2ffc and 0x3ffc and gets none; no test
-  list runs it in that build.
+* ``top_reg_commands`` at ``LBS_CFG_PNR`` (in no test list) fails its packet account (462 packets
+  missing, 106 counted), on this RTL and on the RTL before the register port's wait state. The
+  cause has not been traced.
+* At T = N = 4 only, a switch armed in the last cycle of a frame could reach the slot timer in the
+  odd cycle of the lookup for the switch frame's first slot, which the schedule table's look-ahead
+  would then miss. This comes from reasoning, not from a test.
 * The exact packet account holds only for flows that delivered at least one cell before a loss.
   Packets in a flow's first lost cells after power-on or a reset are counted at most once in
   ``CNT_PURGED``.
