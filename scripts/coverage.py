@@ -5,6 +5,7 @@ every test in dv/**/*.tests."""
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
 import os
 import re
 import resource
@@ -59,6 +60,7 @@ class Model:
         self.tests = []
         self.error = ""
         self.seconds = 0.0
+        self.note = ""
         try:
             self.sources = expand_filelist(folder / f"{top}.f", ROOT)
             self.sources += expand_filelist(COVER_LIST, ROOT)
@@ -96,6 +98,38 @@ def runtime_objects(obj, prefix):
     return [f"{name}.o" for name in names]
 
 
+class JobServer:
+    """A make job server shared by every model build, so that the compilers of all the builds
+    together never exceed --build-jobs. Each running make holds one job of its own, so the pool
+    holds what is left after the builds that run at once."""
+
+    def __init__(self, jobs, builds):
+        self.path = WORK / "jobserver"
+        self.path.unlink(missing_ok=True)
+        os.mkfifo(self.path)
+        self.reader = os.open(self.path, os.O_RDONLY | os.O_NONBLOCK)
+        self.writer = os.open(self.path, os.O_WRONLY)
+        os.write(self.writer, b"+" * max(0, jobs - builds))
+        self.flags = f"-j{jobs} --jobserver-auth=fifo:{self.path}"
+
+    def close(self):
+        os.close(self.writer)
+        os.close(self.reader)
+        self.path.unlink(missing_ok=True)
+
+
+def up_to_date(target, depends, folder):
+    """Whether the target is newer than every source file Verilator read for it, as its
+    dependency file lists them, relative to the folder Verilator ran in."""
+    if not depends.is_file():
+        return False
+    text = depends.read_text().replace("\\\n", " ")
+    sources = [folder / word for word in text.partition(":")[2].split()]
+    if not sources or not all(p.is_file() for p in sources):
+        return False
+    return target.stat().st_mtime > max(p.stat().st_mtime for p in sources)
+
+
 def build(model, args):
     started = time.monotonic()
     obj = model.work / "obj"
@@ -103,43 +137,54 @@ def build(model, args):
     if model.error:
         return model
     (model.work / "files.f").write_text("\n".join(model.sources) + "\n")
-    verilate = [args.verilator, *VERILATOR_OPTIONS, str(CONFIG), "--top-module", model.top,
-                "-f", str(model.work / "files.f"), "-Mdir", str(obj), "-o", "sim",
-                "--build-jobs", str(args.build_jobs), *model.defines]
-    make = ["make", "-C", str(obj), "-f", f"V{model.top}.mk", f"-j{args.build_jobs}",
-            f"OPT_FAST={args.opt}", "VM_PARALLEL_BUILDS=1"]
+    verilate = [args.verilator, *VERILATOR_OPTIONS, *args.split, str(CONFIG),
+                "--top-module", model.top, "-f", str(model.work / "files.f"), "-Mdir", str(obj),
+                "-o", "sim", *model.defines]
+    compiler = [f"CXX={args.cxx}", f"OPT_FAST={args.opt_fast}", f"OPT_SLOW={args.opt_slow}",
+                f"OPT_GLOBAL={args.opt_global}"]
+    # Verilator's make rules were set up for GCC, whose coroutine flag Clang refuses. Clang has
+    # coroutines in C++20 mode, which it does not take by default.
+    if "clang" in Path(args.cxx).name:
+        compiler.append("CFG_CXXFLAGS_COROUTINES=-std=gnu++20")
+    make = ["make", "-C", str(obj), "-f", f"V{model.top}.mk", *compiler, "VM_PARALLEL_BUILDS=1"]
     # A model is built again unless its command is unchanged and it is newer than every source
     command = shlex.join(verilate) + "\n" + shlex.join(make) + "\n"
     stamp = model.work / "command"
-    sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
-               if p.suffix in (".sv", ".svh", ".v", ".vlt", ".f")]
     if (obj / "sim").is_file() and stamp.is_file() and stamp.read_text() == command and \
-            (obj / "sim").stat().st_mtime > max(p.stat().st_mtime for p in sources):
+            up_to_date(obj / "sim", obj / f"V{model.top}__ver.d", model.work):
         model.seconds = time.monotonic() - started
+        model.note = "kept from an earlier run"
         return model
     stamp.write_text(command)
-    (obj / "sim").unlink(missing_ok=True)
+    shutil.rmtree(obj)
+    obj.mkdir()
 
     with open(model.work / "build.log", "w") as log:
         code = subprocess.run(verilate, cwd=model.work, stdout=log, stderr=subprocess.STDOUT,
                               stdin=subprocess.DEVNULL).returncode
+        verilated = time.monotonic()
         if code == 0:
             # Every model has the same options, so Verilator's run-time library is compiled
             # once and copied into the others, where make finds it newer than its source.
-            cache = WORK / "runtime"
-            cache.mkdir(exist_ok=True)
+            # The copies are kept per compiler setting.
+            key = hashlib.sha1(" ".join(compiler + VERILATOR_OPTIONS).encode()).hexdigest()[:12]
+            cache = WORK / "runtime" / key
+            cache.mkdir(parents=True, exist_ok=True)
             objects = runtime_objects(obj, f"V{model.top}")
             for name in objects:
                 if (cache / name).is_file():
                     shutil.copy2(cache / name, obj / name)
             log.flush()
-            code = subprocess.run(make, stdout=log, stderr=subprocess.STDOUT,
+            env = dict(os.environ, MAKEFLAGS=args.jobserver.flags)
+            code = subprocess.run(make, stdout=log, stderr=subprocess.STDOUT, env=env,
                                   stdin=subprocess.DEVNULL).returncode
             for name in objects:
                 if code == 0 and not (cache / name).is_file():
                     partial = cache / f"{name}.{threading.get_ident()}"
                     shutil.copy2(obj / name, partial)
                     os.replace(partial, cache / name)
+        model.note = (f"verilated in {verilated - started:.0f} s, "
+                      f"compiled in {time.monotonic() - verilated:.0f} s")
     if code != 0 or not (obj / "sim").is_file():
         lines = (model.work / "build.log").read_text(errors="replace").splitlines()
         model.error = next((l for l in lines if l.startswith("%Error")),
@@ -211,7 +256,8 @@ def build_and_run(models, args):
                 [builders.submit(build, m, args) for m in models]):
             model = future.result()
             check(not model.error, f"build.{model.name}",
-                  model.error or f"{model.seconds:.0f} s, {' and '.join(model.builds)} build")
+                  model.error or f"{model.seconds:.0f} s ({model.note}), "
+                  f"{' and '.join(model.builds)} build")
             for test in model.tests:
                 job = runners.submit(run, test, model, args)
                 job.add_done_callback(lambda f, t=test: finished(t, f))
@@ -443,16 +489,25 @@ def main():
                         help="run only the models whose names match this regex")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--builds", type=int, default=0, help="models built at once")
-    parser.add_argument("--build-jobs", type=int, default=2, help="compilers per model")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="Verilator runs and compilers at once, over every model")
     parser.add_argument("--timeout", type=float, default=900.0, help="limit of one test in s")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--opt", default="-O1", help="optimization of the models' C++")
+    parser.add_argument("--cxx", default="c++", help="C++ compiler of the models")
+    parser.add_argument("--opt-fast", default="-O0", help="optimization of the models' C++")
+    parser.add_argument("--opt-slow", default="-O0",
+                        help="optimization of the models' initial and rarely run C++")
+    parser.add_argument("--opt-global", default="-O1",
+                        help="optimization of Verilator's run-time library")
+    parser.add_argument("--split", default="--output-groups 8",
+                        help="Verilator options that split or group the generated C++")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data files of the last run")
     args = parser.parse_args()
-    args.builds = args.builds or max(1, args.jobs // args.build_jobs)
+    args.builds = min(args.build_jobs, args.builds or max(1, (args.build_jobs + 1) // 2))
+    args.split = shlex.split(args.split)
     started = time.monotonic()
     WORK.mkdir(parents=True, exist_ok=True)
 
@@ -474,7 +529,10 @@ def main():
                 key = (test.top, test.source.parent, tuple(test.defines))
                 models.setdefault(key, Model(*key[:2], list(test.defines))).tests.append(test)
         models = sorted((m for m in models.values() if re.search(args.models, m.name)),
-                        key=lambda m: (m.folder.name != "top", m.name))
+                        key=lambda m: (m.folder.name != "top", -len(m.tests), m.name))
+        # Large and small models alternate, so that tests are ready to run while the
+        # top-level models compile
+        models = [models.pop(0) if i % 2 == 0 else models.pop() for i in range(len(models))]
         if not models:
             check(False, "coverage", "no tests selected")
         else:
@@ -482,7 +540,11 @@ def main():
                 passed = [t for m in models for t in m.tests if earlier_pass(t)]
                 print(f"Report from the data of {len(passed)} earlier test runs", flush=True)
             else:
-                passed = build_and_run(models, args)
+                args.jobserver = JobServer(args.build_jobs, args.builds)
+                try:
+                    passed = build_and_run(models, args)
+                finally:
+                    args.jobserver.close()
             report(passed, models, args)
     except (OSError, RuntimeError, ValueError) as exc:
         check(False, "coverage", str(exc))
