@@ -1494,6 +1494,56 @@ module tb_lbs_fab;
     check_conservation(1'b0);
   endtask
 
+  // The marker moves again while the node is syncing after its first loss: it drops back to
+  // unlocked, relocks and rejoins without being declared down
+  task automatic test_marker_twice();
+    int victim;
+    int c;
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    rx_delay[victim] = 2;
+    tx_delay[victim] = 0;
+    wait_out_of_service(victim, 20);
+
+    c = 0;
+    while (tm_raw[victim].node_state != LBS_NODE_SYNCING) begin
+      @(posedge clk);
+      c++;
+      if (c > 2000) begin
+        $error("node %0d not syncing within 2,000 cycles of its lock loss", victim);
+        errors++;
+        return;
+      end
+    end
+    wait_cycles(4);
+    expect_eq("still syncing", tm_raw[victim].node_state, LBS_NODE_SYNCING);
+    rx_delay[victim] = 1;
+    c = 0;
+    while (tm_raw[victim].node_state != LBS_NODE_UNLOCKED) begin
+      @(posedge clk);
+      c++;
+      if (c > 20) begin
+        $error("node %0d still locked 20 cycles after the second marker move", victim);
+        errors++;
+        return;
+      end
+    end
+
+    wait_all_up(6000);
+    expect_eq("lock lost twice", cnt_lock_lost[victim], 2);
+    for (int o = 0; o < N; o++) begin
+      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
+      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    run_traffic(200, 50);
+    check_conservation(1'b0);
+  endtask
+
   // Slot count slips by one at one node: it judges itself misaligned and relocks
   task automatic test_slip();
     int victim;
@@ -1799,6 +1849,7 @@ module tb_lbs_fab;
       "reset": test_reset(2, 1'b0);
       "reset_master": test_reset(0, 1'b0);
       "marker": test_marker();
+      "marker_twice": test_marker_twice();
       "slip": test_slip();
       "dies_joining": test_dies_joining();
       "learn": test_learn();
