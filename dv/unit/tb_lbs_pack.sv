@@ -70,8 +70,8 @@ module tb_lbs_pack;
   int over_mode = 0;  // 0 off, 1 toggling queue_over and free_low
   int over_pct = 0;
   bit check_bound = 1'b0;  // flush bound holds: VOQ always ready, no oversize
-  bit check_rate = 1'b0;  // tready must stay high
-  bit check_latency = 1'b0;  // VOQ always ready and no beat closes two cells
+  bit check_rate = 1'b0;  // tready high except one cycle for each beat that closes two cells
+  bit check_latency = 1'b0;  // VOQ always ready
   bit in_drain = 1'b0;
   int errors = 0;
 
@@ -223,6 +223,9 @@ module tb_lbs_pack;
 
   sbyte_t stream[Q][$];
   longint last_beat_acc[Q];
+  longint last_close_acc[Q];  // beat that wrote the last byte of the queue's latest cell
+  int double_closes;
+  int rate_stalls;
   longint cyc = 0;
 
   // Packet in progress
@@ -280,7 +283,9 @@ module tb_lbs_pack;
       lost_left[q]  = 0;
       lost_bytes[q] = 0;
       lost_start[q] = 0;
+      last_close_acc[q] = -1;
     end
+    {double_closes, rate_stalls} = '0;
   endfunction
 
   // Cell standing for one packet end of a lost open cell
@@ -385,6 +390,7 @@ module tb_lbs_pack;
     int ends[$];
     bit last_abort;
     bit forced;
+    bit second;
     // The VOQ numbers queues {destination, class}
     q = (CFG.classes > 1) ? int'(c.qid) : int'(c.qid >> 3);
     if (CFG.classes == 1 && c.qid[2:0] != 3'd0) fail($sformatf("qid %0d has a class", c.qid));
@@ -496,8 +502,12 @@ module tb_lbs_pack;
       end
     end
 
-    // A cell closed by a beat reaches the VOQ a fixed time after that beat
-    if (forced && check_latency && cyc != stream[q][vb-1].acc + LATENCY) begin
+    // A cell closed by a beat reaches the VOQ a fixed time after that beat. When one beat closes
+    // two cells, the second follows a cycle later.
+    second = forced && (last_close_acc[q] == stream[q][vb-1].acc);
+    if (second) double_closes++;
+    last_close_acc[q] = stream[q][vb-1].acc;
+    if (forced && check_latency && cyc != stream[q][vb-1].acc + LATENCY + longint'(second)) begin
       fail($sformatf(
            "queue %0d: cell closed by the beat of cycle %0d enqueued in cycle %0d",
            q,
@@ -542,7 +552,7 @@ module tb_lbs_pack;
       got_sec += ev.sec;
       got_ded += ev.ded;
 
-      if (check_rate && tvalid && !tready) fail("tready low with the VOQ ready");
+      if (check_rate && tvalid && !tready) rate_stalls++;
       if (check_bound && ctrl.flush_timeout != 0) begin
         for (int q = 0; q < Q; q++) begin
           if (stream[q].size() > 0 && !(m_busy && m_q == q)) begin
@@ -606,6 +616,10 @@ module tb_lbs_pack;
     wait_ingress_idle();
     wait_cycles(16);
     in_drain = 1'b1;
+    if (check_rate && rate_stalls > double_closes) begin
+      fail($sformatf("tready low with the VOQ ready in %0d cycles, %0d beats closed two cells",
+                     rate_stalls, double_closes));
+    end
     check_rate = 1'b0;
     check_bound = 1'b0;
     check_latency = 1'b0;
