@@ -528,11 +528,9 @@ def main():
             if not test.error and test.name not in not_run:
                 key = (test.top, test.source.parent, tuple(test.defines))
                 models.setdefault(key, Model(*key[:2], list(test.defines))).tests.append(test)
+        # Unit models first, so that most points are measured early, then the top-level ones
         models = sorted((m for m in models.values() if re.search(args.models, m.name)),
-                        key=lambda m: (m.folder.name != "top", -len(m.tests), m.name))
-        # Large and small models alternate, so that tests are ready to run while the
-        # top-level models compile
-        models = [models.pop(0) if i % 2 == 0 else models.pop() for i in range(len(models))]
+                        key=lambda m: (m.folder.name == "top", -len(m.tests), m.name))
         if not models:
             check(False, "coverage", "no tests selected")
         else:
