@@ -39,6 +39,30 @@ VERILATOR_OPTIONS = [
 
 results = []
 lock = threading.Lock()
+processor = {"verilation": 0.0, "compilation": 0.0, "tests": 0.0}
+
+
+def timed(command, phase, timeout=None, **options):
+    """Run a command to its end and return its exit code, None on a time-out, and the processor
+    seconds that it and the children it waited for used, which are added to the phase."""
+    proc = subprocess.Popen(command, stdin=subprocess.DEVNULL, start_new_session=True, **options)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    code = None
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if deadline is not None and time.monotonic() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(proc.pid, 0)
+            break
+        time.sleep(0.2)
+    proc.returncode = -1 if code is None else code
+    seconds = usage.ru_utime + usage.ru_stime
+    with lock:
+        processor[phase] += seconds
+    return code, seconds
 
 
 def check(ok, name, note=""):
@@ -160,9 +184,10 @@ def build(model, args):
     obj.mkdir()
 
     with open(model.work / "build.log", "w") as log:
-        code = subprocess.run(verilate, cwd=model.work, stdout=log, stderr=subprocess.STDOUT,
-                              stdin=subprocess.DEVNULL).returncode
+        code, verilate_cpu = timed(verilate, "verilation", cwd=model.work, stdout=log,
+                                   stderr=subprocess.STDOUT)
         verilated = time.monotonic()
+        compile_cpu = 0.0
         if code == 0:
             # Every model has the same options, so Verilator's run-time library is compiled
             # once and copied into the others, where make finds it newer than its source.
@@ -176,15 +201,16 @@ def build(model, args):
                     shutil.copy2(cache / name, obj / name)
             log.flush()
             env = dict(os.environ, MAKEFLAGS=args.jobserver.flags)
-            code = subprocess.run(make, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                  stdin=subprocess.DEVNULL).returncode
+            code, compile_cpu = timed(make, "compilation", stdout=log, stderr=subprocess.STDOUT,
+                                      env=env)
             for name in objects:
                 if code == 0 and not (cache / name).is_file():
                     partial = cache / f"{name}.{threading.get_ident()}"
                     shutil.copy2(obj / name, partial)
                     os.replace(partial, cache / name)
-        model.note = (f"verilated in {verilated - started:.0f} s, "
-                      f"compiled in {time.monotonic() - verilated:.0f} s")
+        model.note = (f"verilated in {verilated - started:.0f} s ({verilate_cpu:.0f} s of "
+                      f"processor time), compiled in {time.monotonic() - verilated:.0f} s "
+                      f"({compile_cpu:.0f} s)")
     if code != 0 or not (obj / "sim").is_file():
         lines = (model.work / "build.log").read_text(errors="replace").splitlines()
         model.error = next((l for l in lines if l.startswith("%Error")),
@@ -212,13 +238,9 @@ def outcome(test, model, args):
            f"+verilator+coverage+file+{data}", *test.plusargs]
     (folder / "command").write_text(shlex.join(cmd) + "\n")
     with open(folder / "sim.log", "w") as log:
-        proc = subprocess.Popen(cmd, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            code = proc.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+        code, _ = timed(cmd, "tests", timeout=args.timeout, cwd=folder, stdout=log,
+                        stderr=subprocess.STDOUT)
+        if code is None:
             return f"time-out after {args.timeout:.0f} s"
     lines = (folder / "sim.log").read_text(errors="replace").splitlines()
     if code != 0:
@@ -550,7 +572,8 @@ def main():
     failed = results.count(False)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"Coverage run took {(time.monotonic() - started) / 60:.1f} min, "
-          f"{(usage.ru_utime + usage.ru_stime) / 60:.0f} min of processor time", flush=True)
+          f"{(usage.ru_utime + usage.ru_stime) / 60:.0f} min of processor time "
+          f"({', '.join(f'{k} {v / 60:.0f} min' for k, v in processor.items())})", flush=True)
     print(f"{len(results) - failed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 
