@@ -23,6 +23,8 @@ module lbs_cov_reasm
 
   reasm_events                     events = new();
 
+  always @(posedge clk) if (rst_n) events.sample(ev);
+
   // Sources purged and not yet seen starting a packet again. A cell in the cycle of its own
   // source's purge is handled before the purge, so it does not count as the resume.
   logic        [LBS_MAX_NODES-1:0] waiting;
