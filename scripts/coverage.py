@@ -408,16 +408,25 @@ def summary(text):
 
 
 def cover_bins():
-    """Bins named in the cover modules, as covergroup.coverpoint.bin."""
+    """Bins named in the cover modules, as covergroup.coverpoint.bin, and the covergroups
+    that are never sampled."""
     names = []
+    unsampled = []
     for path in sorted(COVER_LIST.parent.glob("*.sv")):
+        text = path.read_text()
         group = None
-        for line in path.read_text().splitlines():
+        for line in text.splitlines():
             if match := re.match(r"\s*covergroup\s+(\w+)", line):
                 group = match.group(1)
             elif match := re.match(r"\s*(\w+):\s*coverpoint\b.*\bbins\s+(\w+)", line):
                 names.append(f"{group}.{match.group(1)}.{match.group(2)}")
-    return names
+        # Verilator frees an instance that is never sampled after construction, and its bins
+        # are then written from freed memory
+        for match in re.finditer(r"^\s*(\w+)\s+(\w+)\s*=\s*new\(", text, re.M):
+            if re.search(rf"covergroup\s+{match.group(1)}\b", text) and \
+                    not re.search(rf"\b{match.group(2)}\.sample\(", text):
+                unsampled.append(f"{match.group(1)} ({path.relative_to(ROOT)})")
+    return names, unsampled
 
 
 def report(passed, models, args):
@@ -470,9 +479,11 @@ def report(passed, models, args):
                 hits[fields["h"]] = hits.get(fields["h"], 0) + count
     out.append("")
     out.append("Cover points (hits over every passing test)")
-    expected = cover_bins()
+    expected, unsampled = cover_bins()
     if not expected:
         check(False, "cover", f"no cover points found in {COVER_LIST.parent.relative_to(ROOT)}")
+    for name in unsampled:
+        check(False, f"cover.{name}", "covergroup instance never sampled, so its counts are not valid")
     for name in expected:
         count = hits.get(name)
         out.append(f"  {name:<56} {'missing' if count is None else count}")
