@@ -1494,11 +1494,28 @@ module tb_lbs_fab;
     check_conservation(1'b0);
   endtask
 
+  // Wait for a node state, failing after the limit in cycles
+  task automatic wait_node_state(int n, lbs_node_state_e state, int limit, output bit reached);
+    int c;
+    c = 0;
+    reached = 1'b1;
+    while (tm_raw[n].node_state != state) begin
+      @(posedge clk);
+      c++;
+      if (c > limit) begin
+        $error("node %0d not %s within %0d cycles", n, state.name(), limit);
+        errors++;
+        reached = 1'b0;
+        return;
+      end
+    end
+  endtask
+
   // The marker moves again while the node is syncing after its first loss: it drops back to
   // unlocked, relocks and rejoins without being declared down
   task automatic test_marker_twice();
     int victim;
-    int c;
+    bit reached;
     victim = 1;
     start_fabric();
     load_pct = 50;
@@ -1507,30 +1524,13 @@ module tb_lbs_fab;
     rx_delay[victim] = 2;
     tx_delay[victim] = 0;
     wait_out_of_service(victim, 20);
-
-    c = 0;
-    while (tm_raw[victim].node_state != LBS_NODE_SYNCING) begin
-      @(posedge clk);
-      c++;
-      if (c > 2000) begin
-        $error("node %0d not syncing within 2,000 cycles of its lock loss", victim);
-        errors++;
-        return;
-      end
-    end
+    wait_node_state(victim, LBS_NODE_SYNCING, 2000, reached);
+    if (!reached) return;
     wait_cycles(4);
     expect_eq("still syncing", tm_raw[victim].node_state, LBS_NODE_SYNCING);
     rx_delay[victim] = 1;
-    c = 0;
-    while (tm_raw[victim].node_state != LBS_NODE_UNLOCKED) begin
-      @(posedge clk);
-      c++;
-      if (c > 20) begin
-        $error("node %0d still locked 20 cycles after the second marker move", victim);
-        errors++;
-        return;
-      end
-    end
+    wait_node_state(victim, LBS_NODE_UNLOCKED, 20, reached);
+    if (!reached) return;
 
     wait_all_up(6000);
     expect_eq("lock lost twice", cnt_lock_lost[victim], 2);
