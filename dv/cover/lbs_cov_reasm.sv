@@ -21,15 +21,15 @@ module lbs_cov_reasm
     ctx_ded: coverpoint event_in.ctx_ded {bins hit = {1};}
   endgroup
 
-  reasm_events                     events = new();
+  reasm_events events = new();
 
   always @(posedge clk) if (rst_n) events.sample(ev);
 
   // Sources purged and not yet seen starting a packet again. A cell in the cycle of its own
   // source's purge is handled before the purge, so it does not count as the resume.
-  logic        [LBS_MAX_NODES-1:0] waiting;
-  logic                            source_purge;
-  logic                            resume;
+  logic [LBS_MAX_NODES-1:0] waiting;
+  logic                     source_purge;
+  logic                     resume;
 
   always_comb begin
     source_purge = purge_valid;

@@ -280,7 +280,7 @@ module tb_lbs_pack;
     got_closed = 0;
     {exp_sec, exp_ded, got_sec, got_ded} = '0;
     for (int q = 0; q < Q; q++) begin
-      lost_left[q]  = 0;
+      lost_left[q] = 0;
       lost_bytes[q] = 0;
       lost_start[q] = 0;
       last_close_acc[q] = -1;
@@ -617,8 +617,11 @@ module tb_lbs_pack;
     wait_cycles(16);
     in_drain = 1'b1;
     if (check_rate && rate_stalls > double_closes) begin
-      fail($sformatf("tready low with the VOQ ready in %0d cycles, %0d beats closed two cells",
-                     rate_stalls, double_closes));
+      fail($sformatf(
+           "tready low with the VOQ ready in %0d cycles, %0d beats closed two cells",
+           rate_stalls,
+           double_closes
+           ));
     end
     check_rate = 1'b0;
     check_bound = 1'b0;
