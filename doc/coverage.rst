@@ -11,26 +11,60 @@ Running it
 ----------
 
 ``make coverage`` runs everything, and ``make coverage T=regex`` only the tests whose names match.
-``JOBS`` sets how many tests run at once and ``COVERAGE_BUILD_JOBS`` (2 by default) how many
-compilers each model build uses, with ``JOBS`` / ``COVERAGE_BUILD_JOBS`` models built at once. Each
-distinct testbench and define set is built once, in ``build/coverage/models/``, and a model whose
-command is unchanged and which is newer than every source is kept. Each test runs in
-``build/coverage/tests/<test-name>/``. The figures are written to ``build/coverage/report.txt``, and
-``build/coverage/<build>_annotated/`` holds the RTL sources with the count of every point.
-``scripts/coverage.py --report-only`` redoes the figures from the data files of the last run, for
-example after a change of the exclusions, and ``-m regex`` selects models by name.
+CI runs it after the other targets, in the same ``make -k`` call. ``JOBS`` sets how many tests run
+at once. ``COVERAGE_BUILD_JOBS`` (by default ``JOBS``) is the number of Verilator runs and C++
+compilers at once, counted over every model, because the model builds share one make job server.
+Half as many models as that are built at once, so one model can be verilated while another
+compiles. Each distinct testbench and define set is one model, built once in
+``build/coverage/models/``, and a model whose commands are unchanged and which is newer than every
+file in Verilator's dependency list is kept. The unit models are built first and the top-level
+models last. Each test runs in ``build/coverage/tests/<test-name>/`` as soon as its model is built.
+The figures are written to ``build/coverage/report.txt``, and ``build/coverage/<build>_annotated/``
+holds the RTL sources with the count of every point. ``scripts/coverage.py --report-only`` redoes
+the figures from the data files of the last run, for example after a change of the exclusions, and
+``-m regex`` selects models by name.
 
 The target prints one ``PASS`` or ``FAIL`` line per model build, test, figure and cover point and
-ends with ``N passed, N failed``. It fails when a figure is below 90%, a cover point has no hit, a
-test fails or its model does not build, a data file is missing, an excluded point is reached, or a
-line of Verilator's coverage output cannot be read. A test named under "Failing tests" in the
-known-issues list is reported as ``KNOWN`` and does not fail the run, as in ``make test``, but its
-data is not merged.
+ends with ``N passed, N failed``. A build line gives the time spent verilating and compiling, and
+the last lines the processor time of each phase. The target fails when a figure is below 90%, a
+cover point has no hit, a test fails, crashes or runs past ``TEST_TIMEOUT``, its model does not
+build, a data file is missing, an excluded point is reached, or a line of Verilator's coverage
+output cannot be read. A test named under "Failing tests" in the known-issues list is reported as
+``KNOWN`` and does not fail the run, as in ``make test``, but its data is not merged.
 
 Tests whose list line has ``init=random:MODULE`` start from zeros here, because Verilator can only
 randomize the start state of every variable at once, the testbench's included. Their seed still
 drives the testbench.
 
+Build time
+----------
+
+Nearly all of the time goes into compiling the C++ that Verilator writes. Verilator flattens the
+design and writes the code of ``lbs_top`` once for every node instance, so the four-node
+``tb_lbs_fabric`` comes to 264 MB of C++ in 393 files, with four identical copies of each
+``lbs_top`` file. Verilating it took 138 s of processor time. We measured the compilers on single
+files of that model:
+
+================================  ==============================  ===========================
+File                              Compiler and options            Time
+================================  ==============================  ===========================
+``lbs_top`` part, 11 MB           GCC 12, ``-O0``                 476 s (elapsed, loaded)
+``lbs_top`` part, 11 MB           GCC 12, ``-O1``                 590 s (elapsed, loaded)
+``lbs_top`` part, 11 MB           Clang 14, ``-O0``               10.7 s of processor time
+``lbs_top`` part, 11 MB           Clang 14, ``-O1``               over 14 min (elapsed, loaded)
+``lbs_top`` part, 2.4 MB          GCC 12, ``-O0``                 21.3 s of processor time
+``lbs_top`` part, 2.4 MB          Clang 14, ``-O0``               5.9 s of processor time
+================================  ==============================  ===========================
+
+The target therefore compiles the models with Clang where it is installed (``COVERAGE_CXX``), with
+the models' own code at ``-O0`` (``COVERAGE_OPT_FAST`` and ``COVERAGE_OPT_SLOW``) and Verilator's
+run-time library at ``-O1``, compiled once per compiler setting and copied into every model. One
+file of each model still takes much of its build: the root file that holds the event triggers,
+whose largest function in ``tb_lbs_fab`` has about 42,000 lines.
+
+With these settings the unit models of the output side, the packer and the intermediate store took
+153, 293 and 259 s of processor time to build, almost all of it in the compiler, and their 46 tests
+took 2 minutes together. The tests run in 1 to 36 s each at ``-O0``.
 Shipped builds
 --------------
 
@@ -53,36 +87,44 @@ parameter set that contains it. A line in a node of a four-node fabric and the s
 testbench are one point. Verilator's line points are statement blocks, so a block of several lines
 is one point.
 
+The unit tests of ``dv/unit/*_cover.tests`` run the error, flush and reset cases of the fabric
+side, the intermediate store, the output side, the VOQ, the packer and the scheduler in the minimal
+build as well, and ``fabric_marker_twice`` moves the receive marker a second time while the node is
+syncing, which is the one way from syncing back to unlocked.
+
 Results
 -------
 
-``make coverage`` has not yet been run to its end. The machine it was developed on was shared
-with other runs (load averages of 30 to 140 on 8 cores), and the builds of the top-level models took
-most of the time. The figures below therefore come from the models that were built, each run with
-the target's own script (``-m`` to select it) and merged with ``--report-only``. They are figures of
-those tests only, not of the whole suite.
+``make coverage`` has not yet run to its end. The machine it was developed on was shared with other
+runs at load averages of 30 to 120 on 8 cores, where a unit model took 3 to 28 minutes to build, so
+we built the models a few at a time with the target's own script (``-m`` to select them) and merged
+the data with ``--report-only``. Eight of the 56 models were built: ``tb_lbs_fab``,
+``tb_lbs_voq``, ``tb_lbs_output``, ``tb_lbs_pack`` and ``tb_lbs_mid`` in the default configuration
+and ``tb_lbs_fab``, ``tb_lbs_output`` and ``tb_lbs_pack`` in the minimal one. Their 114 tests ran
+and 111 passed. The figures are therefore those of the units these models contain (the fabric
+side, VOQ, packer, intermediate store, reassembly and egress, with the shared modules), not of the
+whole RTL. The register block, the schedule table, the slot selector and lbs_top were not measured.
 
-=========  =============================================  ===============  ===============  ======
-Build      Tests merged                                   Lines            Branches         Target
-=========  =============================================  ===============  ===============  ======
-Default    19 of ``tb_lbs_fabric`` (N = 4), 4 register    95.5% (470/492)  93.5% (714/764)  met
-           unit tests, 2 CRC unit tests
-Minimal    ``top_n4_min``, ``csr_all_min``, 2 CRC unit    92.7% (443/478)  87.1% (639/734)  missed
-           tests
-=========  =============================================  ===============  ===============  ======
+=========  ===========================================  ================  ================  ======
+Build      Tests merged                                 Lines             Branches          Target
+=========  ===========================================  ================  ================  ======
+Default    84 unit tests of five units                  99.3% (415/418)   97.1% (746/768)   met
+Minimal    27 unit tests of the fabric side, output     95.4% (290/304)   92.1% (488/530)   met
+           side and packer
+=========  ===========================================  ================  ================  ======
 
-The three tests of ``tb_lbs_fabric`` listed as failing in the known-issues list
-(``top_lock_loss_short``, ``top_lock_loss_long``, ``top_slot_slip``) fail in Verilator with the
-same messages and are not merged. The minimal figure rests on one top-level test and one register
-test, and the other unit tests of the minimal configuration, which were not built in time, are what
-it lacks.
+Three tests failed and are not merged:
 
-Run time. A build of ``tb_lbs_fabric`` took 15 minutes of processor time (compiled with ``-O1``,
-three compilers), because Verilator generates the code of ``lbs_top`` once for every node instance
-of the fabric, and ``tb_lbs_top`` produces about a third as much code. A top-level test then takes 12
-to 60 seconds. The suite has 51 models, six of them with at least one ``lbs_top``, so the whole
-target needs well over the 10 minutes on 8 idle cores that CI allows it. We have not measured the
-whole run.
+* ``fabric_marker`` fails in Verilator: after one move of the receive marker the node is not back
+  in service within 6,000 cycles. It passes in the simulator with its seed, but fails there with
+  seed 4, where the node loses its lock twice and every peer declares it down.
+* ``pack_min_tail_drop`` and ``pack_min_b2b`` check that a cell reaches the VOQ 4 cycles after the
+  beat that closed it. In the minimal build it arrives after 5 cycles. The specification gives no
+  such latency, so the check holds only for the build it was written for.
+
+Until the reassembly cover module sampled its event covergroup, Verilator freed that covergroup
+after construction and wrote its bins from freed memory, so the reassembly hits given earlier in
+this document were not real. The output models were built again after the fix.
 
 Exclusions
 ----------
@@ -103,61 +145,62 @@ The counts are the points left out in the runs above.
      - Minimal
      - Reason
    * - ``rtl/common/lbs_crc32.sv:23``
-     - 6
-     - 6
+     - 2
+     - 2
      - Only called by data_mask and constant_term, which run at elaboration.
    * - ``rtl/common/lbs_crc32.sv:30``
-     - 18
-     - 18
+     - 6
+     - 6
      - Computes the localparam Mask of each CRC bit, so it runs only at elaboration.
    * - ``rtl/common/lbs_crc32.sv:46``
-     - 12
-     - 12
+     - 4
+     - 4
      - Computes the localparam Constant, so it runs only at elaboration.
    * - ``rtl/common/lbs_crc32.sv:56``
-     - 18
-     - 18
+     - 6
+     - 6
      - Computes the localparam Fanin, so it runs only at elaboration.
    * - ``rtl/common/lbs_crc32.sv:74``
-     - 12
-     - 12
+     - 4
+     - 4
      - Computes the localparams InW and OutW of each stage, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:33``, ``rtl/common/lbs_ram_1r1w.sv:29``
-     - 50
+   * - ``rtl/common/lbs_ram_1p.sv:34``, ``rtl/common/lbs_ram_1r1w.sv:30``
      - 46
+     - 24
      - Feeds the localparams Kind and MacroDepth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:42``, ``rtl/common/lbs_ram_1r1w.sv:37``
-     - 48
+   * - ``rtl/common/lbs_ram_1p.sv:43``, ``rtl/common/lbs_ram_1r1w.sv:38``
      - 45
+     - 18
      - Feeds the localparams Kind and MacroWidth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:57``, ``rtl/common/lbs_ram_1r1w.sv:46``
-     - 60
+   * - ``rtl/common/lbs_ram_1p.sv:58``, ``rtl/common/lbs_ram_1r1w.sv:47``
      - 56
+     - 24
      - Only called by best_macro, which runs at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:101``, ``rtl/common/lbs_ram_1r1w.sv:54``
-     - 12
+   * - ``rtl/common/lbs_ram_1p.sv:102``, ``rtl/common/lbs_ram_1r1w.sv:55``
      - 11
+     - 6
      - Feeds the localparams Kind, Rows and Cols, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:106``, ``rtl/common/lbs_ram_1r1w.sv:59``
-     - 48
+   * - ``rtl/common/lbs_ram_1p.sv:107``, ``rtl/common/lbs_ram_1r1w.sv:60``
      - 44
+     - 24
      - Computes the localparam Kind, so it runs only at elaboration.
    * - ``rtl/common/lbs_secded_dec.sv:18``
-     - 40
+     - 44
      - 0
      - Computes the localparam Syndrome of each data bit, so it runs only at elaboration.
    * - ``rtl/common/lbs_secded_enc.sv:19``
-     - 50
+     - 55
      - 0
      - Computes the localparam Mask of each check bit, so it runs only at elaboration.
    * - ``rtl/common/lbs_reset_ctrl.sv:80``
-     - 1
-     - 1
+     - 0
+     - 0
      - The state is a two-bit enum whose four values all have arms, and it is never assigned anything else.
-   * - ``rtl/lbs_slot_timer.sv:304``
+   * - ``rtl/lbs_slot_timer.sv:391``
      - 1
      - 1
      - The node state is a two-bit enum with three values, each with its own arm, and the state register is only ever loaded from those values.
+
 
 Cover points
 ------------
@@ -176,79 +219,79 @@ Every covergroup takes its values through ``sample()``. When a covergroup sample
 signals itself, Verilator 5.052 had every instance read the signals of the first instance, so a
 four-node fabric counted node 0 four times.
 
-The hits below are summed over the runs above. The runs of ``tb_lbs_fabric`` were built before
-the covergroups took their values through ``sample()``, so their hits are those of node 0, counted
-once per node (four times). A bin with no hit there may have been reached at another node.
+The hits below are summed over the tests of the runs above. A point marked "not run" is
+in a unit whose models were not built: the register block (``csr_events``), the schedule table
+(``sched_events``), the slot selector (``class_selection``) and lbs_top (``epoch_switch``).
 
-==========================================  =======
-Cover point                                 Hits
-==========================================  =======
-``csr_events.write_refused``                135
-``egress_events.overflow_drop``             0
-``egress_events.egress_sec``                0
-``egress_events.egress_ded``                0
-``rx_events.crc_err_s1``                    0
-``rx_events.crc_err_s2``                    0
-``rx_events.stamp_err``                     0
-``rx_events.dst_err``                       0
-``rx_events.not_in_service``                0
-``rx_events.epoch_err``                     0
-``rx_events.peer_down``                     12
-``rx_events.misalign``                      0
-``peer_states.up_to_joining``               8
-``peer_states.joining_to_up``               108
-``peer_states.up_to_down``                  8
-``peer_states.joining_to_down``             88
-``peer_states.down_to_joining``             8
-``tx_events.tx_fenced_drop``                20
-``tx_events.cbuf_ded_drop``                 0
-``mid_events.conflict``                     0
-``mid_events.mid_sec``                      0
-``mid_events.mid_ded``                      0
-``mid_events.mid_fenced_drop``              16
-``mid_events.stale_drop``                   0
-``mid_events.cut_through``                  18280
-``pack_events.drop_thresh``                 0
-``pack_events.drop_reserve``                0
-``pack_events.oversize``                    0
-``pack_events.malformed``                   0
-``pack_events.cell_flushed``                488
-``pack_events.pack_sec``                    0
-``pack_events.pack_ded``                    0
-``reasm_events.gap``                        40
-``reasm_events.lost_cells``                 40
-``reasm_events.lost_pkts``                  24
-``reasm_events.aborted``                    0
-``reasm_events.purged``                     52
-``reasm_events.ctx_sec``                    0
-``reasm_events.ctx_ded``                    0
-``purge_resume.source_purged``              332
-``purge_resume.packet_start_after_purge``   316
-``sched_events.table_miss``                 0
-``class_selection.strict_priority``         4504
-``class_selection.deficit_round_robin``     4616
-``class_selection.credit_reload``           370536
-``timer_events.drift``                      4
-``timer_events.lock_lost``                  0
-``node_states.unlocked_to_syncing``         84
-``node_states.syncing_to_in_service``       4
-``node_states.master_to_in_service``        80
-``node_states.syncing_to_unlocked``         0
-``node_states.in_service_to_unlocked``      4
-``epoch_switch.straddling_packet``          52
-``voq_events.cbuf_sec``                     0
-``voq_events.cbuf_ded``                     0
-``voq_events.link_sec``                     0
-``voq_events.link_ded``                     0
-``voq_events.free_sec``                     0
-``voq_events.free_ded``                     0
-``voq_events.leaked``                       0
-==========================================  =======
+=============================================  =========
+Cover point                                    Hits
+=============================================  =========
+``csr_events.write_refused``                   not run
+``egress_events.overflow_drop``                308
+``egress_events.egress_sec``                   5
+``egress_events.egress_ded``                   1
+``rx_events.crc_err_s1``                       2
+``rx_events.crc_err_s2``                       2
+``rx_events.stamp_err``                        388
+``rx_events.dst_err``                          117
+``rx_events.not_in_service``                   35
+``rx_events.epoch_err``                        2
+``rx_events.peer_down``                        45
+``rx_events.misalign``                         5
+``peer_states.up_to_joining``                  20
+``peer_states.joining_to_up``                  321
+``peer_states.up_to_down``                     42
+``peer_states.joining_to_down``                147
+``peer_states.down_to_joining``                16
+``tx_events.tx_fenced_drop``                   60
+``tx_events.cbuf_ded_drop``                    5
+``mid_events.conflict``                        177
+``mid_events.mid_sec``                         114
+``mid_events.mid_ded``                         126
+``mid_events.mid_fenced_drop``                 38
+``mid_events.stale_drop``                      88
+``mid_events.cut_through``                     172
+``pack_events.drop_thresh``                    441
+``pack_events.drop_reserve``                   298
+``pack_events.oversize``                       1163
+``pack_events.malformed``                      372
+``pack_events.cell_flushed``                   3420
+``pack_events.pack_sec``                       72
+``pack_events.pack_ded``                       84
+``reasm_events.gap``                           477
+``reasm_events.lost_cells``                    477
+``reasm_events.lost_pkts``                     298
+``reasm_events.aborted``                       220
+``reasm_events.purged``                        317
+``reasm_events.ctx_sec``                       1
+``reasm_events.ctx_ded``                       3
+``purge_resume.source_purged``                 132
+``purge_resume.packet_start_after_purge``      132
+``sched_events.table_miss``                    not run
+``class_selection.strict_priority``            not run
+``class_selection.deficit_round_robin``        not run
+``class_selection.credit_reload``              not run
+``timer_events.drift``                         8
+``timer_events.lock_lost``                     4
+``node_states.unlocked_to_syncing``            150
+``node_states.syncing_to_in_service``          116
+``node_states.master_to_in_service``           35
+``node_states.syncing_to_unlocked``            1
+``node_states.in_service_to_unlocked``         7
+``epoch_switch.straddling_packet``             not run
+``voq_events.cbuf_sec``                        3667
+``voq_events.cbuf_ded``                        1000
+``voq_events.link_sec``                        137
+``voq_events.link_ded``                        24
+``voq_events.free_sec``                        884
+``voq_events.free_ded``                        504
+``voq_events.leaked``                          528
+=============================================  =========
 
 Tests not run
 -------------
 
-Verilator built and ran every test it was given. ``dv/coverage_not_run.txt`` lists the tests that
-it cannot run, and it is empty. The models that were not built in time (``tb_lbs_fabric`` at N = 8,
-``tb_lbs_mixed``, ``tb_lbs_top``, the harness and hook testbenches, and the unit testbenches other
-than the CRC and register ones) are not measured.
+``dv/coverage_not_run.txt`` lists the tests that Verilator cannot run, with the reason for each.
+It is empty, because every test whose model was built ran. The 167 tests of the 48 models that
+were not built (the other unit configurations, the shared modules, the register block, the
+schedule unit and every top-level testbench) have not been run in Verilator.
