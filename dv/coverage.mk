@@ -3,9 +3,9 @@
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 
-# Clang compiles the generated C++ several times faster than GCC at -O0, so it is taken when
-# installed. The models' own code is left unoptimized because most of it runs rarely, and the
-# compiler time saved is far more than the slower runs cost.
+# Clang compiles the generated C++ several times faster than GCC, so it is taken when installed.
+# The models' own code is compiled at -O0, because -O1 took Clang ten times as long on the largest
+# files and the tests run in seconds either way.
 COVERAGE_CXX ?= $(or $(shell command -v clang++ 2>/dev/null),$(shell command -v clang++-14 2>/dev/null),c++)
 COVERAGE_OPT_FAST ?= -O0
 COVERAGE_OPT_SLOW ?= -O0
