@@ -105,13 +105,14 @@ and 111 passed. The figures are therefore those of the units these models contai
 side, VOQ, packer, intermediate store, reassembly and egress, with the shared modules), not of the
 whole RTL. The register block, the schedule table, the slot selector and lbs_top were not measured.
 
-=========  ===========================================  ================  ================  ======
-Build      Tests merged                                 Lines             Branches          Target
-=========  ===========================================  ================  ================  ======
-Default    84 unit tests of five units                  99.3% (415/418)   97.1% (746/768)   met
-Minimal    27 unit tests of the fabric side, output     95.4% (290/304)   92.1% (488/530)   met
-           side and packer
-=========  ===========================================  ================  ================  ======
+=========  ===========================================  ================  ================  ============
+Build      Tests merged                                 Lines             Branches          90% target
+=========  ===========================================  ================  ================  ============
+Default    84 unit tests of five units                  99.3% (415/418)   97.1% (746/768)   met on these
+                                                                                            units only
+Minimal    27 unit tests of the fabric side, output     95.4% (290/304)   92.1% (488/530)   met on these
+           side and packer                                                                  units only
+=========  ===========================================  ================  ================  ============
 
 Three tests failed and are not merged:
 
@@ -123,8 +124,8 @@ Three tests failed and are not merged:
   such latency, so the check holds only for the build it was written for.
 
 Until the reassembly cover module sampled its event covergroup, Verilator freed that covergroup
-after construction and wrote its bins from freed memory, so the reassembly hits given earlier in
-this document were not real. The output models were built again after the fix.
+after construction and wrote its bins from freed memory. Every reassembly hit below comes from
+models built after that fix, and the report now fails on a covergroup that is never sampled.
 
 Exclusions
 ----------
