@@ -1484,6 +1484,12 @@ module tb_lbs_fab;
     check_rejoin = 1'b0;
     expect_eq("lock lost once", cnt_lock_lost[victim], 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 6);
+    relock_account(victim);
+  endtask
+
+  // After a relock of one node: no peer went down, no other node misaligned, and clean traffic
+  // closes the account
+  task automatic relock_account(int victim);
     for (int o = 0; o < N; o++) begin
       expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
       if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
@@ -1534,14 +1540,7 @@ module tb_lbs_fab;
 
     wait_all_up(6000);
     expect_eq("lock lost twice", cnt_lock_lost[victim], 2);
-    for (int o = 0; o < N; o++) begin
-      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
-      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
-    end
-    traffic = 1'b0;
-    wait_cycles(2 * (4 * N + L + 8));
-    run_traffic(200, 50);
-    check_conservation(1'b0);
+    relock_account(victim);
   endtask
 
   // Slot count slips by one at one node: it judges itself misaligned and relocks
@@ -1568,14 +1567,7 @@ module tb_lbs_fab;
     expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
                  N / 2 + 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
-    for (int o = 0; o < N; o++) begin
-      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
-      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
-    end
-    traffic = 1'b0;
-    wait_cycles(2 * (4 * N + L + 8));
-    run_traffic(200, 50);
-    check_conservation(1'b0);
+    relock_account(victim);
   endtask
 
   // A peer that resyncs and dies while joining is still declared down
