@@ -1484,6 +1484,12 @@ module tb_lbs_fab;
     check_rejoin = 1'b0;
     expect_eq("lock lost once", cnt_lock_lost[victim], 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 6);
+    relock_account(victim);
+  endtask
+
+  // After a relock of one node: no peer went down, no other node misaligned, and clean traffic
+  // closes the account
+  task automatic relock_account(int victim);
     for (int o = 0; o < N; o++) begin
       expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
       if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
@@ -1492,6 +1498,49 @@ module tb_lbs_fab;
     wait_cycles(2 * (4 * N + L + 8));
     run_traffic(200, 50);
     check_conservation(1'b0);
+  endtask
+
+  // Wait for a node state, failing after the limit in cycles
+  task automatic wait_node_state(int n, lbs_node_state_e state, int limit, output bit reached);
+    int c;
+    c = 0;
+    reached = 1'b1;
+    while (tm_raw[n].node_state != state) begin
+      @(posedge clk);
+      c++;
+      if (c > limit) begin
+        $error("node %0d not %s within %0d cycles", n, state.name(), limit);
+        errors++;
+        reached = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  // The marker moves again while the node is syncing after its first loss: it drops back to
+  // unlocked, relocks and rejoins without being declared down
+  task automatic test_marker_twice();
+    int victim;
+    bit reached;
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    rx_delay[victim] = 2;
+    tx_delay[victim] = 0;
+    wait_out_of_service(victim, 20);
+    wait_node_state(victim, LBS_NODE_SYNCING, 2000, reached);
+    if (!reached) return;
+    wait_cycles(4);
+    expect_eq("still syncing", tm_raw[victim].node_state, LBS_NODE_SYNCING);
+    rx_delay[victim] = 1;
+    wait_node_state(victim, LBS_NODE_UNLOCKED, 20, reached);
+    if (!reached) return;
+
+    wait_all_up(6000);
+    expect_eq("lock lost twice", cnt_lock_lost[victim], 2);
+    relock_account(victim);
   endtask
 
   // Slot count slips by one at one node: it judges itself misaligned and relocks
@@ -1518,14 +1567,7 @@ module tb_lbs_fab;
     expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
                  N / 2 + 1);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
-    for (int o = 0; o < N; o++) begin
-      expect_eq($sformatf("node %0d downs", o), cnt_down[o], 0);
-      if (o != victim) expect_eq($sformatf("node %0d misalign", o), cnt_misalign[o], 0);
-    end
-    traffic = 1'b0;
-    wait_cycles(2 * (4 * N + L + 8));
-    run_traffic(200, 50);
-    check_conservation(1'b0);
+    relock_account(victim);
   endtask
 
   // A peer that resyncs and dies while joining is still declared down
@@ -1799,6 +1841,7 @@ module tb_lbs_fab;
       "reset": test_reset(2, 1'b0);
       "reset_master": test_reset(0, 1'b0);
       "marker": test_marker();
+      "marker_twice": test_marker_twice();
       "slip": test_slip();
       "dies_joining": test_dies_joining();
       "learn": test_learn();
