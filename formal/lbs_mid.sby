@@ -30,7 +30,7 @@ relock: read_slang --no-synthesis-define -D FORMAL -D LBS_FORMAL_PIN ../../rtl/l
 prep -top lbs_mid_formal
 memory_map
 opt -full
-service: chformal -remove c:*gen_track*
+service: chformal -remove c:*gen_track* c:*gen_check* c:*a_late*
 relock: chformal -remove c:*a_in_service
 
 [files]

@@ -174,11 +174,14 @@ module lbs_mid_formal
 
   // Reachability of the cases the properties speak about
   c_delivered_stored :
-  cover property (@(posedge clk) u_props.gen_track[0].delivered && !u_mid.wr_bypass &&
-                  !u_mid.cut_take);
+  cover property (@(posedge clk) (u_props.shown_vec != '0) && !u_mid.wr_bypass && !u_mid.cut_take);
   c_second_arrival :
-  cover property (@(posedge clk) u_props.gen_track[0].later_pipe[1]);
+  cover property (@(posedge clk) u_props.second_vec != '0);
   c_check_drop :
-  cover property (@(posedge clk) u_props.gen_track[0].check_event);
+  cover property (@(posedge clk) u_props.check_vec != '0);
+`ifndef LBS_FORMAL_STEADY
+  c_late_drop :
+  cover property (@(posedge clk) u_props.late_drop);
+`endif
 
 endmodule
