@@ -1,22 +1,32 @@
-# No frame mixes two epochs: slot timer and schedule table, N = 4, frames of up to 8 slots
-#   bmc    every property, bounded
-#   cover  a match checked in service, one in the first slot of a new epoch, one without a table
+# No frame ever mixes two epochs: slot timer and schedule table, N = 4, frames of up to 8 slots
+#   bmc           every property from reset, bounded
+#   cover         a match checked in service, one in the first slot of a new epoch, one without a table
+#   relock        every property after a relock, from any state of a syncing node
+#   relock_cover  a match checked in service after a relock
 [tasks]
-bmc
-cover
+bmc reset
+cover reset
+relock relocked
+relock_cover relocked
 
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 56
+relock: mode bmc
+relock_cover: mode cover
+reset: depth 56
+relocked: depth 24
 timeout 3600
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+relock: smtbmc yices
+relock_cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -D FORMAL ../../rtl/lbs_pkg.sv lbs_formal_pkg.sv -y ../../rtl -y ../../rtl/common +libext+.sv lbs_epoch_props.sv lbs_epoch_formal.sv --top lbs_epoch_formal
+reset: read_slang --no-synthesis-define -D FORMAL ../../rtl/lbs_pkg.sv lbs_formal_pkg.sv -y ../../rtl -y ../../rtl/common +libext+.sv lbs_epoch_props.sv lbs_epoch_formal.sv --top lbs_epoch_formal
+relocked: read_slang --no-synthesis-define -D FORMAL -D LBS_FORMAL_RELOCK ../../rtl/lbs_pkg.sv lbs_formal_pkg.sv -y ../../rtl -y ../../rtl/common +libext+.sv lbs_epoch_props.sv lbs_epoch_formal.sv --top lbs_epoch_formal
 prep -top lbs_epoch_formal
 memory_map
 opt -full

@@ -41,6 +41,8 @@ module lbs_epoch_formal
 
   // Reset in the first cycle, free constants from then on
   logic                    rst_n = 1'b0;
+  logic                    unit_rst_n;
+  logic                    props_rst_n;
   logic [  LBS_NODE_W-1:0] node_id_q;
   logic [LBS_LAMBDA_W-1:0] lambda_q;
   logic [  LBS_FLEN_W-1:0] cold_len_q;
@@ -92,11 +94,32 @@ module lbs_epoch_formal
     end
   end
 
+`ifdef LBS_FORMAL_RELOCK
+  // The units are never reset. They start from any state of a node that has just lost its
+  // alignment and is syncing, with its timing load not yet begun, so every lookup checked
+  // follows a relock. The input role and the rejoin frame are cleared on the way out of service.
+  assign unit_rst_n  = 1'b1;
+  assign props_rst_n = rst_n;
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (u_timer.state_q == LBS_NODE_SYNCING);
+      assume (u_timer.locked_q);
+      assume (!u_timer.catching_q && !u_timer.finishing_q && !u_timer.entering_q);
+      assume (!u_timer.epoch_fix_q && (u_timer.prime_q == '0));
+      assume (!u_timer.input_enable_q && !u_timer.rejoin_valid_q);
+    end
+  end
+`else
+  assign unit_rst_n  = rst_n;
+  assign props_rst_n = rst_n;
+`endif
+
   lbs_slot_timer #(
       .CFG(CFG)
   ) u_timer (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .ctrl         (ctrl),
       .init_done    (1'b1),
       .fab_rx_sos   (sos_in),
@@ -177,7 +200,7 @@ module lbs_epoch_formal
       .CFG(CFG)
   ) u_sched (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .slot_time   (slot_time),
       .ctrl        (ctrl),
       .peer_state  (peer_state),
@@ -193,21 +216,25 @@ module lbs_epoch_formal
 
   lbs_epoch_props u_props (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (props_rst_n),
       .slot_time  (slot_time),
       .match_valid(match_valid),
       .match      (match)
   );
 
   // Reachability of the cases the properties speak about
+`ifdef LBS_FORMAL_RELOCK
+  c_relock_checked :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service);
+`else
   c_match_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service);
   c_switch_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service &&
                   (slot_time.slot == slot_time.epoch_slot) &&
                   (slot_time.epoch != slot_time.prev_epoch));
-
   c_miss_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && !active_valid);
+`endif
 
 endmodule
