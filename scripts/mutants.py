@@ -9,6 +9,7 @@ import random
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -58,6 +59,9 @@ BROAD = ("random", "all")
 PROOF_CONFIGS = ("N4", "N4_MIN")
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 MAX_WAIVED = 2
+
+# Wall-clock limit of one equivalence proof. A proof that reaches it fails.
+PROOF_TIMEOUT = 900
 
 # Names of flags and flag vectors, for targets whose width alone does not tell
 CONTROL_NAMES = re.compile(
@@ -1016,7 +1020,8 @@ def run(args):
         status = row["status"].split()[0].rstrip(":").lower() if row["status"].strip() else ""
         if verdict == "SURVIVED" and status == "equivalent":
             scope = proof_scope(row)
-            failed = [c for c in scope["configs"] if not prove(row, c, folder, 2)]
+            failed = [c for c in scope["configs"]
+                      if not prove(row, c, folder, 2, args.proof_timeout)]
             if failed:
                 reason = f"no proof of equivalence for {', '.join(failed)} ({folder / 'eqy'})"
             else:
@@ -1112,18 +1117,31 @@ def state_and_ports(script, work):
 
 
 def proof_scope(row):
-    """Top module, configurations and extra source files of a row's proof: the unit's top at
-    every proof configuration unless proofs.tsv names a smaller module."""
-    scope = {"top": f"lbs_{row['unit']}", "configs": list(PROOF_CONFIGS), "sources": []}
+    """Top module, configurations, extra source files and cut modules of a row's proof: the
+    unit's top at every proof configuration unless proofs.tsv names a smaller module."""
+    scope = {"top": f"lbs_{row['unit']}", "configs": list(PROOF_CONFIGS), "sources": [],
+             "cut": []}
     for entry in read_table(PROOFS) if PROOFS.is_file() else []:
         if entry["id"] == row["id"]:
             scope["top"] = entry["top"]
             scope["configs"] = entry["configs"].split()
             scope["sources"] = [str(ROOT / s) for s in entry["sources"].split() if s != "-"]
+            scope["cut"] = [m for m in entry.get("cut", "").split() if m != "-"]
     return scope
 
 
-def prove(row, config, folder, jobs):
+def cut_commands(modules):
+    """Script lines that take the instances of each module out of a flattened design. The nets
+    they drive become inputs, which the two designs share by name, and the nets they read become
+    outputs, which must match. This holds only for a module that is the same on both sides."""
+    lines = []
+    for module in modules:
+        lines += [f"expose -input t:{module} %co1 w:* %i", f"expose t:{module} %ci1 w:* %i",
+                  f"delete t:{module}"]
+    return "".join(f"{line}\n" for line in lines)
+
+
+def prove(row, config, folder, jobs, timeout=PROOF_TIMEOUT):
     """Prove the mutant equal to the RTL at the ports of its proof's top module with eqy, in
     one configuration.
 
@@ -1136,11 +1154,20 @@ def prove(row, config, folder, jobs):
     models = " ".join([models] + scope["sources"])
     work = folder / "eqy"
     work.mkdir(parents=True, exist_ok=True)
+    mutated = (folder / row["file"]).read_text()
+    changed = [m for m in scope["cut"] if re.search(rf"^\s*module\s+{m}\b", mutated, re.M)]
+    if changed:
+        message = f"the mutated file defines {' '.join(changed)}, which the proof cuts out\n"
+        (work / f"{config.lower()}.log").write_text(message)
+        return False
+    boxes = "".join(f"--blackboxed-module {m} " for m in scope["cut"])
+    cuts = cut_commands(scope["cut"])
+    purge = f"hierarchy -top {top} -purge_lib\n" if scope["cut"] else ""
     scripts = {}
     for side, root in (("gold", ROOT), ("gate", folder)):
-        scripts[side] = (f"read_slang -D SYNTHESIS {' '.join(rtl_sources(root))} {models} "
+        scripts[side] = (f"read_slang -D SYNTHESIS {boxes}{' '.join(rtl_sources(root))} {models} "
                          f"--top {top} -G CFG=lbs_pkg::LBS_CFG_{config}\n"
-                         f"prep -flatten -top {top}\nmemory_map\nopt_clean\n")
+                         f"prep -flatten -top {top}\n{cuts}{purge}memory_map\nopt_clean\n")
     sections = [f"[{side}]\n{script}" for side, script in scripts.items()]
     names = state_and_ports(scripts["gold"].replace("\n", "; "), work)
     if names is None:
@@ -1155,15 +1182,24 @@ def prove(row, config, folder, jobs):
     sections.append("[strategy formal]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     job = work / f"{config.lower()}.eqy"
     job.write_text("\n".join(sections))
+    # The solvers outlive a killed eqy, so a proof past its limit ends its whole process group
     try:
-        result = subprocess.run(["eqy", "-f", "-k", "-j", str(jobs), job.name], cwd=work,
-                                capture_output=True, text=True,
-                                env={**os.environ, "TMPDIR": "/tmp"})
+        process = subprocess.Popen(["eqy", "-f", "-k", "-j", str(jobs), job.name], cwd=work,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   env={**os.environ, "TMPDIR": "/tmp"}, start_new_session=True)
     except OSError as error:
         (work / f"{config.lower()}.log").write_text(f"{error}\n")
         return False
-    (work / f"{config.lower()}.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        (work / f"{config.lower()}.log").write_text(output)
+        return False
+    (work / f"{config.lower()}.log").write_text(output)
+    return process.returncode == 0
 
 
 def prove_rows(args):
@@ -1181,7 +1217,7 @@ def prove_rows(args):
         scope = proof_scope(row)
         configs = args.configs.replace(",", " ").split() if args.configs else scope["configs"]
         for config in configs:
-            ok = prove(row, config, folder, args.jobs)
+            ok = prove(row, config, folder, args.jobs, args.proof_timeout)
             log = folder / "eqy" / f"{config.lower()}.log"
             print(f"{'PASS' if ok else 'FAIL'}  {row['id']}  {scope['top']}  {config}  ({log})",
                   flush=True)
@@ -1217,6 +1253,8 @@ def main():
                             help="write each verdict into the table's status column")
     run_parser.add_argument("--search", action="store_true",
                             help="run a survivor against every test that compiles its file")
+    run_parser.add_argument("--proof-timeout", type=int, default=PROOF_TIMEOUT,
+                            help="wall-clock limit of one equivalence proof (s)")
 
     prove_parser = commands.add_parser("prove", help="prove mutants equivalent with eqy")
     prove_parser.add_argument("--table", default=str(TABLE))
@@ -1225,6 +1263,8 @@ def main():
                               help="configurations, instead of those of the row's proof")
     prove_parser.add_argument("-j", "--jobs", type=int, default=4)
     prove_parser.add_argument("--work", default=str(WORK))
+    prove_parser.add_argument("--proof-timeout", type=int, default=PROOF_TIMEOUT,
+                              help="wall-clock limit of one equivalence proof (s)")
 
     args = parser.parse_args()
     handlers = {"draw": draw, "run": run, "prove": prove_rows}
