@@ -1141,6 +1141,28 @@ def cut_commands(modules):
     return "".join(f"{line}\n" for line in lines)
 
 
+def kill_tree(pid):
+    """End a process and all its descendants. SymbiYosys starts its solvers in process groups of
+    their own, so ending the group of eqy alone leaves them running."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    doomed, todo = [], [pid]
+    while todo:
+        current = todo.pop()
+        doomed.append(current)
+        todo += children.get(current, [])
+    for victim in doomed:
+        try:
+            os.kill(victim, signal.SIGKILL)
+        except OSError:
+            pass
+
+
 def prove(row, config, folder, jobs, timeout=PROOF_TIMEOUT):
     """Prove the mutant equal to the RTL at the ports of its proof's top module with eqy, in
     one configuration.
@@ -1182,7 +1204,6 @@ def prove(row, config, folder, jobs, timeout=PROOF_TIMEOUT):
     sections.append("[strategy formal]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     job = work / f"{config.lower()}.eqy"
     job.write_text("\n".join(sections))
-    # The solvers outlive a killed eqy, so a proof past its limit ends its whole process group
     try:
         process = subprocess.Popen(["eqy", "-f", "-k", "-j", str(jobs), job.name], cwd=work,
                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -1193,7 +1214,7 @@ def prove(row, config, folder, jobs, timeout=PROOF_TIMEOUT):
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        kill_tree(process.pid)
         output, _ = process.communicate()
         output += f"\nwall-clock limit of {timeout} s reached\n"
         (work / f"{config.lower()}.log").write_text(output)
