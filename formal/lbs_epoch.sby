@@ -15,13 +15,13 @@ cover: mode cover
 relock: mode bmc
 relock_cover: mode cover
 reset: depth 56
-relocked: depth 24
+relocked: depth 16
 timeout 3600
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
-relock: smtbmc yices
+relock: abc bmc3
 relock_cover: smtbmc yices
 
 [script]

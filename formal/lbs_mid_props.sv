@@ -410,12 +410,14 @@ module lbs_mid_props
 `ifndef FORMAL
   // Checks made, printed at the end so that a run shows the properties were exercised
   int unsigned checks = 0;
+  int unsigned late_paid = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n && ((shown_vec != '0) || (second_vec != '0))) checks <= checks + 1;
+    if (rst_n && late_drop) late_paid <= late_paid + 1;
   end
 
-  final $display("SVA %m: %0d checks", checks);
+  final $display("SVA %m: %0d checks, %0d late stale drops", checks, late_paid);
 `endif
 
 endmodule
