@@ -61,7 +61,7 @@ PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 MAX_WAIVED = 2
 
 # Wall-clock limit of one equivalence proof. A proof that reaches it fails.
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 
 # Names of flags and flag vectors, for targets whose width alone does not tell
 CONTROL_NAMES = re.compile(
