@@ -69,7 +69,9 @@ Proofs
    * - ``lbs_mid``
      - lbs_mid, N = 4, SECDED left out
      - The cell that leaves for an entry is the first that arrived for its match slot, and each
-       later one is counted as a conflict. Each cell is delivered or dropped with a count, once.
+       later one is counted as a conflict. Each cell has exactly one outcome. A cell due while the
+       node can send is shown or dropped with a count by its drain slot, and a cell still held
+       when the node stops sending is counted as a stale drop within 2N slots of that departure.
        Nothing leaves without an arrival, a first arrival is a conflict only with a cell of its own
        match slot, and cells leave only in service.
      - Cells come in even cycles as lbs_fab_rx passes them: two cycles after a port cycle in
@@ -103,9 +105,9 @@ Proofs
        of one frame carry one epoch. The time base changes its epoch only at a frame start.
      - Markers, good cells and misalignment reports are free. A good status cell carries legal
        frame and switch lengths, a position inside its frame, and an epoch that began at a frame
-       start. Switches are armed as the
-       register file allows them (in service, none pending, at least two frames ahead). Table
-       contents, ready bits and epochs, peer states and fence reports are free.
+       start. Switches are armed as the register file allows them (in service, none pending, at
+       least two frames ahead). Table contents, ready bits and epochs, peer states and fence
+       reports are free.
 
 The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` checks the tracked
 pointer and ``count`` the reference counts of every queue. The ``lbs_order`` proof has two:
@@ -116,6 +118,27 @@ sums of skips make each step far slower. The ``lbs_mid`` proof has three bounded
 checked. In ``service`` the node may leave and re-enter service and the slot count may jump, with
 any λ and node, and the in-service property is checked. In ``relock`` the same transitions come with
 λ = 1 and node 0, and the tracker properties are checked.
+
+The store's trackers follow the first cell of an entry to its one outcome. The proof follows one
+entry, chosen by a free constant, and the testbench follows every entry. A cell that is still
+undecided when the node stops sending (it leaves service, or the transmitter is held in the cycle
+before) is owed a stale drop, whether the store drops it at its drain check, replaces it after a
+slot count reload or counts it late. A stale drop that belongs to no arrival's write stage and to
+no followed cell's drain check pays the oldest debt, and every debt must be paid within 2N slots
+(4N cycles) of its departure (``a_late_in_time``). In simulation every entry is followed, so a
+stale drop with no debt behind it is a double count and fails ``a_late_owed``. The proof follows one
+entry, so the stale drops of other cells can pay its debt as well, and it does not see a double
+count.
+
+The ``lbs_epoch`` proof has two bounded tasks. ``bmc`` starts both units from reset. ``relock``
+starts them without a reset, from any state of a node that has just lost its alignment: the node is
+syncing with its marker locked, its timing load (catch-up, finish, entry and epoch fix) has not
+begun, and its input role and rejoin frame are cleared, as the slot timer leaves them when the node
+drops out of service. Every other register, the slot count, the switch registers and the table
+contents included, starts from a free value. Every lookup that ``relock`` checks therefore follows a
+return to service through a status cell, and ``relock_cover`` reaches the first one at 8 cycles. A
+free start also holds states that no run reaches, so a failure of this task has to be replayed from
+reset before it is taken for a design fault.
 
 Results
 -------
@@ -133,89 +156,100 @@ Results
      - bmc
      - 20
      - pass
-     - 50 s
+     - 53 s
    * - ``lbs_voq.count``
      - bmc
      - 16
      - pass
-     - 24 s
+     - 31 s
    * - ``lbs_voq.cover``
      - cover
      - 20
      - pass
-     - 22 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
+     - 32 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
    * - ``lbs_mid.steady``
      - bmc
      - 26
      - pass
-     - 74 s
+     - 183 s
    * - ``lbs_mid.service``
      - bmc
      - 20
      - pass
-     - 26 s, after the fix below
+     - 20 s
    * - ``lbs_mid.relock``
      - bmc
      - 30
      - fail
-     - ``a_accounted`` at 12 cycles, see below. 34 s
+     - ``a_late_in_time`` at 24 cycles, see below. 160 s
    * - ``lbs_mid.cover``
      - cover
      - 26
      - pass
-     - 9 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+     - 22 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
        at 13 cycles.
    * - ``lbs_order.order``
      - bmc
      - 48
      - pass
-     - 126 s
+     - 193 s
    * - ``lbs_order.skips``
      - bmc
      - 18
      - pass
-     - 34 s. A depth of 30 was still on its 24th step after five minutes.
+     - 84 s. A depth of 30 was still on its 24th step after five minutes.
    * - ``lbs_order.cover``
      - cover
      - 48
      - pass
-     - 124 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
+     - 192 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
        real intermediate at 44, and the gap of a flush reported at 46.
    * - ``lbs_reasm.bmc``
      - bmc
      - 20
      - pass
-     - 61 s
+     - 113 s
    * - ``lbs_reasm.cover``
      - cover
      - 20
      - pass
-     - 10 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
+     - 32 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
      - 56
      - pass
-     - 585 s, run after the others
+     - 262 s
    * - ``lbs_epoch.cover``
      - cover
      - 56
      - pass
-     - 216 s, run after the others. The first lookup checked in service, one in the first slot of a
-       new epoch and one without a table, all at 48 cycles.
+     - 231 s. The first lookup checked in service, one in the first slot of a new epoch and one
+       without a table, all at 48 cycles.
+   * - ``lbs_epoch.relock``
+     - bmc
+     - 16
+     - pass
+     - 238 s. At a depth of 24 the task was still on its 15th step after eleven minutes.
+   * - ``lbs_epoch.relock_cover``
+     - cover
+     - 16
+     - pass
+     - 10 s. The first lookup checked after a return to service at 8 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
 wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried a
-load of about 40 on eight cores, and include the front end's reading of each design. That run took
-five and a half minutes with the epoch proof at a depth of 50, and the two epoch tasks were then run
-again at 56, alongside other proofs. The bounded epoch task is now the longest, so with a job per
-core it sets the time of the whole target. Runs under a load of 80 to 170 took up to ten times as
-long.
+load of 80 to 100 on eight cores, and include the front end's reading of each design. The whole
+run took 623 s. The epoch tasks are the longest, and the bounded epoch task, at 262 s, sets the
+time of the whole target when every task has a core of its own (``FORMAL_JOBS`` is the number of
+cores by default), since the sixteen tasks add up to 1,856 s. Runs under a load of 80 to 170 took
+up to ten times as long.
 
 Faults found
 ------------
 
-Two tasks of ``lbs_mid`` found faults of the store, both since fixed in the RTL.
+Two tasks of ``lbs_mid`` found faults of the store that are since fixed in the RTL, and
+``lbs_mid.relock`` finds one that is still open.
 
 ``lbs_mid.service`` failed ``a_in_service`` at 9 cycles. A first-stage cell that came through the
 receive checks for the cut-through in the cycle in which the node left service was still presented
@@ -228,11 +262,21 @@ The task passes.
 ``lbs_mid.relock`` failed ``a_first_no_conflict`` at 25 cycles. A cell stored as the node left
 service stayed valid past a reload of the slot count, and the first new cell for its entry, of
 another match slot, was dropped as a conflict. The store now replaces such a left-behind cell and
-counts it as stale. The task still fails, now on ``a_accounted`` at 12 cycles: a cell whose drain
-slot is the one in which the node leaves service is counted as a stale drop a few cycles later,
-which the specification allows, while the property wants it counted in the drain cycle itself. The
-task is listed as a known issue. With ``a_accounted`` taken out, the other relock properties hold
-to depth 30.
+counts it as stale.
+
+The task then failed ``a_accounted`` at 12 cycles, because that property wanted a cell due in the
+slot in which the node leaves service to be counted in its drain cycle, where the specification
+lets the store count it a few cycles late. The property now takes any stale drop within 2N slots of
+the departure, as described above, and the task fails ``a_late_in_time`` at 24 cycles instead. The
+node leaves service at cycle 7, and a cell that was on the fabric port in service reaches the store
+at cycle 8 and is stored as left behind. The slot count is reloaded at cycles 10 and 12, which
+moves the drain checks, and the node is back in service at cycle 19. At cycle 24, 17 cycles after
+the departure, the cell is still in its entry and no stale drop has been counted for it, so the
+store does not meet the specification's bound of 2N slots (16 cycles). The store drops such a cell
+at its entry's first drain check after the last reload, up to 2N slots after that reload, or
+replaces it when a cell of a later match slot arrives. Either the store must drop every left-behind
+cell within 2N slots of the departure, or the specification must count the bound from the last
+slot count reload. The task stays failing until one of them changes.
 
 Planted faults
 --------------
@@ -305,9 +349,14 @@ the end of the run (``SVA ... checks``), which shows that it was exercised.
      - lbs_sched_tbl
      - the properties of ``lbs_epoch``
 
-The 24 tests of ``tb_lbs_fabric`` were run with the modules bound, with ``make test``. Every module
-instance reported thousands of checks in every test (for example 3,131 to 5,381 cells checked by the
-intermediate-store trackers of each node in ``top_n4_uniform_t8``), so none of them holds vacuously.
+Each instance of ``lbs_mid_props`` also prints the late stale drops it matched to a debt, which
+shows that the departure path was exercised.
+
+The tests of ``tb_lbs_fabric`` were last run with every module bound before the store's
+accounting properties were changed. Every module instance reported thousands of checks in every
+test (for example 3,129 to 5,445 cells checked by the store trackers of each node in
+``top_n4_uniform_t8``), so none of them holds vacuously. The tests that move a node out of service,
+and a few others, were run again with the present properties:
 
 .. list-table::
    :header-rows: 1
@@ -315,22 +364,15 @@ intermediate-store trackers of each node in ``top_n4_uniform_t8``), so none of t
 
    * - Tests
      - Result with the modules bound
-   * - ``top_n4_*`` (10 tests), ``top_crc_s2_mid_pkt``, ``top_crc_small_pkts``,
-       ``top_peer_dies``, ``top_reset_dp_alone``, ``top_reset_master``, ``top_link_cut_oneway``,
-       ``top_switch_straddle``, ``top_switch_missing_table``, ``top_switch_during_relock``
-     - pass, with no assertion failing (``top_switch_straddle`` and ``top_link_cut_oneway`` on a
-       second run, after the first was ended by the machine's memory limit and the runner's time
-       limit)
-   * - ``top_peer_dies_joining``
-     - fails: ``a_in_service`` of ``lbs_mid_props`` at node 1 when it loses lock, the fault that
-       ``lbs_mid.service`` finds. The test's own checks pass.
-   * - ``top_lock_loss_short``
-     - fails as listed in the known issues, and ``a_in_service`` fails as well
-   * - ``top_slot_slip``
-     - fails as listed in the known issues, with no assertion of these modules failing
-   * - ``top_lock_loss_long``, ``top_rejoin_frame``
-     - reached the 900 s limit of the test runner on the loaded machine, with no assertion of
-       these modules failing in the part that ran (both are listed as failing)
+   * - ``top_slot_slip``, ``top_lock_loss_short``, ``top_lock_loss_long``,
+       ``top_switch_during_relock``, ``top_peer_dies``, ``top_peer_dies_joining``,
+       ``top_reset_dp_alone``, ``top_switch_straddle``, ``top_n4_uniform_t8``
+     - pass, with no assertion failing. ``top_lock_loss_short``, ``top_switch_during_relock`` and
+       ``top_peer_dies_joining`` matched two, one and one late stale drops.
+   * - the other tests of ``tb_lbs_fabric``
+     - not run again. Before the change, the ``top_n4_*`` tests, ``top_crc_s2_mid_pkt``,
+       ``top_crc_small_pkts``, ``top_reset_master``, ``top_link_cut_oneway`` and
+       ``top_switch_missing_table`` passed with no assertion of these modules failing.
 
 The end-to-end reference of ``lbs_order`` (``formal/lbs_order_ref.sv``) needs both ends of a flow
 and runs in the proof only. In simulation the testbench's scoreboard checks the same thing on every
@@ -347,9 +389,17 @@ second-stage transmit of the intermediate in the harness. It runs from one start
 match-slot stamp wraps within the proof but the 48-bit count does not, and flush skips are checked
 at the source only, to 18 cycles.
 
-The epoch proof starts the slot timer from reset, and the first lookup in service is checked at 48
-cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 56 therefore
-checks the first lookups after the node enters service with any learned timing, an epoch switch
-learned from a status cell and a missing table, but not a relock. A relock is covered in simulation
-only, where ``lbs_epoch_props`` runs in ``top_switch_during_relock`` and the lock-loss tests.
+The store proof follows one entry. It checks that entry's cells to one outcome each and that a cell
+left undecided by a departure is followed by a stale drop within 2N slots, but a stale drop of
+another cell can stand for it, and a double count is seen only in simulation, where every entry is
+followed.
 
+The epoch proof's ``bmc`` task starts the slot timer from reset, and the first lookup in service is
+checked at 48 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 56
+therefore checks the first lookups after the node enters service with any learned timing, an epoch
+switch learned from a status cell and a missing table. The ``relock`` task covers the return to
+service after a loss of alignment, from a free start, to a depth of 16 cycles, which is 8 cycles of
+lookups after the earliest return. It does not check a switch or a missing table after the
+return, and it starts past the moment the node drops out of service. Lookups across a longer stay
+in service after a relock are covered in simulation, where ``lbs_epoch_props`` runs in
+``top_switch_during_relock`` and the lock-loss tests.
