@@ -366,7 +366,7 @@ and a few others, were run again with the present properties:
      - Result with the modules bound
    * - ``top_slot_slip``, ``top_lock_loss_short``, ``top_lock_loss_long``,
        ``top_switch_during_relock``, ``top_peer_dies``, ``top_peer_dies_joining``,
-       ``top_reset_dp_alone``, ``top_switch_straddle``, ``top_n4_uniform_t8``
+       ``top_reset_dp_alone``, ``top_reset_twice``, ``top_switch_straddle``, ``top_n4_uniform_t8``
      - pass, with no assertion failing. ``top_lock_loss_short``, ``top_switch_during_relock`` and
        ``top_peer_dies_joining`` matched two, one and one late stale drops.
    * - the other tests of ``tb_lbs_fabric``
