@@ -20,6 +20,7 @@ module tb_lbs_sched;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic preset_n = 1'b1;  // low only at power-on, so the later resets are the datapath's alone
 
   always #5 clk = ~clk;
 
@@ -48,6 +49,7 @@ module tb_lbs_sched;
   ) u_tbl (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset_n    (preset_n),
       .slot_time   (slot_time),
       .ctrl        (ctrl),
       .peer_state  (peer_state),
@@ -195,6 +197,17 @@ module tb_lbs_sched;
     end
     nxt.frame_start = nxt.pos == 0;
     return nxt;
+  endfunction
+
+  // Age and span of the epoch, saturated, which the timer keeps beside the epoch's first slot
+  function automatic lbs_time_t with_epoch_span(lbs_time_t t);
+    longint unsigned age;
+    longint unsigned span;
+    age = longint'(t.slot - t.epoch_slot);
+    span = age + longint'(t.frame_len) - longint'(t.pos);
+    t.epoch_age = (age >> LBS_AGE_W) != 0 ? '1 : LBS_AGE_W'(age);
+    t.epoch_span = (span >> LBS_SPAN_W) != 0 ? '1 : LBS_SPAN_W'(span);
+    return t;
   endfunction
 
   function automatic lbs_time_t time_of(longint slot);
@@ -368,7 +381,8 @@ module tb_lbs_sched;
 
     // Inputs of this cycle
     rst_n         = !reset_request;
-    slot_time     = tt;
+    if (!reset_request) preset_n = 1'b1;
+    slot_time     = with_epoch_span(tt);
     slot_time.odd = odd;
     ctrl          = ctrl_next;
     tbl_wr_valid  = wr_pending;
@@ -986,6 +1000,7 @@ module tb_lbs_sched;
 
   initial begin
     #1 rst_n = 1'b0;
+    preset_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "load";
     if (!$value$plusargs("node=%d", node)) node = 0;
     ctrl_next = '0;
