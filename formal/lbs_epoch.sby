@@ -15,7 +15,7 @@ cover: mode cover
 relock: mode bmc
 relock_cover: mode cover
 reset: depth 56
-relocked: depth 16
+relocked: depth 24
 timeout 3600
 
 [engines]
