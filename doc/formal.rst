@@ -156,94 +156,96 @@ Results
      - bmc
      - 20
      - pass
-     - 53 s
+     - 28 s
    * - ``lbs_voq.count``
      - bmc
      - 16
      - pass
-     - 31 s
+     - 17 s
    * - ``lbs_voq.cover``
      - cover
      - 20
      - pass
-     - 32 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
+     - 19 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
    * - ``lbs_mid.steady``
      - bmc
      - 26
      - pass
-     - 183 s
+     - 92 s
    * - ``lbs_mid.service``
      - bmc
      - 20
      - pass
-     - 20 s
+     - 9 s
    * - ``lbs_mid.relock``
      - bmc
      - 30
      - fail
-     - ``a_late_in_time`` at 24 cycles, see below. 160 s
+     - ``a_late_in_time`` at 24 cycles, see below. 78 s
    * - ``lbs_mid.cover``
      - cover
      - 26
      - pass
-     - 22 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+     - 12 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
        at 13 cycles.
    * - ``lbs_order.order``
      - bmc
      - 48
      - pass
-     - 193 s
+     - 92 s
    * - ``lbs_order.skips``
      - bmc
      - 18
      - pass
-     - 84 s. A depth of 30 was still on its 24th step after five minutes.
+     - 40 s. A depth of 30 was still on its 24th step after five minutes.
    * - ``lbs_order.cover``
      - cover
      - 48
      - pass
-     - 192 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
+     - 108 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
        real intermediate at 44, and the gap of a flush reported at 46.
    * - ``lbs_reasm.bmc``
      - bmc
      - 20
      - pass
-     - 113 s
+     - 60 s
    * - ``lbs_reasm.cover``
      - cover
      - 20
      - pass
-     - 32 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
+     - 17 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
      - 56
      - pass
-     - 262 s
+     - 61 s
    * - ``lbs_epoch.cover``
      - cover
      - 56
      - pass
-     - 231 s. The first lookup checked in service, one in the first slot of a new epoch and one
-       without a table, all at 48 cycles.
+     - 127 s. The first lookup checked in service and one without a table at 48 cycles, and one
+       in the first slot of a new epoch at 52.
    * - ``lbs_epoch.relock``
      - bmc
-     - 16
+     - 24
      - pass
-     - 238 s. At a depth of 24 the task was still on its 15th step after eleven minutes.
+     - 125 s
    * - ``lbs_epoch.relock_cover``
      - cover
-     - 16
+     - 24
      - pass
-     - 10 s. The first lookup checked after a return to service at 8 cycles.
+     - 6 s. The first lookup checked after a return to service at 8 cycles.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
-wall-clock times of one ``make formal FORMAL_JOBS=3`` on the shared build machine while it carried a
-load of 80 to 100 on eight cores, and include the front end's reading of each design. The whole
-run took 623 s. The epoch tasks are the longest, and the bounded epoch task, at 262 s, sets the
-time of the whole target when every task has a core of its own (``FORMAL_JOBS`` is the number of
-cores by default), since the sixteen tasks add up to 1,856 s. Runs under a load of 80 to 170 took
-up to ten times as long.
+wall-clock times of one ``make formal FORMAL_JOBS=3`` on the RTL with the latest slot-timer and
+schedule-table changes, on the shared build machine while it carried a load of 20 to 40 on eight
+cores, and include the front end's reading of each design. The whole run took 308 s, and the
+sixteen tasks add up to 891 s. With a core per task (``FORMAL_JOBS`` is the number of cores by
+default) the longest task, ``lbs_epoch.cover``, sets the time of the whole target. On the RTL
+before those changes and under a load of 80 to 100, the run took 623 s, with 262 s for
+``lbs_epoch.bmc``. There ``lbs_epoch.relock`` took 238 s at a depth of 16, and at 24 it was still
+on its 15th step after eleven minutes. Runs under a load of 80 to 170 took up to ten times as long.
 
 Faults found
 ------------
@@ -296,7 +298,7 @@ proofs only and never a switch in the design.
    * - ``voq_head_stuck``
      - ``lbs_voq.pointer``
      - lbs_voq keeps a queue's head when it is dequeued, so the head cell is given out twice
-     - ``a_deq_head``, 17 cycles
+     - ``a_deq_head``, 19 cycles
    * - ``mid_overwrite``
      - ``lbs_mid.steady``
      - lbs_mid stores a second cell for an entry that is already held
@@ -308,7 +310,7 @@ proofs only and never a switch in the design.
    * - ``epoch_lookup_time``
      - ``lbs_epoch.bmc``
      - lbs_sched_tbl tags a lookup with the epoch of the lookup cycle instead of its match slot
-     - ``a_match_epoch``, 48 cycles
+     - ``a_match_epoch``, 52 cycles
    * - ``order_no_bypass``
      - ``lbs_order.order``
      - lbs_fab_tx_seq loses the bypass of its count RAM, so two launches of one flow in a row get
@@ -364,11 +366,12 @@ and a few others, were run again with the present properties:
 
    * - Tests
      - Result with the modules bound
-   * - ``top_slot_slip``, ``top_lock_loss_short``, ``top_lock_loss_long``,
+   * - ``top_slot_slip``, ``top_lock_loss_short``, ``top_lock_loss_long``, ``top_rejoin_frame``,
        ``top_switch_during_relock``, ``top_peer_dies``, ``top_peer_dies_joining``,
        ``top_reset_dp_alone``, ``top_reset_twice``, ``top_switch_straddle``, ``top_n4_uniform_t8``
-     - pass, with no assertion failing. ``top_lock_loss_short``, ``top_switch_during_relock`` and
-       ``top_peer_dies_joining`` matched two, one and one late stale drops.
+     - pass, with no assertion failing (``top_rejoin_frame`` on a second run, after the first was
+       ended by the machine's memory limit). ``top_lock_loss_short``, ``top_switch_during_relock``
+       and ``top_peer_dies_joining`` matched two, one and one late stale drops.
    * - the other tests of ``tb_lbs_fabric``
      - not run again. Before the change, the ``top_n4_*`` tests, ``top_crc_s2_mid_pkt``,
        ``top_crc_small_pkts``, ``top_reset_master``, ``top_link_cut_oneway`` and
@@ -398,8 +401,8 @@ The epoch proof's ``bmc`` task starts the slot timer from reset, and the first l
 checked at 48 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 56
 therefore checks the first lookups after the node enters service with any learned timing, an epoch
 switch learned from a status cell and a missing table. The ``relock`` task covers the return to
-service after a loss of alignment, from a free start, to a depth of 16 cycles, which is 8 cycles of
-lookups after the earliest return. It does not check a switch or a missing table after the
+service after a loss of alignment, from a free start, to a depth of 24 cycles, which is 16 cycles
+of lookups after the earliest return. It does not check a switch or a missing table after the
 return, and it starts past the moment the node drops out of service. Lookups across a longer stay
 in service after a relock are covered in simulation, where ``lbs_epoch_props`` runs in
 ``top_switch_during_relock`` and the lock-loss tests.
