@@ -10,17 +10,14 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``formal.lbs_mid.relock``: the property ``a_accounted`` wants a held cell whose drain slot is
-  the one in which the node leaves service to be counted as a stale drop in that same cycle. The
-  intermediate store learns of the departure only in that cycle and counts the drop a few cycles
-  later, which the specification allows, so the property is stricter than the specification (12
-  cycles). With that property taken out, the other relock properties hold to depth 30.
-* ``top_slot_slip``: the bound property ``a_accounted`` of the intermediate-store properties fires
-  when the node leaves service on its slip, for the reason given under ``formal.lbs_mid.relock``.
-  The test passed with the intermediate store as it was before the fix of ``formal.lbs_mid.service``.
-* ``mutants.m27``: the mutant (``ev_next`` of lbs_mid defaulting to all ones) survives its test
-  and is equivalent by reading, since every field is assigned after the default, but its proof at
-  lbs_mid did not finish in 43 minutes, nearly all of it in partitioning the cell RAM.
+* ``formal.lbs_mid.relock``: the property ``a_late_in_time`` fails at 24 cycles. A cell that was on
+  the receive port when the node left service is stored as left behind, the slot count is
+  reloaded twice, and the cell is still held 17 cycles after the departure, where the
+  specification allows 2N slots (16 cycles at N = 4). The store drops such a cell at its entry's
+  first drain check after the last reload.
+* ``pack_min_tail_drop`` and ``pack_min_b2b``: in the build without packing the testbench expects
+  a cell at the VOQ four cycles after the beat that closed it and sees it after five. The
+  specification gives no such latency, so the check fits only the packing build.
 
 Missed targets
 --------------
@@ -107,8 +104,15 @@ Weaknesses
   wrapper or instance is renamed.
 * The order proof fixes the nodes, λ = 1 and the start slot, and models the receive checks in its
   harness. The epoch proof's depth covers entry into service, a switch learned from a status cell
-  and a missing table, but not a relock. SECDED is left out of the VOQ, intermediate-store and
+  and a missing table. The relock task starts from a node that has just lost alignment (a free
+  state otherwise) and reaches its return to service within its depth of 24, but checks no
+  switch or missing table after it. SECDED is left out of the VOQ, intermediate-store and
   reassembly proofs.
+* The intermediate-store proof follows one symbolic entry, so a stale drop counted twice is found
+  only by the same properties in simulation, where every entry is followed.
+* Mutant m27 is proved equivalent in the build without SECDED (``LBS_CFG_N4_MIN``) only. The proof
+  at ``LBS_CFG_N4`` ran past its 1,800 s limit, and the one at ``LBS_CFG_N4_MIN`` took 1,033 s on a
+  loaded machine.
 * The simulator sometimes restarts a run at a slower level after an internal fault ("a turn of
   policy did not end"), which made one run of ``top_ram_ded_voq_free`` pass the old 900 s
   wall-clock limit on a loaded machine. The limit is now 1,800 s.
