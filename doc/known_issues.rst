@@ -15,9 +15,10 @@ Failing tests
   reloaded twice, and the cell is still held 17 cycles after the departure, where the
   specification allows 2N slots (16 cycles at N = 4). The store drops such a cell at its entry's
   first drain check after the last reload.
-* ``pack_min_tail_drop`` and ``pack_min_b2b``: in the build without packing the testbench expects
-  a cell at the VOQ four cycles after the beat that closed it and sees it after five. The
-  specification gives no such latency, so the check fits only the packing build.
+* ``pack_min_tail_drop``: in the build without packing the testbench expects a cell at the VOQ four
+  cycles after the beat that closed it and sees it after five. The specification gives no such
+  latency, so the check fits only the packing build.
+* ``pack_min_b2b``: the same latency check as ``pack_min_tail_drop``.
 
 Missed targets
 --------------
