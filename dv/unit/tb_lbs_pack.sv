@@ -13,6 +13,7 @@ module tb_lbs_pack;
   localparam int BEAT = LBS_BEAT_BYTES;
   localparam bit PACKING = CFG.packing;
   localparam int LATENCY = 4;  // accept to enq when nothing stalls
+  localparam int ADMIT_WINDOW = 4;
   localparam longint WATCHDOG = 600000;
   // Code word of one open cell in the partial-cell RAM: start flag, three end offsets, payload
   localparam int OPEN_W = 1 + (LBS_MAX_ENDS - 1) * LBS_BYTE_IDX_W + LBS_PAYLOAD_W;
@@ -159,18 +160,63 @@ module tb_lbs_pack;
     return $urandom_range(hi, lo);
   endfunction
 
-  // Ingress driver
+  // Ingress driver and admission flags
+  //
+  // Admission may judge a packet on counts up to ADMIT_WINDOW cycles old, so a flag that moves
+  // near a first beat leaves the outcome open. We keep both flags still from ADMIT_WINDOW cycles
+  // before a first beat is offered until ADMIT_WINDOW cycles after it was last on the port.
+  bit drv_first;
+  int since_first;
+  int since_change;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tvalid <= 1'b0;
-      tdata  <= '0;
-      tkeep  <= '0;
-      tlast  <= 1'b0;
-      tuser  <= '0;
+      tdata <= '0;
+      tkeep <= '0;
+      tlast <= 1'b0;
+      tuser <= '0;
+      queue_over <= '0;
+      free_low <= 1'b0;
+      drv_first = 1'b1;
+      since_first = ADMIT_WINDOW + 1;
+      since_change = ADMIT_WINDOW + 1;
     end else begin
       bit need;
+      bit hold_first;
+
+      // Accepted beat
       need = !tvalid || tready;
-      if (tvalid && tready) void'(drv_q.pop_front());
+      if (tvalid && drv_first) since_first = 0;
+      else if (since_first <= ADMIT_WINDOW) since_first++;
+      if (tvalid && tready) begin
+        drv_first = tlast;
+        void'(drv_q.pop_front());
+      end
+
+      // Flags, moved only away from first beats
+      if (since_change <= ADMIT_WINDOW) since_change++;
+      if (over_mode == 1) begin
+        if (since_first > ADMIT_WINDOW) begin
+          logic [Q-1:0] over_next;
+          logic low_next;
+          over_next = queue_over;
+          low_next  = free_low;
+          for (int q = 0; q < Q; q++) begin
+            if ($urandom_range(99) < 5) over_next[q] = ($urandom_range(99) < over_pct);
+          end
+          if ($urandom_range(99) < 3) low_next = ($urandom_range(99) < over_pct);
+          if (over_next != queue_over || low_next != free_low) since_change = 0;
+          queue_over <= over_next;
+          free_low   <= low_next;
+        end
+      end else begin
+        queue_over <= '0;
+        free_low   <= 1'b0;
+      end
+
+      // Next beat
+      hold_first = over_mode == 1 && drv_first && since_change <= ADMIT_WINDOW;
       if (need) begin
         tvalid <= 1'b0;
         if (idle_left > 0) begin
@@ -178,7 +224,7 @@ module tb_lbs_pack;
         end else if (drv_q.size() > 0 && drv_q[0].idle) begin
           idle_left = drv_q[0].idle_cycles - 1;
           void'(drv_q.pop_front());
-        end else if (drv_q.size() > 0 && $urandom_range(99) >= gap_pct) begin
+        end else if (drv_q.size() > 0 && !hold_first && $urandom_range(99) >= gap_pct) begin
           tvalid <= 1'b1;
           tdata  <= drv_q[0].data;
           tkeep  <= drv_q[0].keep;
@@ -191,22 +237,8 @@ module tb_lbs_pack;
 
   // VOQ side
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enq_ready  <= 1'b0;
-      queue_over <= '0;
-      free_low   <= 1'b0;
-    end else begin
-      enq_ready <= in_drain || ($urandom_range(99) >= bp_pct);
-      if (over_mode == 1) begin
-        for (int q = 0; q < Q; q++) begin
-          if ($urandom_range(99) < 5) queue_over[q] <= ($urandom_range(99) < over_pct);
-        end
-        if ($urandom_range(99) < 3) free_low <= ($urandom_range(99) < over_pct);
-      end else begin
-        queue_over <= '0;
-        free_low   <= 1'b0;
-      end
-    end
+    if (!rst_n) enq_ready <= 1'b0;
+    else enq_ready <= in_drain || ($urandom_range(99) >= bp_pct);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -219,11 +251,14 @@ module tb_lbs_pack;
     bit endp;
     bit aborted;
     longint acc;
+    longint stalls;
   } sbyte_t;
 
   sbyte_t stream[Q][$];
   longint last_beat_acc[Q];
   longint last_close_acc[Q];  // beat that wrote the last byte of the queue's latest cell
+  longint last_close_cyc[Q];  // cycle in which the queue's latest cell was offered
+  longint stall_total;  // cycles with s_axis_tready low
   int double_closes;
   int rate_stalls;
   longint cyc = 0;
@@ -239,6 +274,7 @@ module tb_lbs_pack;
   bit acc_valid;
   drv_t acc_beat;
   longint acc_cycle;
+  longint acc_stalls;
 
   // Expected and observed counts
   int exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize, exp_flushed, exp_cells;
@@ -284,8 +320,10 @@ module tb_lbs_pack;
       lost_bytes[q] = 0;
       lost_start[q] = 0;
       last_close_acc[q] = -1;
+      last_close_cyc[q] = -1;
     end
     {double_closes, rate_stalls} = '0;
+    stall_total = 0;
   endfunction
 
   // Cell standing for one packet end of a lost open cell
@@ -315,7 +353,8 @@ module tb_lbs_pack;
     return n;
   endfunction
 
-  function automatic void model_beat(drv_t b, longint acc, logic [Q-1:0] over, logic low);
+  function automatic void model_beat(drv_t b, longint acc, longint stalls, logic [Q-1:0] over,
+                                     logic low);
     int n;
     bit contig;
     bit bad;
@@ -369,6 +408,7 @@ module tb_lbs_pack;
         s.endp = endp && (i == take - 1);
         s.aborted = ab;
         s.acc = acc;
+        s.stalls = stalls;
         stream[m_q].push_back(s);
       end
       last_beat_acc[m_q] = acc;
@@ -502,19 +542,37 @@ module tb_lbs_pack;
       end
     end
 
-    // A cell closed by a beat reaches the VOQ a fixed time after that beat. When one beat closes
-    // two cells, the second follows a cycle later.
+    // A cell closed by a beat reaches the VOQ LATENCY cycles after that beat, and may come one
+    // cycle later for each cycle in between with tready low, since the packer may have stood still
+    // then. When one beat closes two cells, the second follows the first in the next cycle.
     second = forced && (last_close_acc[q] == stream[q][vb-1].acc);
     if (second) double_closes++;
     last_close_acc[q] = stream[q][vb-1].acc;
-    if (forced && check_latency && cyc != stream[q][vb-1].acc + LATENCY + longint'(second)) begin
-      fail($sformatf(
-           "queue %0d: cell closed by the beat of cycle %0d enqueued in cycle %0d",
-           q,
-           stream[q][vb-1].acc,
-           cyc
-           ));
+    if (forced && check_latency) begin
+      longint earliest;
+      longint latest;
+      earliest = stream[q][vb-1].acc + LATENCY;
+      latest   = earliest + (stall_total - stream[q][vb-1].stalls);
+      if (second && cyc != last_close_cyc[q] + 1) begin
+        fail($sformatf(
+             "queue %0d: second cell of the beat of cycle %0d enqueued in cycle %0d, the first in %0d",
+             q,
+             stream[q][vb-1].acc,
+             cyc,
+             last_close_cyc[q]
+             ));
+      end else if (!second && (cyc < earliest || cyc > latest)) begin
+        fail($sformatf(
+             "queue %0d: cell closed by the beat of cycle %0d enqueued in cycle %0d, not in [%0d, %0d]",
+             q,
+             stream[q][vb-1].acc,
+             cyc,
+             earliest,
+             latest
+             ));
+      end
     end
+    last_close_cyc[q] = cyc;
 
     if (!in_drain) begin
       stat_cells++;
@@ -531,13 +589,14 @@ module tb_lbs_pack;
     end else begin
       cyc++;
       if (acc_valid) begin
-        model_beat(acc_beat, acc_cycle, queue_over, free_low);
+        model_beat(acc_beat, acc_cycle, acc_stalls, queue_over, free_low);
         acc_valid = 0;
       end
       if (tvalid && tready) begin
-        acc_valid = 1;
-        acc_beat  = '{idle: 0, idle_cycles: 0, data: tdata, keep: tkeep, last: tlast, user: tuser};
-        acc_cycle = cyc;
+        acc_valid  = 1;
+        acc_beat   = '{idle: 0, idle_cycles: 0, data: tdata, keep: tkeep, last: tlast, user: tuser};
+        acc_cycle  = cyc;
+        acc_stalls = stall_total;
       end
       if (enq_valid && enq_ready) check_cell(enq);
       if (enq_valid && !enq_ready) stall_cycles++;
@@ -553,6 +612,7 @@ module tb_lbs_pack;
       got_ded += ev.ded;
 
       if (check_rate && tvalid && !tready) rate_stalls++;
+      if (!tready) stall_total++;
       if (check_bound && ctrl.flush_timeout != 0) begin
         for (int q = 0; q < Q; q++) begin
           if (stream[q].size() > 0 && !(m_busy && m_q == q)) begin
