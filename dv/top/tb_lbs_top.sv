@@ -164,6 +164,7 @@ module tb_lbs_top;
   typedef struct {
     longint cycle;
     int unsigned flow;
+    int unsigned seq;
     int unsigned ends;
   } arrival_t;
   arrival_t arrivals[$];
@@ -192,6 +193,7 @@ module tb_lbs_top;
         hdr = lbs_tb_header(fab_rx_data);
         seen.cycle = now;
         seen.flow = effective_class(hdr.cls);
+        seen.seq = hdr.seq;
         seen.ends = hdr.ends;
         arrivals.push_back(seen);
         rx_s2_count++;
@@ -1389,8 +1391,13 @@ module tb_lbs_top;
     end
   endfunction
 
-  // Every packet taken from cycle from on must be delivered or counted as dropped or lost
-  task automatic account(int base, int final_index, longint from, string where, bit loss_only = 0);
+  // Every packet taken from cycle from on must be delivered or counted as dropped or lost.
+  // With flushed_at_input the packets of a flush are taken from CNT_FLUSHED_PKTS, not from
+  // CNT_LOST_PKTS. The output counts a flush only for a flow whose context already has a baseline
+  // and only modulo 64 ends, so a backlog flush can lose more packets there than it counts. The
+  // test must then have no other source of gaps.
+  task automatic account(int base, int final_index, longint from, string where, bit loss_only = 0,
+                         bit flushed_at_input = 0);
     longint unsigned delta[LBS_NUM_COUNTERS];
     longint taken;
     longint missing;
@@ -1412,8 +1419,8 @@ module tb_lbs_top;
       end
     end
     counted = delta[LBS_CNT_DROP_THRESH] + delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED] +
-        delta[LBS_CNT_LOST_PKTS] + delta[LBS_CNT_PURGED] + delta[LBS_CNT_ABORTED] +
-        delta[LBS_CNT_OVERFLOW_DROP] + delta[LBS_CNT_EGRESS_LOST];
+        delta[flushed_at_input ? LBS_CNT_FLUSHED_PKTS : LBS_CNT_LOST_PKTS] + delta[LBS_CNT_PURGED] +
+        delta[LBS_CNT_ABORTED] + delta[LBS_CNT_OVERFLOW_DROP] + delta[LBS_CNT_EGRESS_LOST];
     if (!loss_only && taken != delta[LBS_CNT_PKT_ACCEPTED] + delta[LBS_CNT_DROP_THRESH] +
         delta[LBS_CNT_DROP_RESERVE] + delta[LBS_CNT_MALFORMED]) begin
       fail("account_ingress", $sformatf(
@@ -1491,7 +1498,9 @@ module tb_lbs_top;
     foreach (launches[n]) by_flow[launches[n].flow].push_back(launches[n]);
     foreach (by_flow[flow]) begin
       launch_t list[$];
+      bit flushed;
       list = by_flow[flow];
+      flushed = flow_flushed.exists(flow);
       list.sort() with (item.era * 64'h1_0000_0000_0000 + item.period * 64'h1_0000_0000 + item.t);
       for (int n = 0; n < list.size(); n++) begin
         bit first_of_era;
@@ -1502,8 +1511,9 @@ module tb_lbs_top;
         first_of_period = !first_of_era && list[n].period != list[n-1].period;
         checked++;
         if (first_of_era) begin
-          // Cells dropped from the launch table on leaving service use up numbers
-          if ((list[n].seq != 0 || list[n].ends != 0) &&
+          // Cells dropped from the launch table on leaving service use up numbers, and so do
+          // cells flushed before the flow's first launch
+          if ((list[n].seq != 0 || list[n].ends != 0) && !flushed &&
               list[n].period == era_first_period[list[n].era]) begin
             fail("seq_start", $sformatf(
                  "class %0d: first cell after reset has seq %0d ends %0d",
@@ -1890,6 +1900,7 @@ module tb_lbs_top;
     logic [31:0] value;
     int unsigned peer;
     longint start;
+    longint unseen_cells;
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -1922,7 +1933,7 @@ module tb_lbs_top;
     full_to   = FOREVER;
     run_traffic(1000);
 
-    // Flush of a backlog, whose gaps count the loss
+    // Flush of a backlog, counted at the input and as gaps at the output
     traffic_gap_max = 0;
     traffic_len_min = 200;
     traffic_len_max = 900;
@@ -1935,16 +1946,29 @@ module tb_lbs_top;
     for (int c = 0; c < C; c++) queue_packet(node_id, c, 60);
     drain(3000, 40000);
     read_counters(1);
-    account(-1, 1, 0, "commands");
+    account(-1, 1, 0, "commands", 0, 1);
     $display("flush removed %0d cells holding %0d packet ends", counters[1][LBS_CNT_FLUSHED],
              counters[1][LBS_CNT_FLUSHED_PKTS]);
     if (counters[1][LBS_CNT_FLUSHED] == 0)
       fail("flush", "VOQ_FLUSH removed nothing from a backlog");
-    if (counters[1][LBS_CNT_LOST_CELLS] != counters[1][LBS_CNT_FLUSHED]) begin
+
+    // A flow flushed before any of its cells reached reassembly takes its baseline from its first
+    // cell, whose sequence number is the count of cells lost unseen
+    unseen_cells = 0;
+    for (int unsigned class_index = 0; class_index < C; class_index++) begin
+      foreach (arrivals[n]) begin
+        if (arrivals[n].flow == class_index) begin
+          unseen_cells += arrivals[n].seq;
+          break;
+        end
+      end
+    end
+    if (counters[1][LBS_CNT_LOST_CELLS] + unseen_cells != counters[1][LBS_CNT_FLUSHED]) begin
       fail("flush", $sformatf(
-           "%0d cells flushed, the output lost %0d",
+           "%0d cells flushed, the output lost %0d and %0d before its baselines",
            counters[1][LBS_CNT_FLUSHED],
-           counters[1][LBS_CNT_LOST_CELLS]
+           counters[1][LBS_CNT_LOST_CELLS],
+           unseen_cells
            ));
     end
 
