@@ -1425,10 +1425,24 @@ the host ingress port is counted in exactly one of ``CNT_PKT_ACCEPTED``, ``CNT_D
 ``CNT_DROP_RESERVE`` and ``CNT_MALFORMED``. At the outputs of all nodes together the accepted
 packets then equal the sum of ``CNT_PKT_SENT``, ``CNT_ABORTED``, ``CNT_LOST_PKTS``, ``CNT_PURGED``,
 ``CNT_OVERFLOW_DROP`` and ``CNT_EGRESS_LOST``. This also holds after double-bit errors in the egress
-pointers. Packets removed by ``VOQ_FLUSH`` are among ``CNT_LOST_PKTS``, because the
-flush shows at the output as a gap. While traffic is still flowing the difference is held in named
-buffers: open cells in the packer, the VOQs, the launch tables, the intermediate stores, the
-reassembly contexts and the egress buffers.
+pointers. While traffic is still flowing the difference is held in named buffers: open cells in the
+packer, the VOQs, the launch tables, the intermediate stores, the reassembly contexts and the egress
+buffers.
+
+Packets removed by ``VOQ_FLUSH`` are counted exactly in ``CNT_FLUSHED_PKTS`` at the input. The
+output counts them in ``CNT_LOST_PKTS`` only where the flush shows as a gap that reassembly can
+measure, which needs a context with a baseline and fewer than 64 packet ends removed from the flow
+(see `Reassembly`_). A flow flushed before its first cell reaches the output loses its packets
+without a gap, and a flow that loses 64 ends or more has them counted modulo 64. In either case the
+sum above holds with ``CNT_FLUSHED_PKTS`` in place of the flushed packets' share of
+``CNT_LOST_PKTS``. A packet that lost cells to a flush but kept its end is counted once in
+``CNT_PURGED``.
+
+For example, a node flushes a backlog of 906 cells holding 456 packet ends, and five of its eight
+classes have not yet delivered a cell. Those five take their baselines from their first cells after
+the flush, so ``CNT_LOST_CELLS`` shows only the 208 cells of the other three, and ``CNT_LOST_PKTS``
+falls short of the 456 flushed packets. The 456 packets and the purged packets that lost cells to
+the flush still account for every missing packet.
 
 ``IRQ_STATUS`` holds one sticky bit per cause, set by any event of that cause and cleared by writing
 1. ``irq`` is high while any bit of ``IRQ_STATUS`` is set with its bit in ``IRQ_ENABLE``. Each cause
