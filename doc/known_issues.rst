@@ -15,10 +15,6 @@ Failing tests
   reloaded twice, and the cell is still held 17 cycles after the departure, where the
   specification allows 2N slots (16 cycles at N = 4). The store drops such a cell at its entry's
   first drain check after the last reload.
-* ``pack_min_tail_drop``: in the build without packing the testbench expects a cell at the VOQ four
-  cycles after the beat that closed it and sees it after five. The specification gives no such
-  latency, so the check fits only the packing build.
-* ``pack_min_b2b``: the same latency check as ``pack_min_tail_drop``.
 
 Missed targets
 --------------
@@ -84,9 +80,13 @@ Weaknesses
 * From unknown values at ``LBS_CFG_PNR`` (no test list runs this), a read of a never-written
   location returns an unknown ``prdata``, and the interrupt-cause assertion of lbs_csr_counters
   fires in the register tests of the gate-level testbench.
-* ``top_reg_commands`` at ``LBS_CFG_PNR`` (in no test list) fails its packet account (462 packets
-  missing, 106 counted), on this RTL and on the RTL before the register port's wait state. The
-  cause has not been traced.
+* ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
+  of 64 packet ends or more wraps its count. ``CNT_FLUSHED_PKTS`` counts flushed packets exactly
+  at the input.
+* In the layout build ``top_reg_commands_pnr`` sends only 343 cells to the node, and five of the
+  eight classes send nothing before the flush, so that path is thinly exercised in that build.
+* The packer's latency is exact in the unit test only where the port does not stall. The
+  specification does not say which port cycles count as a stall, so the check is a bound there.
 * At T = N = 4 only, a switch armed in the last cycle of a frame could reach the slot timer in the
   odd cycle of the lookup for the switch frame's first slot, which the schedule table's look-ahead
   would then miss. This comes from reasoning, not from a test.
