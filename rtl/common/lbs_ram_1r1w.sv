@@ -19,26 +19,26 @@ module lbs_ram_1r1w #(
 
   localparam int unsigned FlopBitsMax = 4096;
 
-  // Macro table
-  localparam int unsigned NumMacros = 3;
+  // Macro table. We leave out fakeregfile_128x64 because its M4 power straps end 24 nm from its
+  // pins, and the router leaves spacing violations there that it cannot mend. The straps of
+  // fakeregfile_64x64 stop 72 nm short of the pins.
+  localparam int unsigned NumMacros = 2;
   typedef enum int unsigned {
-    RF_128X64,
     RF_64X64,
     RF_32X46
   } macro_e;
 
   function automatic int unsigned macro_depth(int unsigned kind);
     case (kind)
-      RF_128X64: return 128;
-      RF_64X64:  return 64;
-      default:   return 32;
+      RF_64X64: return 64;
+      default:  return 32;
     endcase
   endfunction
 
   function automatic int unsigned macro_width(int unsigned kind);
     case (kind)
-      RF_128X64, RF_64X64: return 64;
-      default: return 46;
+      RF_64X64: return 64;
+      default:  return 46;
     endcase
   endfunction
 
@@ -46,9 +46,8 @@ module lbs_ram_1r1w #(
   // are those of the macros' LEF views.
   function automatic longint unsigned macro_footprint(int unsigned kind);
     case (kind)
-      RF_128X64: return longint'(836 + 400) * longint'(3360 + 400);
-      RF_64X64:  return longint'(836 + 400) * longint'(2800 + 400);
-      default:   return longint'(608 + 400) * longint'(1680 + 400);
+      RF_64X64: return longint'(836 + 400) * longint'(2800 + 400);
+      default:  return longint'(608 + 400) * longint'(1680 + 400);
     endcase
   endfunction
 
@@ -163,19 +162,6 @@ module lbs_ram_1r1w #(
         assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
 
         case (Kind)
-          RF_128X64: begin : gen_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (clk),
-                .ren_in   (read_enable),
-                .raddr_in (read_local),
-                .rdata_out(tile_rdata),
-                .wclk     (clk),
-                .wen_in   (write_enable),
-                .waddr_in (write_local),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
           RF_64X64: begin : gen_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
