@@ -33,3 +33,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.6
+
+# Routing took 1.5 ps of hold from macro write-data pins of lbs_egress, so its repair keeps 10 ps
+LBS_HOLD_MARGIN_lbs_egress = 10
+export HOLD_SLACK_MARGIN = $(or $(LBS_HOLD_MARGIN_$(LBS_UNIT)),0)
