@@ -219,12 +219,12 @@ module lbs_voq #(
   logic   [ LinkW-1:0]      link_rdata;
   logic                     link_sec;
   logic                     link_ded;
+  logic                     link_walk_ded;
   ptr_t                     link_next_ptr;
   logic   [       2:0]      link_next_nends;
 
   // Queue views after this cycle's link word
   logic   [Queues-1:0]      append_hit;
-  logic   [Queues-1:0]      append_empty;
   logic   [Queues-1:0]      detach_hit;
   count_t [Queues-1:0]      count_live;
   ends_t  [Queues-1:0]      ends_live;
@@ -379,16 +379,18 @@ module lbs_voq #(
   lbs_voq_link #(
       .CFG(CFG)
   ) u_link (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .we    (link_we),
-      .waddr (link_waddr),
-      .wdata (link_wdata),
-      .re    (link_re),
-      .raddr (link_raddr),
-      .rdata (link_rdata),
-      .rd_sec(link_sec),
-      .rd_ded(link_ded)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (link_we),
+      .waddr    (link_waddr),
+      .wdata    (link_wdata),
+      .re       (link_re),
+      .walk_read(!read_q),
+      .raddr    (link_raddr),
+      .rdata    (link_rdata),
+      .rd_sec   (link_sec),
+      .rd_ded   (link_ded),
+      .walk_ded (link_walk_ded)
   );
 
   // Truncation skips wait here and leave SkipGap cycles apart. Every dequeue is refused from a
@@ -452,7 +454,6 @@ module lbs_voq #(
     logic              trunc_hit;
     logic              clear;
     logic              at_least_4;
-    logic              one_left;
     count_t            count_next;
     logic              nonempty_next;
     logic              multi_next;
@@ -486,8 +487,6 @@ module lbs_voq #(
     assign count_now[q] = count_q[q] - count_t'(taken_q[q]);
     assign at_least_4 = count_now[q] > count_t'(3);
     assign clear = detach_hit[q] || trunc_hit;
-    assign append_empty[q] = clear || !nonempty_q[q] || (deq_hit && !multi_q[q]);
-    assign one_left = !clear && (deq_hit ? (multi_q[q] && !three_q[q]) : (nonempty_q[q] && !multi_q[q]));
     assign count_next = clear ? count_t'(append_hit[q]) : count_now[q] + count_t'(append_hit[q]);
 
     always_comb begin
@@ -539,14 +538,22 @@ module lbs_voq #(
     end
 
     // Head: a new cell in an empty queue, else the second cell on a dequeue, else the word
-    // that arrives after a dequeue found the second cell still on its way
+    // that arrives after a dequeue found the second cell still on its way. The dequeue decision
+    // comes late (the request's queue, and a cut by this cycle's link word), so it makes the
+    // outer selection here and in the second cell. A dequeue never meets a flush or a cut of its
+    // own queue.
     always_ff @(posedge clk) begin
-      if (append_hit[q] && append_empty[q]) begin
+      if (deq_hit) begin
+        if (append_hit[q] && !multi_q[q]) begin
+          head_q[q]       <= append_ptr_q;
+          head_nends_q[q] <= append_nends_q;
+        end else begin
+          head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
+          head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
+        end
+      end else if (append_hit[q] && (clear || !nonempty_q[q])) begin
         head_q[q]       <= append_ptr_q;
         head_nends_q[q] <= append_nends_q;
-      end else if (deq_hit) begin
-        head_q[q]       <= arrive_hit ? link_next_ptr : second_q[q];
-        head_nends_q[q] <= arrive_hit ? link_next_nends : second_nends_q[q];
       end else if (arrive_hit && taken_q[q]) begin
         head_q[q]       <= link_next_ptr;
         head_nends_q[q] <= link_next_nends;
@@ -555,13 +562,21 @@ module lbs_voq #(
 
     // Second cell: a new cell behind a lone head, else the word of a refill
     always_ff @(posedge clk) begin
-      if (append_hit[q] && one_left) begin
+      if (deq_hit) begin
+        if (append_hit[q] && multi_q[q] && !three_q[q]) begin
+          second_q[q]       <= append_ptr_q;
+          second_nends_q[q] <= append_nends_q;
+        end
+      end else if (append_hit[q] && !clear && nonempty_q[q] && !multi_q[q]) begin
         second_q[q]       <= append_ptr_q;
         second_nends_q[q] <= append_nends_q;
-      end else if (arrive_hit && !taken_q[q] && !deq_hit) begin
+      end else if (arrive_hit && !taken_q[q]) begin
         second_q[q]       <= link_next_ptr;
         second_nends_q[q] <= link_next_nends;
       end
+    end
+
+    always_ff @(posedge clk) begin
       if (append_hit[q]) begin
         tail_q[q] <= append_ptr_q;
       end
@@ -636,7 +651,7 @@ module lbs_voq #(
       .link_rd_addr(reclaim_rd_addr),
       .link_rd_gnt (!read_q),
       .link_rd_ptr (link_next_ptr),
-      .link_rd_ded (link_ded),
+      .link_rd_ded (link_walk_ded),
       .push_valid  (reclaim_push_valid),
       .push_ptr    (reclaim_push_ptr),
       .push_ready  (reclaim_push_ready),
