@@ -28,13 +28,12 @@ Missed targets
   list is in ``syn/README.rst``.
 * ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
   reader's walk state), with the estimate met by 6 ps.
-* Layout (``make pnr``, N = 8, unit by unit): lbs_sched_tbl ends with 1,038 router DRC violations
-  (best of three trials 517), 948 of them on M4 at the pin edges of a few of its 16
-  fakeregfile_128x64 macros. lbs_voq ends with 1,420 violations and one open net.
-* Layout: lbs_egress (166,200 cells) and lbs_reasm (166,861 cells) were not laid out, because each
-  would take well over an hour on this machine.
-* The seven units that pass layout were laid out from the RTL of an earlier commit than the one in
-  the tree, as ``syn/README.rst`` states.
+* Layout (``make pnr-check-lbs_egress``, N = 8): lbs_egress routes with no violation and meets
+  setup, but misses hold at the fast corner by 1.5 ps at four write-data pins of its register-file
+  macros (commit 6faf271). A second run with a hold margin of 10 ps in its timing repair had not
+  ended when this list was written.
+* Layout: lbs_pack was laid out and proved equal on the RTL of commit 7102e6d. Its layout on the
+  current RTL had not ended when this list was written.
 * Coverage (``make coverage``): the target is built but has never run to its end. The builds of the
   top-level testbench take about 15 processor minutes each in the open simulator, so the whole run
   is far past the CI budget, and CI does not run it. From a subset of the tests the minimal build
@@ -46,13 +45,22 @@ Features not yet built
 ----------------------
 
 * Line and branch coverage in CI (above).
-* Layout of lbs_top as a whole, and of lbs_egress and lbs_reasm.
-* Reset recovery and removal into the units, and paths between units, are not timed by the
-  unit-by-unit layout.
 
 Weaknesses
 ----------
 
+* The layout is unit by unit, so reset recovery and removal from the reset controller into the
+  units, and the paths between units, are not timed after layout.
+* The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
+  violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
+  and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
+  power straps and routed clean in lbs_voq, but could show the same violations in another
+  placement.
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq and 6.1 ps in lbs_reasm at the
+  fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* In the synthesis of lbs_egress on its own, the port path from ``chunk_valid`` into the context
+  registers has -250 ps against the 940 ps input delay. Its layout met setup by 276 ps, so the
+  path is judged in the whole design, where it had -12 ps (``make synth``).
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
