@@ -325,9 +325,11 @@ module lbs_mid_props
   // A stale drop that belongs to no arrival's write stage and to no tracked cell's drain check is
   // a late one, and it pays a cell lost to a departure. The owed cells of the last two departures
   // are counted apart, and the older ones are paid first, since each must be paid within 2N slots
-  // of its departure. Departures are more than 2N slots apart, so a third never overlaps. With
-  // every entry tracked, a late drop that nothing is owed is a double count. With one entry
-  // tracked, the late drops of other cells look the same as its own and pay it as well.
+  // of its departure. Departures are more than 2N slots apart, so a third never overlaps. A slot
+  // count reload moves the drain checks and restarts the window of every open debt, so the two
+  // groups merge there. With every entry tracked, a late drop that nothing is owed is a double
+  // count. With one entry tracked, the late drops of other cells look the same as its own and pay
+  // it as well.
   logic [       1:0] arrival_pipe;
   logic              late_drop;
   logic [OWED_W-1:0] owed_add;
@@ -357,7 +359,7 @@ module lbs_mid_props
         (owed_add == '0);
 
     // At a departure the cells owed since the one before become the older group
-    late_overdue = ((old_next != '0) && ((32'(age_old) >= STALE_CYCLES) || leave)) ||
+    late_overdue = ((old_next != '0) && ((32'(age_old) >= STALE_CYCLES) || (leave && !slot_jump))) ||
         ((new_next + add_next != '0) && !leave && (32'(age_new) >= STALE_CYCLES));
   end
 
@@ -372,7 +374,12 @@ module lbs_mid_props
     end else begin
       arrival_pipe <= {arrival_pipe[0], mid_wr_valid && (first_vec == '0)};
       send_prev <= send_ok;
-      if (leave) begin
+      if (slot_jump) begin
+        owed_old <= '0;
+        owed_new <= old_next + new_next + add_next;
+        age_old  <= AGE_W'(1);
+        age_new  <= AGE_W'(1);
+      end else if (leave) begin
         owed_old <= new_next;
         owed_new <= add_next;
         age_old  <= (age_new == '1) ? age_new : age_new + 1'b1;
