@@ -123,12 +123,13 @@ The store's trackers follow the first cell of an entry to its one outcome. The p
 entry, chosen by a free constant, and the testbench follows every entry. A cell that is still
 undecided when the node stops sending (it leaves service, or the transmitter is held in the cycle
 before) is owed a stale drop, whether the store drops it at its drain check, replaces it after a
-slot count reload or counts it late. A stale drop that belongs to no arrival's write stage and to
-no followed cell's drain check pays the oldest debt, and every debt must be paid within 2N slots
-(4N cycles) of its departure (``a_late_in_time``). In simulation every entry is followed, so a
-stale drop with no debt behind it is a double count and fails ``a_late_owed``. The proof follows one
-entry, so the stale drops of other cells can pay its debt as well, and it does not see a double
-count.
+slot count reload or counts it late. A stale drop that belongs to no arrival's write stage and to no
+followed cell's drain check pays the oldest debt, and every debt must be paid within 2N slots (4N
+cycles) of its departure (``a_late_in_time``). A slot count reload while a debt is open moves the
+drain checks, so it starts the 4N cycles again for every open debt. In simulation every entry is
+followed, so a stale drop with no debt behind it is a double count and fails ``a_late_owed``. The
+proof follows one entry, so the stale drops of other cells can pay its debt as well, and it does not
+see a double count.
 
 The ``lbs_epoch`` proof has two bounded tasks. ``bmc`` starts both units from reset. ``relock``
 starts them without a reset, from any state of a node that has just lost its alignment: the node is
@@ -181,7 +182,8 @@ Results
      - bmc
      - 30
      - fail
-     - ``a_late_in_time`` at 24 cycles, see below. 78 s
+     - ``a_late_in_time`` at 27 cycles, see below. 277 s, in a later run of ``lbs_mid`` alone
+       under a load of about 60
    * - ``lbs_mid.cover``
      - cover
      - 26
@@ -267,18 +269,31 @@ another match slot, was dropped as a conflict. The store now replaces such a lef
 counts it as stale.
 
 The task then failed ``a_accounted`` at 12 cycles, because that property wanted a cell due in the
-slot in which the node leaves service to be counted in its drain cycle, where the specification
-lets the store count it a few cycles late. The property now takes any stale drop within 2N slots of
-the departure, as described above, and the task fails ``a_late_in_time`` at 24 cycles instead. The
-node leaves service at cycle 7, and a cell that was on the fabric port in service reaches the store
-at cycle 8 and is stored as left behind. The slot count is reloaded at cycles 10 and 12, which
-moves the drain checks, and the node is back in service at cycle 19. At cycle 24, 17 cycles after
-the departure, the cell is still in its entry and no stale drop has been counted for it, so the
-store does not meet the specification's bound of 2N slots (16 cycles). The store drops such a cell
-at its entry's first drain check after the last reload, up to 2N slots after that reload, or
-replaces it when a cell of a later match slot arrives. Either the store must drop every left-behind
-cell within 2N slots of the departure, or the specification must count the bound from the last
-slot count reload. The task stays failing until one of them changes.
+slot in which the node leaves service to be counted in its drain cycle, where the specification lets
+the store count it a few cycles late. The property was changed to take any stale drop within 2N
+slots of the departure, and the task failed ``a_late_in_time`` at 24 cycles instead. There the node
+left service at cycle 7, a cell that was on the fabric port in service was stored as left behind,
+and the slot count was reloaded at cycles 10 and 12. At cycle 24, 17 cycles after the departure, the
+cell was still in its entry, because the store drops such a cell at its entry's first drain check
+after the last reload. The specification now counts the 2N slots from the last slot count reload out
+of service, and the property starts its window again at every reload.
+
+The task still fails ``a_late_in_time``, now at 27 cycles and by one cycle. The node leaves service
+at cycle 8, a cell is stored as left behind, and the slot count is reloaded at cycle 10. The store
+works out the entry of each drain check a slot ahead, so the check in the first slot of the new
+count still follows the old one, and the checks of the new count begin a slot later. The cell's
+entry is the last of them. It is checked at cycle 26 and its drop is counted at cycle 27, 17 cycles
+after the reload, where the bound is 16 cycles. The task stays failing until the store meets the
+bound.
+
+Two more failures lie behind this one, which we found on copies of the properties and left out of
+the proof. With one more cycle allowed after a reload, the task fails at 28 cycles on a fault of the
+trackers. A cell fenced at its drain check in the last cycle in service has its drop counted in the
+first cycle out of service, the cycle in which the tracker hands the cell to the late account, so
+the fenced drop is not credited and a stale drop is wrongly owed for the cell. With the drain check
+credited in that cycle as well, the task fails at 28 cycles on the store. A left-behind cell is
+replaced by a new arrival at cycle 25, 15 cycles after the last reload, and its stale drop waits for
+a free cycle and is counted at cycle 28, 18 cycles after the reload.
 
 Planted faults
 --------------
@@ -358,7 +373,8 @@ The tests of ``tb_lbs_fabric`` were last run with every module bound before the 
 accounting properties were changed. Every module instance reported thousands of checks in every
 test (for example 3,129 to 5,445 cells checked by the store trackers of each node in
 ``top_n4_uniform_t8``), so none of them holds vacuously. The tests that move a node out of service,
-and a few others, were run again with the present properties:
+and a few others, were run again after that change (second row), and most of them once more after
+``a_late_in_time`` began to restart its window at a slot count reload (first row):
 
 .. list-table::
    :header-rows: 1
@@ -366,6 +382,13 @@ and a few others, were run again with the present properties:
 
    * - Tests
      - Result with the modules bound
+   * - ``top_slot_slip``, ``top_slot_slip_n32``, ``top_lock_loss_short``, ``top_lock_loss_long``,
+       ``top_rejoin_frame``, ``top_switch_during_relock``, ``top_peer_dies``,
+       ``top_reset_dp_alone``, ``top_reset_twice``
+     - pass, with no assertion failing. ``top_lock_loss_short``, ``top_lock_loss_long``,
+       ``top_rejoin_frame``, ``top_slot_slip`` and ``top_switch_during_relock`` matched three,
+       three, three, two and two late stale drops. ``top_slot_slip_n32`` runs in
+       ``tb_lbs_mixed``, which printed no line of ``lbs_mid_props``.
    * - ``top_slot_slip``, ``top_lock_loss_short``, ``top_lock_loss_long``, ``top_rejoin_frame``,
        ``top_switch_during_relock``, ``top_peer_dies``, ``top_peer_dies_joining``,
        ``top_reset_dp_alone``, ``top_reset_twice``, ``top_switch_straddle``, ``top_n4_uniform_t8``
