@@ -35,8 +35,10 @@ module lbs_mid_props
   localparam int unsigned M_SLOTS = 1;
   localparam int unsigned H_BASE = L_SLOTS + N - 1 + M_SLOTS;
 
-  // Stale drops of cells lost to a departure must be counted within 2N slots of it
+  // Stale drops of cells lost to a departure must be counted within 2N slots of it, and within
+  // 2N + 1 slots of a slot count reload
   localparam int unsigned STALE_CYCLES = 4 * N;
+  localparam int unsigned RELOAD_CYCLES = 4 * N + 2;
 
   typedef logic [LBS_SLOT_W-1:0] slot_t;
 
@@ -98,6 +100,7 @@ module lbs_mid_props
   logic [TRACKERS-1:0] claim_vec;
   logic [TRACKERS-1:0] owed_vec;
   logic [TRACKERS-1:0] check_vec;
+  logic [TRACKERS-1:0] held_vec;
   logic                leave;
 
   // Slots from an arrival to its drain slot, and the entry it claims
@@ -156,8 +159,11 @@ module lbs_mid_props
       live = hold || first;
       left = hold ? left_q : arrival_left;
 
-      // Drain check in the odd cycle of the slot before the drain slot, drain in its even cycle
-      at_check = hold && !gone && !drained && !slot_jump && slot_time.odd && (left == LEFT_W'(1));
+      // Drain check in the odd cycle of the slot before the drain slot, drain in its even cycle.
+      // The check is taken from the registered state, so that a cell fenced at its check in the
+      // last cycle in service is credited in the cycle it is handed to the late account.
+      at_check = busy && !gone_q && !drained && !slot_jump && slot_time.odd &&
+          (left_q == LEFT_W'(1));
       at_drain = live && !gone && !drained && send_ok && !slot_jump && !slot_time.odd &&
           (left == '0);
 
@@ -225,6 +231,7 @@ module lbs_mid_props
     assign claim_vec[i] = write_event || check_event;
     assign owed_vec[i]  = handed && (total == '0);
     assign check_vec[i] = check_event;
+    assign held_vec[i]  = at_check && (first_pipe == '0) && !write_drop;
   end
 
   // Data and conflicts of each tracked entry
@@ -326,11 +333,14 @@ module lbs_mid_props
   // a late one, and it pays a cell lost to a departure. The owed cells of the last two departures
   // are counted apart, and the older ones are paid first, since each must be paid within 2N slots
   // of its departure. Departures are more than 2N slots apart, so a third never overlaps. A slot
-  // count reload moves the drain checks and restarts the window of every open debt, so the two
-  // groups merge there. With every entry tracked, a late drop that nothing is owed is a double
-  // count. With one entry tracked, the late drops of other cells look the same as its own and pay
-  // it as well.
+  // count reload moves the drain checks and restarts the window of every open debt at 2N + 1
+  // slots, so the two groups merge there. A late drop waits for a cycle with no other store event,
+  // so a debt past its window is overdue only in a cycle in which the store is free. With every
+  // entry tracked, a late drop that nothing is owed is a double count. With one entry tracked, the
+  // late drops of other cells look the same as its own and pay it as well.
   logic [       1:0] arrival_pipe;
+  logic [       1:0] write_pipe;
+  logic              store_busy;
   logic              late_drop;
   logic [OWED_W-1:0] owed_add;
   logic [OWED_W-1:0] owed_old;
@@ -343,6 +353,10 @@ module lbs_mid_props
   logic [OWED_W-1:0] add_next;
   logic [ AGE_W-1:0] age_old;
   logic [ AGE_W-1:0] age_new;
+  logic              reload_old;
+  logic              reload_new;
+  logic              due_old;
+  logic              due_new;
   logic              late_unowed;
   logic              late_overdue;
 
@@ -358,32 +372,46 @@ module lbs_mid_props
     late_unowed = TRACK_ALL && late_drop && (owed_old == '0) && (owed_new == '0) &&
         (owed_add == '0);
 
+    // Another store event takes the stale count of the cycle: an arrival in its write stage in
+    // even cycles, a held cell at its drain check in odd ones
+    store_busy = slot_time.odd ? ev.fenced_drop || (held_vec != '0) : write_pipe[1];
+    due_old = 32'(age_old) >= (reload_old ? RELOAD_CYCLES : STALE_CYCLES);
+    due_new = 32'(age_new) >= (reload_new ? RELOAD_CYCLES : STALE_CYCLES);
+
     // At a departure the cells owed since the one before become the older group
-    late_overdue = ((old_next != '0) && ((32'(age_old) >= STALE_CYCLES) || (leave && !slot_jump))) ||
-        ((new_next + add_next != '0) && !leave && (32'(age_new) >= STALE_CYCLES));
+    late_overdue = ((old_next != '0) && ((due_old && !store_busy) || (leave && !slot_jump))) ||
+        ((new_next + add_next != '0) && !leave && due_new && !store_busy);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrival_pipe <= '0;
+      write_pipe <= '0;
       send_prev <= 1'b0;
+      reload_old <= 1'b0;
+      reload_new <= 1'b0;
       owed_old <= '0;
       owed_new <= '0;
       age_old <= '0;
       age_new <= '0;
     end else begin
       arrival_pipe <= {arrival_pipe[0], mid_wr_valid && (first_vec == '0)};
+      write_pipe <= {write_pipe[0], mid_wr_valid};
       send_prev <= send_ok;
       if (slot_jump) begin
         owed_old <= '0;
         owed_new <= old_next + new_next + add_next;
-        age_old  <= AGE_W'(1);
-        age_new  <= AGE_W'(1);
+        age_old <= AGE_W'(1);
+        age_new <= AGE_W'(1);
+        reload_old <= 1'b0;
+        reload_new <= 1'b1;
       end else if (leave) begin
         owed_old <= new_next;
         owed_new <= add_next;
-        age_old  <= (age_new == '1) ? age_new : age_new + 1'b1;
-        age_new  <= AGE_W'(1);
+        age_old <= (age_new == '1) ? age_new : age_new + 1'b1;
+        age_new <= AGE_W'(1);
+        reload_old <= reload_new;
+        reload_new <= 1'b0;
       end else begin
         owed_old <= old_next;
         owed_new <= new_next + add_next;
