@@ -10,11 +10,7 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``formal.lbs_mid.relock``: the property ``a_late_in_time`` fails at 24 cycles. A cell that was on
-  the receive port when the node left service is stored as left behind, the slot count is
-  reloaded twice, and the cell is still held 17 cycles after the departure, where the
-  specification allows 2N slots (16 cycles at N = 4). The store drops such a cell at its entry's
-  first drain check after the last reload.
+There are none at present.
 
 Missed targets
 --------------
