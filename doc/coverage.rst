@@ -11,7 +11,8 @@ Running it
 ----------
 
 ``make coverage`` runs everything, and ``make coverage T=regex`` only the tests whose names match.
-CI runs it after the other targets, in the same ``make -k`` call. ``JOBS`` sets how many tests run
+CI does not run it, because a whole run takes longer than the CI budget (see the known-issues
+list). ``JOBS`` sets how many tests run
 at once. ``COVERAGE_BUILD_JOBS`` (by default ``JOBS``) is the number of Verilator runs and C++
 compilers at once, counted over every model, because the model builds share one make job server.
 Half as many models as that are built at once, so one model can be verilated while another
