@@ -739,6 +739,15 @@ from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cyc
 the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
 Every cell that does go out was prepared while the node was in the state it carries.
 
+The cells that a node sent just before it lost the lock can come back to it through its loopback
+slot after it has relocked. When the marker moved because the node's fabric path moved, they come
+back one cycle off, so a second-stage cell of its own can arrive in an even cycle. Its ``src`` is
+the cell's original source and not the sender, and it would give a wrong slot phase. In its first
+2λ + 1 cycles as unlocked after syncing or service, a node therefore takes the slot phase from
+status cells only. For example, at λ = 1 a node that is unlocked from cycle *c* on ignores a data
+cell that arrives in cycles *c* to *c* + 2 for its slot phase, and learns it from a status cell
+in those cycles or from any good cell after them.
+
 Majority rule. A receive slot mismatches when one of its cells passes the CRC but fails the
 connection or stamp check. A node in service declares its own loss of alignment, counted in
 ``CNT_MISALIGN``, when at least *N*/2 of the last *N* receive slots mismatch, its own loopback slot

@@ -44,6 +44,7 @@ module lbs_slot_timer
   localparam int unsigned DEFICIT_W = LBS_LAMBDA_W + 2;
   localparam int unsigned PRIME_W = 2;
   localparam int unsigned QUIET_W = 9;
+  localparam int unsigned ECHO_W = LBS_LAMBDA_W + 2;
   localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
   // Two slots more, as the first syncing status cell leaves a slot or two after the count is set
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
@@ -94,6 +95,8 @@ module lbs_slot_timer
   logic            [     QUIET_W-1:0] quiet_q;
   logic            [     QUIET_W-1:0] quiet_limit;
   logic                               quiet_done;
+  logic            [      ECHO_W-1:0] echo_q;
+  logic                               echo_done;
   logic            [     COUNT_W-1:0] sync_slots_q;
   logic            [     COUNT_W-1:0] sync_slots_next;
   logic            [     COUNT_W-1:0] listen_q;
@@ -307,6 +310,7 @@ module lbs_slot_timer
 
     quiet_limit = QUIET_W'(2 * (2 * N + 4)) + QUIET_W'({lambda_q, 1'b0});
     quiet_done = (quiet_q >= quiet_limit);
+    echo_done = (echo_q == '0);
     master = ctrl.master_start;
     master_waiting = (state_q == LBS_NODE_UNLOCKED) && locked_q && ctrl.enable && quiet_done &&
         master;
@@ -336,7 +340,11 @@ module lbs_slot_timer
 
     unique case (state_q)
       LBS_NODE_UNLOCKED: begin
-        if (locked_q && ctrl.enable && quiet_done && rx_good_valid) begin
+        // After a marker move one of our own second-stage cells can come back through the
+        // loopback slot in an even cycle, and its src is not the sender. Until our last cells
+        // are back we take the slot phase from status cells only.
+        if (locked_q && ctrl.enable && quiet_done && rx_good_valid &&
+            (rx_good.is_status || echo_done)) begin
           cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
           cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
           cur_jump = 1'b1;
@@ -461,6 +469,7 @@ module lbs_slot_timer
       prev_fault_q    <= 1'b0;
       lost_q          <= 1'b0;
       quiet_q         <= '0;
+      echo_q          <= '0;
       sync_slots_q    <= '0;
       listen_q        <= '0;
       silent_q        <= '0;
@@ -492,6 +501,10 @@ module lbs_slot_timer
       prev_fault_q <= prev_fault_next;
       lost_q       <= lost_next;
       if (init_done && !quiet_done) quiet_q <= quiet_q + 1'b1;
+      // Our cells are back 2 lambda cycles after we stop, one later if the marker moved, and
+      // the receive checks take two more
+      if (state_q != LBS_NODE_UNLOCKED) echo_q <= ECHO_W'({lambda_q, 1'b0}) + ECHO_W'(3);
+      else if (!echo_done) echo_q <= echo_q - 1'b1;
       sync_slots_q <= sync_slots_next;
       listen_q <= listen_next;
       silent_q <= silent_next;
@@ -557,6 +570,10 @@ module lbs_slot_timer
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
   // Service starts in an odd cycle, so the rejoin frame is the frame of the entry slot itself
   assert property (@(posedge clk) disable iff (!rst_n) entering_q |-> !cur_q.odd && !boundary);
+  // Right after a lock loss only a status cell gives the slot phase
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_UNLOCKED) && (state_next == LBS_NODE_SYNCING) && !echo_done
+      |-> rx_good.is_status);
   // Phase alternates while locked
   assert property (@(posedge clk) disable iff (!rst_n)
       locked_q && locked_next |=> (cur_q.odd != $past(
