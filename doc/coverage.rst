@@ -114,11 +114,14 @@ Minimal    27 unit tests of the fabric side, output     95.4% (290/304)   92.1% 
            side and packer                                                                  units only
 =========  ===========================================  ================  ================  ============
 
-Three tests failed and are not merged:
+Three tests failed in that run and are not merged:
 
-* ``fabric_marker`` fails in Verilator: after one move of the receive marker the node is not back
-  in service within 6,000 cycles. It passes in the simulator with its seed, but fails there with
-  seed 4, where the node loses its lock twice and every peer declares it down.
+* ``fabric_marker`` failed in Verilator: after one move of the receive marker the node learned a
+  wrong slot phase from one of its own second-stage cells, lost its lock twice and was declared
+  down by every peer. Since the slot timer takes the relock phase only from status cells until
+  the node's own last cells are back, ``fabric_marker``, ``fabric_marker_s4`` and
+  ``fabric_marker_twice`` pass in Verilator (``make coverage T='^fabric_marker'``). Their coverage
+  is not in the figures above.
 * ``pack_min_tail_drop`` and ``pack_min_b2b`` check that a cell reaches the VOQ 4 cycles after the
   beat that closed it. In the minimal build it arrives after 5 cycles. The specification gives no
   such latency, so the check holds only for the build it was written for.
