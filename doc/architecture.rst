@@ -190,9 +190,10 @@ in the VOQs until software loads a degraded schedule. Each header also carries t
 sender's fence vector, so that a link failing in one direction is noticed by nodes that cannot see
 it themselves.
 
-A node that loses its slot alignment stops transmitting at once and relocks to the marker. After
-a missing marker it learns the slot phase from the next good cell, and after its own slip it takes
-the phase from the cell that completed the count of disagreeing peers. It then announces itself with syncing status cells, takes
-its timing from the first status cell of a node in service, and rejoins at a frame boundary that it
-announces in advance, so that every peer brings it up in the same frame. Loss and relock together
-are short enough that peers never fence a node for a brief slip.
+A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
+missing marker it learns the slot phase from the next good cell (a status cell until its own last
+cells have come back), and after its own slip it takes the phase from the cell that completed the
+count of disagreeing peers. It then announces itself with syncing status cells, takes its timing
+from the first status cell of a node in service, and rejoins at a frame boundary that it announces
+in advance, so that every peer brings it up in the same frame. Loss and relock together are short
+enough that peers never fence a node for a brief slip.
