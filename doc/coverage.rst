@@ -123,9 +123,10 @@ Three tests failed in that run and are not merged:
   the node's own last cells are back, ``fabric_marker``, ``fabric_marker_s4`` and
   ``fabric_marker_twice`` pass in Verilator (``make coverage T='^fabric_marker'``). Their coverage
   is not in the figures above.
-* ``pack_min_tail_drop`` and ``pack_min_b2b`` check that a cell reaches the VOQ 4 cycles after the
-  beat that closed it. In the minimal build it arrives after 5 cycles. The specification gives no
-  such latency, so the check holds only for the build it was written for.
+* ``pack_min_tail_drop`` and ``pack_min_b2b`` checked that a cell reaches the VOQ 4 cycles after the
+  beat that closed it, where the specification allows one cycle more for each cycle in which the
+  packer stands still. Their check now follows the specification and both pass in the simulator.
+  They were not run again in Verilator.
 
 Until the reassembly cover module sampled its event covergroup, Verilator freed that covergroup
 after construction and wrote its bins from freed memory. Every reassembly hit below comes from
