@@ -30,12 +30,17 @@ Missed targets
   ended when this list was written.
 * Layout: lbs_pack was laid out and proved equal on the RTL of commit 7102e6d. Its layout on the
   current RTL had not ended when this list was written.
-* Coverage (``make coverage``): the target is built but has never run to its end. The builds of the
-  top-level testbench take about 15 processor minutes each in the open simulator, so the whole run
-  is far past the CI budget, and CI does not run it. From a subset of the tests the minimal build
-  reached 92.7% of lines and 87.1% of branches, below the 90% target.
-* CI time: with the full-size runs and the bound formal properties in the top-level testbench, the
-  test suite takes longer than before, and the half-hour aim with coverage included is missed.
+* Coverage (``make coverage``): the target has still not run to its end. With the models compiled
+  by Clang at ``-O0`` a unit model takes 150 to 300 s of processor time, but on the shared machine
+  models took 3 to 28 minutes each and compiles of the larger ones were killed for lack of memory.
+  Eight of the 56 models were built and 111 of their 114 tests merged: 99.3% of lines and 97.1%
+  of branches in the default build and 95.4% and 92.1% in the minimal build, over the units those
+  models contain only. The register block, the schedule table, the slot selector and lbs_top were
+  not measured, and the cover points of the class selection, the table miss, the refused write and
+  the straddling packet were not reached because their models were not built.
+* CI time: the CI run without coverage took 35.5 minutes on a loaded machine, and a whole coverage
+  run is estimated at 30 to 45 minutes more on eight idle cores, so the half-hour aim with
+  coverage included is missed.
 
 Features not yet built
 ----------------------
