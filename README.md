@@ -104,12 +104,15 @@ closed.
 | Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
 
-Synthesis of the full-size design (`make synth`, commit 4ae71e8) meets 2,350 ps in the layout
-estimate by 3 ps, but its timing report still has negative slack, worst -200 ps on the register
-port. Seven of the eleven units of the N = 8 layout build, laid out from the RTL of an earlier commit
-(7102e6d), pass layout at both corners and are proved equal to that RTL (`make pnr`, `make eq`), and the synthesized layout build passes the
-power-on test from unknown values (`make gate`). The tables are in `syn/README.rst`, and the misses
-in `doc/known_issues.rst`.
+Synthesis of the full-size design (`make synth`, commit c4fd2b4) misses 2,350 ps in the layout
+estimate by 13 ps, and its timing report has a worst slack of -167 ps, in the slot selector's class
+credits. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
+657,127 cells (`make pnr`). Ten of its eleven units pass layout at both corners with no router
+violation, and every routed unit is proved equal to its RTL (`make eq`). lbs_egress routes clean but
+misses hold at the fast corner by 1.5 ps, and lbs_pack passed on the RTL of an earlier commit
+(7102e6d). The synthesized layout build of commit 363f41a, before the last slot-timer change, passes the
+power-on test from unknown values with every control output known (`make gate`). The tables are in `syn/README.rst`, and the misses in
+`doc/known_issues.rst`.
 
 ## Build and test
 
@@ -122,8 +125,9 @@ make lint mutants-ci test elab formal
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
-cover points in the open simulator. It is not in CI, because its builds take far longer than the CI
-budget. `make synth` synthesizes the full-size design, `make pnr` lays out the layout build unit by
+cover points in the open simulator. It is not in CI, because a whole run takes longer than the CI
+budget, and it has not yet run to its end (`doc/coverage.rst` gives the figures of the models built
+so far). `make synth` synthesizes the full-size design, `make pnr` lays out the layout build unit by
 unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on test on
 the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
 the frame schedules and `make regs` regenerates the register package, header and table.
