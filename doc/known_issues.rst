@@ -125,5 +125,17 @@ Weaknesses
   loaded machine.
 * The simulator sometimes restarts a run at a slower level after an internal fault ("a turn of
   policy did not end"), which made one run of ``top_ram_ded_voq_free`` pass the old 900 s
-  wall-clock limit on a loaded machine. The limit is now 1,800 s.
+  wall-clock limit on a loaded machine. The limit is now 1,800 s. At load averages of 50 to 100 on
+  eight cores, ``top_n4_diagonal_t16`` once took 1,795 s and ``top_reset_master`` once passed the
+  limit after such a restart, and both passed on a second run.
+* After a lock loss the slot timer takes the slot phase only from status cells until the node's own
+  last cells are back. A peer's second-stage cell could still give a wrong phase if that peer's
+  path moved at the same moment, and the relock after a detected slip, which takes the phase from
+  the cell that completed the mismatch count, has not been checked for a second-stage cell. At
+  N = 4 the relock is back in service a slot or two before the peers' down deadline.
+* The schedule table takes the switch distance from the slot timer's ``epoch_span``, so it relies on
+  the timer keeping that field consistent with ``epoch_slot``, as the timer's assertions check.
+* The intermediate-store proof counts only its tracked entry's drain checks as busy store cycles,
+  so a late stale drop held back by another entry's drain check would fail the proof falsely. The
+  same properties in simulation follow every entry.
 * Mutants m02 and m20 are waived (``dv/mutants/README.rst`` gives the reasons).
