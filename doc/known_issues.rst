@@ -28,8 +28,6 @@ Missed targets
   setup, but misses hold at the fast corner by 1.5 ps at four write-data pins of its register-file
   macros (commit 6faf271). A second run with a hold margin of 10 ps in its timing repair had not
   ended when this list was written.
-* Layout: lbs_pack was laid out and proved equal on the RTL of commit 7102e6d. Its layout on the
-  current RTL had not ended when this list was written.
 * Coverage (``make coverage``): the target has still not run to its end. With the models compiled
   by Clang at ``-O0`` a unit model takes 150 to 300 s of processor time, but on the shared machine
   models took 3 to 28 minutes each and compiles of the larger ones were killed for lack of memory.

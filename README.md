@@ -109,8 +109,7 @@ estimate by 13 ps, and its timing report has a worst slack of -167 ps, in the sl
 credits. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
 657,127 cells (`make pnr`). Ten of its eleven units pass layout at both corners with no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). lbs_egress routes clean but
-misses hold at the fast corner by 1.5 ps, and lbs_pack passed on the RTL of an earlier commit
-(7102e6d). The synthesized layout build of commit 363f41a, before the last slot-timer change, passes the
+misses hold at the fast corner by 1.5 ps. The synthesized layout build of commit 363f41a, before the last slot-timer change, passes the
 power-on test from unknown values with every control output known (`make gate`). The tables are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
 
