@@ -36,9 +36,10 @@ Missed targets
   models contain only. The register block, the schedule table, the slot selector and lbs_top were
   not measured, and the cover points of the class selection, the table miss, the refused write and
   the straddling packet were not reached because their models were not built.
-* CI time: the CI run without coverage took 35.5 minutes on a loaded machine, and a whole coverage
-  run is estimated at 30 to 45 minutes more on eight idle cores, so the half-hour aim with
-  coverage included is missed.
+* CI time: ``.ci/run`` without coverage took 34.7 minutes on a clean clone of commit 8b236dd with
+  an empty home folder, on a machine at a load average of about 50 (332 passed, 0 failed). A whole
+  coverage run is estimated at 30 to 45 minutes more on eight idle cores, so the half-hour aim
+  with coverage included is missed.
 
 Features not yet built
 ----------------------

@@ -62,7 +62,7 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
 
 ## Measured results
 
-Figures from `make test` (simulation) on commit c36012a. The four-node tests join four reduced
+Figures from `make test` (simulation) in the CI run of commit 8b236dd, whose RTL is that of this tree. The four-node tests join four reduced
 nodes at N = 4 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts
 from a cell's append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
@@ -82,8 +82,8 @@ own cells included.
 | Test | Traffic | Worst delay | Target |
 |---|---|---|---|
 | `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
-| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 252 cycles | 286 cycles |
-| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles | 798 cycles |
+| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 251 cycles | 286 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 773 cycles | 798 cycles |
 | `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 644 cycles | 798 cycles |
 
 In every delay test each second-stage cell arrived at
@@ -93,13 +93,13 @@ closed.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,048 cells) | at least 95% | `make test T=top_efficiency_t64` |
-| The same without packing, to show the check can fail | 86.99% | must miss | `make test T=top_efficiency_nopack` |
+| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,036 cells) | at least 95% | `make test T=top_efficiency_t64` |
+| The same without packing, to show the check can fail | 86.88% | must miss | `make test T=top_efficiency_nopack` |
 | Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
 | The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
 | Backlogged pair served exactly ψ_ik cells in every frame after the first, queue kept backlogged from its first frame, N = 32, T = 64 | exact in 22 frames (ψ = 14) | exact | `make test T=top_backlog_t64` |
 | The same at T = 320 | exact in 17 frames (ψ = 72) | exact | `make test T=top_backlog_t320` |
-| Payload efficiency with the flush timeout at its reset value (256 cycles) | 97.92% (1,130 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
+| Payload efficiency with the flush timeout at its reset value (256 cycles) | 98.35% (1,201 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
 | Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
