@@ -24,10 +24,6 @@ Missed targets
   list is in ``syn/README.rst``.
 * ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
   reader's walk state), with the estimate met by 6 ps.
-* Layout (``make pnr-check-lbs_egress``, N = 8): lbs_egress routes with no violation and meets
-  setup, but misses hold at the fast corner by 1.5 ps at four write-data pins of its register-file
-  macros (commit 6faf271). A second run with a hold margin of 10 ps in its timing repair had not
-  ended when this list was written.
 * Coverage (``make coverage``): the target has still not run to its end. With the models compiled
   by Clang at ``-O0`` a unit model takes 150 to 300 s of processor time, but on the shared machine
   models took 3 to 28 minutes each and compiles of the larger ones were killed for lack of memory.
@@ -56,8 +52,8 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq and 6.1 ps in lbs_reasm at the
-  fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 5.2 ps in lbs_egress (with a
+  10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
 * In the synthesis of lbs_egress on its own, the port path from ``chunk_valid`` into the context
   registers has -250 ps against the 940 ps input delay. Its layout met setup by 276 ps, so the
   path is judged in the whole design, where it had -12 ps (``make synth``).
