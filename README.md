@@ -107,8 +107,8 @@ closed.
 Synthesis of the full-size design (`make synth`, commit c4fd2b4) misses 2,350 ps in the layout
 estimate by 13 ps, and its timing report has a worst slack of -167 ps, in the slot selector's class
 credits. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-657,127 cells (`make pnr`). All eleven units pass layout at both corners with no router
-violation, and every routed unit is proved equal to its RTL (`make eq`). The synthesized layout build of commit 363f41a, before the last slot-timer change, passes the
+655,821 cells (`make pnr`). All eleven units pass layout at both corners with no router
+violation, and every routed unit is proved equal to its RTL (`make eq`). The synthesized layout build of commit ade2fbd passes the
 power-on test from unknown values with every control output known (`make gate`). The tables are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
 
