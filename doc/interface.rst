@@ -709,8 +709,12 @@ A node is unlocked, syncing or in service.
      - Bound
    * - any
      - unlocked
-     - Datapath reset or ``CTRL.ENABLE`` cleared
+     - Datapath reset
      - nothing is sent from the next cycle on
+   * - any
+     - unlocked
+     - ``CTRL.ENABLE`` cleared by a write whose access ends in cycle *a*
+     - no cell from cycle *a* + 3 on and no marker from cycle *a* + 4 on
    * - any
      - unlocked
      - Two consecutive receive slots with a missing or misplaced marker
@@ -743,6 +747,11 @@ next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, th
 from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
 the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
 Every cell that does go out was prepared while the node was in the state it carries.
+
+A cleared ``CTRL.ENABLE`` reaches the slot timer in cycle *a* + 2, as other configuration does
+(see `Register port`_), and the node is unlocked from cycle *a* + 3. The cell prepared in cycle
+*a* + 2 is held back because the state is about to change, but the marker register still loads the
+slot phase of that cycle, so a marker can follow in cycle *a* + 3.
 
 The cells that a node sent just before it lost the lock can come back to it through its loopback
 slot after it has relocked. When the marker moved because the node's fabric path moved, they come
