@@ -2555,6 +2555,176 @@ module tb_lbs_top;
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
+  // A switch whose frame starts fewer than H + N slots after the first slot of the epoch in force
+  // is skipped at that frame, and the next arm works. The switch to frames of N slots puts the
+  // second one skip_gap frames after the first.
+  task automatic test_switch_skip();
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    int unsigned gap;
+    int unsigned short_epoch;
+    int unsigned refused;
+    int unsigned switches;
+    longint first_frame;
+    longint first_slot;
+    longint soon_frame;
+    longint soon_slot;
+    longint back_frame;
+    bit expect_skip;
+    gap = 2;
+    void'($value$plusargs("skip_gap=%d", gap));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    short_epoch = (cold_epoch + 5) % 16;
+    load_table(1, N, short_epoch, 1);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    wait_cycles(4 * frame_len);
+
+    // First switch, to frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    first_slot  = tl_epoch_slot + (first_frame - tl_frame0) * tl_len;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(short_epoch) << 16) | N);
+
+    // An arm in the very next transfer finds the first one waiting
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len, 4'hf,
+               unused, slverr);
+    if (slverr !== 1'b1) fail("arm_pending", "arm right after an accepted arm was not refused");
+    refused = 1;
+
+    // Second arm in the first frame of the new epoch, skip_gap frames ahead
+    soon_frame = first_frame + gap;
+    soon_slot = first_slot + gap * N;
+    expect_skip = gap * N < L_SLOTS + N - 1 + fab_lambda + M_SLOTS + N;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(soon_frame));
+    while (slot_of(cyc()) < first_slot + 1) @(posedge clk);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+    if (slot_of(cyc()) >= first_slot + N)
+      fail("tb", "second arm landed after the first short frame");
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "first switch");
+    while (slot_of(cyc()) < soon_slot + 2) @(posedge clk);
+    $display("switch to epoch %0d at frame %0d (slot %0d), next armed for frame %0d (slot %0d): %s",
+             short_epoch, first_frame, first_slot, soon_frame, soon_slot,
+             expect_skip ? "skipped" : "taken");
+    reg_check(LBS_REG_SWITCH_CFG, (32'(cold_epoch) << 16) | frame_len);
+    switches = expect_skip ? 1 : 2;
+    counter_check(LBS_CNT_SWITCH_SKIPPED, expect_skip, "switch armed close to the last one");
+    counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switches taken");
+    if (expect_skip) begin
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(N) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(short_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+      reg_check(LBS_REG_POS_EPOCH,
+                (32'(short_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+                (32'(cold_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+                32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+
+      // Back to the first table, far enough ahead
+      reg_read(LBS_REG_FRAME, value);
+      back_frame = longint'(value) + 8;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(back_frame));
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+      do reg_read(LBS_REG_FRAME, value); while (longint'(value) < back_frame + 1);
+      switches++;
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch after the skipped one");
+      counter_check(LBS_CNT_SWITCH_SKIPPED, 1, "switch after the skipped one");
+    end
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    reg_check(LBS_REG_POS_EPOCH,
+              (32'(cold_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+              (32'(short_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+              32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "arm while one was waiting");
+
+    // Traffic drains under the first table again
+    wait_cycles(8 * frame_len);
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "switch_skip");
+    if (counters[1][LBS_CNT_TABLE_MISS] != 0) fail("counter", "TABLE_MISS with a ready table");
+  endtask
+
+  // FENCE_SET and FENCE_CLEAR with every bit set: the bit of the node itself is ignored, so it
+  // stays up and keeps serving its own entries while every other peer is down
+  task automatic test_own_fence();
+    logic [31:0] others;
+    int unsigned expected;
+    longint from;
+    longint to;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    full_from = cyc() + 2;
+    expected = self_entries(0, frame_len);
+    others = ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)) & ~(32'h1 << node_id);
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    traffic_on = 1;
+    wait_cycles(4 * frame_len);
+
+    // Every peer fenced, the node itself included in the write
+    full_to = cyc();
+    reg_write(LBS_REG_FENCE_SET, 32'hffff_ffff);
+    exp_fence = others;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, others);
+    reg_check(LBS_REG_PEER_JOINING, 32'h0);
+    reg_check(LBS_REG_FENCE_VEC, others);
+    from = slot_of(cyc()) + 2;
+    wait_cycles(16 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Every fence cleared
+    reg_write(LBS_REG_FENCE_CLEAR, 32'hffff_ffff);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0);
+    reg_check(LBS_REG_PEER_JOINING, others);
+    reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    full_from = cyc() + 8;
+    full_to   = FOREVER;
+    wait_cycles(4 * frame_len);
+    traffic_on = 0;
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "own_fence");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2620,6 +2790,8 @@ module tb_lbs_top;
       "tables": test_tables();
       "dp_alone": test_dp_alone();
       "reg_alone": test_reg_alone();
+      "switch_skip": test_switch_skip();
+      "own_fence": test_own_fence();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
