@@ -216,6 +216,8 @@ module tb_lbs_top;
     int unsigned dst;
     int unsigned length;
     int unsigned src;
+    int broken_beat;
+    bit refused;
   } offer_t;
   offer_t offers[int unsigned];
   int unsigned next_id = 1;
@@ -272,6 +274,8 @@ module tb_lbs_top;
     offer.dst = dst;
     offer.length = length;
     offer.src = node_id;
+    offer.broken_beat = -1;
+    offer.refused = 0;
     offers[id] = offer;
     return id;
   endfunction
@@ -306,6 +310,7 @@ module tb_lbs_top;
           keep[b] = 1'b1;
         end
       end
+      if (beat == offer.broken_beat) keep[LBS_KEEP_W-1:BEAT/2] = '0;
       ingress_if.tdata  <= data;
       ingress_if.tkeep  <= keep;
       ingress_if.tlast  <= (beat == beats - 1);
@@ -403,7 +408,7 @@ module tb_lbs_top;
       entry.first_cycle = c;
       entry.last_cycle = -1;
       entry.complete = 0;
-      entry.malformed = offers[id].dst >= N;
+      entry.malformed = offers[id].dst >= N || offers[id].refused;
       entry.delivered = 0;
       entry.delivered_cycle = -1;
       npkts.push_back(entry);
@@ -2725,6 +2730,95 @@ module tb_lbs_top;
     account(-1, 1, 0, "own_fence");
   endtask
 
+  // Packets that break the ingress rules among good ones, with MAX_PKT set (0 for the build's
+  // largest packet): longer than MAX_PKT or with a broken tkeep in a later beat, each aborted and
+  // discarded at the output, or with a broken first beat, dropped whole. The good packets around
+  // them are delivered whole and in order.
+  task automatic test_aborts();
+    int unsigned max_pkt;
+    int unsigned limit;
+    int unsigned count;
+    int unsigned oversize;
+    int unsigned broken_later;
+    int unsigned broken_first;
+    max_pkt = 400 + rng.below(1200);
+    void'($value$plusargs("max_pkt=%d", max_pkt));
+    limit = (max_pkt == 0 || max_pkt > CFG.max_packet) ? CFG.max_packet : max_pkt;
+    count = 400;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = 1 << LBS_IRQ_TAIL_DROP;
+    configure();
+    reg_write(LBS_REG_MAX_PKT, max_pkt);
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    reg_check(LBS_REG_IRQ_STATUS, 32'h0, 32'h1 << LBS_IRQ_TAIL_DROP);
+
+    oversize = 0;
+    broken_later = 0;
+    broken_first = 0;
+    for (int n = 0; n < count; n++) begin
+      int unsigned id;
+      int unsigned kind;
+      int unsigned length;
+      int unsigned beats;
+      kind = rng.below(100);
+      if (kind < 15) begin
+        length = limit + 1 + rng.below(400);
+        if (rng.percent(30)) length = limit + 1;
+      end else if (kind < 25 && limit > 3 * BEAT) begin
+        length = 3 * BEAT + 1 + rng.below(limit - 3 * BEAT);
+      end else if (kind < 30) begin
+        length = BEAT + 1 + rng.below(3 * BEAT);
+      end else begin
+        length = rng.range(6, limit);
+        if (rng.percent(10)) length = limit;
+      end
+      if (length % BEAT != 0 && length % BEAT < 6) length += 6 - length % BEAT;
+      id = new_packet(node_id, rng.below(8), length);
+      beats = (length + BEAT - 1) / BEAT;
+      if (length > limit) begin
+        offers[id].refused = 1;
+        oversize++;
+      end else if (kind >= 15 && kind < 25 && limit > 3 * BEAT) begin
+        offers[id].broken_beat = 1 + rng.below(beats - 2);
+        offers[id].refused = 1;
+        broken_later++;
+      end else if (kind >= 25 && kind < 30) begin
+        offers[id].broken_beat = 0;
+        offers[id].refused = 1;
+        broken_first++;
+      end
+      send_queue.push_back(id);
+      while (send_queue.size() > 1) @(posedge clk);
+
+      // Paced to the node's own entries, so that no packet meets a full queue
+      wait_cycles((length / LBS_PAYLOAD_BYTES + 2) * 2 * frame_len / self_entries(0, frame_len
+                  ) + rng.below(16));
+    end
+    drain(3000, 40000);
+    $display(
+        "MAX_PKT %0d (limit %0d): %0d packets, %0d too long, %0d broken later, %0d broken first",
+        max_pkt, limit, count, oversize, broken_later, broken_first);
+    read_counters(1);
+    if (counters[1][LBS_CNT_DROP_THRESH] + counters[1][LBS_CNT_DROP_RESERVE] != 0) begin
+      fail("tb", "tail drops in a test that counts aborts exactly");
+    end
+    counter_check(LBS_CNT_OVERSIZE, oversize + broken_later, "packets aborted after acceptance");
+    counter_check(LBS_CNT_ABORTED, oversize + broken_later, "aborted packets at the output");
+    counter_check(LBS_CNT_MALFORMED, broken_first, "packets with a broken first beat");
+    account(-1, 1, 0, "aborts");
+    if (irq !== 1'(oversize + broken_later + broken_first != 0))
+      fail("irq", "irq does not follow TAIL_DROP");
+    reg_check(LBS_REG_IRQ_STATUS,
+              32'(oversize + broken_later + broken_first != 0) << LBS_IRQ_TAIL_DROP,
+              32'h1 << LBS_IRQ_TAIL_DROP);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2792,6 +2886,7 @@ module tb_lbs_top;
       "reg_alone": test_reg_alone();
       "switch_skip": test_switch_skip();
       "own_fence": test_own_fence();
+      "aborts": test_aborts();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
