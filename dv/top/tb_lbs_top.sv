@@ -2819,6 +2819,66 @@ module tb_lbs_top;
               32'h1 << LBS_IRQ_TAIL_DROP);
   endtask
 
+  // CTRL.ENABLE cleared in service: the node is unlocked and silent from the second cycle after
+  // the access, counts one loss of lock, and its transmit counters then match every word seen on
+  // the port. Enabled again as master, it comes back and what it held is delivered or counted.
+  task automatic test_enable_off();
+    logic [31:0] status;
+    longint off_at;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = 1 << LBS_IRQ_LOCK_LOST;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    full_from = cyc() + 2;
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500 + rng.below(500));
+
+    // Disabled with traffic still offered
+    traffic_on = 1;
+    full_to = cyc();
+    reg_write(LBS_REG_CTRL, 32'h0);
+    off_at = apb_done_cycle;
+    quiet_from = off_at + 2;
+    $display("CTRL.ENABLE cleared by the access ending in cycle %0d, setup in cycle %0d", off_at,
+             apb_setup_cycle);
+    quiet_to = FOREVER;
+    irq_expect = 1;
+    irq_expect_from = off_at + 8;
+    wait_cycles(200);
+    traffic_on = 0;
+    read_node_status(status);
+    if (status[1:0] != 0)
+      fail("node_status", $sformatf("NODE_STATUS %h with ENABLE clear", status));
+    counter_check(LBS_CNT_LOCK_LOST, 1, "CTRL.ENABLE cleared in service");
+    counter_check(LBS_CNT_IN_SERVICE, 1, "one entry into service");
+    counter_check(LBS_CNT_STATUS_SENT, tx_status_count, "status cells on the port");
+    counter_check(LBS_CNT_DATA_SENT, tx_s1_count, "first-stage cells on the port");
+    counter_check(LBS_CNT_MID_SENT, tx_s2_count, "second-stage cells on the port");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST, 32'h1 << LBS_IRQ_LOCK_LOST);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST);
+    irq_expect = 0;
+    irq_expect_from = apb_done_cycle + 2;
+
+    // Back as master
+    cold_start(0);
+    full_from = cyc() + 2;
+    full_to   = FOREVER;
+    run_traffic(1500);
+    drain(4000, 60000);
+    read_counters(1);
+    account(-1, 1, 0, "enable_off");
+    if (counters[1][LBS_CNT_IN_SERVICE] != 2)
+      fail("counter", "IN_SERVICE is not 2 after the return");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2887,6 +2947,7 @@ module tb_lbs_top;
       "switch_skip": test_switch_skip();
       "own_fence": test_own_fence();
       "aborts": test_aborts();
+      "enable_off": test_enable_off();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
