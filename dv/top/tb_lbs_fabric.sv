@@ -39,6 +39,7 @@ module `LBS_TB_MODULE;
   logic                  rx_valid             [N];
   logic                  rx_sos               [N];
   logic                  node_rst_n           [N];
+  bit                    preset_hold          [N];
   logic [          63:0] cycle_count;
   logic                  irq                  [N];
   logic                  flush_request = 1'b0;
@@ -88,7 +89,7 @@ module `LBS_TB_MODULE;
       ) node (
           .clk(clk),
           .rst_n(node_rst_n[i]),
-          .preset_n(preset_n),
+          .preset_n(preset_n && !preset_hold[i]),
           .s_axis_tdata(ingress_if.tdata),
           .s_axis_tkeep(ingress_if.tkeep),
           .s_axis_tlast(ingress_if.tlast),
@@ -586,7 +587,8 @@ module `LBS_TB_MODULE;
       end
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
-          "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error":
+          "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error",
+          "reg_alone", "enable_off":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
       default: $fatal(1, "unknown test %s", test_name);

@@ -33,6 +33,8 @@ task automatic run_scenario();
     "egress_stall": egress_stall();
     "wrong_stamp": wrong_stamp();
     "reset_twice": reset_twice(victim);
+    "reg_alone": leave_and_return(victim, 1);
+    "enable_off": leave_and_return(victim, 0);
     "flush_burst": flush_burst();
     "flush_fence": flush_fence();
     "ram_error": ram_error();
@@ -184,6 +186,7 @@ task automatic new_account();
   fabric.corrupt_done = 0;
   expected_totals.delete();
   expected_node_counts.delete();
+  foreach (entries_at_clear[i]) entries_at_clear[i] = fabmon.service_entries[i];
   $display("new account at cycle %0d: the model dropped %0d cells and %0d packets were written off",
            cycle_count, dropped, written_off);
 endtask
@@ -940,6 +943,15 @@ task automatic quiet_after_lock_loss(int unsigned node, longint from_cycle);
       lbs_tb_log::fail(
           "lock_loss", $sformatf(
           "node %0d transmits in cycle %0d, in the slot after it lost lock", node, cycle_count));
+    end
+    // An unlocked node drives no slot start either
+    if ($test$plusargs("check_sos") && longint'(cycle_count) >= from_cycle &&
+        tx_sos[node] === 1'b1) begin
+      lbs_tb_log::fail("lock_loss", $sformatf(
+                       "node %0d drives fab_tx_sos in cycle %0d, in the slot after it lost lock",
+                       node,
+                       cycle_count
+                       ));
     end
   end
 endtask

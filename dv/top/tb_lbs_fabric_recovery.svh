@@ -217,6 +217,137 @@ task automatic reset_twice(int unsigned node);
   traffic_for(traffic_cycles);
 endtask
 
+// One node leaves the fabric in mid-traffic while its datapath keeps every packet and flow state,
+// either through a register reset alone or through CTRL.ENABLE cleared. It stops transmitting
+// and its peers time it out. Software programs it again if needed, sets CTRL.ENABLE and clears
+// its fences, it rejoins like after a long loss of lock, and the packets it held come out. At
+// every other output each packet, its own included, arrived or was counted lost.
+task automatic leave_and_return(int unsigned node, bit by_register_reset);
+  int unsigned peers[$];
+  int unsigned hold;
+  longint entries;
+  longint took;
+  longint quiet_from;
+  longint unsigned lock_lost;
+  logic [31:0] value;
+  others_than(node, peers);
+  hold = 40;
+  void'($value$plusargs("reg_hold=%d", hold));
+  traffic_for(traffic_cycles / 2);
+  entries = fabmon.service_entries[node];
+  enter_fault_phase();
+  reasm_checked[node] = 0;
+  cell_counts_checked = 0;
+
+  if (by_register_reset) begin
+    between_edges();
+    preset_hold[node] = 1;
+    wait_cycles(hold);
+    #1 preset_hold[node] = 0;
+    $display("node %0d: preset_n pulsed low for %0d cycles, released in cycle %0d", node, hold,
+             cycle_count);
+    apb[node].read(lbs_reg_pkg::LBS_REG_CTRL, value);
+    if (value != 0) begin
+      lbs_tb_log::fail("reg_reset", $sformatf("CTRL reads %h after the reset", value));
+    end
+    apb[node].read(lbs_reg_pkg::LBS_REG_TABLE0_CFG, value);
+    if (value != 0) begin
+      lbs_tb_log::fail("reg_reset", $sformatf("TABLE0_CFG reads %h after the reset", value));
+    end
+  end else begin
+    // The write reaches the datapath a cycle after its access, and nothing is sent from the
+    // cycle after that on
+    apb[node].write(lbs_reg_pkg::LBS_REG_CTRL, 0);
+    quiet_from = longint'(cycle_count) + 2;
+    $display("node %0d: CTRL.ENABLE cleared, silent from cycle %0d", node, quiet_from);
+    fork
+      begin
+        while (longint'(cycle_count) < quiet_from + 4 * N) begin
+          @(posedge clk);
+          if (longint'(cycle_count) >= quiet_from && tx_valid[node] === 1'b1) begin
+            lbs_tb_log::fail("enable_off", $sformatf(
+                             "node %0d transmits in cycle %0d with CTRL.ENABLE clear",
+                             node,
+                             cycle_count
+                             ));
+          end
+        end
+      end
+    join_none
+    wait_cycles(4 * N + 8);
+    read_counter(node, lbs_reg_pkg::LBS_CNT_LOCK_LOST, lock_lost);
+    if (lock_lost != 1) begin
+      lbs_tb_log::fail("enable_off", $sformatf(
+                       "node %0d: LOCK_LOST %0d after CTRL.ENABLE was cleared in service",
+                       node,
+                       lock_lost
+                       ));
+    end
+  end
+
+  // Its peers fence it, then software brings it back
+  wait_peer_down(node, peers, 4000);
+  if (by_register_reset) configure_node(node);
+  else apb[node].write(lbs_reg_pkg::LBS_REG_CTRL, 1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB);
+  foreach (peers[n]) clear_fence(peers[n], node);
+  wait_rejoin(node, entries, 40_000 + CFG.voq_cells, took);
+  check_rejoin_frame(node);
+  $display("node %0d back in service %0d cycles after its fences were cleared", node, took);
+  traffic_for(recovery_cycles);
+  quiesce(40_000);
+
+  // Leaving loses no packet uncounted, so the node's own packets are held to the same account as
+  // every other source's
+  for (int i = 0; i < REAL_NODES; i++) begin
+    longint unsigned value_lost[4];
+    longint counted;
+    longint missing;
+    int unsigned index[4] = '{
+        lbs_reg_pkg::LBS_CNT_LOST_PKTS,
+        lbs_reg_pkg::LBS_CNT_PURGED,
+        lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP,
+        lbs_reg_pkg::LBS_CNT_ABORTED
+    };
+    if (i == int'(node) || !live[i]) continue;
+    counted = 0;
+    foreach (index[n]) begin
+      read_counter(i, index[n], value_lost[n]);
+      counted += value_lost[n];
+    end
+    missing = 0;
+    for (int src = 0; src < N; src++) begin
+      missing += scoreboard.get(scoreboard.lost_pair, src * 32 + i);
+      if (scoreboard.outstanding_of(src, i) != 0) begin
+        lbs_tb_log::fail("stuck", $sformatf(
+                         "node %0d: %0d packets from %0d never arrived",
+                         i,
+                         scoreboard.outstanding_of(
+                             src, i
+                         ),
+                         src
+                         ));
+      end
+    end
+    if (counted != missing) begin
+      lbs_tb_log::fail("loss_account", $sformatf(
+                       "node %0d: %0d packets counted lost, %0d missing", i, counted, missing));
+    end
+    $display("node %0d: %0d packets counted lost, %0d missing", i, counted, missing);
+  end
+  check_others_aligned(node);
+
+  // Clean traffic on a new account
+  new_account();
+  fabmon.allow_loss = 0;
+  scoreboard.allow_loss = 0;
+  lossy = 0;
+  cell_counts_checked = 1;
+  foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
+  reasm_checked[node] = 1;
+  resume_exact();
+  traffic_for(traffic_cycles / 2);
+endtask
+
 // Every output but the reset node's: each packet of another source arrived or was counted lost,
 // and the counted losses are no more than all the packets missing there. The reset node's own
 // packets may vanish uncounted with its buffers and its purged contexts.

@@ -145,6 +145,25 @@ int unsigned clean_counters[$] = '{
     lbs_reg_pkg::LBS_CNT_WRITE_REFUSED
 };
 
+// Entries into service seen on the fabric when the counters were cleared after bring-up. With
+// +service_counts=1 the end-of-test account also holds IN_SERVICE and PEER_UP to what the fabric
+// showed: every entry of node j is counted at j, which then brings each of its N - 1 peers up
+// again, while each other node brings j up once.
+longint entries_at_clear[int];
+
+task automatic check_service_counts(int unsigned node, logic [31:0] in_service,
+                                    logic [31:0] peer_up);
+  longint own;
+  longint others;
+  own = fabmon.service_entries[node] - entries_at_clear[node];
+  others = 0;
+  for (int j = 0; j < REAL_NODES; j++) begin
+    if (j != node) others += fabmon.service_entries[j] - entries_at_clear[j];
+  end
+  check_count($sformatf("node %0d", node), "IN_SERVICE", in_service, own);
+  check_count($sformatf("node %0d", node), "PEER_UP", peer_up, (N - 1) * own + others);
+endtask
+
 task automatic conservation();
   longint unsigned total_accepted;
   longint unsigned total_out;
@@ -252,6 +271,11 @@ task automatic conservation();
     check_count(where, "PKT_DONE", count[lbs_reg_pkg::LBS_CNT_PKT_DONE],
                 count[lbs_reg_pkg::LBS_CNT_PKT_SENT] + count[lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP]);
 
+    if ($test$plusargs("service_counts")) begin
+      check_service_counts(i, count[lbs_reg_pkg::LBS_CNT_IN_SERVICE],
+                           count[lbs_reg_pkg::LBS_CNT_PEER_UP]);
+    end
+
     // Nothing is left behind once the traffic has drained
     check_count(where, "VOQ_FREE", voq_free, CFG.voq_cells);
     check_count(where, "EGRESS_FREE", egress_free, CFG.egress_chunks);
@@ -354,5 +378,6 @@ task automatic after_bringup();
     end
     if (noted != "") $display("node %0d counted during bring-up:%s", i, noted);
     apb[i].write(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
+    entries_at_clear[i] = fabmon.service_entries[i];
   end
 endtask
