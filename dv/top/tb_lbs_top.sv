@@ -2879,6 +2879,81 @@ module tb_lbs_top;
       fail("counter", "IN_SERVICE is not 2 after the return");
   endtask
 
+  // The ready bit of the active table cleared and set again in service, each write half a frame
+  // away from the pick 3 slots before a frame start. Every frame picked in between matches
+  // nothing and counts one table miss, the table's window takes writes while it is not active,
+  // and service resumes from the first frame picked after the bit is set.
+  task automatic test_ready_clear();
+    int unsigned expected;
+    int unsigned position;
+    longint clear_slot;
+    longint set_slot;
+    longint misses;
+    longint from;
+    longint to;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    expected = self_entries(0, frame_len);
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1000);
+    drain(3000, 40000);
+
+    // Ready cleared at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, cold_epoch);
+    clear_slot = slot_of(apb_done_cycle + 1);
+
+    // Offered only once the last frame with the table has launched, since the launch check
+    // reads the ready bits as they are now
+    while (slot_of(cyc()) < clear_slot + frame_len + L_SLOTS + N) @(posedge clk);
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    traffic_on = 1;
+    wait_cycles(2 * 6 * frame_len);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB));
+    position = (N - node_id) % N;
+    reg_write(LBS_TABLE0_BASE + 16'(4 * position), exp_table[0][position]);
+
+    // Ready again at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | cold_epoch);
+    set_slot = slot_of(apb_done_cycle + 1);
+    misses   = 0;
+    for (longint start = tl_epoch_slot; start <= set_slot + 3; start += tl_len) begin
+      if (start - 3 > clear_slot && start - 3 <= set_slot) misses++;
+    end
+    from = tl_epoch_slot + ((set_slot - tl_epoch_slot) / tl_len + 1) * tl_len;
+    wait_cycles(2 * 12 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+    traffic_on = 0;
+    $display("ready cleared in slot %0d and set in slot %0d: %0d frames without a table",
+             clear_slot, set_slot, misses);
+    counter_check(LBS_CNT_TABLE_MISS, misses, "frames picked with no ready table");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_MISS, 32'h1 << LBS_IRQ_TABLE_MISS);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "ready_clear");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2948,6 +3023,7 @@ module tb_lbs_top;
       "own_fence": test_own_fence();
       "aborts": test_aborts();
       "enable_off": test_enable_off();
+      "ready_clear": test_ready_clear();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
