@@ -2954,6 +2954,102 @@ module tb_lbs_top;
     account(-1, 1, 0, "ready_clear");
   endtask
 
+  // Switches between two epochs of N-slot frames, each arm timed so that its access ends in a
+  // chosen cycle of a frame, every cycle of the frame in turn. The arm names the second frame after
+  // the one of its wait cycle. Every switch must take effect at that frame with the new table, and
+  // data cells of the frame's first slot carry the new epoch.
+  task automatic test_switch_edge();
+    int unsigned epochs[2];
+    int unsigned next_table;
+    int unsigned switches;
+    int unsigned rounds;
+    int unsigned length;
+    logic [31:0] value;
+    longint first_frame;
+    longint frame_slot;
+    longint access_end;
+    longint wait_frame;
+    longint target;
+    longint target_slot;
+    rounds = 16;
+    length = N;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("edge_len=%d", length));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    epochs[0] = (cold_epoch + 9) % 16;
+    epochs[1] = (cold_epoch + 5) % 16;
+    load_table(1, length, epochs[1], 0);
+    reg_write(LBS_TABLE1_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+
+    // Into frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    switches = 1;
+    load_table(0, length, epochs[0], 0);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[0]);
+    next_table = 0;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      offset = round % (2 * length);
+
+      // A frame at least three frames into the epoch and far enough ahead for two accesses
+      frame_slot = tl_epoch_slot + 3 * tl_len;
+      while (tl_cycle + 2 * (frame_slot - tl_slot) + offset < cyc() + 16) frame_slot += tl_len;
+      access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+      wait_frame = tl_frame0 + (slot_of(access_end - 1) - tl_epoch_slot) / tl_len;
+      target = wait_frame + 2;
+      target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
+      wait_until(access_end - 3);
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      while (slot_of(cyc()) < target_slot + 2) @(posedge clk);
+      switches++;
+      $display(
+          "arm ending in cycle %0d of its frame (wait cycle in frame %0d), switch at frame %0d, slot %0d",
+          offset, wait_frame, target, target_slot);
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch armed at a frame edge");
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(length) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(epochs[next_table]) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | next_table);
+      if (tl_epoch_slot != target_slot) begin
+        fail("switch_edge", $sformatf(
+             "epoch %0d starts in slot %0d, expected %0d", tl_epoch, tl_epoch_slot, target_slot));
+      end
+      next_table = 1 - next_table;
+    end
+    counter_check(LBS_CNT_TABLE_MISS, 0, "every switch frame had its table");
+    counter_check(LBS_CNT_SWITCH_SKIPPED, 0, "no switch too close to the last");
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "switch_edge");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3024,6 +3120,7 @@ module tb_lbs_top;
       "aborts": test_aborts();
       "enable_off": test_enable_off();
       "ready_clear": test_ready_clear();
+      "switch_edge": test_switch_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
