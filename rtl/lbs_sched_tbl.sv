@@ -22,7 +22,7 @@ module lbs_sched_tbl
     // Only the timing fields, the marker lock, the node state and the input role are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t slot_time,
-    // Only the node id, the fabric latency and the table fields are used.
+    // Only the node id, the fabric latency, the switch and the table fields are used.
     input ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input lbs_peer_state_e peer_state[LBS_MAX_NODES],
@@ -68,11 +68,43 @@ module lbs_sched_tbl
 
   assign switch_allow = slot_time.epoch_span >= min_span_q;
 
+  // Switch fields as the slot timer holds them from the next cycle
+  typedef struct packed {
+    logic                   armed;
+    logic [LBS_FRAME_W-1:0] frame;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic [LBS_FLEN_W-1:0]  len;
+  } switch_t;
+
+  switch_t switch_ctrl;
+  switch_t switch_seen_q;
+  time_t   step_from;
+
+  // The timer takes changed switch fields from ctrl one cycle after they appear there. With
+  // four-slot frames an arm accepted in the last cycle of a frame lands in the odd cycle of the
+  // lookup for the switch frame's first slot, after its step, so we apply the timer's own rule
+  // here a cycle early and step from the fields it is about to take.
+  always_comb begin
+    switch_ctrl = '{
+        armed: ctrl.switch_armed,
+        frame: ctrl.switch_frame,
+        epoch: ctrl.switch_epoch,
+        len: ctrl.switch_len
+    };
+    step_from = slot_time;
+    if (switch_ctrl != switch_seen_q) begin
+      step_from.switch_armed = ctrl.switch_armed;
+      step_from.switch_frame = ctrl.switch_frame;
+      step_from.switch_epoch = ctrl.switch_epoch;
+      step_from.switch_len   = ctrl.switch_len;
+    end
+  end
+
   lbs_slot_timer_step #(
       .CFG   (CFG),
       .time_t(time_t)
   ) u_ahead (
-      .cur         (slot_time),
+      .cur         (step_from),
       .step        (STEP_W'(LOOKAHEAD)),
       .switch_allow(switch_allow),
       .next        (ahead_next),
@@ -83,11 +115,13 @@ module lbs_sched_tbl
   // taken in the even cycle and registered for the lookup in the odd one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_span_q <= '0;
-      ahead      <= '0;
+      min_span_q    <= '0;
+      ahead         <= '0;
+      switch_seen_q <= '0;
     end else begin
-      min_span_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
-      ahead      <= ahead_next;
+      min_span_q    <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
+      ahead         <= ahead_next;
+      switch_seen_q <= switch_ctrl;
     end
   end
 
