@@ -174,6 +174,14 @@ epoch. A node whose table for the new epoch is missing still follows the epoch a
 its intermediate and output roles carry on, while its input role matches nothing until a suitable
 table is loaded.
 
+The margin is tightest with frames of four slots at N = 4. An arm checked in the last cycle of frame
+F − 2 reaches the configuration port of the units three cycles later, in the even cycle of the
+second slot of frame F − 1, and the slot timer holds it one cycle after that. The schedule table
+steps its look-ahead for the first slot of frame F in that same even cycle, so it cannot wait for the
+timer. It therefore applies the timer's rule for changed switch fields to the configuration port
+itself and steps from the fields that the timer is about to take. With frames of eight slots or more
+the arm is in the timer several slots before the look-ahead needs it.
+
 Errors and recovery
 -------------------
 
