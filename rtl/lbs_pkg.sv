@@ -335,6 +335,14 @@ package lbs_pkg;
     logic [LBS_MAX_NODES-1:0] fence_set;  // pulses
   } lbs_ctrl_t;
 
+  // Switch fields of the configuration, compared as one value to see an arm or a drop
+  typedef struct packed {
+    logic                   armed;
+    logic [LBS_FRAME_W-1:0] frame;
+    logic [LBS_EPOCH_W-1:0] epoch;
+    logic [LBS_FLEN_W-1:0]  len;
+  } lbs_switch_t;
+
   typedef struct packed {
     logic                  valid;
     logic [LBS_NODE_W-1:0] out;

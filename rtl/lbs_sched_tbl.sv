@@ -69,16 +69,9 @@ module lbs_sched_tbl
   assign switch_allow = slot_time.epoch_span >= min_span_q;
 
   // Switch fields as the slot timer holds them from the next cycle
-  typedef struct packed {
-    logic                   armed;
-    logic [LBS_FRAME_W-1:0] frame;
-    logic [LBS_EPOCH_W-1:0] epoch;
-    logic [LBS_FLEN_W-1:0]  len;
-  } switch_t;
-
-  switch_t switch_ctrl;
-  switch_t switch_seen_q;
-  time_t   step_from;
+  lbs_switch_t switch_ctrl;
+  lbs_switch_t switch_seen_q;
+  time_t       step_from;
 
   // The timer takes changed switch fields from ctrl one cycle after they appear there. With
   // four-slot frames an arm accepted in the last cycle of a frame lands in the odd cycle of the

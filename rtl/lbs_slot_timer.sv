@@ -50,13 +50,6 @@ module lbs_slot_timer
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
   localparam logic [COUNT_W-1:0] TWO_ROUNDS = COUNT_W'(2 * N);
 
-  typedef struct packed {
-    logic                   armed;
-    logic [LBS_FRAME_W-1:0] frame;
-    logic [LBS_EPOCH_W-1:0] epoch;
-    logic [LBS_FLEN_W-1:0]  len;
-  } switch_t;
-
   // Timing state
   time_t                              cur_q;
   time_t                              cur_next;
@@ -149,8 +142,8 @@ module lbs_slot_timer
   logic                               skipped_finish;
   logic                               skipped_late;
   logic            [ LBS_FRAME_W-1:0] switch_ahead;
-  switch_t                            switch_ctrl;
-  switch_t                            switch_seen_q;
+  lbs_switch_t                        switch_ctrl;
+  lbs_switch_t                        switch_seen_q;
 
   // Learning from good cells
   logic                               heard_status;
