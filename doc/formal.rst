@@ -107,7 +107,8 @@ Proofs
      - Markers, good cells and misalignment reports are free. A good status cell carries legal
        frame and switch lengths, a position inside its frame, and an epoch that began at a frame
        start. Switches are armed as the register file allows them (in service, none pending, at
-       least two frames ahead). Table contents, ready bits and epochs, peer states and fence
+       least two frames ahead), and an arm reaches the units three cycles after its check, as it
+       does through the register file and the top level. Table contents, ready bits and epochs, peer states and fence
        reports are free.
 
 The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` checks the tracked
@@ -225,15 +226,17 @@ Results
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
-     - 56
+     - 60
      - pass
-     - 61 s
+     - 450 s, in a later run of ``lbs_epoch`` alone with ``FORMAL_JOBS=2``, under a load of 80
+       to 95
    * - ``lbs_epoch.cover``
      - cover
-     - 56
+     - 60
      - pass
-     - 127 s. The first lookup checked in service and one without a table at 48 cycles, and one
-       in the first slot of a new epoch at 52.
+     - 348 s in that run. The first lookup checked in service and one without a table at 48
+       cycles, the latest arm of a four-slot frame at 51, and a lookup in the first slot of a new
+       epoch at 52.
    * - ``lbs_epoch.relock``
      - bmc
      - 24
@@ -260,6 +263,15 @@ Faults found
 
 Two tasks of ``lbs_mid`` found faults of the store that are since fixed in the RTL. The last
 failures of ``lbs_mid.relock`` were resolved in the specification and in the properties.
+
+The epoch harness used to hand an accepted arm to the units one cycle after its check, two cycles
+sooner than the register file and the top level do. A switch armed in the last cycle of a four-slot
+frame therefore reached the slot timer in time in the proof, while in the design it arrived one cycle
+after the schedule table had stepped its look-ahead for the switch frame's first slot. That slot was
+matched under the old epoch and the switch was not counted, which a top-level test found first. With
+the arm's real latency and a depth of 60, ``lbs_epoch.bmc`` fails ``a_match_epoch`` at 56 cycles on
+the earlier schedule table (the planted fault ``epoch_late_arm``). The table now steps from the
+switch fields that the timer takes in the next cycle, and the task passes.
 
 ``lbs_mid.service`` failed ``a_in_service`` at 9 cycles. A first-stage cell that came through the
 receive checks for the cut-through in the cycle in which the node left service was still presented
@@ -338,6 +350,11 @@ proofs only and never a switch in the design.
      - ``lbs_epoch.bmc``
      - lbs_sched_tbl tags a lookup with the epoch of the lookup cycle instead of its match slot
      - ``a_match_epoch``, 52 cycles
+   * - ``epoch_late_arm``
+     - ``lbs_epoch.bmc``
+     - lbs_sched_tbl steps its look-ahead from the slot timer's switch fields alone, so an arm
+       that the timer takes in the odd cycle of the lookup is missed
+     - ``a_match_epoch``, 56 cycles
    * - ``order_no_bypass``
      - ``lbs_order.order``
      - lbs_fab_tx_seq loses the bypass of its count RAM, so two launches of one flow in a row get
@@ -441,9 +458,11 @@ the drain check of another entry that sends its cell would fail there. That errs
 and in simulation every held cell is seen at its check.
 
 The epoch proof's ``bmc`` task starts the slot timer from reset, and the first lookup in service is
-checked at 48 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 56
+checked at 48 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 60
 therefore checks the first lookups after the node enters service with any learned timing, an epoch
-switch learned from a status cell and a missing table. The ``relock`` task covers the return to
+switch learned from a status cell, a missing table, and the latest arm of a four-slot frame, which
+the slot timer takes in the odd cycle of the lookup for the switch frame's first slot (reached at
+51 cycles by ``c_late_arm``, with that slot's match checked at 56). The ``relock`` task covers the return to
 service after a loss of alignment, from a free start, to a depth of 24 cycles, which is 16 cycles
 of lookups after the earliest return. It does not check a switch or a missing table after the
 return, and it starts past the moment the node drops out of service. Lookups across a longer stay

@@ -14,7 +14,7 @@ bmc: mode bmc
 cover: mode cover
 relock: mode bmc
 relock_cover: mode cover
-reset: depth 56
+reset: depth 60
 relocked: depth 24
 timeout 3600
 

@@ -130,7 +130,10 @@ module lbs_epoch_formal
       .ev           (timer_ev)
   );
 
-  // Register file: arm and drop of a switch
+  // Register file: arm and drop of a switch. An arm is checked in the wait cycle of its access,
+  // the register file takes it at the end of the access cycle and the top level registers it once
+  // more on its way to the units, so the units see it three cycles after the check.
+  logic                   checked_q = 1'b0;
   logic                   armed_q = 1'b0;
   logic                   taken_q = 1'b0;
   logic [LBS_FRAME_W-1:0] arm_frame_q;
@@ -142,25 +145,46 @@ module lbs_epoch_formal
   always_comb begin
     frame_ahead = arm_frame_in - slot_time.frame;
     arm_ok = (slot_time.node_state == LBS_NODE_IN_SERVICE) && !slot_time.switch_armed &&
-        !armed_q && legal_len(arm_len_in) && (frame_ahead >= 2) && !frame_ahead[LBS_FRAME_W-1];
+        !checked_q && !armed_q && legal_len(arm_len_in) && (frame_ahead >= 2) &&
+        !frame_ahead[LBS_FRAME_W-1];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed_q <= 1'b0;
-      taken_q <= 1'b0;
-    end else if (arm_in && arm_ok) begin
-      armed_q     <= 1'b1;
-      taken_q     <= 1'b0;
-      arm_frame_q <= arm_frame_in;
-      arm_epoch_q <= arm_epoch_in;
-      arm_len_q   <= arm_len_in;
-    end else if (armed_q && slot_time.switch_armed) begin
-      taken_q <= 1'b1;
-    end else if (disarm_in && taken_q && !slot_time.switch_armed) begin
-      armed_q <= 1'b0;
-      taken_q <= 1'b0;
+      checked_q <= 1'b0;
+      armed_q   <= 1'b0;
+      taken_q   <= 1'b0;
+    end else begin
+      checked_q <= arm_in && arm_ok;
+      if (arm_in && arm_ok) begin
+        arm_frame_q <= arm_frame_in;
+        arm_epoch_q <= arm_epoch_in;
+        arm_len_q   <= arm_len_in;
+      end
+      if (checked_q) begin
+        armed_q <= 1'b1;
+        taken_q <= 1'b0;
+      end else if (armed_q && slot_time.switch_armed) begin
+        taken_q <= 1'b1;
+      end else if (disarm_in && taken_q && !slot_time.switch_armed) begin
+        armed_q <= 1'b0;
+        taken_q <= 1'b0;
+      end
     end
+  end
+
+  // The top level registers the switch fields once more. The other fields are free or constant,
+  // so they come straight in.
+  logic                   ctrl_armed_q = 1'b0;
+  logic [LBS_FRAME_W-1:0] ctrl_frame_q;
+  logic [LBS_EPOCH_W-1:0] ctrl_epoch_q;
+  logic [ LBS_FLEN_W-1:0] ctrl_len_q;
+
+  always_ff @(posedge clk) begin
+    ctrl_armed_q <= rst_n && armed_q;
+    ctrl_frame_q <= arm_frame_q;
+    ctrl_epoch_q <= arm_epoch_q;
+    ctrl_len_q   <= arm_len_q;
   end
 
   always_comb begin
@@ -171,10 +195,10 @@ module lbs_epoch_formal
     ctrl.master_start   = master_in;
     ctrl.cold_frame_len = cold_len;
     ctrl.cold_epoch     = cold_epoch;
-    ctrl.switch_armed   = armed_q;
-    ctrl.switch_frame   = arm_frame_q;
-    ctrl.switch_epoch   = arm_epoch_q;
-    ctrl.switch_len     = arm_len_q;
+    ctrl.switch_armed   = ctrl_armed_q;
+    ctrl.switch_frame   = ctrl_frame_q;
+    ctrl.switch_epoch   = ctrl_epoch_q;
+    ctrl.switch_len     = ctrl_len_q;
     ctrl.tbl_ready      = tbl_ready_in;
     ctrl.tbl_epoch      = tbl_epoch_in;
   end
@@ -236,6 +260,16 @@ module lbs_epoch_formal
                   (slot_time.epoch != slot_time.prev_epoch));
   c_miss_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && !active_valid);
+
+  // The latest arm: the timer takes it in the lookup cycle for the switch frame's first slot
+  logic timer_armed_q = 1'b0;
+
+  always_ff @(posedge clk) timer_armed_q <= slot_time.switch_armed;
+
+  c_late_arm :
+  cover property (@(posedge clk) u_props.in_service && u_sched.lookup_fire &&
+                  slot_time.switch_armed && !timer_armed_q && u_sched.ahead.frame_start &&
+                  (u_sched.ahead.frame == slot_time.switch_frame));
 `endif
 
 endmodule
