@@ -315,6 +315,21 @@ module lbs_sched_tbl
   a_no_write_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_we |-> !(sel_valid && tbl_wr.table_sel == sel_table));
+  // Changed switch fields reach the timer in the next cycle, as the look-ahead assumes
+  lbs_switch_t timer_switch;
+
+  assign timer_switch = '{
+          armed: slot_time.switch_armed,
+          frame: slot_time.switch_frame,
+          epoch: slot_time.switch_epoch,
+          len: slot_time.switch_len
+      };
+
+  a_switch_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_ctrl != switch_seen_q |=> timer_switch == $past(
+      switch_ctrl
+  ));
   a_match_has_table :
   assert property (@(posedge clk) disable iff (!rst_n) match_valid && match.valid |-> $past(
       mask_ok, 1
