@@ -216,6 +216,8 @@ module tb_lbs_top;
     int unsigned dst;
     int unsigned length;
     int unsigned src;
+    int broken_beat;
+    bit refused;
   } offer_t;
   offer_t offers[int unsigned];
   int unsigned next_id = 1;
@@ -272,6 +274,8 @@ module tb_lbs_top;
     offer.dst = dst;
     offer.length = length;
     offer.src = node_id;
+    offer.broken_beat = -1;
+    offer.refused = 0;
     offers[id] = offer;
     return id;
   endfunction
@@ -306,6 +310,7 @@ module tb_lbs_top;
           keep[b] = 1'b1;
         end
       end
+      if (beat == offer.broken_beat) keep[LBS_KEEP_W-1:BEAT/2] = '0;
       ingress_if.tdata  <= data;
       ingress_if.tkeep  <= keep;
       ingress_if.tlast  <= (beat == beats - 1);
@@ -403,7 +408,7 @@ module tb_lbs_top;
       entry.first_cycle = c;
       entry.last_cycle = -1;
       entry.complete = 0;
-      entry.malformed = offers[id].dst >= N;
+      entry.malformed = offers[id].dst >= N || offers[id].refused;
       entry.delivered = 0;
       entry.delivered_cycle = -1;
       npkts.push_back(entry);
@@ -2555,6 +2560,496 @@ module tb_lbs_top;
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
+  // A switch whose frame starts fewer than H + N slots after the first slot of the epoch in force
+  // is skipped at that frame, and the next arm works. The switch to frames of N slots puts the
+  // second one skip_gap frames after the first.
+  task automatic test_switch_skip();
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    int unsigned gap;
+    int unsigned short_epoch;
+    int unsigned refused;
+    int unsigned switches;
+    longint first_frame;
+    longint first_slot;
+    longint soon_frame;
+    longint soon_slot;
+    longint back_frame;
+    bit expect_skip;
+    gap = 2;
+    void'($value$plusargs("skip_gap=%d", gap));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    short_epoch = (cold_epoch + 5) % 16;
+    load_table(1, N, short_epoch, 1);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    wait_cycles(4 * frame_len);
+
+    // First switch, to frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    first_slot  = tl_epoch_slot + (first_frame - tl_frame0) * tl_len;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(short_epoch) << 16) | N);
+
+    // An arm in the very next transfer finds the first one waiting
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len, 4'hf,
+               unused, slverr);
+    if (slverr !== 1'b1) fail("arm_pending", "arm right after an accepted arm was not refused");
+    refused = 1;
+
+    // Second arm in the first frame of the new epoch, skip_gap frames ahead
+    soon_frame = first_frame + gap;
+    soon_slot = first_slot + gap * N;
+    expect_skip = gap * N < L_SLOTS + N - 1 + fab_lambda + M_SLOTS + N;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(soon_frame));
+    while (slot_of(cyc()) < first_slot + 1) @(posedge clk);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+    if (slot_of(cyc()) >= first_slot + N)
+      fail("tb", "second arm landed after the first short frame");
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "first switch");
+    while (slot_of(cyc()) < soon_slot + 2) @(posedge clk);
+    $display("switch to epoch %0d at frame %0d (slot %0d), next armed for frame %0d (slot %0d): %s",
+             short_epoch, first_frame, first_slot, soon_frame, soon_slot,
+             expect_skip ? "skipped" : "taken");
+    reg_check(LBS_REG_SWITCH_CFG, (32'(cold_epoch) << 16) | frame_len);
+    switches = expect_skip ? 1 : 2;
+    counter_check(LBS_CNT_SWITCH_SKIPPED, expect_skip, "switch armed close to the last one");
+    counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switches taken");
+    if (expect_skip) begin
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(N) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(short_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+      reg_check(LBS_REG_POS_EPOCH,
+                (32'(short_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+                (32'(cold_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+                32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+
+      // Back to the first table, far enough ahead
+      reg_read(LBS_REG_FRAME, value);
+      back_frame = longint'(value) + 8;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(back_frame));
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+      do reg_read(LBS_REG_FRAME, value); while (longint'(value) < back_frame + 1);
+      switches++;
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch after the skipped one");
+      counter_check(LBS_CNT_SWITCH_SKIPPED, 1, "switch after the skipped one");
+    end
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    reg_check(LBS_REG_POS_EPOCH,
+              (32'(cold_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+              (32'(short_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+              32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "arm while one was waiting");
+
+    // Traffic drains under the first table again
+    wait_cycles(8 * frame_len);
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "switch_skip");
+    if (counters[1][LBS_CNT_TABLE_MISS] != 0) fail("counter", "TABLE_MISS with a ready table");
+  endtask
+
+  // FENCE_SET and FENCE_CLEAR with every bit set: the bit of the node itself is ignored, so it
+  // stays up and keeps serving its own entries while every other peer is down
+  task automatic test_own_fence();
+    logic [31:0] others;
+    int unsigned expected;
+    longint from;
+    longint to;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    full_from = cyc() + 2;
+    expected = self_entries(0, frame_len);
+    others = ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)) & ~(32'h1 << node_id);
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    traffic_on = 1;
+    wait_cycles(4 * frame_len);
+
+    // Every peer fenced, the node itself included in the write
+    full_to = cyc();
+    reg_write(LBS_REG_FENCE_SET, 32'hffff_ffff);
+    exp_fence = others;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, others);
+    reg_check(LBS_REG_PEER_JOINING, 32'h0);
+    reg_check(LBS_REG_FENCE_VEC, others);
+    from = slot_of(cyc()) + 2;
+    wait_cycles(16 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Every fence cleared
+    reg_write(LBS_REG_FENCE_CLEAR, 32'hffff_ffff);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0);
+    reg_check(LBS_REG_PEER_JOINING, others);
+    reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    full_from = cyc() + 8;
+    full_to   = FOREVER;
+    wait_cycles(4 * frame_len);
+    traffic_on = 0;
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "own_fence");
+  endtask
+
+  // Packets that break the ingress rules among good ones, with MAX_PKT set (0 for the build's
+  // largest packet): longer than MAX_PKT or with a broken tkeep in a later beat, each aborted and
+  // discarded at the output, or with a broken first beat, dropped whole. The good packets around
+  // them are delivered whole and in order.
+  task automatic test_aborts();
+    int unsigned max_pkt;
+    int unsigned limit;
+    int unsigned count;
+    int unsigned oversize;
+    int unsigned broken_later;
+    int unsigned broken_first;
+    max_pkt = 400 + rng.below(1200);
+    void'($value$plusargs("max_pkt=%d", max_pkt));
+    limit = (max_pkt == 0 || max_pkt > CFG.max_packet) ? CFG.max_packet : max_pkt;
+    count = 400;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = 1 << LBS_IRQ_TAIL_DROP;
+    configure();
+    reg_write(LBS_REG_MAX_PKT, max_pkt);
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    reg_check(LBS_REG_IRQ_STATUS, 32'h0, 32'h1 << LBS_IRQ_TAIL_DROP);
+
+    oversize = 0;
+    broken_later = 0;
+    broken_first = 0;
+    for (int n = 0; n < count; n++) begin
+      int unsigned id;
+      int unsigned kind;
+      int unsigned length;
+      int unsigned beats;
+      kind = rng.below(100);
+      if (kind < 15) begin
+        length = limit + 1 + rng.below(400);
+        if (rng.percent(30)) length = limit + 1;
+      end else if (kind < 25 && limit > 3 * BEAT) begin
+        length = 3 * BEAT + 1 + rng.below(limit - 3 * BEAT);
+      end else if (kind < 30) begin
+        length = BEAT + 1 + rng.below(3 * BEAT);
+      end else begin
+        length = rng.range(6, limit);
+        if (rng.percent(10)) length = limit;
+      end
+      if (length % BEAT != 0 && length % BEAT < 6) length += 6 - length % BEAT;
+      id = new_packet(node_id, rng.below(8), length);
+      beats = (length + BEAT - 1) / BEAT;
+      if (length > limit) begin
+        offers[id].refused = 1;
+        oversize++;
+      end else if (kind >= 15 && kind < 25 && limit > 3 * BEAT) begin
+        offers[id].broken_beat = 1 + rng.below(beats - 2);
+        offers[id].refused = 1;
+        broken_later++;
+      end else if (kind >= 25 && kind < 30) begin
+        offers[id].broken_beat = 0;
+        offers[id].refused = 1;
+        broken_first++;
+      end
+      send_queue.push_back(id);
+      while (send_queue.size() > 1) @(posedge clk);
+
+      // Paced to the node's own entries, so that no packet meets a full queue
+      wait_cycles((length / LBS_PAYLOAD_BYTES + 2) * 2 * frame_len / self_entries(0, frame_len
+                  ) + rng.below(16));
+    end
+    drain(3000, 40000);
+    $display(
+        "MAX_PKT %0d (limit %0d): %0d packets, %0d too long, %0d broken later, %0d broken first",
+        max_pkt, limit, count, oversize, broken_later, broken_first);
+    read_counters(1);
+    if (counters[1][LBS_CNT_DROP_THRESH] + counters[1][LBS_CNT_DROP_RESERVE] != 0) begin
+      fail("tb", "tail drops in a test that counts aborts exactly");
+    end
+    counter_check(LBS_CNT_OVERSIZE, oversize + broken_later, "packets aborted after acceptance");
+    counter_check(LBS_CNT_ABORTED, oversize + broken_later, "aborted packets at the output");
+    counter_check(LBS_CNT_MALFORMED, broken_first, "packets with a broken first beat");
+    account(-1, 1, 0, "aborts");
+    if (irq !== 1'(oversize + broken_later + broken_first != 0))
+      fail("irq", "irq does not follow TAIL_DROP");
+    reg_check(LBS_REG_IRQ_STATUS,
+              32'(oversize + broken_later + broken_first != 0) << LBS_IRQ_TAIL_DROP,
+              32'h1 << LBS_IRQ_TAIL_DROP);
+  endtask
+
+  // CTRL.ENABLE cleared in service: the node is unlocked and silent from the second cycle after
+  // the access, counts one loss of lock, and its transmit counters then match every word seen on
+  // the port. Enabled again as master, it comes back and what it held is delivered or counted.
+  task automatic test_enable_off();
+    logic [31:0] status;
+    longint off_at;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = 1 << LBS_IRQ_LOCK_LOST;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    full_from = cyc() + 2;
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500 + rng.below(500));
+
+    // Disabled with traffic still offered
+    traffic_on = 1;
+    full_to = cyc();
+    reg_write(LBS_REG_CTRL, 32'h0);
+    off_at = apb_done_cycle;
+    quiet_from = off_at + 2;
+    $display("CTRL.ENABLE cleared by the access ending in cycle %0d, setup in cycle %0d", off_at,
+             apb_setup_cycle);
+    quiet_to = FOREVER;
+    irq_expect = 1;
+    irq_expect_from = off_at + 8;
+    wait_cycles(200);
+    traffic_on = 0;
+    read_node_status(status);
+    if (status[1:0] != 0)
+      fail("node_status", $sformatf("NODE_STATUS %h with ENABLE clear", status));
+    counter_check(LBS_CNT_LOCK_LOST, 1, "CTRL.ENABLE cleared in service");
+    counter_check(LBS_CNT_IN_SERVICE, 1, "one entry into service");
+    counter_check(LBS_CNT_STATUS_SENT, tx_status_count, "status cells on the port");
+    counter_check(LBS_CNT_DATA_SENT, tx_s1_count, "first-stage cells on the port");
+    counter_check(LBS_CNT_MID_SENT, tx_s2_count, "second-stage cells on the port");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST, 32'h1 << LBS_IRQ_LOCK_LOST);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST);
+    irq_expect = 0;
+    irq_expect_from = apb_done_cycle + 2;
+
+    // Back as master
+    cold_start(0);
+    full_from = cyc() + 2;
+    full_to   = FOREVER;
+    run_traffic(1500);
+    drain(4000, 60000);
+    read_counters(1);
+    account(-1, 1, 0, "enable_off");
+    if (counters[1][LBS_CNT_IN_SERVICE] != 2)
+      fail("counter", "IN_SERVICE is not 2 after the return");
+  endtask
+
+  // The ready bit of the active table cleared and set again in service, each write half a frame
+  // away from the pick 3 slots before a frame start. Every frame picked in between matches
+  // nothing and counts one table miss, the table's window takes writes while it is not active,
+  // and service resumes from the first frame picked after the bit is set.
+  task automatic test_ready_clear();
+    int unsigned expected;
+    int unsigned position;
+    longint clear_slot;
+    longint set_slot;
+    longint misses;
+    longint from;
+    longint to;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    expected = self_entries(0, frame_len);
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1000);
+    drain(3000, 40000);
+
+    // Ready cleared at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, cold_epoch);
+    clear_slot = slot_of(apb_done_cycle + 1);
+
+    // Offered only once the last frame with the table has launched, since the launch check
+    // reads the ready bits as they are now
+    while (slot_of(cyc()) < clear_slot + frame_len + L_SLOTS + N) @(posedge clk);
+    traffic_gap_max = 0;
+    traffic_len_min = 240;
+    traffic_len_max = 1000;
+    traffic_on = 1;
+    wait_cycles(2 * 6 * frame_len);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB));
+    position = (N - node_id) % N;
+    reg_write(LBS_TABLE0_BASE + 16'(4 * position), exp_table[0][position]);
+
+    // Ready again at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | cold_epoch);
+    set_slot = slot_of(apb_done_cycle + 1);
+    misses   = 0;
+    for (longint start = tl_epoch_slot; start <= set_slot + 3; start += tl_len) begin
+      if (start - 3 > clear_slot && start - 3 <= set_slot) misses++;
+    end
+    from = tl_epoch_slot + ((set_slot - tl_epoch_slot) / tl_len + 1) * tl_len;
+    wait_cycles(2 * 12 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+    traffic_on = 0;
+    $display("ready cleared in slot %0d and set in slot %0d: %0d frames without a table",
+             clear_slot, set_slot, misses);
+    counter_check(LBS_CNT_TABLE_MISS, misses, "frames picked with no ready table");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_MISS, 32'h1 << LBS_IRQ_TABLE_MISS);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "ready_clear");
+  endtask
+
+  // Switches between two epochs of N-slot frames, each arm timed so that its access ends in a
+  // chosen cycle of a frame, every cycle of the frame in turn. The arm names the second frame after
+  // the one of its wait cycle. Every switch must take effect at that frame with the new table, and
+  // data cells of the frame's first slot carry the new epoch.
+  task automatic test_switch_edge();
+    int unsigned epochs[2];
+    int unsigned next_table;
+    int unsigned switches;
+    int unsigned rounds;
+    int unsigned length;
+    logic [31:0] value;
+    longint first_frame;
+    longint frame_slot;
+    longint access_end;
+    longint wait_frame;
+    longint target;
+    longint target_slot;
+    rounds = 16;
+    length = N;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("edge_len=%d", length));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    epochs[0] = (cold_epoch + 9) % 16;
+    epochs[1] = (cold_epoch + 5) % 16;
+    load_table(1, length, epochs[1], 0);
+    reg_write(LBS_TABLE1_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+
+    // Into frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    switches = 1;
+    load_table(0, length, epochs[0], 0);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[0]);
+    next_table = 0;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      offset = round % (2 * length);
+
+      // A frame at least three frames into the epoch and far enough ahead for two accesses
+      frame_slot = tl_epoch_slot + 3 * tl_len;
+      while (tl_cycle + 2 * (frame_slot - tl_slot) + offset < cyc() + 16) frame_slot += tl_len;
+      access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+      wait_frame = tl_frame0 + (slot_of(access_end - 1) - tl_epoch_slot) / tl_len;
+      target = wait_frame + 2;
+      target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
+      wait_until(access_end - 3);
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      while (slot_of(cyc()) < target_slot + 2) @(posedge clk);
+      switches++;
+      $display(
+          "arm ending in cycle %0d of its frame (wait cycle in frame %0d), switch at frame %0d, slot %0d",
+          offset, wait_frame, target, target_slot);
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch armed at a frame edge");
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(length) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(epochs[next_table]) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | next_table);
+      if (tl_epoch_slot != target_slot) begin
+        fail("switch_edge", $sformatf(
+             "epoch %0d starts in slot %0d, expected %0d", tl_epoch, tl_epoch_slot, target_slot));
+      end
+      next_table = 1 - next_table;
+    end
+    counter_check(LBS_CNT_TABLE_MISS, 0, "every switch frame had its table");
+    counter_check(LBS_CNT_SWITCH_SKIPPED, 0, "no switch too close to the last");
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "switch_edge");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2620,6 +3115,12 @@ module tb_lbs_top;
       "tables": test_tables();
       "dp_alone": test_dp_alone();
       "reg_alone": test_reg_alone();
+      "switch_skip": test_switch_skip();
+      "own_fence": test_own_fence();
+      "aborts": test_aborts();
+      "enable_off": test_enable_off();
+      "ready_clear": test_ready_clear();
+      "switch_edge": test_switch_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
