@@ -91,9 +91,6 @@ Weaknesses
   eight classes send nothing before the flush, so that path is thinly exercised in that build.
 * The packer's latency is exact in the unit test only where the port does not stall. The
   specification does not say which port cycles count as a stall, so the check is a bound there.
-* At T = N = 4 only, a switch armed in the last cycle of a frame could reach the slot timer in the
-  odd cycle of the lookup for the switch frame's first slot, which the schedule table's look-ahead
-  would then miss. This comes from reasoning, not from a test.
 * The exact packet account holds only for flows that delivered at least one cell before a loss.
   Packets in a flow's first lost cells after power-on or a reset are counted at most once in
   ``CNT_PURGED``.
