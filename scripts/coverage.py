@@ -27,6 +27,7 @@ CONFIG = ROOT / "dv" / "coverage.vlt"
 COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 NOT_RUN = ROOT / "dv" / "coverage_not_run.txt"
+CI_MODELS = ROOT / "dv" / "coverage_models.txt"
 BUILDS = ("default", "minimal")
 
 # Warnings do not stop a coverage build; make lint is where they are checked
@@ -165,7 +166,9 @@ def build(model, args):
                 "--top-module", model.top, "-f", str(model.work / "files.f"), "-Mdir", str(obj),
                 "-o", "sim", *model.defines]
     compiler = [f"CXX={args.cxx}", f"OPT_FAST={args.opt_fast}", f"OPT_SLOW={args.opt_slow}",
-                f"OPT_GLOBAL={args.opt_global}"]
+                f"OPT_GLOBAL={args.opt_global}",
+                f"OBJCACHE={shlex.join([sys.executable, str(ROOT / 'scripts' / 'coverage_cxx.py')])}",
+                f"COVERAGE_CORO_CXX={args.coro_cxx}"]
     # Verilator's make rules were set up for GCC, whose coroutine flag Clang refuses. Clang has
     # coroutines in C++20 mode, which it does not take by default.
     if "clang" in Path(args.cxx).name:
@@ -515,6 +518,19 @@ def read_not_run():
     return listed
 
 
+def read_ci_models():
+    """Models of the CI run as (testbench, defines), each with the line that names it."""
+    listed = {}
+    for number, raw in enumerate(CI_MODELS.read_text().splitlines(), 1):
+        words = raw.split("#", 1)[0].split()
+        if words:
+            where = f"{CI_MODELS.relative_to(ROOT)}:{number}"
+            if not all(w.startswith("-D") for w in words[1:]):
+                raise ValueError(f"{where}: expected a testbench and its -D defines")
+            listed[(words[0], tuple(sorted(words[1:])))] = where
+    return listed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", "--filter", default="", help="run only tests matching this regex")
@@ -527,6 +543,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="limit of one test in s")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--cxx", default="c++", help="C++ compiler of the models")
+    parser.add_argument("--coro-cxx", default="g++",
+                        help="C++ compiler of the files that define coroutines")
     parser.add_argument("--opt-fast", default="-O0", help="optimization of the models' C++")
     parser.add_argument("--opt-slow", default="-O0",
                         help="optimization of the models' initial and rarely run C++")
@@ -536,6 +554,8 @@ def main():
                         help="Verilator options that split or group the generated C++")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--all", action="store_true",
+                        help=f"every model of the test lists, not only those of {CI_MODELS.name}")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data files of the last run")
     args = parser.parse_args()
@@ -561,6 +581,16 @@ def main():
             if not test.error and test.name not in not_run:
                 key = (test.top, test.source.parent, tuple(test.defines))
                 models.setdefault(key, Model(*key[:2], list(test.defines))).tests.append(test)
+        if not args.all:
+            listed = read_ci_models()
+            chosen = {k: m for k, m in models.items() if (k[0], tuple(sorted(k[2]))) in listed}
+            found = {(k[0], tuple(sorted(k[2]))) for k in chosen}
+            for key in sorted(set(listed) - found) if not args.filter else ():
+                check(False, f"models.{listed[key]}",
+                      f"no test of the lists runs {' '.join((key[0], *key[1]))}")
+            print(f"CI set: {len(chosen)} of {len(models)} models, "
+                  f"{sum(len(m.tests) for m in chosen.values())} tests", flush=True)
+            models = chosen
         # Unit models first, so that most points are measured early, then the top-level ones
         models = sorted((m for m in models.values() if re.search(args.models, m.name)),
                         key=lambda m: (m.folder.name == "top", -len(m.tests), m.name))
