@@ -1,19 +1,26 @@
 # Line and branch coverage of rtl/ and the test plan's cover points, in Verilator
 
 VERILATOR_COVERAGE ?= verilator_coverage
-COVERAGE_BUILD_JOBS ?= $(JOBS)
+COVERAGE_BUILD_JOBS ?= 3
 
 # Clang compiles the generated C++ several times faster than GCC, so it is taken when installed.
 # The models' own code is compiled at -O0, because -O1 took Clang ten times as long on the largest
 # files and the tests run in seconds either way.
-COVERAGE_CXX ?= $(or $(shell command -v clang++ 2>/dev/null),$(shell command -v clang++-14 2>/dev/null),c++)
+COVERAGE_CXX ?= $(or $(shell command -v clang++ 2>/dev/null),$(lastword $(sort $(foreach d,$(subst :, ,$(PATH)),$(wildcard $(d)/clang++-[0-9]*)))),c++)
 COVERAGE_OPT_FAST ?= -O0
 COVERAGE_OPT_SLOW ?= -O0
 
-.PHONY: coverage
+.PHONY: coverage coverage-all
 
+COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
+  --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR) \
+  --verilator-coverage $(VERILATOR_COVERAGE) --cxx $(COVERAGE_CXX) \
+  --opt-fast=$(COVERAGE_OPT_FAST) --opt-slow=$(COVERAGE_OPT_SLOW) $(if $(T),-k '$(T)')
+
+# The models of dv/coverage_models.txt
 coverage:
-	@$(PYTHON) scripts/coverage.py -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
-	  --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR) \
-	  --verilator-coverage $(VERILATOR_COVERAGE) --cxx $(COVERAGE_CXX) \
-	  --opt-fast=$(COVERAGE_OPT_FAST) --opt-slow=$(COVERAGE_OPT_SLOW) $(if $(T),-k '$(T)')
+	@$(COVERAGE)
+
+# Every model of the test lists, four-node fabrics included
+coverage-all:
+	@$(COVERAGE) --all
