@@ -118,7 +118,7 @@ power-on test from unknown values with every control output known (`make gate`).
 The tools are those listed in `tools/README.rst`, on PATH. The test command, which CI runs, is:
 
 ```
-make lint mutants-ci test elab formal
+make lint mutants-ci test elab formal coverage
 ```
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
