@@ -591,9 +591,9 @@ def main():
             print(f"CI set: {len(chosen)} of {len(models)} models, "
                   f"{sum(len(m.tests) for m in chosen.values())} tests", flush=True)
             models = chosen
-        # Unit models first, so that most points are measured early, then the top-level ones
+        # The top-level models take longest to build, so they start first
         models = sorted((m for m in models.values() if re.search(args.models, m.name)),
-                        key=lambda m: (m.folder.name == "top", -len(m.tests), m.name))
+                        key=lambda m: (m.folder.name != "top", -len(m.tests), m.name))
         if not models:
             check(False, "coverage", "no tests selected")
         else:
