@@ -199,9 +199,11 @@ def build(model, args):
             cache = WORK / "runtime" / key
             cache.mkdir(parents=True, exist_ok=True)
             objects = runtime_objects(obj, f"V{model.top}")
+            # The copies take the time of copying, because make compares them with the model's
+            # makefile, which Verilator has just written.
             for name in objects:
                 if (cache / name).is_file():
-                    shutil.copy2(cache / name, obj / name)
+                    shutil.copy(cache / name, obj / name)
             log.flush()
             env = dict(os.environ, MAKEFLAGS=args.jobserver.flags)
             code, compile_cpu = timed(make, "compilation", stdout=log, stderr=subprocess.STDOUT,
