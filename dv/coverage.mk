@@ -10,12 +10,15 @@ COVERAGE_CXX ?= $(or $(shell command -v clang++ 2>/dev/null),$(lastword $(sort $
 COVERAGE_OPT_FAST ?= -O0
 COVERAGE_OPT_SLOW ?= -O0
 
+# Clang takes minutes on the testbenches' large coroutines, so GCC compiles the files that hold them
+COVERAGE_CORO_CXX ?= g++
+
 .PHONY: coverage coverage-all
 
 COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
   --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR) \
   --verilator-coverage $(VERILATOR_COVERAGE) --cxx $(COVERAGE_CXX) \
-  --opt-fast=$(COVERAGE_OPT_FAST) --opt-slow=$(COVERAGE_OPT_SLOW) $(if $(T),-k '$(T)')
+  --coro-cxx $(COVERAGE_CORO_CXX) --opt-fast=$(COVERAGE_OPT_FAST) --opt-slow=$(COVERAGE_OPT_SLOW) $(if $(T),-k '$(T)')
 
 # The models of dv/coverage_models.txt
 coverage:
