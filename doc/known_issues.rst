@@ -24,27 +24,26 @@ Missed targets
   list is in ``syn/README.rst``.
 * ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
   reader's walk state), with the estimate met by 6 ps.
-* Coverage (``make coverage``): the target has still not run to its end. With the models compiled
-  by Clang at ``-O0`` a unit model takes 150 to 300 s of processor time, but on the shared machine
-  models took 3 to 28 minutes each and compiles of the larger ones were killed for lack of memory.
-  Eight of the 56 models were built and 111 of their 114 tests merged: 99.3% of lines and 97.1%
-  of branches in the default build and 95.4% and 92.1% in the minimal build, over the units those
-  models contain only. The register block, the schedule table, the slot selector and lbs_top were
-  not measured, and the cover points of the class selection, the table miss, the refused write and
-  the straddling packet were not reached because their models were not built.
 * CI time: ``.ci/run`` without coverage took 34.7 minutes on a clean clone of commit 8b236dd with
-  an empty home folder, on a machine at a load average of about 50 (332 passed, 0 failed). A whole
-  coverage run is estimated at 30 to 45 minutes more on eight idle cores, so the half-hour aim
-  with coverage included is missed.
+  an empty home folder, on a machine at a load average of about 50 (332 passed, 0 failed).
+  ``make coverage`` alone took 57.8 minutes of wall time and 52.5 minutes of processor time at load
+  averages of 80 to 150, so the half-hour aim of CI with coverage included is missed.
 
 Features not yet built
 ----------------------
 
-* Line and branch coverage in CI (above).
+There are none at present.
 
 Weaknesses
 ----------
 
+* ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
+  out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
+  to its end.
+* Coverage holes left above the target: the drop of lbs_egress after a mid-packet lane overflow,
+  the stale write and doomed-entry eviction of lbs_mid, a new request to lbs_reset_ctrl while a
+  reset is being released, and, in the minimal build only, the repair and replay paths of the
+  packer and the isolation step of lbs_reset_ctrl (``doc/coverage.rst`` lists them all).
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
