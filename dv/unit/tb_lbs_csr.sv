@@ -1084,6 +1084,11 @@ module tb_lbs_csr;
         test_commands();
         test_tables();
         test_switch();
+
+        // The refusals above are counted
+        quiet();
+        check_counter(LBS_CNT_WRITE_REFUSED);
+        if (settled[LBS_CNT_WRITE_REFUSED] == 0) fail("no write was refused");
       end
       "counters": begin
         test_counters(4000);

@@ -146,6 +146,9 @@ module tb_lbs_sched;
   // Selector model
   int cur_class[N];
   int credit[N];
+  int strict_picks = 0;
+  int credit_picks = 0;
+  int reload_picks = 0;
   serve_t want_deq[longint];  // by cycle
   serve_t want_launch[longint];  // by cycle
 
@@ -317,6 +320,7 @@ module tb_lbs_sched;
     if (strict_best >= 0) begin
       r.valid = 1;
       r.cls   = strict_best;
+      strict_picks++;
       return r;
     end
     for (int c = 0; c < C; c++) begin
@@ -328,6 +332,7 @@ module tb_lbs_sched;
         cc.class_quantum[cur_class[k]] != 0 && credit[k] > 0) begin
       r.cls = cur_class[k];
       credit[k]--;
+      credit_picks++;
       return r;
     end
     for (int step = 1; step <= C; step++) begin
@@ -336,6 +341,7 @@ module tb_lbs_sched;
         cur_class[k] = c;
         credit[k] = cc.class_quantum[c] - 1;
         r.cls = c;
+        reload_picks++;
         return r;
       end
     end
@@ -930,6 +936,15 @@ module tb_lbs_sched;
     end
     run_slots(8);
     if (empty_responses == 0) fail("no dequeue was answered with ok = 0");
+
+    // Each of the three ways a class is chosen must have been taken
+    if (C > 1) begin
+      $display("classes: %0d strict, %0d on credit, %0d with a reload", strict_picks, credit_picks,
+               reload_picks);
+      if (strict_picks == 0 || credit_picks == 0 || reload_picks == 0) begin
+        fail("a class rule was never taken");
+      end
+    end
   endtask
 
   // Service per frame of continuously backlogged pairs, N = 4 and T = 8 at node 0
