@@ -73,9 +73,10 @@ bind lbs_egress lbs_cov_egress cover_egress (
 );
 
 bind lbs_csr lbs_cov_csr cover_csr (
-    .clk     (clk),
-    .preset_n(preset_n),
-    .refused (refused)
+    .clk       (clk),
+    .preset_n  (preset_n),
+    .refused   (refused),
+    .write_done(psel && penable && pready && pwrite)
 );
 
 bind lbs_top lbs_cov_top cover_top (

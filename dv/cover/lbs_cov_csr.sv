@@ -2,7 +2,8 @@
 module lbs_cov_csr (
     input logic clk,
     input logic preset_n,
-    input logic refused
+    input logic refused,
+    input logic write_done
 );
 
   covergroup csr_events with function sample (logic refused_in);
@@ -11,6 +12,7 @@ module lbs_cov_csr (
 
   csr_events events = new();
 
-  always @(posedge clk) if (preset_n) events.sample(refused);
+  // The refusal term stays high between accesses, so it only counts in the cycle a write ends
+  always @(posedge clk) if (preset_n) events.sample(refused && write_done);
 
 endmodule
