@@ -775,6 +775,11 @@ cycle of slot *b* + *N*/2, and the first syncing status cell leaves in the odd c
 
     b + N/2 + 1.
 
+A slot that brings no CRC-good cell does not mismatch, and then everything above comes one slot
+later. One such slot is common: when the slip moves the node's slot count, the status cell it had
+prepared for the next slot no longer matches the new count and is not sent, so the node's own
+loopback slot comes back empty.
+
 A peer sees no good cell from *i* from slot *b* on. The worst placed peer is the one *i* visits in
 slot *b*, whose last good cell came in slot *b* − N. It declares *i* down at the end of slot *b* + N
 unless a good cell comes in that slot, which is its next visit, so the syncing status cell must
