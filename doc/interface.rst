@@ -777,8 +777,9 @@ cycle of slot *b* + *N*/2, and the first syncing status cell leaves in the odd c
 
 A slot that brings no CRC-good cell does not mismatch, and then everything above comes one slot
 later. One such slot is common: when the slip moves the node's slot count, the status cell it had
-prepared for the next slot no longer matches the new count and is not sent, so the node's own
-loopback slot comes back empty.
+prepared for the next slot no longer matches the new count and is not sent, so unless a data or
+intermediate cell goes out in that slot, the node's own loopback slot comes back empty. The margin
+below is then one slot less.
 
 A peer sees no good cell from *i* from slot *b* on. The worst placed peer is the one *i* visits in
 slot *b*, whose last good cell came in slot *b* − N. It declares *i* down at the end of slot *b* + N
