@@ -627,9 +627,13 @@ module tb_lbs_top;
     return tl_slot + ((c - c % 2) - tl_cycle) / 2;
   endfunction
 
+  // A test that toggles ready bits in service checks the frames without a table on its own, as
+  // the bits it writes reach the pick a few slots later
+  bit ready_toggled = 0;
+
   function automatic int table_for_epoch(int epoch);
-    if (exp_table_ready[0] && exp_table_epoch[0] == epoch) return 0;
-    if (exp_table_ready[1] && exp_table_epoch[1] == epoch) return 1;
+    if ((exp_table_ready[0] || ready_toggled) && exp_table_epoch[0] == epoch) return 0;
+    if ((exp_table_ready[1] || ready_toggled) && exp_table_epoch[1] == epoch) return 1;
     return -1;
   endfunction
 
@@ -3050,6 +3054,97 @@ module tb_lbs_top;
     account(-1, 1, 0, "switch_edge");
   endtask
 
+  // The ready bit of the active table cleared and set again in an epoch of N-slot frames, each
+  // write timed so that its access ends in a chosen cycle of a frame, every cycle in turn. With a
+  // backlog on the node's one entry per frame, each frame either serves that entry or counts one
+  // table miss, and never both.
+  task automatic test_ready_edge();
+    int unsigned epoch;
+    int unsigned rounds;
+    int unsigned self_position;
+    logic [31:0] value;
+    longint first_frame;
+    longint epoch_slot;
+    longint last_slot;
+    longint frame_slot;
+    longint access_end;
+    longint unsigned misses;
+    longint empty_frames;
+    rounds = 16;
+    void'($value$plusargs("rounds=%d", rounds));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    epoch = (cold_epoch + 5) % 16;
+    self_position = (N - node_id) % N;
+    for (int p = 0; p < N; p++) begin
+      reg_write(LBS_TABLE1_BASE + 16'(4 * p),
+                p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+    end
+    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epoch);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    ready_toggled = 1;
+
+    // Into frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epoch) << 16) | N);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    epoch_slot = tl_epoch_slot;
+
+    for (int unsigned round = 0; round < 2 * rounds; round++) begin
+      int unsigned offset;
+      offset = (round / 2) % (2 * N);
+      frame_slot = tl_epoch_slot + ((slot_of(cyc()) - tl_epoch_slot) / tl_len + 3) * tl_len;
+      access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+      wait_until(access_end - 3);
+      reg_write(LBS_REG_TABLE1_CFG, (32'(round % 2) << LBS_TABLE0_CFG_READY_LSB) | epoch);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("write ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      wait_cycles(2 * 2 * N);
+    end
+    wait_cycles(2 * 4 * N);
+    traffic_on = 0;
+    read_counter(LBS_CNT_TABLE_MISS, misses);
+    last_slot = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Frames of the short epoch that served nothing, up to the last whole one surely launched
+    empty_frames = 0;
+    for (longint frame = 0; epoch_slot + (frame + 1) * N <= last_slot - 2 * N; frame++) begin
+      if (!served.exists((longint'(epoch) << 40) | frame)) empty_frames++;
+      else if (served[(longint'(epoch)<<40)|frame] != 1) begin
+        fail("ready_edge", $sformatf(
+             "frame %0d of epoch %0d served %0d cells",
+             frame,
+             epoch,
+             served[(longint'(epoch)<<40)|frame]
+             ));
+      end
+    end
+    $display("%0d frames of %0d slots without a cell, TABLE_MISS %0d", empty_frames, N, misses);
+    if (misses != empty_frames) begin
+      fail("ready_edge", $sformatf(
+           "TABLE_MISS counts %0d frames, %0d frames served nothing", misses, empty_frames));
+    end
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "ready_edge");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3121,6 +3216,7 @@ module tb_lbs_top;
       "enable_off": test_enable_off();
       "ready_clear": test_ready_clear();
       "switch_edge": test_switch_edge();
+      "ready_edge": test_ready_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
