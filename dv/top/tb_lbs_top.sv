@@ -2968,6 +2968,7 @@ module tb_lbs_top;
     int unsigned switches;
     int unsigned rounds;
     int unsigned length;
+    int unsigned lengths[2];
     logic [31:0] value;
     longint first_frame;
     longint frame_slot;
@@ -2979,6 +2980,9 @@ module tb_lbs_top;
     length = N;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("edge_len=%d", length));
+    lengths[1] = length;
+    lengths[0] = length;
+    void'($value$plusargs("edge_len2=%d", lengths[0]));
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -3005,14 +3009,14 @@ module tb_lbs_top;
     reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
     do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
     switches = 1;
-    load_table(0, length, epochs[0], 0);
+    load_table(0, lengths[0], epochs[0], 0);
     reg_write(LBS_TABLE0_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
     reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[0]);
     next_table = 0;
 
     for (int unsigned round = 0; round < rounds; round++) begin
       int unsigned offset;
-      offset = round % (2 * length);
+      offset = round % (2 * lengths[1-next_table]);
 
       // A frame at least three frames into the epoch and far enough ahead for two accesses
       frame_slot = tl_epoch_slot + 3 * tl_len;
@@ -3023,7 +3027,8 @@ module tb_lbs_top;
       target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
       reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
       wait_until(access_end - 3);
-      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      reg_write(LBS_REG_SWITCH_CFG,
+                32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table]);
       if (apb_done_cycle != access_end) begin
         fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, access_end));
       end
@@ -3034,7 +3039,7 @@ module tb_lbs_top;
           offset, wait_frame, target, target_slot);
       counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch armed at a frame edge");
       reg_check(LBS_REG_TABLE_STATUS,
-                (32'(length) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(lengths[next_table]) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
                 (32'(epochs[next_table]) << LBS_TABLE_STATUS_EPOCH_LSB) |
                 (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | next_table);
       if (tl_epoch_slot != target_slot) begin
