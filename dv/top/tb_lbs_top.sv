@@ -2970,6 +2970,9 @@ module tb_lbs_top;
     int unsigned length;
     int unsigned lengths[2];
     int unsigned ahead;
+    int unsigned refused;
+    bit refuse;
+    longint refused_end;
     logic [31:0] value;
     longint first_frame;
     longint frame_slot;
@@ -2986,6 +2989,8 @@ module tb_lbs_top;
     void'($value$plusargs("edge_len2=%d", lengths[0]));
     ahead = 2;
     void'($value$plusargs("arm_ahead=%d", ahead));
+    refuse  = $test$plusargs("refuse");
+    refused = 0;
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -3023,8 +3028,23 @@ module tb_lbs_top;
 
       // A frame at least three frames into the epoch and far enough ahead for two accesses
       frame_slot = tl_epoch_slot + 3 * tl_len;
-      while (tl_cycle + 2 * (frame_slot - tl_slot) + offset < cyc() + 16) frame_slot += tl_len;
+      while (tl_cycle + 2 * (frame_slot - tl_slot) + offset < cyc() + 16 + (refuse ? 4 * tl_len : 0))
+      frame_slot += tl_len;
       access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+
+      // With +refuse, an arm for the next frame at the same point two frames earlier
+      if (refuse) begin
+        refused_end = access_end - 4 * tl_len;
+        reg_write(LBS_REG_SWITCH_FRAME, 32'(tl_frame0 + (slot_of(refused_end - 1
+                  ) - tl_epoch_slot) / tl_len + 1));
+        wait_until(refused_end - 3);
+        reg_write(LBS_REG_SWITCH_CFG,
+                  32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table], 1);
+        refused++;
+        if (apb_done_cycle != refused_end) begin
+          fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, refused_end));
+        end
+      end
       wait_frame = tl_frame0 + (slot_of(access_end - 1) - tl_epoch_slot) / tl_len;
       target = wait_frame + ahead;
       target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
@@ -3051,6 +3071,7 @@ module tb_lbs_top;
       end
       next_table = 1 - next_table;
     end
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "arms for the next frame");
     counter_check(LBS_CNT_TABLE_MISS, 0, "every switch frame had its table");
     counter_check(LBS_CNT_SWITCH_SKIPPED, 0, "no switch too close to the last");
     traffic_on = 0;
