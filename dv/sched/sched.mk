@@ -6,6 +6,7 @@ SCHED_CHECK := python3 dv/sched/check_sched.py
 
 # nodes:frame:pattern:excluded node (- for none)
 SCHED_SETS := \
+	4:4:uniform:- 4:4:diagonal:- \
 	4:8:uniform:- 4:8:diagonal:- 4:16:uniform:- 4:16:diagonal:- \
 	8:16:uniform:- 8:16:diagonal:- 8:32:uniform:- 8:32:diagonal:- \
 	32:64:uniform:- 32:64:diagonal:- 32:320:uniform:- 32:320:diagonal:- \
