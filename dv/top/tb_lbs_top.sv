@@ -631,6 +631,9 @@ module tb_lbs_top;
   // the bits it writes reach the pick a few slots later
   bit ready_toggled = 0;
 
+  // Set by a test that writes a table entry around its pick and judges the outcome itself
+  bit entries_unchecked = 0;
+
   function automatic int table_for_epoch(int epoch);
     if ((exp_table_ready[0] || ready_toggled) && exp_table_epoch[0] == epoch) return 0;
     if ((exp_table_ready[1] || ready_toggled) && exp_table_epoch[1] == epoch) return 1;
@@ -855,7 +858,7 @@ module tb_lbs_top;
       return;
     end
     entry = exp_table[table_index][pos];
-    if (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst) begin
+    if (!entries_unchecked && (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst)) begin
       fail("data_table", $sformatf(
            "match slot %0d (table %0d position %0d, entry %h) served %0d",
            t,
@@ -3255,6 +3258,121 @@ module tb_lbs_top;
     account(-1, 1, 0, "flush_sweep", 0, 1);
   endtask
 
+  // A write to the table that a pending switch will pick, with its access ending at every cycle
+  // from six before to six after the pick of the switch frame. It clears the table's one valid
+  // entry. A write before the pick takes effect, so the switch frame serves nothing. A write
+  // whose wait cycle comes after the pick is refused with PSLVERR, and one that the pick meets
+  // in between completes but is not written, and both count in CNT_WRITE_REFUSED, so the switch
+  // frame serves its entry.
+  task automatic test_table_write_edge();
+    int unsigned epochs[2];
+    int unsigned next_table;
+    int unsigned self_position;
+    int unsigned rounds;
+    int unsigned length;
+    longint unsigned refused;
+    longint unsigned now_refused;
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    longint first_frame;
+    longint target;
+    longint target_slot;
+    longint access_end;
+    longint count;
+    rounds = 13;
+    length = N;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("edge_len=%d", length));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    self_position = (N - node_id) % N;
+    epochs[0] = (cold_epoch + 9) % 16;
+    epochs[1] = (cold_epoch + 5) % 16;
+    for (int p = 0; p < length; p++) begin
+      reg_write(LBS_TABLE1_BASE + 16'(4 * p),
+                p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+    end
+    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    entries_unchecked = 1;
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    next_table = 0;
+    refused = 0;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int offset;
+      offset = int'(round % 13) - 6;
+
+      // The next table, loaded with one valid entry while it is not active
+      for (int p = 0; p < length; p++) begin
+        reg_write((next_table == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * p),
+                  p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+      end
+      reg_write(next_table == 0 ? LBS_REG_TABLE0_CFG : LBS_REG_TABLE1_CFG,
+                (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[next_table]);
+
+      // Switch four frames ahead, and the entry cleared around the pick of its first frame
+      reg_read(LBS_REG_FRAME, value);
+      target = longint'(value) + 4;
+      target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      access_end = tl_cycle + 2 * (target_slot - 3 - tl_slot) + offset;
+      wait_until(access_end - 3);
+      apb_access(1, (next_table == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * self_position),
+                 32'h0, 4'hf, unused, slverr);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("write ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      while (slot_of(cyc()) < target_slot + length + L_SLOTS + N) @(posedge clk);
+      read_counter(LBS_CNT_WRITE_REFUSED, now_refused);
+      count = served.exists((longint'(epochs[next_table]) << 40)) ?
+          served[longint'(epochs[next_table])<<40] : 0;
+      $display(
+          "write ending %0d cycles from the first cycle of the pick slot: pslverr %b, refused %0d, first frame served %0d",
+          offset, slverr, now_refused - refused, count);
+      if (slverr === 1'b1 && now_refused != refused + 1) begin
+        fail("table_write", "write refused with PSLVERR but not counted");
+      end else if (slverr !== 1'b1 && now_refused == refused + 1 && count != 1) begin
+        fail("table_write", "write counted as refused, yet the entry was cleared");
+      end else if (slverr !== 1'b1 && now_refused == refused && count != 0) begin
+        fail("table_write", "write taken, yet the switch frame served the cleared entry");
+      end else if (now_refused > refused + 1) begin
+        fail("table_write", "one write counted twice");
+      end
+      if (offset <= -4 && (slverr === 1'b1 || now_refused != refused)) begin
+        fail("table_write", "write well before the pick was refused");
+      end
+      if (offset >= 4 && slverr !== 1'b1) fail("table_write", "write well after the pick taken");
+      refused = now_refused;
+      served.delete();
+      next_table = 1 - next_table;
+    end
+    entries_unchecked = 0;
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "table_write_edge");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3328,6 +3446,7 @@ module tb_lbs_top;
       "switch_edge": test_switch_edge();
       "ready_edge": test_ready_edge();
       "flush_sweep": test_flush_sweep();
+      "table_write_edge": test_table_write_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
