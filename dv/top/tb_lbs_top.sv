@@ -3373,6 +3373,106 @@ module tb_lbs_top;
     account(-1, 1, 0, "table_write_edge");
   endtask
 
+  // Byte strobes on command registers: ignored on the write-only ones, so a command with its
+  // byte disabled still acts, and honoured on SWITCH_CFG, where only a write with byte 3 enabled
+  // and ARMED set is an arm. An arm of byte 3 alone uses the length and epoch stored before.
+  task automatic test_strobes();
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    longint unsigned status_sent;
+    longint unsigned flushed;
+    int unsigned peer;
+    int unsigned new_len;
+    int unsigned new_epoch;
+    longint switch_frame;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+
+    // COUNTER_CLEAR with no byte enabled, before any packet
+    read_counter(LBS_CNT_STATUS_SENT, status_sent);
+    apb_access(1, LBS_REG_COUNTER_CLEAR, 32'h1, 4'h0, unused, slverr);
+    read_counter(LBS_CNT_STATUS_SENT, status_sent);
+    if (slverr !== 1'b0 || status_sent > 16) begin
+      fail("strobe", $sformatf("COUNTER_CLEAR without strobes: STATUS_SENT %0d", status_sent));
+    end
+
+    traffic_gap_max = 0;
+    traffic_len_min = 200;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    wait_cycles(600);
+
+    // FENCE_SET and FENCE_CLEAR with the peer's byte disabled
+    peer = (node_id + 1) % N;
+    full_to = cyc();
+    apb_access(1, LBS_REG_FENCE_SET, 32'h1 << peer, 4'b1110, unused, slverr);
+    exp_fence = 32'h1 << peer;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h1 << peer, ~(32'h1 << node_id));
+    apb_access(1, LBS_REG_FENCE_CLEAR, 32'h1 << peer, 4'h0, unused, slverr);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0, ~(32'h1 << node_id));
+    reg_check(LBS_REG_PEER_JOINING, 32'h1 << peer, 32'h1 << peer);
+    full_from = cyc() + 8;
+    full_to   = FOREVER;
+
+    // VOQ_FLUSH with no byte enabled, under a backlog
+    for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
+    apb_access(1, LBS_REG_VOQ_FLUSH, node_id, 4'h0, unused, slverr);
+    wait_cycles(200);
+    read_counter(LBS_CNT_FLUSHED, flushed);
+    if (slverr !== 1'b0 || flushed == 0) begin
+      fail("strobe", $sformatf("VOQ_FLUSH without strobes removed %0d cells", flushed));
+    end
+
+    // SWITCH_CFG: ARMED set without byte 3 only stores, then byte 3 alone arms
+    new_len   = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
+    new_epoch = (cold_epoch + 7) % 16;
+    load_table(1, new_len, new_epoch, 1);
+    reg_read(LBS_REG_FRAME, value);
+    switch_frame = longint'(value) + 5;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 4'b0111,
+               unused, slverr);
+    if (slverr !== 1'b0) fail("strobe", "SWITCH_CFG write without byte 3 refused");
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << 16) | new_len);
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000, 4'b1000, unused, slverr);
+    if (slverr !== 1'b0) fail("strobe", "arm by byte 3 alone refused");
+    wait_cycles(8);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < switch_frame + 1);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "arm by byte 3 alone");
+    counter_check(LBS_CNT_WRITE_REFUSED, 0, "no write refused");
+    wait_cycles(4 * new_len);
+
+    traffic_on = 0;
+    while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    wait_cycles(100);
+    for (int c = 0; c < C; c++) queue_packet(node_id, c, 300);
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    uncounted_choices.delete();
+    for (int n = 0; n <= C; n++) uncounted_choices.push_back(-n);
+    account(-1, 1, 0, "strobes", 1, 1);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3447,6 +3547,7 @@ module tb_lbs_top;
       "ready_edge": test_ready_edge();
       "flush_sweep": test_flush_sweep();
       "table_write_edge": test_table_write_edge();
+      "strobes": test_strobes();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
