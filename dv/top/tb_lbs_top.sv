@@ -3473,6 +3473,45 @@ module tb_lbs_top;
     account(-1, 1, 0, "strobes", 1, 1);
   endtask
 
+  // Egress stalled long enough under a backlog that its buffer overflows. Packets that find no
+  // room are dropped whole and counted once, every packet that leaves is whole, and the buffer
+  // is free again once drained.
+  task automatic test_egress_overflow();
+    int unsigned stall;
+    longint unsigned dropped;
+    stall = 9000;
+    void'($value$plusargs("stall=%d", stall));
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    irq_enable = 1 << LBS_IRQ_EGRESS_OVERFLOW;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    traffic_gap_max = 0;
+    traffic_len_min = 100;
+    traffic_len_max = 1500;
+    traffic_on = 1;
+    sink_stall_until = cyc() + stall;
+    wait_cycles(stall);
+    read_counter(LBS_CNT_OVERFLOW_DROP, dropped);
+    $display("%0d packets dropped at egress after a stall of %0d cycles", dropped, stall);
+    if (dropped == 0) fail("overflow", "the stall filled no egress buffer");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_EGRESS_OVERFLOW,
+              32'h1 << LBS_IRQ_EGRESS_OVERFLOW);
+    if (irq !== 1'b1) fail("irq", "irq low with EGRESS_OVERFLOW pending and enabled");
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 60000);
+    read_counters(1);
+    account(-1, 1, 0, "egress_overflow");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3548,6 +3587,7 @@ module tb_lbs_top;
       "flush_sweep": test_flush_sweep();
       "table_write_edge": test_table_write_edge();
       "strobes": test_strobes();
+      "egress_overflow": test_egress_overflow();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
