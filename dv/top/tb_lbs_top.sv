@@ -3512,6 +3512,72 @@ module tb_lbs_top;
     account(-1, 1, 0, "egress_overflow");
   endtask
 
+  // SWITCH_FRAME and SWITCH_CFG rewritten without an arm while a switch is pending. The writes
+  // only store their fields, and the switch keeps the frame, epoch and length of its arm.
+  task automatic test_switch_rewrite();
+    logic [31:0] value;
+    int unsigned new_len;
+    int unsigned new_epoch;
+    int unsigned other_epoch;
+    longint switch_frame;
+    longint switch_slot;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 24;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+    new_len = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
+    new_epoch = (cold_epoch + 3) % 16;
+    other_epoch = (cold_epoch + 11) % 16;
+    load_table(1, new_len, new_epoch, 1);
+    traffic_gap_max = 0;
+    traffic_len_min = 200;
+    traffic_len_max = 900;
+    traffic_on = 1;
+    wait_cycles(200);
+
+    reg_read(LBS_REG_FRAME, value);
+    switch_frame = longint'(value) + 6;
+    switch_slot  = tl_epoch_slot + (switch_frame - tl_frame0) * tl_len;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
+    reg_write(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(other_epoch) << 16) | N);
+    reg_check(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
+
+    // The switch comes at the armed frame with the armed epoch and length
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < switch_frame);
+    wait_cycles(8);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
+    if (tl_epoch_slot != switch_slot || tl_len != new_len) begin
+      fail("switch_rewrite", $sformatf(
+           "status cells give T = %0d from slot %0d, armed for slot %0d",
+           tl_len,
+           tl_epoch_slot,
+           switch_slot
+           ));
+    end
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "one switch at the armed frame");
+    wait_cycles(2 * 4 * new_len);
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "no second switch at the rewritten frame");
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, "switch_rewrite");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3588,6 +3654,7 @@ module tb_lbs_top;
       "table_write_edge": test_table_write_edge();
       "strobes": test_strobes();
       "egress_overflow": test_egress_overflow();
+      "switch_rewrite": test_switch_rewrite();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
