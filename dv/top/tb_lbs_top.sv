@@ -2567,6 +2567,59 @@ module tb_lbs_top;
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
+  // Traffic to the node itself with no gap, so that its queues stay backlogged
+  task automatic backlog(int unsigned length_min, int unsigned length_max);
+    traffic_gap_max = 0;
+    traffic_len_min = length_min;
+    traffic_len_max = length_max;
+    traffic_on = 1;
+  endtask
+
+  // A table whose one valid entry is the node's own first position, marked ready
+  task automatic self_only_table(int table_index, int unsigned length, int unsigned epoch);
+    for (int p = 0; p < length; p++) begin
+      reg_write((table_index == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * p),
+                p == (N - node_id) % N ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+    end
+    reg_write(table_index == 0 ? LBS_REG_TABLE0_CFG : LBS_REG_TABLE1_CFG,
+              (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epoch);
+  endtask
+
+  // A switch four frames ahead, waited for
+  task automatic switch_and_wait(int unsigned epoch, int unsigned length);
+    logic [31:0] value;
+    longint frame;
+    reg_read(LBS_REG_FRAME, value);
+    frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epoch) << 16) | length);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < frame + 1);
+  endtask
+
+  // Power-on, programming and a cold start as master with the input role on
+  task automatic bring_up(int unsigned threshold);
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = threshold;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+  endtask
+
+  // Default traffic settings again, everything drained and the account closed
+  task automatic drain_and_account(string where);
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, where);
+  endtask
+
   // A switch whose frame starts fewer than H + N slots after the first slot of the epoch in force
   // is skipped at that frame, and the next arm works. The switch to frames of N slots puts the
   // second one skip_gap frames after the first.
@@ -2586,21 +2639,10 @@ module tb_lbs_top;
     bit expect_skip;
     gap = 2;
     void'($value$plusargs("skip_gap=%d", gap));
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     short_epoch = (cold_epoch + 5) % 16;
     load_table(1, N, short_epoch, 1);
-    traffic_gap_max = 0;
-    traffic_len_min = 100;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    backlog(100, 900);
     wait_cycles(4 * frame_len);
 
     // First switch, to frames of N slots
@@ -2666,13 +2708,7 @@ module tb_lbs_top;
 
     // Traffic drains under the first table again
     wait_cycles(8 * frame_len);
-    traffic_on = 0;
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "switch_skip");
+    drain_and_account("switch_skip");
     if (counters[1][LBS_CNT_TABLE_MISS] != 0) fail("counter", "TABLE_MISS with a ready table");
   endtask
 
@@ -2683,22 +2719,11 @@ module tb_lbs_top;
     int unsigned expected;
     longint from;
     longint to;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     full_from = cyc() + 2;
     expected = self_entries(0, frame_len);
     others = ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)) & ~(32'h1 << node_id);
-    traffic_gap_max = 0;
-    traffic_len_min = 240;
-    traffic_len_max = 1000;
-    traffic_on = 1;
+    backlog(240, 1000);
     wait_cycles(4 * frame_len);
 
     // Every peer fenced, the node itself included in the write
@@ -2729,12 +2754,7 @@ module tb_lbs_top;
     wait_cycles(4 * frame_len);
     traffic_on = 0;
     check_service(cold_epoch, expected, from, to, frame_len, 0);
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "own_fence");
+    drain_and_account("own_fence");
   endtask
 
   // Packets that break the ingress rules among good ones, with MAX_PKT set (0 for the build's
@@ -2752,17 +2772,9 @@ module tb_lbs_top;
     void'($value$plusargs("max_pkt=%d", max_pkt));
     limit = (max_pkt == 0 || max_pkt > CFG.max_packet) ? CFG.max_packet : max_pkt;
     count = 400;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
     irq_enable = 1 << LBS_IRQ_TAIL_DROP;
-    configure();
+    bring_up(1000);
     reg_write(LBS_REG_MAX_PKT, max_pkt);
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
     reg_check(LBS_REG_IRQ_STATUS, 32'h0, 32'h1 << LBS_IRQ_TAIL_DROP);
 
     oversize = 0;
@@ -2832,15 +2844,8 @@ module tb_lbs_top;
   task automatic test_enable_off();
     logic [31:0] status;
     longint off_at;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
     irq_enable = 1 << LBS_IRQ_LOCK_LOST;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
+    bring_up(1000);
     full_from = cyc() + 2;
     irq_expect = 0;
     irq_expect_from = cyc();
@@ -2898,15 +2903,7 @@ module tb_lbs_top;
     longint misses;
     longint from;
     longint to;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(1000);
     expected = self_entries(0, frame_len);
     traffic_gap_max = 8;
     traffic_len_max = 500;
@@ -2921,10 +2918,7 @@ module tb_lbs_top;
     // Offered only once the last frame with the table has launched, since the launch check
     // reads the ready bits as they are now
     while (slot_of(cyc()) < clear_slot + frame_len + L_SLOTS + N) @(posedge clk);
-    traffic_gap_max = 0;
-    traffic_len_min = 240;
-    traffic_len_max = 1000;
-    traffic_on = 1;
+    backlog(240, 1000);
     wait_cycles(2 * 6 * frame_len);
     reg_check(LBS_REG_TABLE_STATUS,
               (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
@@ -2953,12 +2947,7 @@ module tb_lbs_top;
               (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
               (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
     check_service(cold_epoch, expected, from, to, frame_len, 0);
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "ready_clear");
+    drain_and_account("ready_clear");
   endtask
 
   // Switches between two epochs of N-slot frames, each arm timed so that its access ends in a
@@ -2976,8 +2965,6 @@ module tb_lbs_top;
     int unsigned refused;
     bit refuse;
     longint refused_end;
-    logic [31:0] value;
-    longint first_frame;
     longint frame_slot;
     longint access_end;
     longint wait_frame;
@@ -2994,31 +2981,16 @@ module tb_lbs_top;
     void'($value$plusargs("arm_ahead=%d", ahead));
     refuse  = $test$plusargs("refuse");
     refused = 0;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     epochs[0] = (cold_epoch + 9) % 16;
     epochs[1] = (cold_epoch + 5) % 16;
     load_table(1, length, epochs[1], 0);
     reg_write(LBS_TABLE1_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
     reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
-    traffic_gap_max = 0;
-    traffic_len_min = 100;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    backlog(100, 900);
 
     // Into frames of N slots
-    reg_read(LBS_REG_FRAME, value);
-    first_frame = longint'(value) + 4;
-    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
-    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    switch_and_wait(epochs[1], length);
     switches = 1;
     load_table(0, lengths[0], epochs[0], 0);
     reg_write(LBS_TABLE0_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
@@ -3077,13 +3049,7 @@ module tb_lbs_top;
     counter_check(LBS_CNT_WRITE_REFUSED, refused, "arms for the next frame");
     counter_check(LBS_CNT_TABLE_MISS, 0, "every switch frame had its table");
     counter_check(LBS_CNT_SWITCH_SKIPPED, 0, "no switch too close to the last");
-    traffic_on = 0;
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "switch_edge");
+    drain_and_account("switch_edge");
   endtask
 
   // The ready bit of the active table cleared and set again in an epoch of N-slot frames, each
@@ -3093,9 +3059,6 @@ module tb_lbs_top;
   task automatic test_ready_edge();
     int unsigned epoch;
     int unsigned rounds;
-    int unsigned self_position;
-    logic [31:0] value;
-    longint first_frame;
     longint epoch_slot;
     longint last_slot;
     longint frame_slot;
@@ -3104,34 +3067,14 @@ module tb_lbs_top;
     longint empty_frames;
     rounds = 16;
     void'($value$plusargs("rounds=%d", rounds));
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     epoch = (cold_epoch + 5) % 16;
-    self_position = (N - node_id) % N;
-    for (int p = 0; p < N; p++) begin
-      reg_write(LBS_TABLE1_BASE + 16'(4 * p),
-                p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
-    end
-    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epoch);
-    traffic_gap_max = 0;
-    traffic_len_min = 100;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    self_only_table(1, N, epoch);
+    backlog(100, 900);
     ready_toggled = 1;
 
     // Into frames of N slots
-    reg_read(LBS_REG_FRAME, value);
-    first_frame = longint'(value) + 4;
-    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epoch) << 16) | N);
-    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    switch_and_wait(epoch, N);
     epoch_slot = tl_epoch_slot;
 
     for (int unsigned round = 0; round < 2 * rounds; round++) begin
@@ -3169,12 +3112,7 @@ module tb_lbs_top;
       fail("ready_edge", $sformatf(
            "TABLE_MISS counts %0d frames, %0d frames served nothing", misses, empty_frames));
     end
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "ready_edge");
+    drain_and_account("ready_edge");
   endtask
 
   // VOQ_FLUSH of the node's own queues at random times, back to back now and then, under a
@@ -3187,20 +3125,9 @@ module tb_lbs_top;
     launch_t by_flow[int unsigned][$];
     flushes = 40;
     void'($value$plusargs("flushes=%d", flushes));
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
-    traffic_gap_max = 0;
-    traffic_len_min = 200;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    backlog(200, 900);
     wait_cycles(400);
     for (int n = 0; n < flushes; n++) begin
       if (!rng.percent(20)) wait_cycles(rng.below(80));
@@ -3275,7 +3202,6 @@ module tb_lbs_top;
     logic [31:0] value;
     logic [31:0] unused;
     logic slverr;
-    longint first_frame;
     longint target;
     longint target_slot;
     longint access_end;
@@ -3284,33 +3210,14 @@ module tb_lbs_top;
     length = N;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("edge_len=%d", length));
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     self_position = (N - node_id) % N;
     epochs[0] = (cold_epoch + 9) % 16;
     epochs[1] = (cold_epoch + 5) % 16;
-    for (int p = 0; p < length; p++) begin
-      reg_write(LBS_TABLE1_BASE + 16'(4 * p),
-                p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
-    end
-    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
-    traffic_gap_max = 0;
-    traffic_len_min = 100;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    self_only_table(1, length, epochs[1]);
+    backlog(100, 900);
     entries_unchecked = 1;
-    reg_read(LBS_REG_FRAME, value);
-    first_frame = longint'(value) + 4;
-    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[1]) << 16) | length);
-    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < first_frame + 1);
+    switch_and_wait(epochs[1], length);
     next_table = 0;
     refused = 0;
 
@@ -3319,12 +3226,7 @@ module tb_lbs_top;
       offset = int'(round % 13) - 6;
 
       // The next table, loaded with one valid entry while it is not active
-      for (int p = 0; p < length; p++) begin
-        reg_write((next_table == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * p),
-                  p == self_position ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
-      end
-      reg_write(next_table == 0 ? LBS_REG_TABLE0_CFG : LBS_REG_TABLE1_CFG,
-                (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[next_table]);
+      self_only_table(next_table, length, epochs[next_table]);
 
       // Switch four frames ahead, and the entry cleared around the pick of its first frame
       reg_read(LBS_REG_FRAME, value);
@@ -3364,13 +3266,7 @@ module tb_lbs_top;
       next_table = 1 - next_table;
     end
     entries_unchecked = 0;
-    traffic_on = 0;
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "table_write_edge");
+    drain_and_account("table_write_edge");
   endtask
 
   // Byte strobes on command registers: ignored on the write-only ones, so a command with its
@@ -3386,15 +3282,7 @@ module tb_lbs_top;
     int unsigned new_len;
     int unsigned new_epoch;
     longint switch_frame;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
 
     // COUNTER_CLEAR with no byte enabled, before any packet
     read_counter(LBS_CNT_STATUS_SENT, status_sent);
@@ -3404,10 +3292,7 @@ module tb_lbs_top;
       fail("strobe", $sformatf("COUNTER_CLEAR without strobes: STATUS_SENT %0d", status_sent));
     end
 
-    traffic_gap_max = 0;
-    traffic_len_min = 200;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    backlog(200, 900);
     wait_cycles(600);
 
     // FENCE_SET and FENCE_CLEAR with the peer's byte disabled
@@ -3481,20 +3366,9 @@ module tb_lbs_top;
     longint unsigned dropped;
     stall = 9000;
     void'($value$plusargs("stall=%d", stall));
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
     irq_enable = 1 << LBS_IRQ_EGRESS_OVERFLOW;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
-    traffic_gap_max = 0;
-    traffic_len_min = 100;
-    traffic_len_max = 1500;
-    traffic_on = 1;
+    bring_up(1000);
+    backlog(100, 1500);
     sink_stall_until = cyc() + stall;
     wait_cycles(stall);
     read_counter(LBS_CNT_OVERFLOW_DROP, dropped);
@@ -3521,23 +3395,12 @@ module tb_lbs_top;
     int unsigned other_epoch;
     longint switch_frame;
     longint switch_slot;
-    wait_until(20);
-    dp_reset_release();
-    reg_reset_release();
-    wait_init_done(INIT_LIMIT + 200);
-    for (int c = 0; c < 8; c++) thresholds[c] = 24;
-    configure();
-    load_table(0, frame_len, cold_epoch, 1);
-    cold_start(1);
-    wait_input_enable();
+    bring_up(24);
     new_len = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
     new_epoch = (cold_epoch + 3) % 16;
     other_epoch = (cold_epoch + 11) % 16;
     load_table(1, new_len, new_epoch, 1);
-    traffic_gap_max = 0;
-    traffic_len_min = 200;
-    traffic_len_max = 900;
-    traffic_on = 1;
+    backlog(200, 900);
     wait_cycles(200);
 
     reg_read(LBS_REG_FRAME, value);
@@ -3569,13 +3432,7 @@ module tb_lbs_top;
     counter_check(LBS_CNT_EPOCH_SWITCH, 1, "one switch at the armed frame");
     wait_cycles(2 * 4 * new_len);
     counter_check(LBS_CNT_EPOCH_SWITCH, 1, "no second switch at the rewritten frame");
-    traffic_on = 0;
-    traffic_gap_max = 24;
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-    account(-1, 1, 0, "switch_rewrite");
+    drain_and_account("switch_rewrite");
   endtask
 
   // ---------------------------------------------------------------------------------------------
