@@ -3435,6 +3435,59 @@ module tb_lbs_top;
     drain_and_account("switch_rewrite");
   endtask
 
+  // CTRL.ENABLE cleared while the node is syncing as master: it is unlocked and silent like when
+  // it leaves service, counts one loss of lock, and a second clear while unlocked counts nothing.
+  // Enabled again it comes up as master with the reset flag still set.
+  task automatic test_enable_syncing();
+    logic [31:0] status;
+    longint limit;
+    longint off_at;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    exp_reset_flag = 1;
+    sync_first = -1;
+    fab_marker = 1;
+    fab_loop = 1;
+    reg_write(LBS_REG_CTRL, (1 << LBS_CTRL_ENABLE_LSB) | (1 << LBS_CTRL_MASTER_LSB));
+    quiet_to = apb_done_cycle;
+    limit = cyc() + 2 * (6 * N + 2 * fab_lambda + 32) + INIT_LIMIT;
+    while (sync_first < 0 && cyc() < limit) @(posedge clk);
+    if (sync_first < 0) $fatal(1, "no syncing status cell by cycle %0d", limit);
+    wait_cycles(2 * rng.below(N));
+    read_node_status(status);
+    if (status[1:0] != 1)
+      fail("node_status", $sformatf("NODE_STATUS %h, expected syncing", status));
+
+    // Cleared while syncing, then once more while unlocked
+    reg_write(LBS_REG_CTRL, 32'h0);
+    off_at = apb_done_cycle;
+    quiet_from = off_at + 2;
+    quiet_to = FOREVER;
+    $display("CTRL.ENABLE cleared while syncing by the access ending in cycle %0d", off_at);
+    wait_cycles(100);
+    reg_write(LBS_REG_CTRL, 32'h0);
+    wait_cycles(20);
+    read_node_status(status);
+    if (status[1:0] != 0)
+      fail("node_status", $sformatf("NODE_STATUS %h with ENABLE clear", status));
+    counter_check(LBS_CNT_LOCK_LOST, 1, "CTRL.ENABLE cleared while syncing, then while unlocked");
+    counter_check(LBS_CNT_IN_SERVICE, 0, "never in service");
+
+    // Back as master, the reset flag still set
+    cold_start(1);
+    wait_input_enable();
+    full_from = cyc() + 2;
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500);
+    drain_and_account("enable_syncing");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3512,6 +3565,7 @@ module tb_lbs_top;
       "strobes": test_strobes();
       "egress_overflow": test_egress_overflow();
       "switch_rewrite": test_switch_rewrite();
+      "enable_syncing": test_enable_syncing();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
