@@ -128,6 +128,10 @@ module tb_lbs_top;
   longint sos_quiet_from = ISOLATED_AFTER;
   longint full_from = FOREVER;
   longint full_to = FOREVER;
+
+  // In service the slot start is driven in every even cycle, whether or not a word goes out
+  longint sos_from = FOREVER;
+  longint sos_to = FOREVER;
   bit exp_reset_flag = 1;
   logic [31:0] exp_fence = '0;
   longint fence_settle = 0;
@@ -890,6 +894,9 @@ module tb_lbs_top;
         (fab_tx_valid !== 1'b1 || (even && fab_tx_sos !== 1'b1))) begin
       fail("tx_gap", $sformatf("fab_tx_valid %b fab_tx_sos %b in service", fab_tx_valid, fab_tx_sos
            ));
+    end
+    if (c >= sos_from && c <= sos_to && even && fab_tx_sos !== 1'b1) begin
+      fail("tx_sos", "fab_tx_sos low in an even cycle in service");
     end
     if (dp_rise > dp_fall && c < dp_rise + LIFT_MIN + 2 * (2 * N + fab_lambda + 4) &&
         c >= dp_fall + ISOLATED_AFTER && fab_tx_valid === 1'b1) begin
@@ -2727,7 +2734,8 @@ module tb_lbs_top;
     wait_cycles(4 * frame_len);
 
     // Every peer fenced, the node itself included in the write
-    full_to = cyc();
+    full_to  = cyc();
+    sos_from = cyc();
     reg_write(LBS_REG_FENCE_SET, 32'hffff_ffff);
     exp_fence = others;
     fence_settle = apb_done_cycle + FENCE_SETTLE;
@@ -2749,8 +2757,9 @@ module tb_lbs_top;
     reg_check(LBS_REG_PEER_DOWN, 32'h0);
     reg_check(LBS_REG_PEER_JOINING, others);
     reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    sos_to = cyc();
     full_from = cyc() + 8;
-    full_to   = FOREVER;
+    full_to = FOREVER;
     wait_cycles(4 * frame_len);
     traffic_on = 0;
     check_service(cold_epoch, expected, from, to, frame_len, 0);
