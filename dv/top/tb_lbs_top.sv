@@ -128,6 +128,10 @@ module tb_lbs_top;
   longint sos_quiet_from = ISOLATED_AFTER;
   longint full_from = FOREVER;
   longint full_to = FOREVER;
+
+  // In service the slot start is driven in every even cycle, whether or not a word goes out
+  longint sos_from = FOREVER;
+  longint sos_to = FOREVER;
   bit exp_reset_flag = 1;
   logic [31:0] exp_fence = '0;
   longint fence_settle = 0;
@@ -216,6 +220,8 @@ module tb_lbs_top;
     int unsigned dst;
     int unsigned length;
     int unsigned src;
+    int broken_beat;
+    bit refused;
   } offer_t;
   offer_t offers[int unsigned];
   int unsigned next_id = 1;
@@ -272,6 +278,8 @@ module tb_lbs_top;
     offer.dst = dst;
     offer.length = length;
     offer.src = node_id;
+    offer.broken_beat = -1;
+    offer.refused = 0;
     offers[id] = offer;
     return id;
   endfunction
@@ -306,6 +314,7 @@ module tb_lbs_top;
           keep[b] = 1'b1;
         end
       end
+      if (beat == offer.broken_beat) keep[LBS_KEEP_W-1:BEAT/2] = '0;
       ingress_if.tdata  <= data;
       ingress_if.tkeep  <= keep;
       ingress_if.tlast  <= (beat == beats - 1);
@@ -403,7 +412,7 @@ module tb_lbs_top;
       entry.first_cycle = c;
       entry.last_cycle = -1;
       entry.complete = 0;
-      entry.malformed = offers[id].dst >= N;
+      entry.malformed = offers[id].dst >= N || offers[id].refused;
       entry.delivered = 0;
       entry.delivered_cycle = -1;
       npkts.push_back(entry);
@@ -622,9 +631,16 @@ module tb_lbs_top;
     return tl_slot + ((c - c % 2) - tl_cycle) / 2;
   endfunction
 
+  // A test that toggles ready bits in service checks the frames without a table on its own, as
+  // the bits it writes reach the pick a few slots later
+  bit ready_toggled = 0;
+
+  // Set by a test that writes a table entry around its pick and judges the outcome itself
+  bit entries_unchecked = 0;
+
   function automatic int table_for_epoch(int epoch);
-    if (exp_table_ready[0] && exp_table_epoch[0] == epoch) return 0;
-    if (exp_table_ready[1] && exp_table_epoch[1] == epoch) return 1;
+    if ((exp_table_ready[0] || ready_toggled) && exp_table_epoch[0] == epoch) return 0;
+    if ((exp_table_ready[1] || ready_toggled) && exp_table_epoch[1] == epoch) return 1;
     return -1;
   endfunction
 
@@ -846,7 +862,7 @@ module tb_lbs_top;
       return;
     end
     entry = exp_table[table_index][pos];
-    if (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst) begin
+    if (!entries_unchecked && (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst)) begin
       fail("data_table", $sformatf(
            "match slot %0d (table %0d position %0d, entry %h) served %0d",
            t,
@@ -878,6 +894,9 @@ module tb_lbs_top;
         (fab_tx_valid !== 1'b1 || (even && fab_tx_sos !== 1'b1))) begin
       fail("tx_gap", $sformatf("fab_tx_valid %b fab_tx_sos %b in service", fab_tx_valid, fab_tx_sos
            ));
+    end
+    if (c >= sos_from && c <= sos_to && even && fab_tx_sos !== 1'b1) begin
+      fail("tx_sos", "fab_tx_sos low in an even cycle in service");
     end
     if (dp_rise > dp_fall && c < dp_rise + LIFT_MIN + 2 * (2 * N + fab_lambda + 4) &&
         c >= dp_fall + ISOLATED_AFTER && fab_tx_valid === 1'b1) begin
@@ -2555,6 +2574,929 @@ module tb_lbs_top;
     account(-1, 2, 0, "after the register reset", 1);
   endtask
 
+  // Traffic to the node itself with no gap, so that its queues stay backlogged
+  task automatic backlog(int unsigned length_min, int unsigned length_max);
+    traffic_gap_max = 0;
+    traffic_len_min = length_min;
+    traffic_len_max = length_max;
+    traffic_on = 1;
+  endtask
+
+  // A table whose one valid entry is the node's own first position, marked ready
+  task automatic self_only_table(int table_index, int unsigned length, int unsigned epoch);
+    for (int p = 0; p < length; p++) begin
+      reg_write((table_index == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * p),
+                p == (N - node_id) % N ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+    end
+    reg_write(table_index == 0 ? LBS_REG_TABLE0_CFG : LBS_REG_TABLE1_CFG,
+              (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epoch);
+  endtask
+
+  // A switch four frames ahead, waited for
+  task automatic switch_and_wait(int unsigned epoch, int unsigned length);
+    logic [31:0] value;
+    longint frame;
+    reg_read(LBS_REG_FRAME, value);
+    frame = longint'(value) + 4;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epoch) << 16) | length);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < frame + 1);
+  endtask
+
+  // Power-on, programming and a cold start as master with the input role on
+  task automatic bring_up(int unsigned threshold);
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = threshold;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    cold_start(1);
+    wait_input_enable();
+  endtask
+
+  // Default traffic settings again, everything drained and the account closed
+  task automatic drain_and_account(string where);
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    account(-1, 1, 0, where);
+  endtask
+
+  // A switch whose frame starts fewer than H + N slots after the first slot of the epoch in force
+  // is skipped at that frame, and the next arm works. The switch to frames of N slots puts the
+  // second one skip_gap frames after the first.
+  task automatic test_switch_skip();
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    int unsigned gap;
+    int unsigned short_epoch;
+    int unsigned refused;
+    int unsigned switches;
+    longint first_frame;
+    longint first_slot;
+    longint soon_frame;
+    longint soon_slot;
+    longint back_frame;
+    bit expect_skip;
+    gap = 2;
+    void'($value$plusargs("skip_gap=%d", gap));
+    bring_up(24);
+    short_epoch = (cold_epoch + 5) % 16;
+    load_table(1, N, short_epoch, 1);
+    backlog(100, 900);
+    wait_cycles(4 * frame_len);
+
+    // First switch, to frames of N slots
+    reg_read(LBS_REG_FRAME, value);
+    first_frame = longint'(value) + 4;
+    first_slot  = tl_epoch_slot + (first_frame - tl_frame0) * tl_len;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(short_epoch) << 16) | N);
+
+    // An arm in the very next transfer finds the first one waiting
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len, 4'hf,
+               unused, slverr);
+    if (slverr !== 1'b1) fail("arm_pending", "arm right after an accepted arm was not refused");
+    refused = 1;
+
+    // Second arm in the first frame of the new epoch, skip_gap frames ahead
+    soon_frame = first_frame + gap;
+    soon_slot = first_slot + gap * N;
+    expect_skip = gap * N < L_SLOTS + N - 1 + fab_lambda + M_SLOTS + N;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(soon_frame));
+    while (slot_of(cyc()) < first_slot + 1) @(posedge clk);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+    if (slot_of(cyc()) >= first_slot + N)
+      fail("tb", "second arm landed after the first short frame");
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "first switch");
+    while (slot_of(cyc()) < soon_slot + 2) @(posedge clk);
+    $display("switch to epoch %0d at frame %0d (slot %0d), next armed for frame %0d (slot %0d): %s",
+             short_epoch, first_frame, first_slot, soon_frame, soon_slot,
+             expect_skip ? "skipped" : "taken");
+    reg_check(LBS_REG_SWITCH_CFG, (32'(cold_epoch) << 16) | frame_len);
+    switches = expect_skip ? 1 : 2;
+    counter_check(LBS_CNT_SWITCH_SKIPPED, expect_skip, "switch armed close to the last one");
+    counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switches taken");
+    if (expect_skip) begin
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(N) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(short_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+      reg_check(LBS_REG_POS_EPOCH,
+                (32'(short_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+                (32'(cold_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+                32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+
+      // Back to the first table, far enough ahead
+      reg_read(LBS_REG_FRAME, value);
+      back_frame = longint'(value) + 8;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(back_frame));
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+      do reg_read(LBS_REG_FRAME, value); while (longint'(value) < back_frame + 1);
+      switches++;
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch after the skipped one");
+      counter_check(LBS_CNT_SWITCH_SKIPPED, 1, "switch after the skipped one");
+    end
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    reg_check(LBS_REG_POS_EPOCH,
+              (32'(cold_epoch) << LBS_POS_EPOCH_EPOCH_LSB) |
+              (32'(short_epoch) << LBS_POS_EPOCH_PREV_EPOCH_LSB),
+              32'hff << LBS_POS_EPOCH_EPOCH_LSB);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "arm while one was waiting");
+
+    // Traffic drains under the first table again
+    wait_cycles(8 * frame_len);
+    drain_and_account("switch_skip");
+    if (counters[1][LBS_CNT_TABLE_MISS] != 0) fail("counter", "TABLE_MISS with a ready table");
+  endtask
+
+  // FENCE_SET and FENCE_CLEAR with every bit set: the bit of the node itself is ignored, so it
+  // stays up and keeps serving its own entries while every other peer is down
+  task automatic test_own_fence();
+    logic [31:0] others;
+    int unsigned expected;
+    longint from;
+    longint to;
+    bring_up(24);
+    full_from = cyc() + 2;
+    expected = self_entries(0, frame_len);
+    others = ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)) & ~(32'h1 << node_id);
+    backlog(240, 1000);
+    wait_cycles(4 * frame_len);
+
+    // Every peer fenced, the node itself included in the write
+    full_to  = cyc();
+    sos_from = cyc();
+    reg_write(LBS_REG_FENCE_SET, 32'hffff_ffff);
+    exp_fence = others;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, others);
+    reg_check(LBS_REG_PEER_JOINING, 32'h0);
+    reg_check(LBS_REG_FENCE_VEC, others);
+    from = slot_of(cyc()) + 2;
+    wait_cycles(16 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Every fence cleared
+    reg_write(LBS_REG_FENCE_CLEAR, 32'hffff_ffff);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_UP, 32'h1 << node_id);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0);
+    reg_check(LBS_REG_PEER_JOINING, others);
+    reg_check(LBS_REG_FENCE_VEC, 32'h0);
+    sos_to = cyc();
+    full_from = cyc() + 8;
+    full_to = FOREVER;
+    wait_cycles(4 * frame_len);
+    traffic_on = 0;
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    drain_and_account("own_fence");
+  endtask
+
+  // Packets that break the ingress rules among good ones, with MAX_PKT set (0 for the build's
+  // largest packet): longer than MAX_PKT or with a broken tkeep in a later beat, each aborted and
+  // discarded at the output, or with a broken first beat, dropped whole. The good packets around
+  // them are delivered whole and in order.
+  task automatic test_aborts();
+    int unsigned max_pkt;
+    int unsigned limit;
+    int unsigned count;
+    int unsigned oversize;
+    int unsigned broken_later;
+    int unsigned broken_first;
+    max_pkt = 400 + rng.below(1200);
+    void'($value$plusargs("max_pkt=%d", max_pkt));
+    limit = (max_pkt == 0 || max_pkt > CFG.max_packet) ? CFG.max_packet : max_pkt;
+    count = 400;
+    irq_enable = 1 << LBS_IRQ_TAIL_DROP;
+    bring_up(1000);
+    reg_write(LBS_REG_MAX_PKT, max_pkt);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h0, 32'h1 << LBS_IRQ_TAIL_DROP);
+
+    oversize = 0;
+    broken_later = 0;
+    broken_first = 0;
+    for (int n = 0; n < count; n++) begin
+      int unsigned id;
+      int unsigned kind;
+      int unsigned length;
+      int unsigned beats;
+      kind = rng.below(100);
+      if (kind < 15) begin
+        length = limit + 1 + rng.below(400);
+        if (rng.percent(30)) length = limit + 1;
+      end else if (kind < 25 && limit > 3 * BEAT) begin
+        length = 3 * BEAT + 1 + rng.below(limit - 3 * BEAT);
+      end else if (kind < 30) begin
+        length = BEAT + 1 + rng.below(3 * BEAT);
+      end else begin
+        length = rng.range(6, limit);
+        if (rng.percent(10)) length = limit;
+      end
+      if (length % BEAT != 0 && length % BEAT < 6) length += 6 - length % BEAT;
+      id = new_packet(node_id, rng.below(8), length);
+      beats = (length + BEAT - 1) / BEAT;
+      if (length > limit) begin
+        offers[id].refused = 1;
+        oversize++;
+      end else if (kind >= 15 && kind < 25 && limit > 3 * BEAT) begin
+        offers[id].broken_beat = 1 + rng.below(beats - 2);
+        offers[id].refused = 1;
+        broken_later++;
+      end else if (kind >= 25 && kind < 30) begin
+        offers[id].broken_beat = 0;
+        offers[id].refused = 1;
+        broken_first++;
+      end
+      send_queue.push_back(id);
+      while (send_queue.size() > 1) @(posedge clk);
+
+      // Paced to the node's own entries, so that no packet meets a full queue
+      wait_cycles((length / LBS_PAYLOAD_BYTES + 2) * 2 * frame_len / self_entries(0, frame_len
+                  ) + rng.below(16));
+    end
+    drain(3000, 40000);
+    $display(
+        "MAX_PKT %0d (limit %0d): %0d packets, %0d too long, %0d broken later, %0d broken first",
+        max_pkt, limit, count, oversize, broken_later, broken_first);
+    read_counters(1);
+    if (counters[1][LBS_CNT_DROP_THRESH] + counters[1][LBS_CNT_DROP_RESERVE] != 0) begin
+      fail("tb", "tail drops in a test that counts aborts exactly");
+    end
+    counter_check(LBS_CNT_OVERSIZE, oversize + broken_later, "packets aborted after acceptance");
+    counter_check(LBS_CNT_ABORTED, oversize + broken_later, "aborted packets at the output");
+    counter_check(LBS_CNT_MALFORMED, broken_first, "packets with a broken first beat");
+    account(-1, 1, 0, "aborts");
+    if (irq !== 1'(oversize + broken_later + broken_first != 0))
+      fail("irq", "irq does not follow TAIL_DROP");
+    reg_check(LBS_REG_IRQ_STATUS,
+              32'(oversize + broken_later + broken_first != 0) << LBS_IRQ_TAIL_DROP,
+              32'h1 << LBS_IRQ_TAIL_DROP);
+  endtask
+
+  // CTRL.ENABLE cleared in service: the node is unlocked and silent from the second cycle after
+  // the access, counts one loss of lock, and its transmit counters then match every word seen on
+  // the port. Enabled again as master, it comes back and what it held is delivered or counted.
+  task automatic test_enable_off();
+    logic [31:0] status;
+    longint off_at;
+    irq_enable = 1 << LBS_IRQ_LOCK_LOST;
+    bring_up(1000);
+    full_from = cyc() + 2;
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500 + rng.below(500));
+
+    // Disabled with traffic still offered
+    traffic_on = 1;
+    full_to = cyc();
+    reg_write(LBS_REG_CTRL, 32'h0);
+    off_at = apb_done_cycle;
+    quiet_from = off_at + 2;
+    $display("CTRL.ENABLE cleared by the access ending in cycle %0d, setup in cycle %0d", off_at,
+             apb_setup_cycle);
+    quiet_to = FOREVER;
+    irq_expect = 1;
+    irq_expect_from = off_at + 8;
+    wait_cycles(200);
+    traffic_on = 0;
+    read_node_status(status);
+    if (status[1:0] != 0)
+      fail("node_status", $sformatf("NODE_STATUS %h with ENABLE clear", status));
+    counter_check(LBS_CNT_LOCK_LOST, 1, "CTRL.ENABLE cleared in service");
+    counter_check(LBS_CNT_IN_SERVICE, 1, "one entry into service");
+    counter_check(LBS_CNT_STATUS_SENT, tx_status_count, "status cells on the port");
+    counter_check(LBS_CNT_DATA_SENT, tx_s1_count, "first-stage cells on the port");
+    counter_check(LBS_CNT_MID_SENT, tx_s2_count, "second-stage cells on the port");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST, 32'h1 << LBS_IRQ_LOCK_LOST);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_LOCK_LOST);
+    irq_expect = 0;
+    irq_expect_from = apb_done_cycle + 2;
+
+    // Back as master
+    cold_start(0);
+    full_from = cyc() + 2;
+    full_to   = FOREVER;
+    run_traffic(1500);
+    drain(4000, 60000);
+    read_counters(1);
+    account(-1, 1, 0, "enable_off");
+    if (counters[1][LBS_CNT_IN_SERVICE] != 2)
+      fail("counter", "IN_SERVICE is not 2 after the return");
+  endtask
+
+  // The ready bit of the active table cleared and set again in service, each write half a frame
+  // away from the pick 3 slots before a frame start. Every frame picked in between matches
+  // nothing and counts one table miss, the table's window takes writes while it is not active,
+  // and service resumes from the first frame picked after the bit is set.
+  task automatic test_ready_clear();
+    int unsigned expected;
+    int unsigned position;
+    longint clear_slot;
+    longint set_slot;
+    longint misses;
+    longint from;
+    longint to;
+    bring_up(1000);
+    expected = self_entries(0, frame_len);
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1000);
+    drain(3000, 40000);
+
+    // Ready cleared at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, cold_epoch);
+    clear_slot = slot_of(apb_done_cycle + 1);
+
+    // Offered only once the last frame with the table has launched, since the launch check
+    // reads the ready bits as they are now
+    while (slot_of(cyc()) < clear_slot + frame_len + L_SLOTS + N) @(posedge clk);
+    backlog(240, 1000);
+    wait_cycles(2 * 6 * frame_len);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB));
+    position = (N - node_id) % N;
+    reg_write(LBS_TABLE0_BASE + 16'(4 * position), exp_table[0][position]);
+
+    // Ready again at mid-frame
+    while ((slot_of(cyc()) - tl_epoch_slot) % tl_len != frame_len / 2) @(posedge clk);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | cold_epoch);
+    set_slot = slot_of(apb_done_cycle + 1);
+    misses   = 0;
+    for (longint start = tl_epoch_slot; start <= set_slot + 3; start += tl_len) begin
+      if (start - 3 > clear_slot && start - 3 <= set_slot) misses++;
+    end
+    from = tl_epoch_slot + ((set_slot - tl_epoch_slot) / tl_len + 1) * tl_len;
+    wait_cycles(2 * 12 * frame_len);
+    to = slot_of(cyc()) - L_SLOTS - N - 1;
+    traffic_on = 0;
+    $display("ready cleared in slot %0d and set in slot %0d: %0d frames without a table",
+             clear_slot, set_slot, misses);
+    counter_check(LBS_CNT_TABLE_MISS, misses, "frames picked with no ready table");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_MISS, 32'h1 << LBS_IRQ_TABLE_MISS);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(frame_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(cold_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB));
+    check_service(cold_epoch, expected, from, to, frame_len, 0);
+    drain_and_account("ready_clear");
+  endtask
+
+  // Switches between two epochs of N-slot frames, each arm timed so that its access ends in a
+  // chosen cycle of a frame, every cycle of the frame in turn. The arm names the second frame after
+  // the one of its wait cycle. Every switch must take effect at that frame with the new table, and
+  // data cells of the frame's first slot carry the new epoch.
+  task automatic test_switch_edge();
+    int unsigned epochs[2];
+    int unsigned next_table;
+    int unsigned switches;
+    int unsigned rounds;
+    int unsigned length;
+    int unsigned lengths[2];
+    int unsigned ahead;
+    int unsigned refused;
+    bit refuse;
+    longint refused_end;
+    longint frame_slot;
+    longint access_end;
+    longint wait_frame;
+    longint target;
+    longint target_slot;
+    rounds = 16;
+    length = N;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("edge_len=%d", length));
+    lengths[1] = length;
+    lengths[0] = length;
+    void'($value$plusargs("edge_len2=%d", lengths[0]));
+    ahead = 2;
+    void'($value$plusargs("arm_ahead=%d", ahead));
+    refuse  = $test$plusargs("refuse");
+    refused = 0;
+    bring_up(24);
+    epochs[0] = (cold_epoch + 9) % 16;
+    epochs[1] = (cold_epoch + 5) % 16;
+    load_table(1, length, epochs[1], 0);
+    reg_write(LBS_TABLE1_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE1_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[1]);
+    backlog(100, 900);
+
+    // Into frames of N slots
+    switch_and_wait(epochs[1], length);
+    switches = 1;
+    load_table(0, lengths[0], epochs[0], 0);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * ((N - node_id) % N)), (1 << LBS_TABLE_VALID_LSB) | node_id);
+    reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epochs[0]);
+    next_table = 0;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned offset;
+      offset = round % (2 * lengths[1-next_table]);
+
+      // A frame at least three frames into the epoch and far enough ahead for two accesses
+      frame_slot = tl_epoch_slot + 3 * tl_len;
+      while (tl_cycle + 2 * (frame_slot - tl_slot) + offset < cyc() + 16 + (refuse ? 4 * tl_len : 0))
+      frame_slot += tl_len;
+      access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+
+      // With +refuse, an arm for the next frame at the same point two frames earlier
+      if (refuse) begin
+        refused_end = access_end - 4 * tl_len;
+        reg_write(LBS_REG_SWITCH_FRAME, 32'(tl_frame0 + (slot_of(refused_end - 1
+                  ) - tl_epoch_slot) / tl_len + 1));
+        wait_until(refused_end - 3);
+        reg_write(LBS_REG_SWITCH_CFG,
+                  32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table], 1);
+        refused++;
+        if (apb_done_cycle != refused_end) begin
+          fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, refused_end));
+        end
+      end
+      wait_frame = tl_frame0 + (slot_of(access_end - 1) - tl_epoch_slot) / tl_len;
+      target = wait_frame + ahead;
+      target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
+      wait_until(access_end - 3);
+      reg_write(LBS_REG_SWITCH_CFG,
+                32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table]);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      while (slot_of(cyc()) < target_slot + 2) @(posedge clk);
+      switches++;
+      $display(
+          "arm ending in cycle %0d of its frame (wait cycle in frame %0d), switch at frame %0d, slot %0d",
+          offset, wait_frame, target, target_slot);
+      counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch armed at a frame edge");
+      reg_check(LBS_REG_TABLE_STATUS,
+                (32'(lengths[next_table]) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+                (32'(epochs[next_table]) << LBS_TABLE_STATUS_EPOCH_LSB) |
+                (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | next_table);
+      if (tl_epoch_slot != target_slot) begin
+        fail("switch_edge", $sformatf(
+             "epoch %0d starts in slot %0d, expected %0d", tl_epoch, tl_epoch_slot, target_slot));
+      end
+      next_table = 1 - next_table;
+    end
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "arms for the next frame");
+    counter_check(LBS_CNT_TABLE_MISS, 0, "every switch frame had its table");
+    counter_check(LBS_CNT_SWITCH_SKIPPED, 0, "no switch too close to the last");
+    drain_and_account("switch_edge");
+  endtask
+
+  // The ready bit of the active table cleared and set again in an epoch of N-slot frames, each
+  // write timed so that its access ends in a chosen cycle of a frame, every cycle in turn. With a
+  // backlog on the node's one entry per frame, each frame either serves that entry or counts one
+  // table miss, and never both.
+  task automatic test_ready_edge();
+    int unsigned epoch;
+    int unsigned rounds;
+    longint epoch_slot;
+    longint last_slot;
+    longint frame_slot;
+    longint access_end;
+    longint unsigned misses;
+    longint empty_frames;
+    rounds = 16;
+    void'($value$plusargs("rounds=%d", rounds));
+    bring_up(24);
+    epoch = (cold_epoch + 5) % 16;
+    self_only_table(1, N, epoch);
+    backlog(100, 900);
+    ready_toggled = 1;
+
+    // Into frames of N slots
+    switch_and_wait(epoch, N);
+    epoch_slot = tl_epoch_slot;
+
+    for (int unsigned round = 0; round < 2 * rounds; round++) begin
+      int unsigned offset;
+      offset = (round / 2) % (2 * N);
+      frame_slot = tl_epoch_slot + ((slot_of(cyc()) - tl_epoch_slot) / tl_len + 3) * tl_len;
+      access_end = tl_cycle + 2 * (frame_slot - tl_slot) + offset;
+      wait_until(access_end - 3);
+      reg_write(LBS_REG_TABLE1_CFG, (32'(round % 2) << LBS_TABLE0_CFG_READY_LSB) | epoch);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("write ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      wait_cycles(2 * 2 * N);
+    end
+    wait_cycles(2 * 4 * N);
+    traffic_on = 0;
+    read_counter(LBS_CNT_TABLE_MISS, misses);
+    last_slot = slot_of(cyc()) - L_SLOTS - N - 1;
+
+    // Frames of the short epoch that served nothing, up to the last whole one surely launched
+    empty_frames = 0;
+    for (longint frame = 0; epoch_slot + (frame + 1) * N <= last_slot - 2 * N; frame++) begin
+      if (!served.exists((longint'(epoch) << 40) | frame)) empty_frames++;
+      else if (served[(longint'(epoch)<<40)|frame] != 1) begin
+        fail("ready_edge", $sformatf(
+             "frame %0d of epoch %0d served %0d cells",
+             frame,
+             epoch,
+             served[(longint'(epoch)<<40)|frame]
+             ));
+      end
+    end
+    $display("%0d frames of %0d slots without a cell, TABLE_MISS %0d", empty_frames, N, misses);
+    if (misses != empty_frames) begin
+      fail("ready_edge", $sformatf(
+           "TABLE_MISS counts %0d frames, %0d frames served nothing", misses, empty_frames));
+    end
+    drain_and_account("ready_edge");
+  endtask
+
+  // VOQ_FLUSH of the node's own queues at random times, back to back now and then, under a
+  // backlog. Every removed cell and packet end shows as a step in its flow's sequence number or
+  // end count at the next launch, so the steps add up to CNT_FLUSHED and CNT_FLUSHED_PKTS.
+  task automatic test_flush_sweep();
+    int unsigned flushes;
+    longint skipped_cells;
+    longint skipped_ends;
+    launch_t by_flow[int unsigned][$];
+    flushes = 40;
+    void'($value$plusargs("flushes=%d", flushes));
+    bring_up(24);
+    for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
+    backlog(200, 900);
+    wait_cycles(400);
+    for (int n = 0; n < flushes; n++) begin
+      if (!rng.percent(20)) wait_cycles(rng.below(80));
+      reg_write(LBS_REG_VOQ_FLUSH, node_id);
+    end
+
+    // Every flow launches again after the last flush
+    traffic_on = 0;
+    while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    wait_cycles(100);
+    for (int c = 0; c < C; c++) queue_packet(node_id, c, 300);
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+
+    skipped_cells = 0;
+    skipped_ends  = 0;
+    foreach (launches[n]) by_flow[launches[n].flow].push_back(launches[n]);
+    foreach (by_flow[flow]) begin
+      launch_t list[$];
+      list = by_flow[flow];
+      list.sort() with (item.t);
+      skipped_cells += list[0].seq;
+      skipped_ends += list[0].ends;
+      for (int n = 1; n < list.size(); n++) begin
+        skipped_cells += (list[n].seq - list[n-1].seq - 1) % 4096;
+        skipped_ends += (list[n].ends - list[n-1].ends - list[n-1].cell_ends) % 64;
+      end
+    end
+    $display("%0d flush writes: FLUSHED %0d, FLUSHED_PKTS %0d, steps of %0d cells and %0d ends",
+             flushes, counters[1][LBS_CNT_FLUSHED], counters[1][LBS_CNT_FLUSHED_PKTS],
+             skipped_cells, skipped_ends);
+    if (counters[1][LBS_CNT_FLUSHED] == 0) fail("flush", "the flushes removed nothing");
+    if (counters[1][LBS_CNT_FLUSHED] != skipped_cells) begin
+      fail("flush", $sformatf(
+           "FLUSHED %0d, the sequence numbers stepped over %0d cells",
+           counters[1][LBS_CNT_FLUSHED],
+           skipped_cells
+           ));
+    end
+    if (counters[1][LBS_CNT_FLUSHED_PKTS] != skipped_ends) begin
+      fail("flush", $sformatf(
+           "FLUSHED_PKTS %0d, the end counts stepped over %0d ends",
+           counters[1][LBS_CNT_FLUSHED_PKTS],
+           skipped_ends
+           ));
+    end
+    // A packet whose head is removed by one flush, whose middle is sent and whose end is removed
+    // by a later flush is counted in CNT_PURGED at the output and again in CNT_FLUSHED_PKTS at the
+    // input, at most once per flush and queue, so the counters may exceed the missing packets
+    // by that much but never fall short
+    uncounted_choices.delete();
+    for (int n = 0; n <= flushes * C; n++) uncounted_choices.push_back(-n);
+    account(-1, 1, 0, "flush_sweep", 0, 1);
+  endtask
+
+  // A write to the table that a pending switch will pick, with its access ending at every cycle
+  // from six before to six after the pick of the switch frame. It clears the table's one valid
+  // entry. A write before the pick takes effect, so the switch frame serves nothing. A write
+  // whose wait cycle comes after the pick is refused with PSLVERR, and one that the pick meets
+  // in between completes but is not written, and both count in CNT_WRITE_REFUSED, so the switch
+  // frame serves its entry.
+  task automatic test_table_write_edge();
+    int unsigned epochs[2];
+    int unsigned next_table;
+    int unsigned self_position;
+    int unsigned rounds;
+    int unsigned length;
+    longint unsigned refused;
+    longint unsigned now_refused;
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    longint target;
+    longint target_slot;
+    longint access_end;
+    longint count;
+    rounds = 13;
+    length = N;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("edge_len=%d", length));
+    bring_up(24);
+    self_position = (N - node_id) % N;
+    epochs[0] = (cold_epoch + 9) % 16;
+    epochs[1] = (cold_epoch + 5) % 16;
+    self_only_table(1, length, epochs[1]);
+    backlog(100, 900);
+    entries_unchecked = 1;
+    switch_and_wait(epochs[1], length);
+    next_table = 0;
+    refused = 0;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int offset;
+      offset = int'(round % 13) - 6;
+
+      // The next table, loaded with one valid entry while it is not active
+      self_only_table(next_table, length, epochs[next_table]);
+
+      // Switch four frames ahead, and the entry cleared around the pick of its first frame
+      reg_read(LBS_REG_FRAME, value);
+      target = longint'(value) + 4;
+      target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
+      reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
+      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      access_end = tl_cycle + 2 * (target_slot - 3 - tl_slot) + offset;
+      wait_until(access_end - 3);
+      apb_access(1, (next_table == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * self_position),
+                 32'h0, 4'hf, unused, slverr);
+      if (apb_done_cycle != access_end) begin
+        fail("tb", $sformatf("write ended in cycle %0d, not %0d", apb_done_cycle, access_end));
+      end
+      while (slot_of(cyc()) < target_slot + length + L_SLOTS + N) @(posedge clk);
+      read_counter(LBS_CNT_WRITE_REFUSED, now_refused);
+      count = served.exists((longint'(epochs[next_table]) << 40)) ?
+          served[longint'(epochs[next_table])<<40] : 0;
+      $display(
+          "write ending %0d cycles from the first cycle of the pick slot: pslverr %b, refused %0d, first frame served %0d",
+          offset, slverr, now_refused - refused, count);
+      if (slverr === 1'b1 && now_refused != refused + 1) begin
+        fail("table_write", "write refused with PSLVERR but not counted");
+      end else if (slverr !== 1'b1 && now_refused == refused + 1 && count != 1) begin
+        fail("table_write", "write counted as refused, yet the entry was cleared");
+      end else if (slverr !== 1'b1 && now_refused == refused && count != 0) begin
+        fail("table_write", "write taken, yet the switch frame served the cleared entry");
+      end else if (now_refused > refused + 1) begin
+        fail("table_write", "one write counted twice");
+      end
+      if (offset <= -4 && (slverr === 1'b1 || now_refused != refused)) begin
+        fail("table_write", "write well before the pick was refused");
+      end
+      if (offset >= 4 && slverr !== 1'b1) fail("table_write", "write well after the pick taken");
+      refused = now_refused;
+      served.delete();
+      next_table = 1 - next_table;
+    end
+    entries_unchecked = 0;
+    drain_and_account("table_write_edge");
+  endtask
+
+  // Byte strobes on command registers: ignored on the write-only ones, so a command with its
+  // byte disabled still acts, and honoured on SWITCH_CFG, where only a write with byte 3 enabled
+  // and ARMED set is an arm. An arm of byte 3 alone uses the length and epoch stored before.
+  task automatic test_strobes();
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic slverr;
+    longint unsigned status_sent;
+    longint unsigned flushed;
+    int unsigned peer;
+    int unsigned new_len;
+    int unsigned new_epoch;
+    longint switch_frame;
+    bring_up(24);
+
+    // COUNTER_CLEAR with no byte enabled, before any packet
+    read_counter(LBS_CNT_STATUS_SENT, status_sent);
+    apb_access(1, LBS_REG_COUNTER_CLEAR, 32'h1, 4'h0, unused, slverr);
+    read_counter(LBS_CNT_STATUS_SENT, status_sent);
+    if (slverr !== 1'b0 || status_sent > 16) begin
+      fail("strobe", $sformatf("COUNTER_CLEAR without strobes: STATUS_SENT %0d", status_sent));
+    end
+
+    backlog(200, 900);
+    wait_cycles(600);
+
+    // FENCE_SET and FENCE_CLEAR with the peer's byte disabled
+    peer = (node_id + 1) % N;
+    full_to = cyc();
+    apb_access(1, LBS_REG_FENCE_SET, 32'h1 << peer, 4'b1110, unused, slverr);
+    exp_fence = 32'h1 << peer;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h1 << peer, ~(32'h1 << node_id));
+    apb_access(1, LBS_REG_FENCE_CLEAR, 32'h1 << peer, 4'h0, unused, slverr);
+    exp_fence = 32'h0;
+    fence_settle = apb_done_cycle + FENCE_SETTLE;
+    wait_cycles(8);
+    reg_check(LBS_REG_PEER_DOWN, 32'h0, ~(32'h1 << node_id));
+    reg_check(LBS_REG_PEER_JOINING, 32'h1 << peer, 32'h1 << peer);
+    full_from = cyc() + 8;
+    full_to   = FOREVER;
+
+    // VOQ_FLUSH with no byte enabled, under a backlog
+    for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
+    apb_access(1, LBS_REG_VOQ_FLUSH, node_id, 4'h0, unused, slverr);
+    wait_cycles(200);
+    read_counter(LBS_CNT_FLUSHED, flushed);
+    if (slverr !== 1'b0 || flushed == 0) begin
+      fail("strobe", $sformatf("VOQ_FLUSH without strobes removed %0d cells", flushed));
+    end
+
+    // SWITCH_CFG: ARMED set without byte 3 only stores, then byte 3 alone arms
+    new_len   = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
+    new_epoch = (cold_epoch + 7) % 16;
+    load_table(1, new_len, new_epoch, 1);
+    reg_read(LBS_REG_FRAME, value);
+    switch_frame = longint'(value) + 5;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 4'b0111,
+               unused, slverr);
+    if (slverr !== 1'b0) fail("strobe", "SWITCH_CFG write without byte 3 refused");
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << 16) | new_len);
+    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000, 4'b1000, unused, slverr);
+    if (slverr !== 1'b0) fail("strobe", "arm by byte 3 alone refused");
+    wait_cycles(8);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < switch_frame + 1);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "arm by byte 3 alone");
+    counter_check(LBS_CNT_WRITE_REFUSED, 0, "no write refused");
+    wait_cycles(4 * new_len);
+
+    traffic_on = 0;
+    while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
+    wait_cycles(100);
+    for (int c = 0; c < C; c++) queue_packet(node_id, c, 300);
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 40000);
+    read_counters(1);
+    uncounted_choices.delete();
+    for (int n = 0; n <= C; n++) uncounted_choices.push_back(-n);
+    account(-1, 1, 0, "strobes", 1, 1);
+  endtask
+
+  // Egress stalled long enough under a backlog that its buffer overflows. Packets that find no
+  // room are dropped whole and counted once, every packet that leaves is whole, and the buffer
+  // is free again once drained.
+  task automatic test_egress_overflow();
+    int unsigned stall;
+    longint unsigned dropped;
+    stall = 9000;
+    void'($value$plusargs("stall=%d", stall));
+    irq_enable = 1 << LBS_IRQ_EGRESS_OVERFLOW;
+    bring_up(1000);
+    backlog(100, 1500);
+    sink_stall_until = cyc() + stall;
+    wait_cycles(stall);
+    read_counter(LBS_CNT_OVERFLOW_DROP, dropped);
+    $display("%0d packets dropped at egress after a stall of %0d cycles", dropped, stall);
+    if (dropped == 0) fail("overflow", "the stall filled no egress buffer");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_EGRESS_OVERFLOW,
+              32'h1 << LBS_IRQ_EGRESS_OVERFLOW);
+    if (irq !== 1'b1) fail("irq", "irq low with EGRESS_OVERFLOW pending and enabled");
+    traffic_on = 0;
+    traffic_gap_max = 24;
+    traffic_len_min = 6;
+    traffic_len_max = 700;
+    drain(3000, 60000);
+    read_counters(1);
+    account(-1, 1, 0, "egress_overflow");
+  endtask
+
+  // SWITCH_FRAME and SWITCH_CFG rewritten without an arm while a switch is pending. The writes
+  // only store their fields, and the switch keeps the frame, epoch and length of its arm.
+  task automatic test_switch_rewrite();
+    logic [31:0] value;
+    int unsigned new_len;
+    int unsigned new_epoch;
+    int unsigned other_epoch;
+    longint switch_frame;
+    longint switch_slot;
+    bring_up(24);
+    new_len = 2 * frame_len <= CFG.max_frame ? 2 * frame_len : frame_len;
+    new_epoch = (cold_epoch + 3) % 16;
+    other_epoch = (cold_epoch + 11) % 16;
+    load_table(1, new_len, new_epoch, 1);
+    backlog(200, 900);
+    wait_cycles(200);
+
+    reg_read(LBS_REG_FRAME, value);
+    switch_frame = longint'(value) + 6;
+    switch_slot  = tl_epoch_slot + (switch_frame - tl_frame0) * tl_len;
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
+    reg_write(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
+    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(other_epoch) << 16) | N);
+    reg_check(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
+
+    // The switch comes at the armed frame with the armed epoch and length
+    do reg_read(LBS_REG_FRAME, value); while (longint'(value) < switch_frame);
+    wait_cycles(8);
+    reg_check(LBS_REG_TABLE_STATUS,
+              (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
+              (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
+              (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
+    if (tl_epoch_slot != switch_slot || tl_len != new_len) begin
+      fail("switch_rewrite", $sformatf(
+           "status cells give T = %0d from slot %0d, armed for slot %0d",
+           tl_len,
+           tl_epoch_slot,
+           switch_slot
+           ));
+    end
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "one switch at the armed frame");
+    wait_cycles(2 * 4 * new_len);
+    counter_check(LBS_CNT_EPOCH_SWITCH, 1, "no second switch at the rewritten frame");
+    drain_and_account("switch_rewrite");
+  endtask
+
+  // CTRL.ENABLE cleared while the node is syncing as master: it is unlocked and silent like when
+  // it leaves service, counts one loss of lock, and a second clear while unlocked counts nothing.
+  // Enabled again it comes up as master with the reset flag still set.
+  task automatic test_enable_syncing();
+    logic [31:0] status;
+    longint limit;
+    longint off_at;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    for (int c = 0; c < 8; c++) thresholds[c] = 1000;
+    configure();
+    load_table(0, frame_len, cold_epoch, 1);
+    exp_reset_flag = 1;
+    sync_first = -1;
+    fab_marker = 1;
+    fab_loop = 1;
+    reg_write(LBS_REG_CTRL, (1 << LBS_CTRL_ENABLE_LSB) | (1 << LBS_CTRL_MASTER_LSB));
+    quiet_to = apb_done_cycle;
+    limit = cyc() + 2 * (6 * N + 2 * fab_lambda + 32) + INIT_LIMIT;
+    while (sync_first < 0 && cyc() < limit) @(posedge clk);
+    if (sync_first < 0) $fatal(1, "no syncing status cell by cycle %0d", limit);
+    wait_cycles(2 * rng.below(N));
+    read_node_status(status);
+    if (status[1:0] != 1)
+      fail("node_status", $sformatf("NODE_STATUS %h, expected syncing", status));
+
+    // Cleared while syncing, then once more while unlocked
+    reg_write(LBS_REG_CTRL, 32'h0);
+    off_at = apb_done_cycle;
+    quiet_from = off_at + 2;
+    quiet_to = FOREVER;
+    $display("CTRL.ENABLE cleared while syncing by the access ending in cycle %0d", off_at);
+    wait_cycles(100);
+    reg_write(LBS_REG_CTRL, 32'h0);
+    wait_cycles(20);
+    read_node_status(status);
+    if (status[1:0] != 0)
+      fail("node_status", $sformatf("NODE_STATUS %h with ENABLE clear", status));
+    counter_check(LBS_CNT_LOCK_LOST, 1, "CTRL.ENABLE cleared while syncing, then while unlocked");
+    counter_check(LBS_CNT_IN_SERVICE, 0, "never in service");
+
+    // Back as master, the reset flag still set
+    cold_start(1);
+    wait_input_enable();
+    full_from = cyc() + 2;
+    traffic_gap_max = 8;
+    traffic_len_max = 500;
+    run_traffic(1500);
+    drain_and_account("enable_syncing");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -2620,6 +3562,19 @@ module tb_lbs_top;
       "tables": test_tables();
       "dp_alone": test_dp_alone();
       "reg_alone": test_reg_alone();
+      "switch_skip": test_switch_skip();
+      "own_fence": test_own_fence();
+      "aborts": test_aborts();
+      "enable_off": test_enable_off();
+      "ready_clear": test_ready_clear();
+      "switch_edge": test_switch_edge();
+      "ready_edge": test_ready_edge();
+      "flush_sweep": test_flush_sweep();
+      "table_write_edge": test_table_write_edge();
+      "strobes": test_strobes();
+      "egress_overflow": test_egress_overflow();
+      "switch_rewrite": test_switch_rewrite();
+      "enable_syncing": test_enable_syncing();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
