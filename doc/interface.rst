@@ -714,7 +714,7 @@ A node is unlocked, syncing or in service.
    * - any
      - unlocked
      - ``CTRL.ENABLE`` cleared by a write whose access ends in cycle *a*
-     - no cell from cycle *a* + 3 on and no marker from cycle *a* + 4 on
+     - nothing is sent from cycle *a* + 3 on
    * - any
      - unlocked
      - Two consecutive receive slots with a missing or misplaced marker
@@ -750,8 +750,8 @@ Every cell that does go out was prepared while the node was in the state it carr
 
 A cleared ``CTRL.ENABLE`` reaches the slot timer in cycle *a* + 2, as other configuration does
 (see `Register port`_), and the node is unlocked from cycle *a* + 3. The cell prepared in cycle
-*a* + 2 is held back because the state is about to change, but the marker register still loads the
-slot phase of that cycle, so a marker can follow in cycle *a* + 3.
+*a* + 2 is held back because the state is about to change. ``fab_tx_sos`` follows the node state
+of its own cycle, so it is low from the first cycle in which the node is unlocked.
 
 The cells that a node sent just before it lost the lock can come back to it through its loopback
 slot after it has relocked. When the marker moved because the node's fabric path moved, they come
@@ -1425,7 +1425,8 @@ after it ends.
 
 A read therefore returns the counters and status as they stood in the wait cycle, and a write is
 refused or accepted on the state of that cycle. The configuration and commands that a write carries
-reach the datapath one cycle after the access. While the register domain is isolated or in reset,
+reach the datapath one cycle after the access, so the datapath acts on them from the second cycle
+after it. While the register domain is isolated or in reset,
 ``pready`` stays low (see `Resets`_). The sampling is repeated in every further cycle of such a
 wait, so a transfer that waits through a reset completes on the state of the cycle before
 ``pready`` rises.

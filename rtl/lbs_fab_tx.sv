@@ -555,12 +555,10 @@ module lbs_fab_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_tx_valid <= 1'b0;
-      fab_tx_sos   <= 1'b0;
       drop_pend_q  <= '0;
       ev           <= '0;
     end else begin
       fab_tx_valid     <= out_valid;
-      fab_tx_sos       <= slot_time.odd && slot_time.tx_enable;
       ev.data_sent     <= send_data;
       ev.mid_sent      <= send_mid;
       ev.status_sent   <= send_status || send_sync;
@@ -573,6 +571,10 @@ module lbs_fab_tx
   always_ff @(posedge clk) begin
     fab_tx_data <= out_word;
   end
+
+  // The marker is not registered, so that it follows the node state of its own cycle and an
+  // unlocked node drops it at once
+  assign fab_tx_sos = !slot_time.odd && slot_time.tx_enable;
 
 `ifndef SYNTHESIS
   // A data word sent has had its CRC computed

@@ -2847,7 +2847,7 @@ module tb_lbs_top;
               32'h1 << LBS_IRQ_TAIL_DROP);
   endtask
 
-  // CTRL.ENABLE cleared in service: the node is unlocked and silent from the second cycle after
+  // CTRL.ENABLE cleared in service: the node is unlocked and silent from the third cycle after
   // the access, counts one loss of lock, and its transmit counters then match every word seen on
   // the port. Enabled again as master, it comes back and what it held is delivered or counted.
   task automatic test_enable_off();
@@ -2867,7 +2867,7 @@ module tb_lbs_top;
     full_to = cyc();
     reg_write(LBS_REG_CTRL, 32'h0);
     off_at = apb_done_cycle;
-    quiet_from = off_at + 2;
+    quiet_from = off_at + 3;
     $display("CTRL.ENABLE cleared by the access ending in cycle %0d, setup in cycle %0d", off_at,
              apb_setup_cycle);
     quiet_to = FOREVER;
@@ -3475,7 +3475,7 @@ module tb_lbs_top;
     // Cleared while syncing, then once more while unlocked
     reg_write(LBS_REG_CTRL, 32'h0);
     off_at = apb_done_cycle;
-    quiet_from = off_at + 2;
+    quiet_from = off_at + 3;
     quiet_to = FOREVER;
     $display("CTRL.ENABLE cleared while syncing by the access ending in cycle %0d", off_at);
     wait_cycles(100);
