@@ -99,6 +99,7 @@ module lbs_pack_ctl
   logic close_early;
   logic complete;
   logic spill_close;
+  logic keep_open;
   logic [PACK_FILL_W-1:0] fill_next;
   logic [PACK_END_IDX_W-1:0] nends_next;
   logic open_new;
@@ -129,6 +130,11 @@ module lbs_pack_ctl
   assign close_early = end_here && (ends_here == 3'(LBS_MAX_ENDS) || eff_beat.abort_end || !Packing);
   assign complete = full || close_early;
   assign spill_close = end_spill && (eff_beat.abort_end || !Packing);
+
+  // Same as a beat leaving fill_next nonzero, but without the compare on the fill mux, which
+  // was on the critical path into work_live and writeback. A beat always carries a byte, so an
+  // unclosed cell or a kept spill is never empty.
+  assign keep_open = !complete || (spill && !spill_close);
 
   always_comb begin
     if (!op_beat_valid) begin
@@ -176,7 +182,7 @@ module lbs_pack_ctl
       ctl_next.complete = complete;
       ctl_next.spill = spill;
       ctl_next.spill_close = spill_close;
-      ctl_next.writeback = Packing && eff_beat.last && (fill_next != '0);
+      ctl_next.writeback = Packing && eff_beat.last && keep_open;
       ctl_next.end_here = end_here;
       ctl_next.end_spill = end_spill;
       ctl_next.abort_end = eff_beat.abort_end;
@@ -203,7 +209,7 @@ module lbs_pack_ctl
       if (op_beat_valid) begin
         busy <= !eff_beat.last;
         busy_q <= op_q;
-        work_live <= (fill_next != '0);
+        work_live <= keep_open;
         work_q <= op_q;
       end else if (op_flush_valid && work_q == op_q) begin
         work_live <= 1'b0;
@@ -244,8 +250,15 @@ module lbs_pack_ctl
     logic [Queues-1:0] expired_q;
     logic [StampW-1:0] now;
 
+    // A new cell clears its queue's mark one cycle late, which takes the 256-way write enable
+    // off the beat arithmetic. Both readers mask the mark in that cycle.
+    logic clear_valid;
+    logic [QueueW-1:0] clear_q;
+
     // Scanner: the queue state is read in one cycle and judged in the next
     logic [QueueW-1:0] scan_q;
+    logic [QueueW-1:0] scan_next;
+    logic [StampW-1:0] scan_stamp;
     logic [QueueW-1:0] visit_q;
     logic visit_live;
     logic visit_expired;
@@ -281,7 +294,7 @@ module lbs_pack_ctl
     assign rot_fill = op_fill[RotW-1:0];
     assign nends = replay ? '0 : op_nends;
     assign open_starts = starts_q[read_q];
-    assign expired = expired_q[read_q];
+    assign expired = expired_q[read_q] && !(clear_valid && clear_q == read_q);
 
     // A cell counts as old when its age reaches the timeout, or 2^16 cycles whatever the
     // timeout, so that the mark is set before the stamp difference wraps. The age was taken a
@@ -301,7 +314,11 @@ module lbs_pack_ctl
         nends_q <= '0;
         expired_q <= '0;
         now <= '0;
+        clear_valid <= 1'b0;
+        clear_q <= '0;
         scan_q <= '0;
+        scan_next <= QueueW'(1);
+        scan_stamp <= '0;
         visit_q <= '0;
         visit_live <= 1'b0;
         visit_expired <= 1'b0;
@@ -311,12 +328,18 @@ module lbs_pack_ctl
         flush_qid <= '0;
       end else begin
         now <= now + 1'b1;
-        scan_q <= scan_q + 1'b1;
+        scan_q <= scan_next;
+        scan_next <= scan_next + 1'b1;
+
+        // The stamp is read a cycle ahead of its age so that the 256-way read and the subtract
+        // fall in different cycles. A stamp written in that cycle is forwarded.
+        if (state_write && open_new && op_q == scan_next) scan_stamp <= now;
+        else scan_stamp <= stamp_q[scan_next];
 
         visit_q <= scan_q;
         visit_live <= (fill_q[scan_q] != '0) && !(state_write && op_q == scan_q);
-        visit_expired <= expired_q[scan_q];
-        visit_age <= now - stamp_q[scan_q];
+        visit_expired <= expired_q[scan_q] && !(clear_valid && clear_q == scan_q);
+        visit_age <= now - scan_stamp;
         age_limit <= StampW'(flush_timeout) - 1'b1;
 
         if (scan_issue) begin
@@ -326,12 +349,15 @@ module lbs_pack_ctl
           flush_req <= 1'b0;
         end
 
-        // Queue-state writes go after the scanner mark so that a new cell clears it
+        clear_valid <= state_write && open_new;
+        clear_q <= op_q;
+
+        // The clear goes after the scanner mark so that a new cell always ends unmarked
         if (scan_old) expired_q[visit_q] <= 1'b1;
+        if (clear_valid) expired_q[clear_q] <= 1'b0;
         if (state_write) begin
           fill_q[op_q]  <= fill_next;
           nends_q[op_q] <= nends_next;
-          if (open_new) expired_q[op_q] <= 1'b0;
         end
       end
     end
@@ -389,10 +415,20 @@ module lbs_pack_ctl
       state_write && fill_next != '0 |-> !(op_beat_valid && eff_beat.abort_end && !spill));
   assert property (@(posedge clk) disable iff (!rst_n) flush_req && !advance |=> flush_req);
   if (Packing) begin : g_lookup_check
-    // The early lookup always matches the queue state of the registered op
+    // The early lookups always match the queue state of the registered op and of the scanner
     assert property (@(posedge clk) disable iff (!rst_n)
         g_queues.op_fill == g_queues.fill_q[read_q] && g_queues.op_nends == g_queues.nends_q[read_q]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.scan_next == g_queues.scan_q + 1'b1);
+    // The scanner never marks a queue whose mark is still to be cleared
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.clear_valid && g_queues.scan_old |-> g_queues.visit_q != g_queues.clear_q);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.fill_q[g_queues.scan_q] != '0 |->
+        g_queues.scan_stamp == g_queues.stamp_q[g_queues.scan_q]);
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid |-> keep_open == (fill_next != '0));
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
         op_beat_valid && eff_beat.last |-> fill_next == '0);
