@@ -256,6 +256,7 @@ module lbs_pack
       .op_qid        (op_qid),
       .op_qid_next   (op_qid_next),
       .op_beat       (op_beat),
+      .op_nbytes_next(beat_next.nbytes),
       .op_data       (op_data),
       .skip_valid    (skip_valid),
       .skip_qid      (skip_qid),

@@ -19,6 +19,7 @@ module lbs_pack_ctl
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid_next,
     input  pack_beat_t                                          op_beat,
+    input  logic       [    PACK_NBYTES_W-1:0]                  op_nbytes_next,
     input  logic       [       LBS_BEAT_W-1:0]                  op_data,
     input  logic       [                  1:0]                  skip_valid,
     input  logic       [                  1:0][LBS_QUEUE_W-1:0] skip_qid,
@@ -89,6 +90,9 @@ module lbs_pack_ctl
   logic [QueueW-1:0] work_q;
 
   // Beat arithmetic
+  logic [PACK_FILL_W-1:0] op_full_at;
+  logic [PACK_FILL_W-1:0] ctl_full_at;
+  logic [PACK_FILL_W-1:0] full_at;
   logic [PACK_POS_W-1:0] end_pos;
   logic [PACK_SPILL_W-1:0] spill_bytes;
   logic full;
@@ -121,8 +125,11 @@ module lbs_pack_ctl
   assign op_beat_valid = (eff_kind == PACK_OP_BEAT);
 
   assign end_pos = PACK_POS_W'(fill) + PACK_POS_W'(eff_beat.nbytes);
-  assign full = (end_pos >= CellBytes);
-  assign spill = (end_pos > CellBytes);
+  // The fill at which the beat reaches the end of the cell is taken a cycle ahead, so that
+  // full and spill compare registers instead of waiting for end_pos
+  assign full_at = replay ? ctl_full_at : op_full_at;
+  assign full = (fill >= full_at);
+  assign spill = (fill > full_at);
   assign spill_bytes = PACK_SPILL_W'(end_pos - CellBytes);
   assign end_here = eff_beat.last && !spill;
   assign end_spill = eff_beat.last && spill;
@@ -199,6 +206,7 @@ module lbs_pack_ctl
     if (!rst_n) begin
       ctl <= '0;
       ctl_beat <= '0;
+      ctl_full_at <= CellBytes[PACK_FILL_W-1:0];
       busy <= 1'b0;
       busy_q <= '0;
       work_live <= 1'b0;
@@ -206,6 +214,7 @@ module lbs_pack_ctl
     end else if (step) begin
       ctl <= ctl_next;
       ctl_beat <= eff_beat;
+      ctl_full_at <= full_at;
       if (op_beat_valid) begin
         busy <= !eff_beat.last;
         busy_q <= op_q;
@@ -215,6 +224,11 @@ module lbs_pack_ctl
         work_live <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op_full_at <= CellBytes[PACK_FILL_W-1:0];
+    else if (advance) op_full_at <= CellBytes[PACK_FILL_W-1:0] - op_nbytes_next;
   end
 
   // Beat placement: byte i of the beat goes to cell byte fill + i, or to byte fill + i - 240 of
@@ -429,6 +443,8 @@ module lbs_pack_ctl
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       op_beat_valid |-> keep_open == (fill_next != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid |-> full == (end_pos >= CellBytes) && spill == (end_pos > CellBytes));
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
         op_beat_valid && eff_beat.last |-> fill_next == '0);
