@@ -180,6 +180,18 @@ module lbs_pack
     else beat_next.nbytes = keep_bytes;
   end
 
+  // Fill at which the beat reaches the end of a cell (240 - nbytes), formed beside each byte
+  // count rather than after the selection so that it adds no subtract to the cut decision
+  logic [PACK_FILL_W-1:0] full_at_next;
+
+  always_comb begin
+    if (cut_broken) full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1);
+    else if (cut_oversize)
+      full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1) - PACK_FILL_W'(limit) +
+          PACK_FILL_W'(len_before);
+    else full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1) - PACK_FILL_W'(keep_top);
+  end
+
   always_comb begin
     if (in_flush) op_qid_next = in_flush_qid;
     else if (in_beat && pass) op_qid_next = first ? user_qid : pkt_qid;
@@ -247,25 +259,25 @@ module lbs_pack
   lbs_pack_ctl #(
       .CFG(CFG)
   ) u_ctl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .advance       (advance),
-      .replay        (replay),
-      .flush_timeout (ctrl.flush_timeout),
-      .op_kind       (op_kind),
-      .op_qid        (op_qid),
-      .op_qid_next   (op_qid_next),
-      .op_beat       (op_beat),
-      .op_nbytes_next(beat_next.nbytes),
-      .op_data       (op_data),
-      .skip_valid    (skip_valid),
-      .skip_qid      (skip_qid),
-      .flush_req     (flush_req),
-      .flush_qid     (flush_qid),
-      .ctl           (ctl),
-      .ctl_rot       (ctl_rot),
-      .ctl_cell_mask (ctl_cell_mask),
-      .ctl_spill_mask(ctl_spill_mask)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .replay         (replay),
+      .flush_timeout  (ctrl.flush_timeout),
+      .op_kind        (op_kind),
+      .op_qid         (op_qid),
+      .op_qid_next    (op_qid_next),
+      .op_beat        (op_beat),
+      .op_full_at_next(full_at_next),
+      .op_data        (op_data),
+      .skip_valid     (skip_valid),
+      .skip_qid       (skip_qid),
+      .flush_req      (flush_req),
+      .flush_qid      (flush_qid),
+      .ctl            (ctl),
+      .ctl_rot        (ctl_rot),
+      .ctl_cell_mask  (ctl_cell_mask),
+      .ctl_spill_mask (ctl_spill_mask)
   );
 
   lbs_pack_data #(

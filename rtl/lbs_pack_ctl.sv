@@ -19,7 +19,7 @@ module lbs_pack_ctl
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid_next,
     input  pack_beat_t                                          op_beat,
-    input  logic       [    PACK_NBYTES_W-1:0]                  op_nbytes_next,
+    input  logic       [      PACK_FILL_W-1:0]                  op_full_at_next,
     input  logic       [       LBS_BEAT_W-1:0]                  op_data,
     input  logic       [                  1:0]                  skip_valid,
     input  logic       [                  1:0][LBS_QUEUE_W-1:0] skip_qid,
@@ -228,7 +228,7 @@ module lbs_pack_ctl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) op_full_at <= CellBytes[PACK_FILL_W-1:0];
-    else if (advance) op_full_at <= CellBytes[PACK_FILL_W-1:0] - op_nbytes_next;
+    else if (advance) op_full_at <= op_full_at_next;
   end
 
   // Beat placement: byte i of the beat goes to cell byte fill + i, or to byte fill + i - 240 of
@@ -289,6 +289,10 @@ module lbs_pack_ctl
     logic [PACK_FILL_W-1:0] op_fill;
     logic [PACK_END_IDX_W-1:0] op_nends;
     logic [QueueW-1:0] next_q;
+
+    // Copy of the low fill bits for the rotator. The attribute keeps synthesis from merging it
+    // with op_fill, whose beat arithmetic would otherwise sit behind the rotator's select tree.
+    (* dont_touch = "true" *) logic [RotW-1:0] op_rot;
     logic forward;
 
     assign next_q  = advance ? op_qid_next[QueueW-1:0] : read_q;
@@ -298,14 +302,16 @@ module lbs_pack_ctl
       if (!rst_n) begin
         op_fill  <= '0;
         op_nends <= '0;
+        op_rot   <= '0;
       end else begin
         op_fill  <= forward ? fill_next : fill_q[next_q];
         op_nends <= forward ? nends_next : nends_q[next_q];
+        op_rot   <= forward ? fill_next[RotW-1:0] : fill_q[next_q][RotW-1:0];
       end
     end
 
     assign fill = replay ? '0 : op_fill;
-    assign rot_fill = op_fill[RotW-1:0];
+    assign rot_fill = op_rot;
     assign nends = replay ? '0 : op_nends;
     assign open_starts = starts_q[read_q];
     assign expired = expired_q[read_q] && !(clear_valid && clear_q == read_q);
@@ -433,6 +439,8 @@ module lbs_pack_ctl
     assert property (@(posedge clk) disable iff (!rst_n)
         g_queues.op_fill == g_queues.fill_q[read_q] && g_queues.op_nends == g_queues.nends_q[read_q]);
     assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.op_rot == g_queues.op_fill[RotW-1:0]);
+    assert property (@(posedge clk) disable iff (!rst_n)
         g_queues.scan_next == g_queues.scan_q + 1'b1);
     // The scanner never marks a queue whose mark is still to be cleared
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -445,6 +453,8 @@ module lbs_pack_ctl
       op_beat_valid |-> keep_open == (fill_next != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
       op_beat_valid |-> full == (end_pos >= CellBytes) && spill == (end_pos > CellBytes));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_kind == PACK_OP_BEAT |-> op_full_at == CellBytes[PACK_FILL_W-1:0] - op_beat.nbytes);
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
         op_beat_valid && eff_beat.last |-> fill_next == '0);
