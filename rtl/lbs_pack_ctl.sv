@@ -138,9 +138,8 @@ module lbs_pack_ctl
   assign complete = full || close_early;
   assign spill_close = end_spill && (eff_beat.abort_end || !Packing);
 
-  // Same as a beat leaving fill_next nonzero, but without the compare on the fill mux, which
-  // was on the critical path into work_live and writeback. A beat always carries a byte, so an
-  // unclosed cell or a kept spill is never empty.
+  // Stands for fill_next != 0 on a beat, without waiting for the fill mux on the way into
+  // work_live and writeback. A beat always carries a byte, so a cell left open is never empty.
   assign keep_open = !complete || (spill && !spill_close);
 
   always_comb begin
