@@ -33,6 +33,16 @@ synth-%: force
 	  echo $$? > $(BUILD)/synth/$*/status
 	@$(PYTHON) tools/synth_summary.py --module $* --dir $(BUILD)/synth/$*
 
+# Worst path between named registers of a netlist written above, for example
+# make synth-paths-lbs_pack FROM='u_ctl.g_queues.op_fill*/CLK' TO='u_ctl.work_live*/D'
+synth-paths-%: force
+	@test -s $(BUILD)/synth/$*/$*.v || { echo "FAIL  synth-paths: run make synth-$* first"; exit 1; }
+	@$(SYNTH_ENV) $(GATESYN) tools/synth_paths.tcl top $* netlist $(BUILD)/synth/$*/$*.v \
+	  sdc $(SYNTH_SDC) from '$(or $(FROM),all)' to '$(or $(TO),all)' \
+	  > $(BUILD)/synth/$*/paths.txt 2> $(BUILD)/synth/$*/paths.log \
+	  || { echo "FAIL  synth-paths: see $(BUILD)/synth/$*/paths.log"; exit 1; }
+	@sed -n '/^== paths/,/^== end/p' $(BUILD)/synth/$*/paths.txt
+
 .PHONY: synth-top synth-units
 synth-top: synth-lbs_top
 
