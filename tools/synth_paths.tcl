@@ -13,15 +13,7 @@ foreach key {top netlist sdc from to} {
   }
 }
 
-read_liberty -dont_use $env(SYNTH_DONT_USE) $env(SYNTH_LIBS)
-read_liberty $env(SYNTH_MACRO_LIBS)
-foreach lef $env(SYNTH_LEFS) {
-  if {[string match *tech* [file tail $lef]]} {
-    read_lef -tech $lef
-  } else {
-    read_lef -library $lef
-  }
-}
+source [file join [file dirname [info script]] synth_libs.tcl]
 read_verilog $opt(netlist)
 link_design -as_written $opt(top)
 read_sdc $opt(sdc)
