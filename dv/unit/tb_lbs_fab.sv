@@ -1562,6 +1562,9 @@ module tb_lbs_fab;
     wait_out_of_service(victim, 4 * N + 20);
     wait_all_up(6000);
     check_rejoin = 1'b0;
+    $display(
+        "slip of node %0d from cycle %0d: own misalign in cycle %0d, first syncing status cell in cycle %0d",
+        victim, t0, first_misalign[victim], first_sync_tx[victim]);
     expect_range("slots to own misalign", (first_misalign[victim] - t0) / 2, 1, N / 2 + 3);
     // First syncing status cell in the odd cycle of slot b + N/2 + 1, b being the slipped slot
     expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
