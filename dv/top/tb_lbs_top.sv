@@ -2319,7 +2319,9 @@ module tb_lbs_top;
     full_from = cyc() + 2;
     full_to   = FOREVER;
     wait_input_enable();
-    from = slot_of(cyc()) + 2 * frame_len;
+
+    // Two frames for the backlog to build, and at least 2N slots, which frames of N slots need
+    from = slot_of(cyc()) + 2 * frame_len + (frame_len < 2 * N ? 2 * N : 0);
     traffic_gap_max = 0;
     traffic_len_min = 240;
     traffic_len_max = 1000;
