@@ -255,10 +255,10 @@ task automatic leave_and_return(int unsigned node, bit by_register_reset);
       lbs_tb_log::fail("reg_reset", $sformatf("TABLE0_CFG reads %h after the reset", value));
     end
   end else begin
-    // The write reaches the datapath a cycle after its access, and nothing is sent from the
-    // cycle after that on
+    // The write returns in the cycle of its access, a. The slot timer sees the clear in a + 2
+    // and nothing is sent from a + 3 on.
     apb[node].write(lbs_reg_pkg::LBS_REG_CTRL, 0);
-    quiet_from = longint'(cycle_count) + 2;
+    quiet_from = longint'(cycle_count) + 3;
     $display("node %0d: CTRL.ENABLE cleared, silent from cycle %0d", node, quiet_from);
     fork
       begin
