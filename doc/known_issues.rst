@@ -44,6 +44,15 @@ Weaknesses
   the stale write and doomed-entry eviction of lbs_mid, a new request to lbs_reset_ctrl while a
   reset is being released, and, in the minimal build only, the repair and replay paths of the
   packer and the isolation step of lbs_reset_ctrl (``doc/coverage.rst`` lists them all).
+* A packet that loses its head to one ``VOQ_FLUSH`` and its end to a later one, with a middle cell
+  delivered in between, is counted both in ``CNT_PURGED`` at the output and in
+  ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
+  flushes. ``top_flush_sweep`` therefore bounds the counted losses from above and checks the
+  flushed cells and packet ends exactly.
+* What ``fab_tx_sos`` does while the datapath is isolated before a reset takes hold is not
+  specified, and no test checks it.
+* ``CNT_RELOCKED`` is not defined closely enough in the specification for a test to check its
+  count exactly.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
