@@ -1,7 +1,8 @@
 // Class choice and dequeue for each match slot. The match for slot t arrives in cycle 2t-2, the
 // queues of its output are sampled and a class is chosen in cycle 2t-1 (strict classes first,
 // highest number wins, then deficit round robin over the weighted ones), the dequeue goes out in
-// cycle 2t and the launch follows the VOQ response in cycle 2t+3.
+// cycle 2t and the launch follows the VOQ response in cycle 2t+3. The turn and credit of the
+// matched output are read in cycle 2t-2, so the choice only selects among values already held.
 module lbs_slot_sel
   import lbs_pkg::*;
 #(
@@ -46,6 +47,10 @@ module lbs_slot_sel
   logic [ LBS_SLOT_W-1:0] pick_mslot;
   logic [LBS_EPOCH_W-1:0] pick_epoch;
   logic [  NODE_BITS-1:0] pick_out;
+  logic [          N-1:0] pick_hot;
+  logic [  NODE_BITS-1:0] match_out;
+
+  assign match_out = match.out[NODE_BITS-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,12 +58,14 @@ module lbs_slot_sel
       pick_mslot <= '0;
       pick_epoch <= '0;
       pick_out   <= '0;
+      pick_hot   <= '0;
     end else begin
       pick_valid <= match_valid && match.valid;
       if (match_valid) begin
         pick_mslot <= match.mslot;
         pick_epoch <= match.epoch;
-        pick_out   <= match.out[NODE_BITS-1:0];
+        pick_out   <= match_out;
+        pick_hot   <= N'(1) << match_out;
       end
     end
   end
@@ -67,8 +74,9 @@ module lbs_slot_sel
   logic [C-1:0] nonempty;
 
   always_comb begin
-    for (int c = 0; c < C; c++) begin
-      nonempty[c] = queue_nonempty[32'(pick_out)*C+c];
+    nonempty = '0;
+    for (int k = 0; k < N; k++) begin
+      if (pick_hot[k]) nonempty = nonempty | queue_nonempty[k*C+:C];
     end
   end
 
@@ -85,22 +93,42 @@ module lbs_slot_sel
     // Current class and remaining credit of each output
     logic [   CLASS_BITS-1:0] turn           [N];
     logic [LBS_QUANTUM_W-1:0] credit         [N];
+
+    // Copy of the matched output's entry, taken in cycle 2t-2
     logic [   CLASS_BITS-1:0] turn_cur;
     logic [LBS_QUANTUM_W-1:0] credit_cur;
+    logic [LBS_QUANTUM_W-1:0] credit_less;
+    logic                     credit_left;
+
     logic [   CLASS_BITS-1:0] turn_new;
     logic [LBS_QUANTUM_W-1:0] credit_new;
+    logic [LBS_QUANTUM_W-1:0] quantum_less   [C];
     logic [            C-1:0] weighted;
     logic [            C-1:0] strict_ready;
     logic [            C-1:0] weighted_ready;
     logic [   CLASS_BITS-1:0] strict_class;
     logic [   CLASS_BITS-1:0] next_class;
-    logic                     update;
+
+    // Matches come at least two cycles apart, so the entry read here has already taken the
+    // update of the previous pick and no bypass is needed.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        turn_cur    <= '0;
+        credit_cur  <= '0;
+        credit_less <= '0;
+        credit_left <= 1'b0;
+      end else if (match_valid) begin
+        turn_cur    <= turn[match_out];
+        credit_cur  <= credit[match_out];
+        credit_less <= credit[match_out] - LBS_QUANTUM_W'(1);
+        credit_left <= credit[match_out] != '0;
+      end
+    end
 
     always_comb begin
-      turn_cur   = turn[pick_out];
-      credit_cur = credit[pick_out];
       for (int c = 0; c < C; c++) begin
         weighted[c] = !ctrl.class_strict[c] && (ctrl.class_quantum[c] != '0);
+        quantum_less[c] = ctrl.class_quantum[c] - LBS_QUANTUM_W'(1);
       end
       strict_ready   = nonempty & ctrl.class_strict[C-1:0];
       weighted_ready = nonempty & weighted;
@@ -120,39 +148,47 @@ module lbs_slot_sel
 
       serve       = 1'b0;
       serve_class = '0;
-      update      = 1'b0;
       turn_new    = turn_cur;
       credit_new  = credit_cur;
       if (|strict_ready) begin
         serve       = 1'b1;
         serve_class = strict_class;
-      end else if (weighted_ready[turn_cur] && (credit_cur != '0)) begin
+      end else if (weighted_ready[turn_cur] && credit_left) begin
         serve       = 1'b1;
         serve_class = turn_cur;
-        update      = 1'b1;
-        credit_new  = credit_cur - LBS_QUANTUM_W'(1);
+        credit_new  = credit_less;
       end else if (|weighted_ready) begin
         serve       = 1'b1;
         serve_class = next_class;
-        update      = 1'b1;
         turn_new    = next_class;
-        credit_new  = ctrl.class_quantum[next_class] - LBS_QUANTUM_W'(1);
+        credit_new  = quantum_less[next_class];
       end
-      serve  = serve && pick_valid;
-      update = update && pick_valid;
+      serve = serve && pick_valid;
     end
 
+    // Every pick writes its entry back, changed or not, so the write enables come straight from
+    // the one-hot output register and not from the class choice.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int k = 0; k < N; k++) begin
           turn[k]   <= '0;
           credit[k] <= '0;
         end
-      end else if (update) begin
-        turn[pick_out]   <= turn_new;
-        credit[pick_out] <= credit_new;
+      end else if (pick_valid) begin
+        for (int k = 0; k < N; k++) begin
+          if (pick_hot[k]) begin
+            turn[k]   <= turn_new;
+            credit[k] <= credit_new;
+          end
+        end
       end
     end
+
+`ifndef SYNTHESIS
+    a_entry_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick_valid |-> turn_cur == turn[pick_out] && credit_cur == credit[pick_out]);
+`endif
 
   end
 
@@ -246,6 +282,8 @@ module lbs_slot_sel
       deq_rsp_valid == pending[LBS_DEQ_LAT-1].valid);
   a_deq_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |=> !deq_valid);
+  a_pick_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_hot == N'(1) << pick_out);
 `endif
 
 endmodule
