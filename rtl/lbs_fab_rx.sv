@@ -73,8 +73,10 @@ module lbs_fab_rx
   logic            [         LBS_EPOCH_W-1:0] prev_epoch_q;
   lbs_node_state_e                            state_q;
   logic                                       locked_q;
-  logic            [         LBS_MSLOT_W-1:0] offset_q;
   logic            [           NODE_BITS-1:0] node_q;
+  logic            [           NODE_BITS-1:0] conn_q;
+  logic            [         LBS_MSLOT_W-1:0] s1_base_q;
+  logic            [         LBS_MSLOT_W-1:0] s2_mslot_q;
   logic            [             LBS_AGE_W:0] age_full;
 
   always_comb begin
@@ -107,8 +109,10 @@ module lbs_fab_rx
       prev_epoch_q    <= '0;
       state_q         <= LBS_NODE_UNLOCKED;
       locked_q        <= 1'b0;
-      offset_q        <= '0;
       node_q          <= '0;
+      conn_q          <= '0;
+      s1_base_q       <= '0;
+      s2_mslot_q      <= '0;
     end else begin
       valid_q <= fab_rx_valid;
       odd_q <= slot_time.odd;
@@ -122,8 +126,11 @@ module lbs_fab_rx
       // A node being disabled is treated as unlocked from the cycle its node id may change
       state_q <= ctrl.enable ? slot_time.node_state : LBS_NODE_UNLOCKED;
       locked_q <= slot_time.locked;
-      offset_q <= offset_d(CFG, ctrl.lambda, ctrl.node_id);
       node_q <= ctrl.node_id[NODE_BITS-1:0];
+      // Stamp checks against the receive slot, prepared a cycle ahead
+      conn_q <= ctrl.node_id[NODE_BITS-1:0] - slot_time.rx_slot[NODE_BITS-1:0];
+      s1_base_q <= slot_time.rx_slot[LBS_MSLOT_W-1:0] - LAUNCH_MIN;
+      s2_mslot_q <= slot_time.rx_slot[LBS_MSLOT_W-1:0] - offset_d(CFG, ctrl.lambda, ctrl.node_id);
     end
   end
 
@@ -136,10 +143,10 @@ module lbs_fab_rx
   hdr_t                      hdr;
   status_t                   status;
   logic                      crc_ok;
-  logic    [  NODE_BITS-1:0] conn;
   logic    [  NODE_BITS-1:0] sender;
   logic    [  NODE_BITS-1:0] mid_of_t;
   logic    [LBS_MSLOT_W-1:0] age_slots;
+  logic    [LBS_MSLOT_W-1:0] launch_age;
   slot_t                     t_full;
   logic                      src_in_range;
   logic                      conn_ok;
@@ -167,8 +174,8 @@ module lbs_fab_rx
     is_s1 = hdr.is_data && !odd_q;
     is_s2 = hdr.is_data && odd_q;
 
-    conn = node_q - rx_slot_q[NODE_BITS-1:0];
     age_slots = rx_slot_q[LBS_MSLOT_W-1:0] - hdr.mslot;
+    launch_age = s1_base_q - hdr.mslot;
     // The match slot is the latest slot with these low bits, not after the receive slot
     t_full = {
       (hdr.mslot > rx_slot_q[LBS_MSLOT_W-1:0]) ? rx_round_back_q : rx_slot_q[LBS_SLOT_W-1:LBS_MSLOT_W],
@@ -177,22 +184,22 @@ module lbs_fab_rx
     mid_of_t = NODE_BITS'(0) - hdr.mslot[NODE_BITS-1:0];
     src_in_range = (hdr.src & ~LBS_NODE_W'(N - 1)) == '0;
     sender = is_s2 ? mid_of_t : hdr.src[NODE_BITS-1:0];
-    conn_ok = (sender == conn) && (is_s2 || src_in_range);
+    conn_ok = (sender == conn_q) && (is_s2 || src_in_range);
     status_in_service = status.node_state == LBS_NODE_IN_SERVICE;
 
     // Epoch in force for the match slot's frame
     epoch_expected = (!age_neg_q && (age_q >= AGE_W'(age_slots))) ? epoch_q : prev_epoch_q;
 
     if (is_status) begin
-      stamp_ok = !status_in_service || (age_slots == '0);
+      stamp_ok = !status_in_service || (hdr.mslot == rx_slot_q[LBS_MSLOT_W-1:0]);
       dst_ok   = (hdr.dst == LBS_NODE_W'(node_q));
       epoch_ok = !status_in_service || (hdr.epoch == epoch_expected);
     end else if (is_s1) begin
-      stamp_ok = (mid_of_t == node_q) && (age_slots >= LAUNCH_MIN) && (age_slots <= LAUNCH_MAX);
+      stamp_ok = (mid_of_t == node_q) && (launch_age <= LAUNCH_MAX - LAUNCH_MIN);
       dst_ok   = (hdr.dst & ~LBS_NODE_W'(N - 1)) == '0;
       epoch_ok = (hdr.epoch == epoch_expected);
     end else begin
-      stamp_ok = (age_slots == offset_q);
+      stamp_ok = (hdr.mslot == s2_mslot_q);
       dst_ok   = (hdr.dst == LBS_NODE_W'(node_q));
       epoch_ok = (hdr.epoch == epoch_expected);
     end
@@ -225,16 +232,22 @@ module lbs_fab_rx
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) misalign <= 1'b0;
+    else misalign <= misalign_now;
+  end
+
+  // The visits are cleared in the cycle after a slip rather than in the slip cycle, which keeps
+  // the count compare off their enables. misalign_now is held low in that cycle, so nothing reads
+  // the stale visits.
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_bad_q <= '0;
       bad_count_q <= '0;
       acc_bad_q   <= 1'b0;
-      misalign    <= 1'b0;
-    end else if (!in_service || misalign_now || misalign) begin
+    end else if (!in_service || misalign) begin
       visit_bad_q <= '0;
       bad_count_q <= '0;
       acc_bad_q   <= 1'b0;
-      misalign    <= misalign_now;
     end else if (!odd_q) begin
       acc_bad_q <= cell_bad;
     end else begin
@@ -250,7 +263,10 @@ module lbs_fab_rx
   lbs_node_state_e                       good_state_q;
   logic                                  good_reset_flag_q;
   logic                                  good_rejoin_valid_q;
-  logic            [    LBS_FRAME_W-1:0] rejoin_lead;
+  logic            [LBS_REJOIN_WAIT_W:0] rejoin_lead;
+  logic                                  rejoin_close;
+  logic            [    LBS_FRAME_W-1:0] rejoin_frame;
+  logic            [    LBS_FRAME_W-1:0] frame_now;
   logic                                  good_rejoin_close_q;
   logic            [LBS_REJOIN_WAIT_W:0] good_rejoin_lead_q;
   logic                                  pair_valid_q;
@@ -272,8 +288,19 @@ module lbs_fab_rx
       if (hdr.end_off[e] != LBS_NO_END) desc.nends = desc.nends + 3'd1;
     end
 
-    // Frames to an announced rejoin, taken here and corrected for a frame start in the next cycle
-    rejoin_lead = status.rejoin_frame - slot_time.frame;
+    // Frames to an announced rejoin, taken here and corrected for a frame start in the next cycle.
+    // Only the low bits are subtracted. The high bits are compared for equality, with the borrow
+    // of the low bits taken off the received frame, because the frame count arrives late.
+    rejoin_frame = status.rejoin_frame;
+    frame_now = slot_time.frame;
+    rejoin_lead = rejoin_frame[LBS_REJOIN_WAIT_W:0] - frame_now[LBS_REJOIN_WAIT_W:0];
+    if (rejoin_frame[LBS_REJOIN_WAIT_W:0] < frame_now[LBS_REJOIN_WAIT_W:0]) begin
+      rejoin_close = rejoin_frame[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1] - 1'b1 ==
+          frame_now[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1];
+    end else begin
+      rejoin_close = rejoin_frame[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1] ==
+          frame_now[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -320,8 +347,8 @@ module lbs_fab_rx
       good_state_q <= status.node_state;
       good_reset_flag_q <= status.reset_flag;
       good_rejoin_valid_q <= status.rejoin_valid;
-      good_rejoin_close_q <= rejoin_lead[LBS_FRAME_W-1:LBS_REJOIN_WAIT_W+1] == '0;
-      good_rejoin_lead_q <= rejoin_lead[LBS_REJOIN_WAIT_W:0];
+      good_rejoin_close_q <= rejoin_close;
+      good_rejoin_lead_q <= rejoin_lead;
       pair_valid_q <= in_service && good_full && !is_s2;
       pair_index_q <= hdr.fence_pair[PAIR_BITS-1:0];
       pair_bits_q <= hdr.fence_bits;
@@ -404,6 +431,19 @@ module lbs_fab_rx
   ));
   assert property (@(posedge clk) disable iff (!rst_n) misalign |=> !misalign);
   assert property (@(posedge clk) disable iff (!rst_n) (bad_count_q <= VISIT_W'(N)));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(bad_count_q) == $countones(visit_bad_q));
+  // Stamp checks prepared a cycle ahead agree with the receive slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q |-> conn_q == NODE_BITS'(node_q - rx_slot_q[NODE_BITS-1:0]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q |-> launch_age == age_slots - LAUNCH_MIN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q |-> s2_mslot_q == rx_slot_q[LBS_MSLOT_W-1:0] - $past(
+      offset_d(CFG, ctrl.lambda, ctrl.node_id)
+  ));
+  // Rejoin window against the whole subtraction
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q |-> rejoin_close == ((status.rejoin_frame - slot_time.frame) >> (LBS_REJOIN_WAIT_W + 1) == '0));
 `endif
 
 endmodule
