@@ -653,6 +653,8 @@ module tb_lbs_fab;
   longint                              last_tx        [N];
   longint                              max_tx_gap     [N];
   longint                              first_misalign [N];
+  longint                              majority_cycle [N];
+  longint                              mismatch_slots [N] [            $];
   bit                                  jumped         [N];
   logic            [   LBS_SLOT_W-1:0] prev_slot      [N];
   lbs_node_state_e                     prev_node_state[N];
@@ -864,6 +866,30 @@ module tb_lbs_fab;
         last_alive[n][mod_n(longint'(n)-longint'(tm[n].rx_slot))] = longint'(tm[n].rx_slot);
     end
 
+    // Majority reference for a slipped node: a good-CRC cell whose sender, the peer connected in
+    // the node's true time, is not the peer its slipped count connects. The cell that brings the
+    // mismatching slots among the last N to N/2 is recorded.
+    if (slip[n] && (tm_raw[n].node_state == LBS_NODE_IN_SERVICE) && (majority_cycle[n] < 0) &&
+        rx_valid[n]) begin
+      lbs_hdr_t mh;
+      longint rx_slot;
+      bit good;
+      bit crossed;
+      bit new_slot;
+      mh = rx_data[n][LBS_HDR_W-1:0];
+      rx_slot = longint'(tm[n].rx_slot);
+      good = mh.crc == ref_crc(rx_data[n]);
+      crossed = mod_n(longint'(n) - rx_slot) != mod_n(longint'(n) - longint'(tm_raw[n].rx_slot));
+      new_slot = (mismatch_slots[n].size() == 0) || (mismatch_slots[n][$] != rx_slot);
+      if (good && crossed && new_slot) begin
+        int recent;
+        mismatch_slots[n].push_back(rx_slot);
+        recent = 0;
+        foreach (mismatch_slots[n][k]) if (mismatch_slots[n][k] > rx_slot - N) recent++;
+        if (recent >= N / 2) majority_cycle[n] = gc;
+      end
+    end
+
     // Peer state changes
     for (int q = 0; q < N; q++) begin
       if ((peer_state[n][q] == LBS_PEER_DOWN) && (prev_state[n][q] != LBS_PEER_DOWN)) begin
@@ -1025,6 +1051,8 @@ module tb_lbs_fab;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
       first_sync_tx[n] = -1;
+      majority_cycle[n] = -1;
+      mismatch_slots[n].delete();
       next_ptr[n] = 0;
       rejoin_seen[n] = 1'b0;
       first_status[n] = 1'b0;
@@ -1059,6 +1087,8 @@ module tb_lbs_fab;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
       first_sync_tx[n] = -1;
+      majority_cycle[n] = -1;
+      mismatch_slots[n].delete();
       for (int q = 0; q < N; q++) purges[n][q] = 0;
     end
   endtask
@@ -1559,16 +1589,24 @@ module tb_lbs_fab;
     slip[victim] = 1'b1;
     t0 = gc;
     first_sync_tx[victim] = -1;
+    majority_cycle[victim] = -1;
+    mismatch_slots[victim].delete();
     wait_out_of_service(victim, 4 * N + 20);
     wait_all_up(6000);
     check_rejoin = 1'b0;
     $display(
-        "slip of node %0d from cycle %0d: own misalign in cycle %0d, first syncing status cell in cycle %0d",
-        victim, t0, first_misalign[victim], first_sync_tx[victim]);
-    expect_range("slots to own misalign", (first_misalign[victim] - t0) / 2, 1, N / 2 + 3);
-    // First syncing status cell in the odd cycle of slot b + N/2 + 1, b being the slipped slot
+        "slip of node %0d from cycle %0d: majority in cycle %0d, own misalign in cycle %0d, first syncing status cell in cycle %0d",
+        victim, t0, majority_cycle[victim], first_misalign[victim], first_sync_tx[victim]);
+    // The declaration comes two cycles after the cell that completes the majority, and the first
+    // syncing status cell leaves by the end of the slot after the declaration. A slot without a
+    // good cell does not count, so the bound follows the cells the node received, not N/2.
+    if (majority_cycle[victim] < 0) begin
+      $error("no majority of mismatching slots seen at node %0d", victim);
+      errors++;
+    end
+    expect_eq("own misalign cycle", first_misalign[victim], majority_cycle[victim] + 2);
     expect_range("slots to the first syncing status cell", (first_sync_tx[victim] - t0) / 2, 1,
-                 N / 2 + 1);
+                 (majority_cycle[victim] - t0) / 2 + 2);
     expect_range("transmit gap in cycles", max_tx_gap[victim], 1, 2 * 4);
     relock_account(victim);
   endtask
