@@ -8,6 +8,9 @@ module tb_lbs_common_ram;
 `ifndef RAM_WIDTH
   `define RAM_WIDTH 32
 `endif
+`ifndef RAM_BYPASS
+  `define RAM_BYPASS 1
+`endif
 
   localparam int unsigned Depth = `RAM_DEPTH;
   localparam int unsigned Width = `RAM_WIDTH;
@@ -63,8 +66,9 @@ module tb_lbs_common_ram;
   );
 
   lbs_ram_1r1w #(
-      .DEPTH(Depth),
-      .WIDTH(Width)
+      .DEPTH (Depth),
+      .WIDTH (Width),
+      .BYPASS(1'(`RAM_BYPASS))
   ) dut_1r1w (
       .clk  (clk),
       .rst_n(rst_n),
@@ -103,6 +107,7 @@ module tb_lbs_common_ram;
 
   // Check the read data of the last read, then apply this cycle's operations to the models
   always @(posedge clk) begin
+    logic [AddrW-1:0] next_raddr2;
     if (known1 && rdata !== expect1) begin
       $error("1p: read data %h, expected %h", rdata, expect1);
       errors++;
@@ -133,12 +138,14 @@ module tb_lbs_common_ram;
       written2[waddr2] = 1'b1;
     end
 
-    en     <= !idle && ($urandom_range(99) < 60);
-    we     <= ($urandom_range(99) < 40);
-    addr   <= random_addr();
-    wdata  <= random_word();
-    re2    <= !idle && ($urandom_range(99) < 60);
-    raddr2 <= random_addr();
+    en    <= !idle && ($urandom_range(99) < 60);
+    we    <= ($urandom_range(99) < 40);
+    addr  <= random_addr();
+    wdata <= random_word();
+    // Without the bypass no word is read in the cycle after its write
+    next_raddr2 = random_addr();
+    re2 <= !idle && ($urandom_range(99) < 60) && !(!`RAM_BYPASS && we2 && next_raddr2 == waddr2);
+    raddr2 <= next_raddr2;
     we2    <= !idle && ($urandom_range(99) < 50);
     waddr2 <= random_addr();
     wdata2 <= random_word();

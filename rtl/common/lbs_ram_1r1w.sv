@@ -5,6 +5,8 @@
 module lbs_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    // Clear only where no word is ever read in the cycle after its write
+    parameter bit BYPASS = 1'b1,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -123,6 +125,7 @@ module lbs_ram_1r1w #(
     logic                  bypass;
     logic                  read_q;
     logic                  bypass_q;
+    logic                  bypass_used_q;
     logic [     WIDTH-1:0] out_q;
     logic [      RowW-1:0] read_row;
     logic [      RowW-1:0] write_row;
@@ -146,7 +149,15 @@ module lbs_ram_1r1w #(
     end
 
     assign padded_wdata = PaddedW'(pending_data_q);
-    assign bypass = pending_q && (pending_addr_q == raddr);
+
+    // Without the bypass the output register no longer waits on the read address compare, which
+    // takes a late address out of a wide enable
+    if (BYPASS) begin : gen_bypass
+      assign bypass = pending_q && (pending_addr_q == raddr);
+    end else begin : gen_no_bypass
+      assign bypass = 1'b0;
+    end
+    assign bypass_used_q = BYPASS && bypass_q;
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic read_enable;
@@ -219,7 +230,7 @@ module lbs_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (re && bypass) begin
         out_q <= pending_data_q;
-      end else if (read_q && !bypass_q) begin
+      end else if (read_q && !bypass_used_q) begin
         out_q <= macro_rdata;
       end
     end
@@ -241,7 +252,7 @@ module lbs_ram_1r1w #(
       assign macro_rdata = row_rdata[0][WIDTH-1:0];
     end
 
-    assign rdata = (read_q && !bypass_q) ? macro_rdata : out_q;
+    assign rdata = (read_q && !bypass_used_q) ? macro_rdata : out_q;
   end
 
 `ifndef SYNTHESIS
@@ -253,6 +264,24 @@ module lbs_ram_1r1w #(
 
   assert property (@(posedge clk) we |-> !$isunknown(waddr) && (32'(waddr) < DEPTH))
   else $error("RAM write address %0d unknown or past depth %0d", waddr, DEPTH);
+
+  if (!BYPASS) begin : gen_no_bypass_check
+    logic          written_q;
+    logic [AW-1:0] written_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) written_q <= 1'b0;
+      else written_q <= we;
+    end
+
+    always_ff @(posedge clk) begin
+      if (we) written_addr_q <= waddr;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        re && written_q |-> raddr != written_addr_q)
+    else $error("RAM word %0d read in the cycle after its write, with no bypass", raddr);
+  end
 `endif
 
 endmodule
