@@ -217,6 +217,7 @@ module lbs_egress #(
   logic [    CtxW-1:0] work_ctx;
   logic [Contexts-1:0] work_hit;
   logic [    CtxW-1:0] next_ctx;
+  logic                next_work;
   ctx_t                ctx_pre_q;
   logic                mark_pre_q;
   ctx_t                ctx_cur_q;
@@ -229,8 +230,12 @@ module lbs_egress #(
   end
 
   // The context of the next cycle's lanes is read a cycle early, with this cycle's changes
-  // applied, so the wide table read stays out of the allocation path.
-  assign next_ctx = group_in ? ctx_of(chunk[0].ctx) : ctx_of(hold_lane_q[0].ctx);
+  // applied, so the wide table read stays out of the allocation path. The read is addressed
+  // straight from the incoming lane, with no valid or hold select in front of its wide fan-out.
+  // Held lanes belong to the work context, so their cycle takes the work result instead, and a
+  // cycle with no lanes next ignores what was read.
+  assign next_ctx  = ctx_of(chunk[0].ctx);
+  assign next_work = work_any && ((hold_valid_q != '0) || (next_ctx == work_ctx));
 
   // Purges of whole sources
   logic [Contexts-1:0] purge_hit;
@@ -523,7 +528,7 @@ module lbs_egress #(
       if (pre_value.open) pre_mark = 1'b1;
       else pre_value = '0;
     end
-    if (work_any && (next_ctx == work_ctx)) begin
+    if (next_work) begin
       pre_value = res_value;
       pre_mark  = res_mark;
     end
@@ -648,9 +653,11 @@ module lbs_egress #(
     end else begin : gen_meta_plain
       assign meta_code = meta;
     end
+    // A chunk is never read in the cycle after its write, as above, so the bank needs no bypass
     lbs_ram_1r1w #(
-        .DEPTH(BankDepth),
-        .WIDTH(WordW)
+        .DEPTH (BankDepth),
+        .WIDTH (WordW),
+        .BYPASS(1'b0)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
@@ -835,6 +842,15 @@ module lbs_egress #(
   // Groups come at most one per slot, one context per group
   assert property (@(posedge clk) disable iff (!rst_n) group_in |=> !group_in)
   else $error("lbs_egress: lane groups in back-to-back cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_valid_q != '0) |-> !group_in)
+  else $error("lbs_egress: lane group while held lanes wait");
+
+  for (genvar l = 0; l < WorkLanes; l++) begin : gen_hold_ctx
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid_q[l] |-> work_valid_q[0] && (hold_lane_q[l].ctx == work_lane_q[0].ctx))
+    else $error("lbs_egress: held lane of another context");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) group_in |-> init_done)
   else $error("lbs_egress: chunks before the free lists are built");

@@ -134,6 +134,7 @@ module lbs_egress_read #(
   logic [PtrW-1:0] raw_link;
   logic            link_fix;
   logic            read_ok;
+  logic            clean_load;
 
   assign raw_link    = meta_code[PtrW-1:0];
   assign link_fix    = r1_valid && r1_need_link && meta_single;
@@ -142,7 +143,8 @@ module lbs_egress_read #(
   assign read_ok     = busy_q && (discard_q || credit_ok);
   assign issue       = read_ok && !link_bad && !link_fix;
   assign last_chunk  = remaining_q == CNT_W'(1);
-  assign load        = !busy_q || link_bad || (issue && last_chunk);
+  assign clean_load  = !busy_q || (read_ok && last_chunk);
+  assign load        = link_bad || (!link_fix && clean_load);
   assign entry_ready = load;
 
   always_comb begin
@@ -177,7 +179,9 @@ module lbs_egress_read #(
       r2_ctx       <= '0;
       err_pkt_q    <= 1'b0;
     end else begin
-      // Walk
+      // Walk. The link check comes late out of the decoder, so its two outcomes are tested
+      // first and select last, over the step taken for a clean link. A link in need of
+      // correction only comes right after a read that follows it, so from_link_q is set.
       if (load) begin
         busy_q      <= entry_valid;
         ptr_q       <= entry_head;
@@ -186,11 +190,14 @@ module lbs_egress_read #(
         discard_q   <= entry_discard;
         nbytes_q    <= entry_nbytes;
         ctx_q       <= entry_ctx;
-      end else if (issue) begin
+      end else if (link_fix) begin
+        ptr_q       <= link;
+        from_link_q <= 1'b0;
+      end else if (read_ok) begin
         remaining_q <= remaining_q - 1'b1;
         from_link_q <= 1'b1;
       end else if (from_link_q && r1_valid) begin
-        ptr_q       <= link;
+        ptr_q       <= raw_link;
         from_link_q <= 1'b0;
       end
 
@@ -331,6 +338,9 @@ module lbs_egress_read #(
       m_axis_tuser
   ))
   else $error("lbs_egress_read: beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_fix |-> busy_q && from_link_q)
+  else $error("lbs_egress_read: link corrected outside a walk");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep[0])
   else $error("lbs_egress_read: beat without data");
