@@ -170,23 +170,23 @@ The counts are the points left out in the runs above.
      - 4
      - 4
      - Computes the localparams InW and OutW of each stage, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:34``, ``rtl/common/lbs_ram_1r1w.sv:30``
+   * - ``rtl/common/lbs_ram_1p.sv:34``, ``rtl/common/lbs_ram_1r1w.sv:32``
      - 46
      - 24
      - Feeds the localparams Kind and MacroDepth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:43``, ``rtl/common/lbs_ram_1r1w.sv:38``
+   * - ``rtl/common/lbs_ram_1p.sv:43``, ``rtl/common/lbs_ram_1r1w.sv:40``
      - 45
      - 18
      - Feeds the localparams Kind and MacroWidth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:58``, ``rtl/common/lbs_ram_1r1w.sv:47``
+   * - ``rtl/common/lbs_ram_1p.sv:58``, ``rtl/common/lbs_ram_1r1w.sv:49``
      - 56
      - 24
      - Only called by best_macro, which runs at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:102``, ``rtl/common/lbs_ram_1r1w.sv:55``
+   * - ``rtl/common/lbs_ram_1p.sv:102``, ``rtl/common/lbs_ram_1r1w.sv:57``
      - 11
      - 6
      - Feeds the localparams Kind, Rows and Cols, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:107``, ``rtl/common/lbs_ram_1r1w.sv:60``
+   * - ``rtl/common/lbs_ram_1p.sv:107``, ``rtl/common/lbs_ram_1r1w.sv:62``
      - 44
      - 24
      - Computes the localparam Kind, so it runs only at elaboration.
