@@ -217,23 +217,23 @@ once per instance and parameter set that contains it.
      - 12
      - 12
      - Computes the localparams InW and OutW of each stage, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:34``, ``rtl/common/lbs_ram_1r1w.sv:31``
+   * - ``rtl/common/lbs_ram_1p.sv:34``, ``rtl/common/lbs_ram_1r1w.sv:33``
      - 96
      - 90
      - Feeds the localparams Kind and MacroDepth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:43``, ``rtl/common/lbs_ram_1r1w.sv:38``
+   * - ``rtl/common/lbs_ram_1p.sv:43``, ``rtl/common/lbs_ram_1r1w.sv:40``
      - 120
      - 114
      - Feeds the localparams Kind and MacroWidth, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:58``, ``rtl/common/lbs_ram_1r1w.sv:47``
+   * - ``rtl/common/lbs_ram_1p.sv:58``, ``rtl/common/lbs_ram_1r1w.sv:49``
      - 126
      - 120
      - Only called by best_macro, which runs at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:102``, ``rtl/common/lbs_ram_1r1w.sv:54``
+   * - ``rtl/common/lbs_ram_1p.sv:102``, ``rtl/common/lbs_ram_1r1w.sv:56``
      - 28
      - 26
      - Feeds the localparams Kind, Rows and Cols, so it runs only at elaboration.
-   * - ``rtl/common/lbs_ram_1p.sv:107``, ``rtl/common/lbs_ram_1r1w.sv:59``
+   * - ``rtl/common/lbs_ram_1p.sv:107``, ``rtl/common/lbs_ram_1r1w.sv:61``
      - 112
      - 104
      - Computes the localparam Kind, so it runs only at elaboration.
