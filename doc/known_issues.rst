@@ -53,6 +53,12 @@ Weaknesses
   specified, and no test checks it.
 * ``CNT_RELOCKED`` is not defined closely enough in the specification for a test to check its
   count exactly.
+* The context pre-read of lbs_egress takes the context of lane 0 for the whole chunk group, so it
+  relies on lbs_reasm giving every lane of a group the same context. Simulation assertions check
+  this, and no proof does.
+* The chunk banks of lbs_egress run the RAM wrapper without its same-word bypass. The egress unit
+  tests run flop RAMs, so only the RAM tests exercise that branch on the macro tiling. The
+  wrapper's assertion against a read in the cycle after its write runs in every build.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
