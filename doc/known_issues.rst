@@ -15,15 +15,13 @@ There are none at present.
 Missed targets
 --------------
 
-* Clock at full size (``make synth`` on commit c4fd2b4, slow corner, 2,350 ps, before placement):
-  the layout estimate misses the clock by 13 ps (the frame count of the slot timer into the rejoin
-  check of lbs_fab_rx), and the timing report has a worst slack of -167 ps (the class credits of
-  lbs_slot_sel), a total negative slack of -89,392 ps and eleven endpoint groups below zero, in
-  lbs_slot_sel, lbs_pack, lbs_egress and lbs_fab_rx. The register port, the slot timer and the
-  schedule table have none. The figures move by up to 100 ps between runs of unchanged units. The
-  list is in ``syn/README.rst``.
-* ``make synth-lbs_egress`` has one register-to-register path at -42 ps (the link check into the
-  reader's walk state), with the estimate met by 6 ps.
+* Clock at full size (``make synth`` on commit 3e988d6, slow corner, 2,350 ps, before placement):
+  the layout estimate meets the clock by 41 ps, but the timing report, with an ideal clock and no
+  buffering of wide nets, has one endpoint group below zero. Its worst path is -115.5 ps, from the
+  free list's ``init_done_q`` in lbs_voq through the cell buffer's ready into 287 bits of the write
+  stage of the packer's RAM wrapper, with a total negative slack of -20,571 ps. A registered ready
+  at the cell buffer port would remove it, and that change of the interface between the packer and
+  the VOQ has not been made.
 * CI time: ``.ci/run`` without coverage took 34.7 minutes on a clean clone of commit 8b236dd with
   an empty home folder, on a machine at a load average of about 50 (332 passed, 0 failed).
   ``make coverage`` alone took 57.8 minutes of wall time and 52.5 minutes of processor time at load

@@ -107,9 +107,9 @@ closed.
 | The same, minimal build | 96.9% lines, 93.0% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 57 of 57 hit | every one | `make coverage` |
 
-Synthesis of the full-size design (`make synth`, commit c4fd2b4) misses 2,350 ps in the layout
-estimate by 13 ps, and its timing report has a worst slack of -167 ps, in the slot selector's class
-credits. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
+Synthesis of the full-size design (`make synth`, commit 3e988d6) meets 2,350 ps in the layout
+estimate by 41 ps. Its timing report, with an ideal clock and unbuffered wide nets, has one endpoint
+group at -115.5 ps, the write stage of the packer's cell RAM behind the cell buffer's ready. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
 655,821 cells (`make pnr`). Every unit passes layout at both corners at 2,350 ps with every net
 routed and no router violation, and every routed unit is proved equal to its RTL (`make eq`).
 Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
