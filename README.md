@@ -110,7 +110,7 @@ closed.
 Synthesis of the full-size design (`make synth`, commit 3e988d6) meets 2,350 ps in the layout
 estimate by 41 ps. Its timing report, with an ideal clock and unbuffered wide nets, has one endpoint
 group at -115.5 ps, the write stage of the packer's cell RAM behind the cell buffer's ready. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-655,821 cells (`make pnr`). Every unit passes layout at both corners at 2,350 ps with every net
+645,950 cells (`make pnr`). Every unit passes layout at both corners at 2,350 ps with every net
 routed and no router violation, and every routed unit is proved equal to its RTL (`make eq`).
 Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 `make pnr-check-<unit>` and proved by `make eq-<unit>`:
@@ -129,7 +129,7 @@ Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
 | lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved |
 
-The synthesized layout build of commit ade2fbd passes the power-on test from unknown values with
+The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
 every control output known (`make gate`). The tables, with the commit each unit was laid out
 from, are in `syn/README.rst`, and the misses in `doc/known_issues.rst`.
 
