@@ -62,7 +62,8 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
 
 ## Measured results
 
-Figures from `make test` (simulation) in the CI run of commit 8b236dd, whose RTL is that of this tree. The four-node tests join four reduced
+Figures from `make test` (simulation) in the CI run of commit 3e988d6, whose RTL is that of this
+tree. The four-node tests join four reduced
 nodes at N = 4 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts
 from a cell's append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
