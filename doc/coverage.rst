@@ -118,10 +118,11 @@ syncing, which is the one way from syncing back to unlocked.
 Results
 -------
 
-``make coverage JOBS=3 COVERAGE_BUILD_JOBS=3`` ran to its end on the current RTL: 23 models built,
-their 167 tests passed and were merged, both builds met the 90% target and every cover point was
-hit (254 passed, 0 failed). The machine was shared with other runs at load averages of 80 to 150 on
-8 cores, so its wall time there says little about an idle one.
+``make coverage`` ran to its end in the CI run of commit 3e988d6 (``.ci/run`` on a clean clone): 23
+models built, their 204 tests passed and were merged, both builds met the 90% target and all 60
+cover points were hit (291 passed, 0 failed). It took 14.2 minutes of wall time and 51 minutes of
+processor time (verilation 7, compilation 30, tests 15) on eight cores, at a load average of about
+6 once the simulations before it had ended.
 
 .. list-table::
    :header-rows: 1
@@ -132,49 +133,33 @@ hit (254 passed, 0 failed). The machine was shared with other runs at load avera
      - Lines
      - Branches
    * - Default
-     - 117: the units at ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
-     - 99.3% (553/557)
-     - 97.6% (880/902)
+     - 150: the units at ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
+     - 99.6% (569/571)
+     - 97.9% (905/924)
    * - Minimal
-     - 57: the units at ``LBS_CFG_N4_MIN``, the register unit at ``LBS_CFG_MIN``,
+     - 61: the units at ``LBS_CFG_N4_MIN``, the register unit at ``LBS_CFG_MIN``,
        ``tb_lbs_top`` and the shared modules
-     - 96.9% (525/542)
-     - 93.0% (805/866)
+     - 97.1% (537/553)
+     - 93.6% (824/880)
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
+An earlier run on a machine shared with other jobs at load averages of 80 to 150 took 57.8 minutes
+for 167 tests. Its largest process used 3.2 GB, and the sum over the run's processes, sampled every
+5 s, reached 5.2 GB. Memory was not measured in the CI run.
 
-   * - Measure
-     - ``make coverage``, 23 models, 167 tests
-   * - Wall time, at load averages of 80 to 150
-     - 57.8 min
-   * - Processor time
-     - 52.5 min (verilation 5, compilation 35, tests 12)
-   * - Processor time of one model build
-     - 0.7 min (shared modules) to 3.3 min
-   * - Largest process
-     - 3.2 GB
-   * - Sum over the run's processes, sampled every 5 s
-     - 5.2 GB at most
+The lines and branches that no test reaches in the CI run are these, as
+``build/coverage/<build>_annotated/`` shows them:
 
-On eight idle cores the builds at three compilers and the tests at ``JOBS`` should take about 15
-minutes together, reckoned from the processor time above. We have not measured it on an idle
-machine.
-
-The lines and branches that no test reaches are these, as ``build/coverage/<build>_annotated/``
-shows them:
-
-* Both builds: in ``lbs_reset_ctrl``, a new request while the reset is being released (line 71),
-  in ``lbs_voq_cbuf``, the choice between two available banks with neither preferred (line 113),
-  in ``lbs_egress``, a lane that runs out of space in the middle of a packet and the drop of the
-  rest of that packet (lines 386 to 403), and in ``lbs_mid``, a write that is out of range or late
-  (line 197) and the replacement of a doomed entry of another match slot (lines 210 and 211).
+* Both builds: in ``lbs_reset_ctrl``, a new request while the reset is being released (lines 71 to
+  73), in ``lbs_voq_cbuf``, the choice between two available banks with neither preferred (line
+  113), and in ``lbs_mid``, a write that is out of range or late (line 197) and the replacement of a
+  doomed entry of another match slot (lines 210 and 211).
 * Minimal build only: the isolation step of ``lbs_reset_ctrl`` (lines 50 to 60), the truncation gap
   of ``lbs_voq`` (lines 438 to 441), a tail of 128 bytes or more in ``lbs_reasm`` (lines 307 to
-  309), a packet start that ``lbs_egress`` refuses (lines 381 to 384), and in the packer the
-  base taken from RAM, the repair and replay after a lost end and the flush in ``lbs_pack``,
-  ``lbs_pack_ctl`` and ``lbs_pack_data``.
+  309), the corrected link of the egress reader (``lbs_egress_read``, lines 194 to 196, which
+  needs SECDED and so cannot happen in this build), the sweep clear of the egress context table
+  (``lbs_egress``, lines 496 to 498 and 525 to 527), and in the packer the base taken from
+  RAM, the repair and replay after a lost end and the flush in ``lbs_pack``, ``lbs_pack_ctl`` and
+  ``lbs_pack_data``.
 
 Both builds are above the target, so these were left open. None of them is excluded.
 
@@ -272,7 +257,7 @@ Every covergroup takes its values through ``sample()``. When a covergroup sample
 signals itself, Verilator 5.052 had every instance read the signals of the first instance, so a
 four-node fabric counted node 0 four times.
 
-The hits below are summed over the 167 tests of the run of ``make coverage`` above. The refused
+The hits below are summed over the 204 tests of the CI run of ``make coverage`` above. The refused
 register write, the class selection and the straddling packet are reached by the single-node tests
 of ``tb_lbs_top`` (``top_reg_tables`` reaches all five), and the table miss by the schedule unit's
 tests.
@@ -280,61 +265,61 @@ tests.
 =========================================  =========
 Cover point                                Hits
 =========================================  =========
-``csr_events.write_refused``               974
-``egress_events.overflow_drop``            308
+``csr_events.write_refused``               399
+``egress_events.overflow_drop``            540
 ``egress_events.egress_sec``               5
 ``egress_events.egress_ded``               1
 ``rx_events.crc_err_s1``                   2
 ``rx_events.crc_err_s2``                   2
 ``rx_events.stamp_err``                    398
-``rx_events.dst_err``                      123
+``rx_events.dst_err``                      124
 ``rx_events.not_in_service``               56
 ``rx_events.epoch_err``                    2
-``rx_events.peer_down``                    46
+``rx_events.peer_down``                    54
 ``rx_events.misalign``                     7
-``peer_states.up_to_joining``              52
-``peer_states.joining_to_up``              386
+``peer_states.up_to_joining``              79
+``peer_states.joining_to_up``              451
 ``peer_states.up_to_down``                 42
-``peer_states.joining_to_down``            173
-``peer_states.down_to_joining``            17
-``tx_events.tx_fenced_drop``               80
+``peer_states.joining_to_down``            215
+``peer_states.down_to_joining``            21
+``tx_events.tx_fenced_drop``               87
 ``tx_events.cbuf_ded_drop``                5
 ``mid_events.conflict``                    275
 ``mid_events.mid_sec``                     114
 ``mid_events.mid_ded``                     126
 ``mid_events.mid_fenced_drop``             79
-``mid_events.stale_drop``                  155
-``mid_events.cut_through``                 255
-``pack_events.drop_thresh``                917
-``pack_events.drop_reserve``               979
-``pack_events.oversize``                   1163
-``pack_events.malformed``                  380
-``pack_events.cell_flushed``               5150
+``mid_events.stale_drop``                  158
+``mid_events.cut_through``                 504
+``pack_events.drop_thresh``                3,705
+``pack_events.drop_reserve``               2,675
+``pack_events.oversize``                   1,486
+``pack_events.malformed``                  440
+``pack_events.cell_flushed``               7,319
 ``pack_events.pack_sec``                   72
 ``pack_events.pack_ded``                   84
-``reasm_events.gap``                       487
-``reasm_events.lost_cells``                487
-``reasm_events.lost_pkts``                 308
-``reasm_events.aborted``                   220
-``reasm_events.purged``                    325
+``reasm_events.gap``                       666
+``reasm_events.lost_cells``                666
+``reasm_events.lost_pkts``                 444
+``reasm_events.aborted``                   543
+``reasm_events.purged``                    469
 ``reasm_events.ctx_sec``                   1
 ``reasm_events.ctx_ded``                   3
 ``purge_resume.source_purged``             132
 ``purge_resume.packet_start_after_purge``  132
-``sched_events.table_miss``                37
-``class_selection.strict_priority``        7080
-``class_selection.deficit_round_robin``    1954
-``class_selection.credit_reload``          2251
+``sched_events.table_miss``                125
+``class_selection.strict_priority``        15,640
+``class_selection.deficit_round_robin``    5,689
+``class_selection.credit_reload``          5,748
 ``timer_events.drift``                     14
-``timer_events.lock_lost``                 9
-``node_states.unlocked_to_syncing``        178
+``timer_events.lock_lost``                 13
+``node_states.unlocked_to_syncing``        220
 ``node_states.syncing_to_in_service``      124
-``node_states.master_to_in_service``       55
-``node_states.syncing_to_unlocked``        1
-``node_states.in_service_to_unlocked``     16
-``epoch_switch.straddling_packet``         4
-``voq_events.cbuf_sec``                    3667
-``voq_events.cbuf_ded``                    1000
+``node_states.master_to_in_service``       96
+``node_states.syncing_to_unlocked``        2
+``node_states.in_service_to_unlocked``     20
+``epoch_switch.straddling_packet``         399
+``voq_events.cbuf_sec``                    3,667
+``voq_events.cbuf_ded``                    1,000
 ``voq_events.link_sec``                    137
 ``voq_events.link_ded``                    24
 ``voq_events.free_sec``                    884
