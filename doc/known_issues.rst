@@ -22,10 +22,9 @@ Missed targets
   stage of the packer's RAM wrapper, with a total negative slack of -20,571 ps. A registered ready
   at the cell buffer port would remove it, and that change of the interface between the packer and
   the VOQ has not been made.
-* CI time: ``.ci/run`` without coverage took 34.7 minutes on a clean clone of commit 8b236dd with
-  an empty home folder, on a machine at a load average of about 50 (332 passed, 0 failed).
-  ``make coverage`` alone took 57.8 minutes of wall time and 52.5 minutes of processor time at load
-  averages of 80 to 150, so the half-hour aim of CI with coverage included is missed.
+* CI time: ``.ci/run`` took 51.6 minutes on a clean clone of commit 3e988d6 with an empty home
+  folder (694 passed, 0 failed), against the half-hour aim. ``make coverage`` took 14.2 minutes of
+  it. The simulations ran at a load average of about 50 on eight cores.
 
 Features not yet built
 ----------------------
@@ -38,10 +37,10 @@ Weaknesses
 * ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
   out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
   to its end.
-* Coverage holes left above the target: the drop of lbs_egress after a mid-packet lane overflow,
-  the stale write and doomed-entry eviction of lbs_mid, a new request to lbs_reset_ctrl while a
-  reset is being released, and, in the minimal build only, the repair and replay paths of the
-  packer and the isolation step of lbs_reset_ctrl (``doc/coverage.rst`` lists them all).
+* Coverage holes left above the target: the stale write and doomed-entry eviction of lbs_mid, a new
+  request to lbs_reset_ctrl while a reset is being released, and, in the minimal build only, the
+  repair and replay paths of the packer and the isolation step of lbs_reset_ctrl
+  (``doc/coverage.rst`` lists them all).
 * A packet that loses its head to one ``VOQ_FLUSH`` and its end to a later one, with a middle cell
   delivered in between, is counted both in ``CNT_PURGED`` at the output and in
   ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
