@@ -8,6 +8,9 @@ nodes, so the fabric emulates an input-queued crossbar with a fixed delay and de
 in order with no resequencing. The design follows "The Interleaved Matching Switch Architecture"
 (Lin and Keslassy), with its two meshes combined into one link at twice the line rate.
 
+This is version 1.0. The targets it misses and its known weaknesses are listed in
+`doc/known_issues.rst`.
+
 ```
             host ingress (AXI4-Stream, 1,024 b)                host egress (AXI4-Stream)
                      |                                                   ^
@@ -104,9 +107,9 @@ closed.
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
 | Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
-| Line and branch coverage of the RTL, default build (23 models, 167 tests) | 99.3% lines, 97.6% branches | at least 90% each | `make coverage` |
-| The same, minimal build | 96.9% lines, 93.0% branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | 57 of 57 hit | every one | `make coverage` |
+| Line and branch coverage of the RTL, default build (150 tests of 23 models) | 99.6% lines, 97.9% branches | at least 90% each | `make coverage` |
+| The same, minimal build (61 tests) | 97.1% lines, 93.6% branches | at least 90% each | `make coverage` |
+| Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
 Synthesis of the full-size design (`make synth`, commit 3e988d6) meets 2,350 ps in the layout
 estimate by 41 ps. Its timing report, with an ideal clock and unbuffered wide nets, has one endpoint
@@ -141,6 +144,9 @@ The tools are those listed in `tools/README.rst`, on PATH. The test command, whi
 ```
 make lint mutants-ci test elab formal coverage
 ```
+
+`.ci/run` installs what is missing and runs it. On a clean clone of commit 3e988d6 with an empty
+home folder it passed 694 checks with none failed, in 51.6 minutes on eight cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
