@@ -76,7 +76,9 @@ class lbs_tb_reasm_ref;
                        bit last_is_end);
     int unsigned complete;
     if (from == HUNTING && !hdr.starts_pkt) begin
+      // The hunted packet is counted at its end, aborted or not
       if (ends == 0) return HUNTING;
+      purged[node]++;
       complete = ends - 1;
     end else begin
       complete = ends;
@@ -107,29 +109,25 @@ class lbs_tb_reasm_ref;
 
     if (now == NO_BASELINE) begin
       // The first cell after a reset or purge sets the baseline; a fragment ahead of its first
-      // end is counted once
-      if (!hdr.starts_pkt) begin
-        purged[node]++;
-        now = HUNTING;
-      end else begin
-        now = IDLE;
-      end
+      // end is hunted and counted at that end
+      now = hdr.starts_pkt ? IDLE : HUNTING;
     end else if (hdr.seq == LBS_SEQ_W'(expected_seq[k])) begin
-      if (now == HUNTING) begin
-        if (hdr.starts_pkt) now = IDLE;
-      end else if ((now == IDLE && !hdr.starts_pkt) || (now == IN_PACKET && hdr.starts_pkt)) begin
-        purged[node]++;
-        now = hdr.starts_pkt ? IDLE : HUNTING;
+      if (hdr.starts_pkt) begin
+        // An open packet cut off by a new start can no longer end
+        if (now == IN_PACKET || now == HUNTING) purged[node]++;
+        now = IDLE;
+      end else if (now == IDLE) begin
+        now = HUNTING;
       end
     end else begin
+      // A packet whose end was in the lost cells is one of the delta; a gap purges nothing
       int unsigned missing;
       int unsigned delta;
       missing = lbs_tb_mod(longint'(hdr.seq) - expected_seq[k], 4096);
       delta   = lbs_tb_mod(longint'(hdr.ends) - expected_ends[k], 64);
       gaps[node]++;
       lost_cells[node] += missing;
-      lost_packets[node] += delta - ((now == HUNTING && delta > 0) ? 1 : 0);
-      if (!hdr.starts_pkt && !(now == HUNTING && delta == 0)) purged[node]++;
+      lost_packets[node] += delta;
       now = hdr.starts_pkt ? IDLE : HUNTING;
     end
 

@@ -3438,76 +3438,6 @@ module tb_lbs_top;
     drain_and_account("ready_edge");
   endtask
 
-  // VOQ_FLUSH of the node's own queues at random times, back to back now and then, under a
-  // backlog. Every removed cell and packet end shows as a step in its flow's sequence number or
-  // end count at the next launch, so the steps add up to CNT_FLUSHED and CNT_FLUSHED_PKTS.
-  task automatic test_flush_sweep();
-    int unsigned flushes;
-    longint skipped_cells;
-    longint skipped_ends;
-    launch_t by_flow[int unsigned][$];
-    flushes = 40;
-    void'($value$plusargs("flushes=%d", flushes));
-    bring_up(24);
-    for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
-    backlog(200, 900);
-    wait_cycles(400);
-    for (int n = 0; n < flushes; n++) begin
-      if (!rng.percent(20)) wait_cycles(rng.below(80));
-      reg_write(LBS_REG_VOQ_FLUSH, node_id);
-    end
-
-    // Every flow launches again after the last flush
-    traffic_on = 0;
-    while (send_queue.size() != 0 || ingress_busy) @(posedge clk);
-    wait_cycles(100);
-    for (int c = 0; c < C; c++) queue_packet(node_id, c, 300);
-    traffic_len_min = 6;
-    traffic_len_max = 700;
-    drain(3000, 40000);
-    read_counters(1);
-
-    skipped_cells = 0;
-    skipped_ends  = 0;
-    foreach (launches[n]) by_flow[launches[n].flow].push_back(launches[n]);
-    foreach (by_flow[flow]) begin
-      launch_t list[$];
-      list = by_flow[flow];
-      list.sort() with (item.t);
-      skipped_cells += list[0].seq;
-      skipped_ends += list[0].ends;
-      for (int n = 1; n < list.size(); n++) begin
-        skipped_cells += (list[n].seq - list[n-1].seq - 1) % 4096;
-        skipped_ends += (list[n].ends - list[n-1].ends - list[n-1].cell_ends) % 64;
-      end
-    end
-    $display("%0d flush writes: FLUSHED %0d, FLUSHED_PKTS %0d, steps of %0d cells and %0d ends",
-             flushes, counters[1][LBS_CNT_FLUSHED], counters[1][LBS_CNT_FLUSHED_PKTS],
-             skipped_cells, skipped_ends);
-    if (counters[1][LBS_CNT_FLUSHED] == 0) fail("flush", "the flushes removed nothing");
-    if (counters[1][LBS_CNT_FLUSHED] != skipped_cells) begin
-      fail("flush", $sformatf(
-           "FLUSHED %0d, the sequence numbers stepped over %0d cells",
-           counters[1][LBS_CNT_FLUSHED],
-           skipped_cells
-           ));
-    end
-    if (counters[1][LBS_CNT_FLUSHED_PKTS] != skipped_ends) begin
-      fail("flush", $sformatf(
-           "FLUSHED_PKTS %0d, the end counts stepped over %0d ends",
-           counters[1][LBS_CNT_FLUSHED_PKTS],
-           skipped_ends
-           ));
-    end
-    // A packet whose head is removed by one flush, whose middle is sent and whose end is removed
-    // by a later flush is counted in CNT_PURGED at the output and again in CNT_FLUSHED_PKTS at the
-    // input, at most once per flush and queue, so the counters may exceed the missing packets
-    // by that much but never fall short
-    uncounted_choices.delete();
-    for (int n = 0; n <= flushes * C; n++) uncounted_choices.push_back(-n);
-    account(-1, 1, 0, "flush_sweep", 0, 1);
-  endtask
-
   // A write to the table that a pending switch will pick, with its access ending at every cycle
   // from six before to six after the pick of the switch frame. It clears the table's one valid
   // entry. A write before the pick takes effect, so the switch frame serves nothing. A write
@@ -3811,6 +3741,8 @@ module tb_lbs_top;
     drain_and_account("enable_syncing");
   endtask
 
+  `include "tb_lbs_top_flush.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3885,6 +3817,8 @@ module tb_lbs_top;
       "switch_edge": test_switch_edge();
       "ready_edge": test_ready_edge();
       "flush_sweep": test_flush_sweep();
+      "flush_split": test_flush_split();
+      "flush_link_ded": test_flush_link_ded();
       "table_write_edge": test_table_write_edge();
       "strobes": test_strobes();
       "egress_overflow": test_egress_overflow();
