@@ -442,6 +442,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_faults.svh"
   `include "tb_lbs_fabric_targets.svh"
   `include "tb_lbs_fabric_recovery.svh"
+  `include "tb_lbs_fabric_flush.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -564,6 +565,7 @@ module `LBS_TB_MODULE;
     case (test_name)
       "uniform", "diagonal": ;
       "classes": all_classes = 1;
+      "flush_busy": all_classes = 1;
       "aligned": aligned = 1;
       "backlog": begin
         backlog_src = 0;
@@ -621,7 +623,7 @@ module `LBS_TB_MODULE;
     model.quantum = quantum;
     void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
     fabmon = new(N, timebase, schedule, model);
-    fabmon.record_launches = test_name inside {"flush_burst", "flush_fence"};
+    fabmon.record_launches = test_name inside {"flush_burst", "flush_fence", "flush_busy"};
     // With one lbs_top among stand-ins, the cells through it are reported on their own
     if (REAL_NODES != 0 && REAL_NODES < N) for (int i = 0; i < REAL_NODES; i++) fabmon.focus[i] = 1;
     foreach (fabmon.keeps_peers[i]) fabmon.keeps_peers[i] = i < REAL_NODES;

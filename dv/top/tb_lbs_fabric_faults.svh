@@ -37,6 +37,7 @@ task automatic run_scenario();
     "enable_off": leave_and_return(victim, 0);
     "flush_burst": flush_burst();
     "flush_fence": flush_fence();
+    "flush_busy": flush_busy();
     "ram_error": ram_error();
     default: traffic_for(traffic_cycles);
   endcase
