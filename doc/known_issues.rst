@@ -10,7 +10,23 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-There are none at present.
+* ``top_flush_sweep``: the RTL of this tree still counts a packet in ``CNT_PURGED`` when a gap cuts
+  into it, so a packet that loses its head to one ``VOQ_FLUSH`` and its end to a later one is counted
+  in ``CNT_PURGED`` and in ``CNT_FLUSHED_PKTS``, against the rule of the specification (Reassembly)
+  that a packet is counted once, where its end went.
+* ``top_flush_sweep_t4``: the same counting of gaps in ``CNT_PURGED``, which also leaves
+  ``CNT_LOST_PKTS`` one short of the reference reassembly.
+* ``top_flush_split``: the same, for the one packet that the test splits across two flushes.
+* ``top_flush_split_min``: the same in the minimal build.
+* ``top_flush_busy``: the same, for the packets split across two flushes among 192 flush writes on
+  busy transmitters (one in the fixed seed).
+* ``top_flush_fence``: the reference reassembly follows the specification's counting rule, and the
+  RTL of this tree still takes one packet off the ``CNT_LOST_PKTS`` of a gap that ends a hunt, so
+  node 2 counts 0 where the reference counts 1.
+* ``top_flush_link_ded``: a flush that meets a queue refill whose link word has a double error
+  leaves the error uncounted in ``CNT_LINK_DED`` (the flush whose access ends 14 to 16 cycles after
+  the refill's match slot), where the specification (Errors, on pointer errors in the cell buffer) asks
+  for exactly one count by the reclaim walk.
 
 Missed targets
 --------------
