@@ -82,7 +82,8 @@ end
 // launched cell after bytes of them were removed. A packet that lost its head to one flush and
 // its end to a later one, with a middle cell launched between them, is among the first.
 function automatic void lost_packets_of(int unsigned node, output longint end_removed,
-                                        output longint end_kept, output longint split);
+                                        output longint end_kept, output longint split,
+                                        ref longint kept_to[int]);
   bit launched[int][longint];
   foreach (fabmon.launches[n]) launched[fabmon.launches[n].flow][fabmon.launches[n].seq] = 1;
   end_removed = 0;
@@ -133,7 +134,10 @@ function automatic void lost_packets_of(int unsigned node, output longint end_re
         else if (removed) sent_after = 1;
       end
       if (end_lost) end_removed++;
-      else if (removed) end_kept++;
+      else if (removed) begin
+        end_kept++;
+        lbs_tb_scoreboard::bump(kept_to, (flow >> 3) & 31, 1);
+      end
       if (end_lost && head_removed && sent_after) split++;
     end
   end
@@ -150,8 +154,11 @@ int unsigned flush_account_terms[$] = '{
 };
 
 // Every packet taken is delivered or counted once: the flushed ones in FLUSHED_PKTS at their
-// input, those that kept their end in PURGED at their output
+// input, those that kept their end in PURGED at their output. Among behavioral peers only the
+// inputs and outputs of lbs_top keep counters, so the account over all nodes is closed only when
+// every node is one.
 task automatic check_flush_packets();
+  longint kept_to[int];
   longint removed_total;
   longint kept_total;
   longint split_total;
@@ -173,7 +180,7 @@ task automatic check_flush_packets();
     longint end_kept;
     longint split;
     longint unsigned value;
-    lost_packets_of(i, end_removed, end_kept, split);
+    lost_packets_of(i, end_removed, end_kept, split, kept_to);
     removed_total += end_removed;
     kept_total += end_kept;
     split_total += split;
@@ -181,6 +188,7 @@ task automatic check_flush_packets();
     flushed_pkts += value;
     read_counter(i, lbs_reg_pkg::LBS_CNT_PURGED, value);
     purged += value;
+    check_count($sformatf("node %0d", i), "PURGED", value, lbs_tb_scoreboard::get(kept_to, i));
     read_counter(i, lbs_reg_pkg::LBS_CNT_LOST_PKTS, value);
     lost_pkts += value;
     read_counter(i, lbs_reg_pkg::LBS_CNT_PKT_ACCEPTED, value);
@@ -194,12 +202,13 @@ task automatic check_flush_packets();
       "flush account: %0d packets lost their end to a flush (%0d of them split by two flushes), %0d kept it; FLUSHED_PKTS %0d, PURGED %0d, LOST_PKTS %0d",
       removed_total, split_total, kept_total, flushed_pkts, purged, lost_pkts);
   check_count("all nodes", "FLUSHED_PKTS", flushed_pkts, removed_total);
-  check_count("all nodes", "PURGED", purged, kept_total);
   check_count("all nodes", "packets missing at the outputs",
               scoreboard.lost_packets + scoreboard.error_packets + scoreboard.outstanding(),
               removed_total + kept_total);
-  check_count("all nodes", "PKT_ACCEPTED against PKT_SENT, the losses and FLUSHED_PKTS", out,
-              accepted);
+  if (REAL_NODES == N) begin
+    check_count("all nodes", "PKT_ACCEPTED against PKT_SENT, the losses and FLUSHED_PKTS", out,
+                accepted);
+  end
   if (split_total == 0) $display("flush account: no packet was split by two flushes");
 endtask
 
@@ -218,8 +227,9 @@ task automatic flush_commands_spaced(int unsigned node, int unsigned destination
   end
 endtask
 
-// Every node keeps all its queues backlogged in every class, so that each transmitter launches a
-// cell at every entry of its schedule. One node then gets 32 VOQ_FLUSH writes in consecutive
+// Every lbs_top keeps all its queues backlogged in every class, so that its transmitter launches
+// a cell at every entry of its schedule. Behavioral peers keep their usual traffic, because the
+// model could not follow the cells they still hold when it starts over. One node then gets 32 VOQ_FLUSH writes in consecutive
 // register accesses, cycling over the destinations, and 32 more spaced so that each is a flush
 // of its own, and finally every node gets such a burst at once.
 task automatic flush_busy();
