@@ -228,12 +228,15 @@ task automatic flush_commands_spaced(int unsigned node, int unsigned destination
 endtask
 
 // Every lbs_top keeps all its queues backlogged in every class, so that its transmitter launches
-// a cell at every entry of its schedule. Behavioral peers keep their usual traffic, because the
-// model could not follow the cells they still hold when it starts over. One node then gets 32 VOQ_FLUSH writes in consecutive
+// a cell at every entry of its schedule. Behavioral peers keep their usual traffic in class 0. One node then gets 32 VOQ_FLUSH writes in consecutive
 // register accesses, cycling over the destinations, and 32 more spaced so that each is a flush
 // of its own, and finally every node gets such a burst at once.
 task automatic flush_busy();
   int unsigned many[$];
+  for (int i = REAL_NODES; i < N; i++) begin
+    traffic[i].class_set.delete();
+    traffic[i].class_set.push_back(0);
+  end
   traffic_for(traffic_cycles / 4);
   enter_fault_phase();
   outputs_checked = 1;
