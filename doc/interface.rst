@@ -527,6 +527,20 @@ removed, so the output sees the flush as a gap and discards the packets concerne
 removed cells is a multiple of 4,096, the sequence number is advanced by one more so that the gap
 cannot be hidden.
 
+``CNT_FLUSHED_PKTS`` counts the ends in the removed cells, which makes it the number of packets
+whose end was flushed. A packet that lost only its head or a middle cell to a flush and kept its end
+is not in it, and is counted at the output in ``CNT_PURGED`` when its end arrives (see
+`Reassembly`_ and `Counters and interrupts`_).
+
+The VOQ hands the transmitter each flush's sequence and end-count advance (its flow skip) over a
+valid and ready handshake. The transmitter is ready while it holds no skip of an earlier flush, and
+the VOQ picks a destination only while the transmitter is ready, so the skip is always taken in the
+cycle it is offered, before any later cell of that destination can be served. The transmitter
+writes a skip back in cycles that the launch path leaves free, and because the selector launches at
+most one cell per slot it is ready again within 2 · *C* + 4 cycles, before *G* has passed. In the
+block the handshake therefore never delays a flush, and *G* and the bounds above are unchanged. The
+skips of queue cuts (see `Errors`_) use a handshake of their own in the same way.
+
 A fence never flushes. Cells queued for a fenced peer stay in their queues until the fence is
 cleared or software flushes them. For example, software that fences node 5 and then flushes it
 (``FENCE_SET`` and ``VOQ_FLUSH`` in consecutive writes) gets the same result in either order: no cell
@@ -933,29 +947,109 @@ number and end count as expected) is handled as follows:
 
 - In packet with ``starts_pkt`` clear, or idle with ``starts_pkt`` set: the bytes extend the partial
   packet or start new ones as cut.
-- Idle with ``starts_pkt`` clear, or in packet with ``starts_pkt`` set: ``CNT_PURGED`` counts one.
-  The partial packet, if any, is discarded, and the context hunts if the cell does not start a
-  packet.
-- Hunting: the bytes up to the first end are skipped and the rest are cut as usual. A cell without
-  an end is skipped whole and the context keeps hunting. A cell with ``starts_pkt`` set ends the
-  hunt at its byte 0, and nothing of it is skipped.
+- In packet or hunting, with ``starts_pkt`` set: the open packet can no longer end. It is discarded
+  and ``CNT_PURGED`` counts one, and the cell is then cut as in the idle state.
+- Idle or hunting, with ``starts_pkt`` clear: the context hunts. The bytes up to the first end are
+  skipped and the rest are cut as usual. A cell without an end is skipped whole and the context
+  keeps hunting.
 
-A packet whose last end carries ``aborted`` is discarded and counted in ``CNT_ABORTED``. Every other
-packet that completes is passed to egress and counted in ``CNT_PKT_DONE``.
+A packet that is received whole and whose last end carries ``aborted`` is discarded and counted in
+``CNT_ABORTED``. Every other packet that completes is passed to egress and counted in
+``CNT_PKT_DONE``.
+
+A packet that lost bytes is counted once, where its end is decided, and never when it starts to be
+skipped:
+
+- Its end reaches reassembly while the context hunts. The packet is counted in ``CNT_PURGED`` by the
+  cell that carries the end, also when that end is aborted.
+- Its end is lost in a gap. The packet is one of the δ counted in ``CNT_LOST_PKTS`` (see Gap below).
+- A cell in order with ``starts_pkt`` set cuts it off, as in the list above, and it is counted in
+  ``CNT_PURGED``.
+
+A hunt over several cells therefore counts its packet once, in the cell with its end, and a packet
+still being skipped is not yet counted.
 
 After a datapath reset, a purge of its source and a double-bit error in its control word, a context
 has no baseline. Its next cell sets the expected sequence number to ``seq`` + 1 and the expected end
 count to ``ends`` plus the cell's ends, and no gap is counted. If that cell does not start a packet,
-the bytes up to its first end are skipped and counted once in ``CNT_PURGED``.
+the context hunts from it as above, and the packet whose end comes first is counted in
+``CNT_PURGED`` at that end. Packets that ended in cells lost before the baseline are not counted at
+the output.
 
 Gap. A cell whose sequence number differs from the expected one shows a gap. Reassembly counts one
 in ``CNT_GAP``, adds *g* = (``seq`` − expected) mod 4096 to ``CNT_LOST_CELLS`` and discards the
-partial packet. With δ = (``ends`` − expected end count) mod 64, it adds δ to ``CNT_LOST_PKTS``,
-less one if the context was hunting and δ > 0 (that packet was already counted). ``CNT_PURGED``
-counts one if the cell does not start a packet, unless the context was hunting and δ = 0. The
-context then hunts if the cell does not start a packet and is idle otherwise. Every packet lost this
-way is counted exactly once in ``CNT_LOST_PKTS`` or ``CNT_PURGED`` as long as fewer than 64 ends and
-4,096 cells are lost in one gap.
+partial packet. With δ = (``ends`` − expected end count) mod 64, it adds δ to ``CNT_LOST_PKTS``. A
+gap adds nothing to ``CNT_PURGED``. The context then hunts if the cell does not start a packet and
+is idle otherwise. When δ > 0 the end of the open packet, partial or hunted, was in the lost cells,
+and that packet is one of the δ. When δ = 0 and the cell does not start a packet, the cell continues
+the open packet, which the hunt counts in ``CNT_PURGED`` at its end. Every packet lost this way is
+counted exactly once in ``CNT_LOST_PKTS`` or ``CNT_PURGED`` as long as fewer than 64 ends and 4,096
+cells are lost in one gap.
+
+The table shows where a packet P is counted when it spans three cells of one flow, its head *h*, a
+middle cell *m* and the cell *e* with its end, and the flow delivers cells before *h* and after *e*.
+"Flushed" means removed by ``VOQ_FLUSH`` at the input, and two flushed cells with a delivered cell
+between them were removed by two flushes. A cell lost for any other reason (a CRC error, a drop at
+the intermediate) counts like a flushed one at the output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 13 13 37 24
+
+   * - *h*
+     - *m*
+     - *e*
+     - Output
+     - ``CNT_FLUSHED_PKTS``
+   * - delivered
+     - delivered
+     - delivered
+     - ``CNT_PKT_DONE`` and later ``CNT_PKT_SENT`` (``CNT_ABORTED`` if the end is aborted)
+     - no
+   * - flushed
+     - delivered
+     - delivered
+     - ``CNT_PURGED``, by *e*
+     - no
+   * - delivered
+     - flushed
+     - delivered
+     - ``CNT_PURGED``, by *e*
+     - no
+   * - flushed
+     - flushed
+     - delivered
+     - ``CNT_PURGED``, by *e*
+     - no
+   * - any
+     - any
+     - flushed
+     - ``CNT_LOST_PKTS``, in the δ of the gap seen by the flow's next cell
+     - yes, at the flush of *e*
+   * - flushed
+     - delivered
+     - flushed (second flush)
+     - ``CNT_LOST_PKTS``, in the δ of the second gap
+     - yes, at the second flush
+   * - CRC error
+     - delivered
+     - flushed
+     - ``CNT_LOST_PKTS``, in the δ of the second gap
+     - yes
+   * - flushed
+     - delivered
+     - CRC error
+     - ``CNT_LOST_PKTS``, in the δ of the second gap
+     - no
+   * - flushed
+     - CRC error
+     - delivered
+     - ``CNT_PURGED``, by *e*
+     - no
+
+The output rows assume that the context has a baseline before *h* and that each gap loses fewer than
+64 ends. Where it has none, a lost end is counted nowhere at the output, and a gap of 64 ends or more
+is counted modulo 64. `Counters and interrupts`_ gives the account that holds in every case.
 
 A purge of source *p* applies to every cell of *p* that reaches reassembly after the status cell
 that caused it. The partial packets of the *C* contexts are discarded without being counted, because
@@ -1234,7 +1328,7 @@ Pointer errors in the cell buffer. The link RAM holds the successor of every que
 and each bank of the buffer keeps its free cells in a ring. A double-bit error in any of these
 entries loses the cells that can only be reached through it. They are counted in ``CNT_LEAKED``,
 stay unusable until the next datapath reset (the documented recovery), and keep the account of
-buffer cells above closed. The three cases are:
+buffer cells above closed. The cases are:
 
 - A dequeue that leaves two or more cells in its queue reads the link entry of the new head to
   find the cell after it. If that entry is bad, the queue is cut three cycles after the dequeue.
@@ -1246,10 +1340,18 @@ buffer cells above closed. The three cases are:
   therefore sends no data cell from its queues for up to 2 · *G* + 2 cycles after a cut.
 - The flushed cells are returned to the free rings by following their links. A bad entry there
   loses the flushed cells still behind it. They were already counted in ``CNT_FLUSHED``.
+- A refill read whose queue is flushed before its word returns, two cycles after the read, is
+  dropped, and an error in its word is not counted. The flushed cells start at the entry
+  that the read named, so the reclaim walk reads that entry again and counts a double error there
+  once in ``CNT_LINK_DED``, with the cells behind it in ``CNT_LEAKED``.
 - A bad free-ring entry loses the one free cell it named. No packet is lost. An error is seen
   only when the entry is read, and each ring reads up to four entries ahead of allocation. An
   entry that has been read and not yet written again names no cell, so an error in it is never
   counted and is cleared by the next write.
+
+``CNT_LINK_DED`` thus counts one for each link word with a double error that a refill of a queue
+that is neither flushed nor cut uses, or that the reclaim walk uses. An entry behind the first bad
+entry of the reclaim chain is never read, so an error in it is not counted.
 
 Each of the cell buffer, the link RAM and the free rings reports at most one error per cycle, and
 errors of several RAMs in one cycle are each counted in their own counter.
@@ -1338,6 +1440,9 @@ Concurrent requests
    * - ``VOQ_FLUSH`` for a destination already pending
      - Merged with the pending flush, which takes effect once. A write after the pending flush was
        picked causes a second flush.
+   * - ``VOQ_FLUSH`` of a destination whose queue has a refill read in flight
+     - The read is dropped, and the flush removes the cells from the entry the read named on. A
+       double error in that entry is counted once in ``CNT_LINK_DED``, by the reclaim walk.
    * - ``VOQ_FLUSH`` and a fence of the same destination
      - Both take effect in either order. A fence never flushes, and a flush never changes a fence.
    * - ``FENCE_SET`` or ``FENCE_CLEAR`` and a timeout or good cell of the same peer in one slot
@@ -1459,20 +1564,40 @@ pointers. While traffic is still flowing the difference is held in named buffers
 packer, the VOQs, the launch tables, the intermediate stores, the reassembly contexts and the egress
 buffers.
 
-Packets removed by ``VOQ_FLUSH`` are counted exactly in ``CNT_FLUSHED_PKTS`` at the input. The
-output counts them in ``CNT_LOST_PKTS`` only where the flush shows as a gap that reassembly can
-measure, which needs a context with a baseline and fewer than 64 packet ends removed from the flow
-(see `Reassembly`_). A flow flushed before its first cell reaches the output loses its packets
-without a gap, and a flow that loses 64 ends or more has them counted modulo 64. In either case the
-sum above holds with ``CNT_FLUSHED_PKTS`` in place of the flushed packets' share of
-``CNT_LOST_PKTS``. A packet that lost cells to a flush but kept its end is counted once in
-``CNT_PURGED``.
+Every lost packet is counted once, by where its end went. A packet whose end reached reassembly
+after some of its bytes were lost is counted in ``CNT_PURGED``, and a packet whose end was lost on
+the way is counted in ``CNT_LOST_PKTS`` (see `Reassembly`_). A flush removes whole cells, so
+``CNT_FLUSHED_PKTS`` counts exactly the packets whose end was flushed, and none of them is ever
+counted in ``CNT_PURGED``. The output also counts them in ``CNT_LOST_PKTS``, but only where it
+measures the flush as a gap: the flow's context must have a baseline when the flow's next cell after
+the flush arrives, and the gap must lose fewer than 64 ends. A flow flushed before its first cell
+reaches the output, a flow that sends no cell after the flush, and a gap of 64 ends or more leave
+some of them uncounted at the output. The account therefore takes the flushed packets from the input
+and leaves their share out of ``CNT_LOST_PKTS``::
 
-For example, a node flushes a backlog of 906 cells holding 456 packet ends, and five of its eight
-classes have not yet delivered a cell. Those five take their baselines from their first cells after
-the flush, so ``CNT_LOST_CELLS`` shows only the 208 cells of the other three, and ``CNT_LOST_PKTS``
-falls short of the 456 flushed packets. The 456 packets and the purged packets that lost cells to
-the flush still account for every missing packet.
+    accepted = PKT_SENT + ABORTED + PURGED + OVERFLOW_DROP + EGRESS_LOST
+               + FLUSHED_PKTS + (LOST_PKTS - F)
+
+Here *F* is the number of flushed ends that the output counted in ``CNT_LOST_PKTS``, that is, the
+flushed ends of every gap seen in a context with a baseline that loses fewer than 64 ends in all.
+In a run in which cells are lost only to flushes, ``CNT_LOST_PKTS`` is *F*, so the account needs no
+such share and is exact whatever the baselines and however many ends one gap loses::
+
+    accepted = PKT_SENT + ABORTED + PURGED + OVERFLOW_DROP + EGRESS_LOST + FLUSHED_PKTS
+
+With other losses as well, it is exact as long as every gap that includes a cell lost for another
+reason loses fewer than 64 ends.
+
+For example, a packet of 600 bytes whose head cell is flushed by one ``VOQ_FLUSH``, whose middle
+cell is sent, and whose end cell is removed by a second ``VOQ_FLUSH`` adds one to
+``CNT_FLUSHED_PKTS`` at the second flush and nothing to ``CNT_PURGED``. At the output the middle
+cell starts a hunt that counts nothing, and the flow's next cell shows the second gap, whose δ
+includes the packet. Likewise a node that flushes a backlog of 906 cells holding 456 packet ends,
+while five of its eight classes have not yet delivered a cell, counts 456 in ``CNT_FLUSHED_PKTS``.
+Those five classes take their baselines from their first cells after the flush, so
+``CNT_LOST_PKTS`` counts only ends of the other three and falls short of 456. The 456 packets and the purged
+packets, which lost their heads to the flush and ended in later cells, account for every missing
+packet.
 
 ``IRQ_STATUS`` holds one sticky bit per cause, set by any event of that cause and cleared by writing
 1. ``irq`` is high while any bit of ``IRQ_STATUS`` is set with its bit in ``IRQ_ENABLE``. Each cause
