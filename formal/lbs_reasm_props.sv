@@ -84,12 +84,14 @@ module lbs_reasm_props
       want = '0;
       want.gap = gap;
       want.lost_cells = gap ? out_cell.seq - exp_seq : '0;
-      want.lost_pkts = gap ? delta - LBS_ENDS_W'(hunting && (delta != '0)) : '0;
+      // A packet that lost bytes counts at its end: lost in the gap, or skipped up to an end here
+      want.lost_pkts = gap ? delta : '0;
       case (state)
-        REF_NO_BASE: want.purged = !out_cell.desc.starts_pkt;
-        REF_IDLE: want.purged = !out_cell.desc.starts_pkt;
-        REF_INPKT: want.purged = gap ? !out_cell.desc.starts_pkt : out_cell.desc.starts_pkt;
-        default: want.purged = gap && !out_cell.desc.starts_pkt && (delta != '0);
+        REF_NO_BASE: want.purged = !out_cell.desc.starts_pkt && (nends != '0);
+        REF_IDLE: want.purged = !out_cell.desc.starts_pkt && (nends != '0);
+        REF_INPKT:
+        want.purged = gap ? !out_cell.desc.starts_pkt && (nends != '0) : out_cell.desc.starts_pkt;
+        default: want.purged = out_cell.desc.starts_pkt ? !gap : (nends != '0);
       endcase
 
       if (nends != '0) state_next = has_tail ? REF_INPKT : REF_IDLE;

@@ -236,7 +236,6 @@ module lbs_reasm #(
   logic                                      in_packet;
   logic                                      cont;
   logic                                      skip0;
-  logic                                      same_packet;
   logic                                      discard_open;
   logic                                      purge_lane;
   logic                                      purged_ev;
@@ -268,10 +267,13 @@ module lbs_reasm #(
     in_packet = !no_base && (ctl_cur.state == ST_INPKT);
     cont = in_packet && !gap && !s2_meta.starts_pkt;
     skip0 = !s2_meta.starts_pkt && !cont;
-    same_packet = hunting && (!gap || (end_delta == '0));
     discard_open = in_packet && !cont;
-    lost_pkts = gap ? end_delta - LBS_ENDS_W'(hunting && (end_delta != '0)) : '0;
-    purged_ev = (skip0 && !same_packet) || (s2_meta.starts_pkt && in_packet && !gap);
+
+    // A packet that lost bytes is counted at its end: in the gap's end count when the end was lost,
+    // else by the cell that ends a hunt or cuts off an open packet in order
+    lost_pkts = gap ? end_delta : '0;
+    purged_ev = (skip0 && (s2_meta.nends != '0)) ||
+        (s2_meta.starts_pkt && (in_packet || hunting) && !gap);
 
     // Seg0: from payload byte 0 to the first end, or to the end of the cell
     fill0 = cont ? ctl_cur.fill : '0;

@@ -77,6 +77,8 @@ class lbs_tb_reasm_ref;
     int unsigned complete;
     if (from == HUNTING && !hdr.starts_pkt) begin
       if (ends == 0) return HUNTING;
+      // The skipped packet ends here, and is counted at its end
+      purged[node]++;
       complete = ends - 1;
     end else begin
       complete = ends;
@@ -107,19 +109,15 @@ class lbs_tb_reasm_ref;
 
     if (now == NO_BASELINE) begin
       // The first cell after a reset or purge sets the baseline; a fragment ahead of its first
-      // end is counted once
-      if (!hdr.starts_pkt) begin
-        purged[node]++;
-        now = HUNTING;
-      end else begin
-        now = IDLE;
-      end
+      // end is skipped and counted at that end
+      now = hdr.starts_pkt ? IDLE : HUNTING;
     end else if (hdr.seq == LBS_SEQ_W'(expected_seq[k])) begin
-      if (now == HUNTING) begin
-        if (hdr.starts_pkt) now = IDLE;
-      end else if ((now == IDLE && !hdr.starts_pkt) || (now == IN_PACKET && hdr.starts_pkt)) begin
+      // An open packet cut off by a packet start is counted here
+      if ((now == HUNTING || now == IN_PACKET) && hdr.starts_pkt) begin
         purged[node]++;
-        now = hdr.starts_pkt ? IDLE : HUNTING;
+        now = IDLE;
+      end else if (now == IDLE && !hdr.starts_pkt) begin
+        now = HUNTING;
       end
     end else begin
       int unsigned missing;
@@ -128,8 +126,8 @@ class lbs_tb_reasm_ref;
       delta   = lbs_tb_mod(longint'(hdr.ends) - expected_ends[k], 64);
       gaps[node]++;
       lost_cells[node] += missing;
-      lost_packets[node] += delta - ((now == HUNTING && delta > 0) ? 1 : 0);
-      if (!hdr.starts_pkt && !(now == HUNTING && delta == 0)) purged[node]++;
+      // Every end in the lost cells is a lost packet, the open one included
+      lost_packets[node] += delta;
       now = hdr.starts_pkt ? IDLE : HUNTING;
     end
 

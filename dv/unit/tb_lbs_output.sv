@@ -99,7 +99,6 @@ module tb_lbs_output;
     bit           lost;  // a cell holding one of its bytes never reached the DUT
     bit           cut;  // purge of its source before its end was sent
     bit           delivered;
-    bit           counted;
     int           cells                                                          [$ ];
   endclass
 
@@ -210,8 +209,10 @@ module tb_lbs_output;
 
   // Expected outcome, from the packets and the cells that were dropped
   int exp_gaps, exp_lost_cells, exp_lost_total, exp_aborted, exp_done;
+  int exp_lost_end, exp_purged_end;
+  bit split_check = 0;  // every lost packet is seen, so CNT_LOST_PKTS and CNT_PURGED are exact
   int exp_gap_cells[$];
-  int exp_gap_pkts [$];
+  int exp_gap_pkts[$];
 
   // A loss before a flow's first cell or after its last one is never seen, so those two arrive
   function automatic void keep_end_cells();
@@ -235,6 +236,8 @@ module tb_lbs_output;
     exp_gaps = 0;
     exp_lost_cells = 0;
     exp_lost_total = 0;
+    exp_lost_end = 0;
+    exp_purged_end = 0;
     exp_aborted = 0;
     exp_done = 0;
     foreach (packets[i]) begin
@@ -253,16 +256,13 @@ module tb_lbs_output;
       end
       if (c.drop) continue;
       if (seen[c.flow] && c.seq != (last_seq[c.flow] + 1) % 4096) begin
+        // A lost packet counts at its end: the ends in the dropped cells, and the packet that
+        // ends in this cell when the cell does not start one
         int lost_here = 0;
         for (int j = i - 1; j >= 0 && !(cells[j].flow == c.flow && !cells[j].drop); j--) begin
-          if (cells[j].flow != c.flow) continue;
-          foreach (cells[j].pkts[k]) begin
-            if (!packets[cells[j].pkts[k]].counted) begin
-              packets[cells[j].pkts[k]].counted = 1;
-              lost_here++;
-            end
-          end
+          if (cells[j].flow == c.flow) lost_here += cells[j].nends;
         end
+        if (!c.starts && c.nends != 0) lost_here++;
         exp_gap_cells.push_back((c.seq - last_seq[c.flow] - 1 + 4096) % 4096);
         exp_gap_pkts.push_back(lost_here);
         if ($test$plusargs("debug")) begin
@@ -284,8 +284,12 @@ module tb_lbs_output;
     foreach (packets[i]) begin
       packet_c p = packets[i];
       if (p.cut || p.cells.size() == 0) continue;
-      if (p.lost) exp_lost_total++;
-      else if (p.aborted) exp_aborted++;
+      if (p.lost) begin
+        // Counted by where its end went
+        exp_lost_total++;
+        if (cells[p.cells[$]].drop) exp_lost_end++;
+        else exp_purged_end++;
+      end else if (p.aborted) exp_aborted++;
       else begin
         exp_done++;
         expect_q[p.flow].push_back(p);
@@ -785,6 +789,11 @@ module tb_lbs_output;
              exp_lost_total);
       errors++;
     end
+    if (split_check && (sum_lost_pkts != exp_lost_end || sum_purged != exp_purged_end)) begin
+      $error("lost packets %0d and purged %0d, expected %0d with a lost end and %0d purged",
+             sum_lost_pkts, sum_purged, exp_lost_end, exp_purged_end);
+      errors++;
+    end
     if (sum_aborted != exp_aborted) begin
       $error("aborted %0d, expected %0d", sum_aborted, exp_aborted);
       errors++;
@@ -876,16 +885,47 @@ module tb_lbs_output;
         interleave();
         foreach (cells[i]) if ($urandom_range(99) < 6) cells[i].drop = 1;
         idle_pct = 10;
+        split_check = 1;
       end
       "gap_small": begin
         // Cells full of small packets, single and double cell losses
         gen_traffic(1200, 1, 70, 4, 0, 0.05);
         foreach (cells[i]) if ($urandom_range(99) < 8) cells[i].drop = 1;
+        split_check = 1;
       end
       "aborts": begin
         gen_traffic(800, 1, 600, Flows, 15, 0.2);
         interleave();
         foreach (cells[i]) if ($urandom_range(99) < 3) cells[i].drop = 1;
+        split_check = 1;
+      end
+      "two_gaps": begin
+        // A long packet loses its head to one gap and its end to a later one, as after two
+        // flushes of its queue, with one or more middle cells delivered in between
+        for (int round = 0; round < 40; round++) begin
+          int flow;
+          int id;
+          int ncells;
+          bit kept;
+          flow = $urandom_range(Flows - 1);
+          for (int i = 0; i < 3; i++) pack(flow, rand_len(1, 300), 0, 0.0);
+          id = packets.size();
+          pack(flow, rand_len(500, 1400), $urandom_range(3) == 0, 0.0);
+          for (int i = 0; i < 3; i++) pack(flow, rand_len(1, 300), 0, 0.0);
+          close_cell(flow);
+          ncells = packets[id].cells.size();
+          cells[packets[id].cells[0]].drop = 1;
+          cells[packets[id].cells[ncells-1]].drop = 1;
+          kept = 0;
+          for (int k = 1; k < ncells - 1; k++) begin
+            if (k == ncells - 2 && !kept) break;
+            cells[packets[id].cells[k]].drop = $urandom_range(2) == 0;
+            if (!cells[packets[id].cells[k]].drop) kept = 1;
+          end
+        end
+        interleave();
+        idle_pct = 10;
+        split_check = 1;
       end
       "purge": begin
         // Sources reset in mid-packet: their contexts are purged and numbering restarts
