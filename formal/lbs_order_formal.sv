@@ -119,8 +119,11 @@ module lbs_order_formal
   slot_t             last_launch_slot_q;
   slot_t             launch_step;
 
-  // One flush message in eight cycles at most, as lbs_voq sends them
+  // One flush message in eight cycles at most, as lbs_voq sends them, and only while the
+  // transmitter is ready for it
   logic        [2:0] flush_gap_q = '0;
+  logic              src_flush_ready;
+  logic              src_trunc_ready;
 
   always_ff @(posedge clk) begin
     if (flush_valid) flush_gap_q <= 3'd7;
@@ -139,7 +142,7 @@ module lbs_order_formal
       assume (32'(launch_dst) < N);
       assume (!launched_q || ((last_launch_slot_q != slot_q) && !launch_step[LBS_SLOT_W-1]));
     end
-    if (flush_valid) assume (rst_n && src_init && (flush_gap_q == '0));
+    if (flush_valid) assume (rst_n && src_init && (flush_gap_q == '0) && src_flush_ready);
 `ifdef LBS_FORMAL_NO_SKIP
     assume (!flush_valid);
 `endif
@@ -211,10 +214,12 @@ module lbs_order_formal
       .flush_skip_dst  (out_node),
       .flush_skip_cells(skip_cells),
       .flush_skip_ends (skip_ends),
+      .flush_skip_ready(src_flush_ready),
       .trunc_skip_valid(1'b0),
       .trunc_skip_queue('0),
       .trunc_skip_cells('0),
       .trunc_skip_ends ('0),
+      .trunc_skip_ready(src_trunc_ready),
       .fab_tx_data     (src_tx_data),
       .fab_tx_valid    (src_tx_valid),
       .fab_tx_sos      (src_tx_sos),

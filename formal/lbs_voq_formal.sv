@@ -20,7 +20,10 @@ module lbs_voq_formal
     input logic                            cbuf_req_valid,
     input lbs_cbuf_req_t                   cbuf_req,
     input logic                            flush_in,
-    input logic          [ LBS_NODE_W-1:0] flush_dst_in
+    input logic          [ LBS_NODE_W-1:0] flush_dst_in,
+    // The transmitter may hold off any skip
+    input logic                            flush_skip_ready,
+    input logic                            trunc_skip_ready
 );
 
   localparam int unsigned N = CFG.nodes;
@@ -96,10 +99,12 @@ module lbs_voq_formal
       .flush_skip_dst  (flush_skip_dst),
       .flush_skip_cells(flush_skip_cells),
       .flush_skip_ends (flush_skip_ends),
+      .flush_skip_ready(flush_skip_ready),
       .trunc_skip_valid(trunc_skip_valid),
       .trunc_skip_queue(trunc_skip_queue),
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
+      .trunc_skip_ready(trunc_skip_ready),
       .free_count      (free_count),
       .ev              (ev)
   );

@@ -20,17 +20,19 @@ module lbs_fab_tx_seq
     input logic [ IDX_W-1:0] launch_idx,
     input logic [       2:0] launch_nends,
 
-    input logic                                       flush_skip_valid,
-    input logic [     LBS_NODE_W-1:0]                 flush_skip_dst,
-    input logic [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] flush_skip_cells,
-    input logic [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends,
-    input logic                                       trunc_skip_valid,
+    input  logic                                       flush_skip_valid,
+    input  logic [     LBS_NODE_W-1:0]                 flush_skip_dst,
+    input  logic [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] flush_skip_cells,
+    input  logic [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends,
+    output logic                                       flush_skip_ready,
+    input  logic                                       trunc_skip_valid,
     // Class bits past the configured classes are zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [    LBS_QUEUE_W-1:0]                 trunc_skip_queue,
+    input  logic [    LBS_QUEUE_W-1:0]                 trunc_skip_queue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [      LBS_SEQ_W-1:0]                 trunc_skip_cells,
-    input logic [     LBS_ENDS_W-1:0]                 trunc_skip_ends,
+    input  logic [      LBS_SEQ_W-1:0]                 trunc_skip_cells,
+    input  logic [     LBS_ENDS_W-1:0]                 trunc_skip_ends,
+    output logic                                       trunc_skip_ready,
 
     // Counts of the launch of the previous cycle: {seq, ends}
     output logic               count_valid,
@@ -70,7 +72,8 @@ module lbs_fab_tx_seq
 
   // Skips after a VOQ flush (every class of one destination) or truncation (one queue). They
   // wait here and are added by the next launch of the flow, or written back by the walker in
-  // a cycle without a launch, whichever comes first. A cell dequeued before the flush or the
+  // a cycle without a launch, whichever comes first. Each kind is ready for its next skip once
+  // nothing of the last one waits. A cell dequeued before the flush or the
   // truncating dequeue is still launched up to two (flush) or one (truncation) cycles after
   // the message and must keep its old number, so a skip is held back that long.
   logic   [   CLASSES-1:0] flush_pend_q;
@@ -87,6 +90,8 @@ module lbs_fab_tx_seq
   logic   [    FLOW_W-1:0] trunc_flow_q;
   count_t                  trunc_skip_q;
   count_t                  trunc_skip_next;
+  logic                    flush_ready_q;
+  logic                    trunc_ready_q;
   logic                    walk_read;
   logic                    walk_q;
   logic   [CLASS_BITS-1:0] walk_class;
@@ -202,6 +207,8 @@ module lbs_fab_tx_seq
       trunc_hold_q  <= '0;
       trunc_flow_q  <= '0;
       trunc_skip_q  <= '0;
+      flush_ready_q <= 1'b1;
+      trunc_ready_q <= 1'b1;
       for (int c = 0; c < CLASSES; c++) flush_skip_q[c] <= '0;
     end else begin
       if (init_busy_q) begin
@@ -220,6 +227,8 @@ module lbs_fab_tx_seq
       flush_pend_q  <= flush_pend_next;
       trunc_pend_q  <= trunc_pend_next;
       trunc_skip_q  <= trunc_skip_next;
+      flush_ready_q <= flush_pend_next == '0;
+      trunc_ready_q <= !trunc_pend_next;
       for (int c = 0; c < CLASSES; c++) flush_skip_q[c] <= flush_skip_next[c];
       if (flush_skip_valid) flush_dst_q <= flush_skip_dst[NODE_BITS-1:0];
       if (trunc_skip_valid) trunc_flow_q <= trunc_flow_in;
@@ -232,9 +241,12 @@ module lbs_fab_tx_seq
 
   // -----------------------------------------------------------------------------------------
 
-  assign count_valid = stage_valid_q;
-  assign count_idx   = stage_idx_q;
-  assign count       = seq_eff;
+  assign flush_skip_ready = flush_ready_q;
+  assign trunc_skip_ready = trunc_ready_q;
+
+  assign count_valid      = stage_valid_q;
+  assign count_idx        = stage_idx_q;
+  assign count            = seq_eff;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> init_done);
@@ -245,6 +257,14 @@ module lbs_fab_tx_seq
       trunc_skip_valid && trunc_pend_q |-> (trunc_flow_in == trunc_flow_q));
   // The walker and a launch never share the write port
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_q && stage_valid_q));
+  a_flush_skip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_skip_valid |-> flush_skip_ready);
+  a_trunc_skip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_skip_valid |-> trunc_skip_ready);
+  a_flush_ready_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_skip_ready |-> flush_pend_q == '0);
+  a_trunc_ready_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_skip_ready |-> !trunc_pend_q);
 `endif
 
 endmodule

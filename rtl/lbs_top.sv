@@ -140,10 +140,12 @@ module lbs_top
   logic [LBS_NODE_W-1:0] flush_skip_dst;
   logic [LBS_MAX_CLASSES-1:0][LBS_SEQ_W-1:0] flush_skip_cells;
   logic [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends;
+  logic flush_skip_ready;
   logic trunc_skip_valid;
   logic [LBS_QUEUE_W-1:0] trunc_skip_queue;
   logic [LBS_SEQ_W-1:0] trunc_skip_cells;
   logic [LBS_ENDS_W-1:0] trunc_skip_ends;
+  logic trunc_skip_ready;
 
   logic cbuf_req_valid;
   lbs_cbuf_req_t cbuf_req;
@@ -251,10 +253,12 @@ module lbs_top
       .flush_skip_dst  (flush_skip_dst),
       .flush_skip_cells(flush_skip_cells),
       .flush_skip_ends (flush_skip_ends),
+      .flush_skip_ready(flush_skip_ready),
       .trunc_skip_valid(trunc_skip_valid),
       .trunc_skip_queue(trunc_skip_queue),
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
+      .trunc_skip_ready(trunc_skip_ready),
       .ev              (voq_ev)
   );
 
@@ -372,10 +376,12 @@ module lbs_top
       .flush_skip_dst  (flush_skip_dst),
       .flush_skip_cells(flush_skip_cells),
       .flush_skip_ends (flush_skip_ends),
+      .flush_skip_ready(flush_skip_ready),
       .trunc_skip_valid(trunc_skip_valid),
       .trunc_skip_queue(trunc_skip_queue),
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
+      .trunc_skip_ready(trunc_skip_ready),
       .fab_tx_data     (fab_tx_data),
       .fab_tx_valid    (tx_valid),
       .fab_tx_sos      (fab_tx_sos),
@@ -490,6 +496,14 @@ module lbs_top
   ));
   // slot start only on a first-stage cycle
   assert property (@(posedge clk) disable iff (!dp_rst_n) fab_tx_sos |-> !slot_time.odd);
+  // The transmitter takes the next flow skip before the VOQ's spacing has passed, so the
+  // handshake never holds a flush or a cut back
+  a_flush_skip_back :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      flush_skip_valid |-> ##[1:2 * CFG.classes + 4] flush_skip_ready);
+  a_trunc_skip_back :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      trunc_skip_valid |-> ##[1:2 * CFG.classes + 7] trunc_skip_ready);
 `endif
 
 endmodule

@@ -51,10 +51,12 @@ module lbs_voq #(
     output logic [lbs_pkg::LBS_NODE_W-1:0] flush_skip_dst,
     output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_SEQ_W-1:0] flush_skip_cells,
     output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] flush_skip_ends,
+    input logic flush_skip_ready,
     output logic trunc_skip_valid,
     output logic [lbs_pkg::LBS_QUEUE_W-1:0] trunc_skip_queue,
     output logic [lbs_pkg::LBS_SEQ_W-1:0] trunc_skip_cells,
     output logic [lbs_pkg::LBS_ENDS_W-1:0] trunc_skip_ends,
+    input logic trunc_skip_ready,
 
     // Status and events
     output logic                 [lbs_pkg::LBS_CELL_CNT_W-1:0] free_count,
@@ -76,8 +78,8 @@ module lbs_voq #(
   localparam int unsigned DataW = LBS_PAYLOAD_W + $bits(lbs_desc_t);
 
   // Cycles between two flow skips of one kind. The transmitter keeps one pending flush
-  // destination and one truncated queue, and writes a skip back within 2 cycles per class plus
-  // a few after the previous one.
+  // destination and one truncated queue and says when it can take the next skip. It writes a
+  // skip back within 2 cycles per class plus a few, so in the block the spacing alone paces them.
   localparam int unsigned SkipGap = 2 * Classes + 8;
   localparam int unsigned GapW = $clog2(SkipGap + 1);
 
@@ -393,9 +395,9 @@ module lbs_voq #(
       .walk_ded (link_walk_ded)
   );
 
-  // Truncation skips wait here and leave SkipGap cycles apart. Every dequeue is refused from a
-  // truncation until its skip has left. One refill may already be on its way then and cut a
-  // second queue, so two entries are enough.
+  // Truncation skips wait here and leave SkipGap cycles apart, once the transmitter is ready.
+  // Every dequeue is refused from a truncation until its skip has left. One refill may already
+  // be on its way then and cut a second queue, so two entries are enough.
   typedef struct packed {
     logic [LBS_QUEUE_W-1:0] qid;
     logic [LBS_SEQ_W-1:0]   cells;
@@ -429,7 +431,7 @@ module lbs_voq #(
       .count    (trunc_count)
   );
 
-  assign trunc_emit = trunc_waiting && (trunc_gap_q == '0);
+  assign trunc_emit = trunc_waiting && (trunc_gap_q == '0) && trunc_skip_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -622,7 +624,8 @@ module lbs_voq #(
       .skip_valid   (flush_skip_valid),
       .skip_dst     (flush_skip_dst),
       .skip_cells   (flush_skip_cells),
-      .skip_ends    (flush_skip_ends)
+      .skip_ends    (flush_skip_ends),
+      .skip_ready   (flush_skip_ready)
   );
 
   // Reclaim chain
@@ -730,7 +733,8 @@ module lbs_voq #(
   assign free_count = LBS_CELL_CNT_W'(free_total);
 
   // Events. The leaked cells are added up a cycle later, because the count of a truncated
-  // queue comes out of a 256-way selection.
+  // queue comes out of a 256-way selection. A double error counts only in a word that is used:
+  // a refill dropped by a flush leaves its entry to the reclaim walk, which reads it again.
   lbs_voq_ev_t ev_q;
   count_t      trunc_leaked_q;
   count_t      reclaim_leaked_q;
@@ -749,7 +753,7 @@ module lbs_voq #(
       ev_q.cbuf_sec <= cbuf_sec;
       ev_q.cbuf_ded <= cbuf_ded;
       ev_q.link_sec <= link_sec;
-      ev_q.link_ded <= link_ded;
+      ev_q.link_ded <= step_trunc || link_walk_ded;
       ev_q.free_sec <= free_sec;
       ev_q.free_ded <= free_ded;
       ev_q.leaked <= LBS_CELL_CNT_W'(trunc_leaked_q) + LBS_CELL_CNT_W'(reclaim_leaked_q)
@@ -793,6 +797,12 @@ module lbs_voq #(
   a_trunc_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       trunc_skip_valid |=> !trunc_skip_valid [* SkipGap - 1]);
+  a_trunc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_skip_valid |-> trunc_skip_ready);
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_skip_valid |-> flush_skip_ready);
+  a_link_ded_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(step_trunc && link_walk_ded));
   a_ok_visible :
   assert property (@(posedge clk) disable iff (!rst_n) deq_ok |-> count_live[deq_queue] != '0);
   for (genvar q = 0; q < Queues; q++) begin : gen_assert

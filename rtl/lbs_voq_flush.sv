@@ -2,8 +2,9 @@
 // pending destinations are detached one at a time, in turn from the one after the destination
 // served last. The detached queues wait
 // here to be spliced onto the reclaim chain, and each detach sends the transmitter one flow skip.
-// Detaches are spaced SkipGap cycles apart, because the transmitter holds the skips of a single
-// destination and needs that long to write them back.
+// The transmitter holds the skips of a single destination, so a destination is detached only
+// while it is ready, and the skip is taken in the cycle it is offered. Detaches are also spaced
+// SkipGap cycles apart, which leaves the splices their link writes.
 module lbs_voq_flush #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
     parameter int unsigned SkipGap = 2 * CFG.classes + 8,
@@ -45,7 +46,8 @@ module lbs_voq_flush #(
     output logic                                                         skip_valid,
     output logic [     lbs_pkg::LBS_NODE_W-1:0]                          skip_dst,
     output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][ lbs_pkg::LBS_SEQ_W-1:0] skip_cells,
-    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] skip_ends
+    output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] skip_ends,
+    input  logic                                                         skip_ready
 );
 
   import lbs_pkg::*;
@@ -93,9 +95,12 @@ module lbs_voq_flush #(
 
   // A dequeue request to the destination in this cycle would leave its new head in the link
   // RAM until after the detach, so the detach waits one more cycle for it. Segments still to be
-  // spliced, or the spacing after the previous detach, hold the next one off.
-  assign next_wait   = deq_valid && (deq_dst == next_dst);
-  assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && (gap_q == '0);
+  // spliced, the spacing after the previous detach, or a transmitter that still holds the last
+  // skip hold the next one off. A detach while the transmitter is busy would let cells appended
+  // after the flush be served before their flow skips the removed ones.
+  assign next_wait = deq_valid && (deq_dst == next_dst);
+  assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && (gap_q == '0) &&
+      skip_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +216,10 @@ module lbs_voq_flush #(
   assert property (@(posedge clk) disable iff (!rst_n) detach_q |-> !(|segment_valid_q));
   a_skip_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) skip_valid |=> !skip_valid [* SkipGap - 1]);
+  a_skip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> skip_ready);
+  a_detach_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) detach_next |-> skip_ready);
   a_gap_covers_splices :
   assert property (@(posedge clk) disable iff (!rst_n) detach_next |-> !(|segment_valid_q));
   a_onehot :

@@ -118,6 +118,8 @@ module tb_lbs_fab;
   logic            [    LBS_QUEUE_W-1:0]                 trunc_skip_queue[N];
   logic            [      LBS_SEQ_W-1:0]                 trunc_skip_cells[N];
   logic            [     LBS_ENDS_W-1:0]                 trunc_skip_ends [N];
+  logic                                                  flush_skip_ready[N];
+  logic                                                  trunc_skip_ready[N];
   bit                                                    hold_launch     [N];
 
   for (genvar n = 0; n < N; n++) begin : g_node
@@ -176,10 +178,12 @@ module tb_lbs_fab;
         .flush_skip_dst  (flush_skip_dst[n]),
         .flush_skip_cells(flush_skip_cells[n]),
         .flush_skip_ends (flush_skip_ends[n]),
+        .flush_skip_ready(flush_skip_ready[n]),
         .trunc_skip_valid(trunc_skip_valid[n]),
         .trunc_skip_queue(trunc_skip_queue[n]),
         .trunc_skip_cells(trunc_skip_cells[n]),
         .trunc_skip_ends (trunc_skip_ends[n]),
+        .trunc_skip_ready(trunc_skip_ready[n]),
         .fab_tx_data     (tx_data[n]),
         .fab_tx_valid    (tx_valid[n]),
         .fab_tx_sos      (tx_sos[n]),
@@ -558,10 +562,11 @@ module tb_lbs_fab;
       end
     end
 
-    // Sequence skips: a flush counts from launches two cycles on, a truncation from the next
+    // Sequence skips: a flush counts from launches two cycles on, a truncation from the next. A
+    // request waits until the transmitter is ready for its kind.
     flush_skip_valid[n] = 1'b0;
     trunc_skip_valid[n] = 1'b0;
-    if (skip_req[n] != 0) begin
+    if (skip_req[n] != 0 && ((skip_req[n] == 1) ? flush_skip_ready[n] : trunc_skip_ready[n])) begin
       int d;
       int c;
       d = launch_valid[n] ? int'(launch[n].dst) : $urandom_range(N - 1);

@@ -12,6 +12,13 @@
 // compared with what was enqueued, and at the end of each test the whole buffer is filled once
 // more so that a pointer handed out twice shows up.
 //
+// The flow skips go to the transmitter's numbering unit (lbs_fab_tx_seq), which takes each
+// dequeued cell one cycle after its response, as the selector hands it on. A pick waits for the
+// transmitter's ready, and a truncation skip leaves in the first cycle with the spacing passed and
+// the transmitter ready. Every launched cell must get the number of cells and packet ends
+// appended to its queue before it since reset, whatever was flushed or cut in between. Filler
+// launches of a destination that carries no traffic can keep the numbering unit's skip path busy.
+//
 // Errors are injected by flipping bits in the storage arrays of the RAM wrappers' flop models,
 // so LBS_RAM_MACROS must not be defined:
 //   cell buffer  dut.u_cbuf.gen_bank[b].u_ram.gen_flops.mem_q[index], b = pointer / (cells / 2)
@@ -84,7 +91,24 @@ module tb_lbs_voq;
   logic          [    LBS_QUEUE_W-1:0]                 trunc_skip_queue;
   logic          [      LBS_SEQ_W-1:0]                 trunc_skip_cells;
   logic          [     LBS_ENDS_W-1:0]                 trunc_skip_ends;
+  logic                                                flush_skip_ready;
+  logic                                                trunc_skip_ready;
   lbs_voq_ev_t                                         ev;
+
+  // Numbering unit of the transmitter
+  localparam int NodeBits = node_bits(CFG);
+  localparam int ClassBits = class_bits(CFG);
+  localparam int FlowW = NodeBits + ClassBits;
+  localparam int IdxW = NodeBits + 1;
+
+  logic                            launch_valid;
+  logic [               FlowW-1:0] launch_flow;
+  logic [                IdxW-1:0] launch_idx;
+  logic [                     2:0] launch_nends;
+  logic                            count_valid;
+  logic [                IdxW-1:0] count_idx;
+  logic [LBS_SEQ_W+LBS_ENDS_W-1:0] count;
+  logic                            seq_init_done;
 
   lbs_voq #(
       .CFG(CFG)
@@ -111,12 +135,39 @@ module tb_lbs_voq;
       .flush_skip_dst  (flush_skip_dst),
       .flush_skip_cells(flush_skip_cells),
       .flush_skip_ends (flush_skip_ends),
+      .flush_skip_ready(flush_skip_ready),
       .trunc_skip_valid(trunc_skip_valid),
       .trunc_skip_queue(trunc_skip_queue),
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
+      .trunc_skip_ready(trunc_skip_ready),
       .free_count      (free_count),
       .ev              (ev)
+  );
+
+  lbs_fab_tx_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .launch_valid    (launch_valid),
+      .launch_flow     (launch_flow),
+      .launch_idx      (launch_idx),
+      .launch_nends    (launch_nends),
+      .flush_skip_valid(flush_skip_valid),
+      .flush_skip_dst  (flush_skip_dst),
+      .flush_skip_cells(flush_skip_cells),
+      .flush_skip_ends (flush_skip_ends),
+      .flush_skip_ready(flush_skip_ready),
+      .trunc_skip_valid(trunc_skip_valid),
+      .trunc_skip_queue(trunc_skip_queue),
+      .trunc_skip_cells(trunc_skip_cells),
+      .trunc_skip_ends (trunc_skip_ends),
+      .trunc_skip_ready(trunc_skip_ready),
+      .count_valid     (count_valid),
+      .count_idx       (count_idx),
+      .count           (count),
+      .init_done       (seq_init_done)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -128,7 +179,17 @@ module tb_lbs_voq;
     lbs_desc_t                desc;
     longint                   hs;
     int                       q;
+    int                       flow_cells;  // cells appended to the queue before it
+    int                       flow_ends;   // their packet ends
   } cell_t;
+
+  // A launch to the numbering unit and the count it must return
+  typedef struct {
+    int flow;
+    int nends;
+    int seq;
+    int ends;
+  } launch_t;
 
   typedef struct {
     longint due;
@@ -167,6 +228,15 @@ module tb_lbs_voq;
   int out_ptrs[$];
   int trunc_at[Queues];  // model cycle of a pending truncation, or -1
   bit trunc_armed[Queues];
+  int appended[Queues];  // cells appended since reset
+  int appended_ends[Queues];
+  launch_t launch_next[$];  // due in the next cycle
+  launch_t count_exp[$];
+  int filler_sent[Classes];
+  int filler_ends[Classes];
+  longint n_launched;
+  longint n_filler;
+  longint n_ready_waits;  // cycles in which only the transmitter held a pick back
 
   longint cyc;
   longint n_enq;
@@ -197,6 +267,7 @@ module tb_lbs_voq;
   int enq_pct;  // chance of a new cell in a cycle
   int enq_queue;  // -1 random, else this queue
   int enq_dst;  // -1 any, else random class of this destination
+  int enq_dst_max;  // highest destination of random traffic
   int enq_pattern[$];  // if not empty: gaps between offered cells, repeated
   int pattern_pos;
   int pattern_wait;
@@ -216,6 +287,9 @@ module tb_lbs_voq;
   int inject_pct;  // chance of an injected error on a cell read
   int inject_kind;  // 1 single, 2 double, 3 two singles in different words
   bit check_over;
+  bit filler_on;  // launch filler cells of the last destination in every free cycle
+  bit skip_busy;  // the flush bound of the specification does not apply
+  int flush_with_deq;  // >= 0: flush this destination in the cycle after the forced dequeue
 
   // Offered cell
   bit offer;
@@ -280,7 +354,7 @@ module tb_lbs_voq;
     int q;
     if (enq_queue >= 0) q = enq_queue;
     else if (enq_dst >= 0) q = enq_dst * Classes + $urandom_range(Classes - 1);
-    else q = $urandom_range(Queues - 1);
+    else q = $urandom_range((enq_dst_max + 1) * Classes - 1);
     offer_q = q;
     for (int w = 0; w < LBS_PAYLOAD_W / 32; w++) offer_payload[w*32+:32] = $urandom();
     offer_desc.nends = 3'($urandom_range(4));
@@ -356,6 +430,16 @@ module tb_lbs_voq;
     last_trunc = -1000;
     last_trunc_emit = -1000;
     flush_effect = -1;
+    foreach (appended[q]) begin
+      appended[q] = 0;
+      appended_ends[q] = 0;
+    end
+    foreach (filler_sent[c]) begin
+      filler_sent[c] = 0;
+      filler_ends[c] = 0;
+    end
+    launch_next.delete();
+    count_exp.delete();
   endtask
 
   task automatic check_outputs();
@@ -383,6 +467,14 @@ module tb_lbs_voq;
         if (deq_rsp.nends != cells[e.id].desc.nends) begin
           tb_error($sformatf(
                    "cycle %0d: nends %0d, model %0d", cyc, deq_rsp.nends, cells[e.id].desc.nends));
+        end
+        begin
+          launch_t l;
+          l.flow  = e.q;
+          l.nends = int'(cells[e.id].desc.nends);
+          l.seq   = cells[e.id].flow_cells % 4096;
+          l.ends  = cells[e.id].flow_ends % 64;
+          launch_next.push_back(l);
         end
       end
     end else if (deq_rsp_valid) begin
@@ -467,9 +559,11 @@ module tb_lbs_voq;
     end else if (flush_skip_valid) begin
       tb_error($sformatf("cycle %0d: unexpected flush skip", cyc));
     end
-    if (trunc_skip_exp.size() > 0 && trunc_skip_exp[0].due == cyc) begin
+    if (trunc_skip_exp.size() > 0 && trunc_skip_exp[0].due <= cyc &&
+        cyc >= last_trunc_emit + SkipGap && trunc_skip_ready) begin
       skip_exp_t e;
       e = trunc_skip_exp.pop_front();
+      last_trunc_emit = cyc;
       if (!trunc_skip_valid || trunc_skip_queue != qid_of(
               e.q
           ) || int'(trunc_skip_cells) != e.cells[0] || int'(trunc_skip_ends) != e.ends[0]) begin
@@ -477,6 +571,31 @@ module tb_lbs_voq;
       end
     end else if (trunc_skip_valid) begin
       tb_error($sformatf("cycle %0d: unexpected truncation skip", cyc));
+    end
+
+    // Counts of the launch of the previous cycle
+    if (count_valid) begin
+      launch_t l;
+      if (count_exp.size() == 0) begin
+        tb_error($sformatf("cycle %0d: count without a launch", cyc));
+      end else begin
+        l = count_exp.pop_front();
+        if (int'(count[LBS_ENDS_W+:LBS_SEQ_W]) != l.seq || int'(count[LBS_ENDS_W-1:0]) != l.ends)
+        begin
+          tb_error($sformatf(
+                   "cycle %0d: flow %0d numbered %0d with %0d ends before, model %0d and %0d",
+                   cyc,
+                   l.flow,
+                   count[LBS_ENDS_W+:LBS_SEQ_W],
+                   count[LBS_ENDS_W-1:0],
+                   l.seq,
+                   l.ends
+                   ));
+        end
+      end
+    end else if (count_exp.size() > 0) begin
+      tb_error($sformatf("cycle %0d: launch not numbered", cyc));
+      count_exp.delete();
     end
   endtask
 
@@ -497,9 +616,8 @@ module tb_lbs_voq;
     for (int q = 0; q < Queues; q++) begin
       if (trunc_at[q] == cyc) begin
         skip_exp_t e;
-        // Truncation skips leave SkipGap cycles apart
-        e.due = (last_trunc_emit + SkipGap > cyc + 1) ? last_trunc_emit + SkipGap : cyc + 1;
-        last_trunc_emit = e.due;
+        // Truncation skips leave SkipGap cycles apart, each once the transmitter is ready
+        e.due = cyc + 1;
         e.q = q;
         e.cells[0] = seq_skip(vis[q].size());
         e.ends[0] = ends_of(q) % 64;
@@ -525,6 +643,7 @@ module tb_lbs_voq;
         q = flush_effect_dst * Classes + c;
         e.cells[c] = seq_skip(vis[q].size());
         e.ends[c] = ends_of(q) % 64;
+        if (vis[q].size() >= 4096) tb_error("a flush of 4,096 cells is outside the model");
         n_flushed_model += vis[q].size();
         n_flushed_ends_model += ends_of(q);
         vis[q].delete();
@@ -557,6 +676,10 @@ module tb_lbs_voq;
       if (deq_force_q >= 0) begin
         q = deq_force_q;
         deq_force_q = -1;
+        if (flush_with_deq >= 0) begin
+          flush_cmds.push_back(flush_with_deq);
+          flush_with_deq = -1;
+        end
       end else if (init_done && rand_pct() < deq_pct) begin
         int cand[$];
         for (int k = 0; k < Queues; k++) begin
@@ -572,7 +695,8 @@ module tb_lbs_voq;
         deq.qid = qid_of(q);
         e.due = cyc + LBS_DEQ_LAT;
         e.q = q;
-        e.ok = vis[q].size() > 0 && !(cyc >= last_trunc && cyc <= last_trunc_emit);
+        e.ok = vis[q].size() > 0 &&
+            !(cyc >= last_trunc && (trunc_skip_exp.size() > 0 || cyc <= last_trunc_emit));
         e.id = -1;
         if (e.ok) begin
           e.id = vis[q].pop_front();
@@ -600,9 +724,12 @@ module tb_lbs_voq;
       for (int k = 1; k <= Nodes && next < 0; k++) begin
         if (flush_pending[(last_served+k)%Nodes]) next = (last_served + k) % Nodes;
       end
-      if (next >= 0 && !(deq_valid && int'(deq.qid >> LBS_CLASS_W) == next)) begin
+      if (next >= 0 && !(deq_valid && int'(deq.qid >> LBS_CLASS_W) == next) && !flush_skip_ready)
+      begin
+        n_ready_waits++;
+      end else if (next >= 0 && !(deq_valid && int'(deq.qid >> LBS_CLASS_W) == next)) begin
         // Bound of the specification: the detach follows the command within N (2C + 8) + 1 cycles
-        if (cyc - flush_cmd_time[next] > Nodes * SkipGap) begin
+        if (!skip_busy && cyc - flush_cmd_time[next] > Nodes * SkipGap) begin
           tb_error($sformatf(
                    "cycle %0d: flush of %0d commanded in cycle %0d picked too late",
                    cyc,
@@ -718,6 +845,36 @@ module tb_lbs_voq;
       end
     end
 
+    // Launches to the numbering unit
+    launch_valid = 1'b0;
+    launch_flow  = '0;
+    launch_idx   = '0;
+    launch_nends = '0;
+    if (launch_next.size() > 0) begin
+      launch_t l;
+      l = launch_next.pop_front();
+      launch_valid = 1'b1;
+      launch_flow = FlowW'(((l.flow / Classes) << ClassBits) | (l.flow % Classes));
+      launch_nends = 3'(l.nends);
+      count_exp.push_back(l);
+      n_launched++;
+    end else if (filler_on && seq_init_done) begin
+      launch_t l;
+      int c;
+      c = $urandom_range(Classes - 1);
+      l.flow = (Nodes - 1) * Classes + c;
+      l.nends = $urandom_range(4);
+      l.seq = filler_sent[c] % 4096;
+      l.ends = filler_ends[c] % 64;
+      filler_sent[c]++;
+      filler_ends[c] += l.nends;
+      launch_valid = 1'b1;
+      launch_flow  = FlowW'(((Nodes - 1) << ClassBits) | c);
+      launch_nends = 3'(l.nends);
+      count_exp.push_back(l);
+      n_filler++;
+    end
+
     // Enqueue
     if (!offer) begin
       if (enq_pattern.size() > 0) begin
@@ -741,6 +898,10 @@ module tb_lbs_voq;
       c.desc = offer_desc;
       c.hs = cyc;
       c.q = offer_q;
+      c.flow_cells = appended[offer_q];
+      c.flow_ends = appended_ends[offer_q];
+      appended[offer_q]++;
+      appended_ends[offer_q] += int'(offer_desc.nends);
       cells[next_id] = c;
       pending.push_back(next_id);
       next_id++;
@@ -760,6 +921,7 @@ module tb_lbs_voq;
       deq_valid = 1'b0;
       cbuf_req_valid = 1'b0;
       ctrl.voq_flush = 1'b0;
+      launch_valid = 1'b0;
     end
     cyc++;
     if (cyc > Watchdog) $fatal(1, "watchdog: test did not finish");
@@ -889,6 +1051,14 @@ module tb_lbs_voq;
   task automatic issue_flush(int dst);
     while (cyc - last_flush < 6 * Classes + 20) cycles(1);
     flush_cmds.push_back(dst);
+    cycles(2);
+  endtask
+
+  // A flush command in the cycle of a forced dequeue of queue q, which is an even cycle
+  task automatic issue_flush_at_deq(int dst, int q);
+    while (cyc % 2 != 0) cycles(1);
+    flush_cmds.push_back(dst);
+    deq_force_q = q;
     cycles(2);
   endtask
 
@@ -1252,6 +1422,110 @@ module tb_lbs_voq;
     drain_and_check("flush b2b");
   endtask
 
+  // Back-to-back flush commands while filler launches hold the numbering unit's skip path busy,
+  // so that its walker cannot write a skip back and each pick waits for its ready. Traffic goes
+  // to every destination but the last, which carries the filler.
+  task automatic test_flush_busy(int count);
+    int order[$];
+    longint picks0;
+    longint waits0;
+    enq_dst_max = Nodes - 2;
+    skip_busy   = 1'b1;
+    set_traffic(60, 70, 80, 85, 5);
+    cycles(Cells / 2);
+    for (int round = 0; round < 3; round++) begin
+      order.delete();
+      while (order.size() < count) begin
+        int perm[$];
+        for (int d = 0; d < Nodes; d++) perm.push_back(d);
+        perm.shuffle();
+        foreach (perm[i]) if (order.size() < count) order.push_back(perm[i]);
+      end
+      picks0 = n_flush_picks;
+      waits0 = n_ready_waits;
+      foreach (order[i]) flush_cmds.push_back(order[i]);
+      // Busy spells of the skip path, with short breaks in which the walker catches up
+      while (flush_busy()) begin
+        filler_on = 1'b1;
+        cycles($urandom_range(40, 300));
+        filler_on = 1'b0;
+        cycles($urandom_range(1, 12));
+      end
+      if (n_flush_picks - picks0 < ((count < Nodes) ? count : Nodes) ||
+          n_flush_picks - picks0 > count) begin
+        tb_error($sformatf(
+                 "flush busy: %0d detaches for %0d commands", n_flush_picks - picks0, count));
+      end
+      if (n_ready_waits == waits0) tb_error("flush busy: no pick waited for the transmitter");
+      $display(
+          "flush busy: %0d commands, %0d detaches, %0d cycles of picks held by the transmitter",
+          count, n_flush_picks - picks0, n_ready_waits - waits0);
+      cycles(Cells / 4);
+    end
+    quiet();
+    wait_idle();
+    cycles(20);
+    $display("flush busy: %0d cells and %0d filler cells numbered", n_launched, n_filler);
+    if (n_filler == 0 || n_launched == 0) tb_error("flush busy: nothing launched");
+    drain_and_check("flush busy");
+  endtask
+
+  // A dequeue reads the bad link entry of its queue's new head, and a flush of the destination
+  // drops the read while it is in flight. The reclaim walk reads the same entry and counts the
+  // double error, and the cells behind it are leaked: one count in all, not two.
+  task automatic test_ecc_link_flush();
+    if (!CFG.secded) return;
+    for (int round = 0; round < 4; round++) begin
+      int q;
+      int dst;
+      int in_queue;
+      longint ded0;
+      longint leaked0;
+      longint flushed0;
+      dst = round % Nodes;
+      q = dst * Classes + (round % Classes);
+      enq_queue = q;
+      enq_pct = 100;
+      while (vis[q].size() + pending.size() < 5 + round) cycles(1);
+      quiet();
+      enq_queue = -1;
+      wait_idle();
+      in_queue = vis[q].size();
+      ded0 = ev_link_ded;
+      leaked0 = ev_leaked;
+      flushed0 = n_flushed_model;
+      flip_all_links(2);
+      // The flush command comes in the dequeue cycle in even rounds, where the pick waits a cycle
+      // for the dequeue, and in the cycle after it in odd rounds
+      if (round % 2 == 0) issue_flush_at_deq(dst, q);
+      else begin
+        flush_with_deq = dst;
+        deq_force_q = q;
+      end
+      cycles(3 * Cells);
+      if (n_flushed_model - flushed0 != in_queue - 1) begin
+        tb_error($sformatf(
+                 "ecc link flush: %0d cells flushed, expected %0d",
+                 n_flushed_model - flushed0,
+                 in_queue - 1
+                 ));
+      end
+      if (ev_link_ded - ded0 != 1) begin
+        tb_error($sformatf(
+                 "ecc link flush: %0d double errors counted for one bad entry", ev_link_ded - ded0
+                 ));
+      end
+      if (ev_leaked - leaked0 != in_queue - 2) begin
+        tb_error($sformatf(
+                 "ecc link flush: %0d cells leaked, expected %0d", ev_leaked - leaked0, in_queue - 2
+                 ));
+      end
+      $display("ecc link flush: %0d cells, %0d flushed, %0d double error, %0d leaked", in_queue,
+               n_flushed_model - flushed0, ev_link_ded - ded0, ev_leaked - leaked0);
+    end
+    drain_and_check("ecc link flush");
+  endtask
+
   task automatic test_ecc_cbuf();
     if (!CFG.secded) return;
     for (int kind = 1; kind <= 3; kind++) begin
@@ -1523,6 +1797,14 @@ module tb_lbs_voq;
     flip_time = -1000;
     enq_queue = -1;
     enq_dst = -1;
+    enq_dst_max = Nodes - 1;
+    filler_on = 1'b0;
+    skip_busy = 1'b0;
+    flush_with_deq = -1;
+    launch_valid = 1'b0;
+    launch_flow = '0;
+    launch_idx = '0;
+    launch_nends = '0;
     deq_only = -1;
     deq_force_q = -1;
     deq_every_slot = 1'b0;
@@ -1550,6 +1832,8 @@ module tb_lbs_voq;
       "same_cycle": test_same_cycle();
       "flush_race": test_flush_race();
       "flush_b2b": test_flush_b2b(flushes);
+      "flush_busy": test_flush_busy(flushes);
+      "ecc_link_flush": test_ecc_link_flush();
       "ecc_cbuf": test_ecc_cbuf();
       "ecc_link": test_ecc_link();
       "ecc_free": test_ecc_free();

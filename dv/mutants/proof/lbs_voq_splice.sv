@@ -32,6 +32,7 @@ module lbs_voq_splice #(
     output logic [     lbs_pkg::LBS_NODE_W-1:0]                          skip_dst,
     output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][ lbs_pkg::LBS_SEQ_W-1:0] skip_cells,
     output logic [lbs_pkg::LBS_MAX_CLASSES-1:0][lbs_pkg::LBS_ENDS_W-1:0] skip_ends,
+    input  logic                                                         skip_ready,
 
     // Reclaim chain
     output logic              link_wr_req,
@@ -77,7 +78,8 @@ module lbs_voq_splice #(
       .skip_valid   (skip_valid),
       .skip_dst     (skip_dst),
       .skip_cells   (skip_cells),
-      .skip_ends    (skip_ends)
+      .skip_ends    (skip_ends),
+      .skip_ready   (skip_ready)
   );
 
   lbs_voq_reclaim #(
