@@ -10,7 +10,9 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-There are none at present.
+* ``mutants.m33``: the line it mutates is gone. A gap now adds its whole end count to
+  ``CNT_LOST_PKTS``, so the subtraction for a hunting context that the row changed no longer
+  exists in lbs_reasm. The row stays in the table until a new line is drawn for it.
 
 Missed targets
 --------------
@@ -41,11 +43,6 @@ Weaknesses
   request to lbs_reset_ctrl while a reset is being released, and, in the minimal build only, the
   repair and replay paths of the packer and the isolation step of lbs_reset_ctrl
   (``doc/coverage.rst`` lists them all).
-* A packet that loses its head to one ``VOQ_FLUSH`` and its end to a later one, with a middle cell
-  delivered in between, is counted both in ``CNT_PURGED`` at the output and in
-  ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
-  flushes. ``top_flush_sweep`` therefore bounds the counted losses from above and checks the
-  flushed cells and packet ends exactly.
 * What ``fab_tx_sos`` does while the datapath is isolated before a reset takes hold is not
   specified, and no test checks it.
 * ``CNT_RELOCKED`` is not defined closely enough in the specification for a test to check its
@@ -75,11 +72,6 @@ Weaknesses
 * A wrong-stamp peer's second-stage cells read as connection failures, which can delay the down
   decision by one slot, still within slot g + 2N + 1.
 * In-service status cells carry the fence vector as it stood up to two slots before their slot.
-* lbs_voq spaces flow skips G cycles apart on the assumption that lbs_fab_tx writes a flush skip
-  back within 2C + 3 cycles. There is no handshake between the two, and an assertion in the
-  transmitter fires if that changes.
-* A link double error read by a queue refill whose queue is flushed while the read is in flight is
-  counted twice in ``CNT_LINK_DED``.
 * After a link cut in lbs_voq, dequeues answer empty for up to 2G + 2 cycles, so the input stage
   sends no data cell for that long.
 * lbs_egress drops a packet when the bank its next chunk needs is empty, even if other banks have
@@ -98,6 +90,11 @@ Weaknesses
 * ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
   of 64 packet ends or more wraps its count. ``CNT_FLUSHED_PKTS`` counts flushed packets exactly
   at the input.
+* ``top_flush_sweep`` still bounds the flush account from above instead of checking it exactly,
+  as the specification's account now allows.
+* A packet whose head was lost stays uncounted while reassembly skips it, and is counted only
+  when its end arrives. With ``FLUSH_TIMEOUT`` = 0 its end can wait in the packer until the
+  queue's next packet.
 * In the layout build ``top_reg_commands_pnr`` sends only 343 cells to the node, and five of the
   eight classes send nothing before the flush, so that path is thinly exercised in that build.
 * The packer's latency is exact in the unit test only where the port does not stall. The
