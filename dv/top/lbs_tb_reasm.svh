@@ -76,8 +76,8 @@ class lbs_tb_reasm_ref;
                        bit last_is_end);
     int unsigned complete;
     if (from == HUNTING && !hdr.starts_pkt) begin
-      // The hunted packet is counted at its end, aborted or not
       if (ends == 0) return HUNTING;
+      // The skipped packet ends here, and is counted at its end
       purged[node]++;
       complete = ends - 1;
     end else begin
@@ -109,24 +109,24 @@ class lbs_tb_reasm_ref;
 
     if (now == NO_BASELINE) begin
       // The first cell after a reset or purge sets the baseline; a fragment ahead of its first
-      // end is hunted and counted at that end
+      // end is skipped and counted at that end
       now = hdr.starts_pkt ? IDLE : HUNTING;
     end else if (hdr.seq == LBS_SEQ_W'(expected_seq[k])) begin
-      if (hdr.starts_pkt) begin
-        // An open packet cut off by a new start can no longer end
-        if (now == IN_PACKET || now == HUNTING) purged[node]++;
+      // An open packet cut off by a packet start is counted here
+      if ((now == HUNTING || now == IN_PACKET) && hdr.starts_pkt) begin
+        purged[node]++;
         now = IDLE;
-      end else if (now == IDLE) begin
+      end else if (now == IDLE && !hdr.starts_pkt) begin
         now = HUNTING;
       end
     end else begin
-      // A packet whose end was in the lost cells is one of the delta; a gap purges nothing
       int unsigned missing;
       int unsigned delta;
       missing = lbs_tb_mod(longint'(hdr.seq) - expected_seq[k], 4096);
       delta   = lbs_tb_mod(longint'(hdr.ends) - expected_ends[k], 64);
       gaps[node]++;
       lost_cells[node] += missing;
+      // Every end in the lost cells is a lost packet, the open one included
       lost_packets[node] += delta;
       now = hdr.starts_pkt ? IDLE : HUNTING;
     end
