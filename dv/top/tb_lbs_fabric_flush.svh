@@ -179,11 +179,13 @@ task automatic check_flush_packets();
     longint end_removed;
     longint end_kept;
     longint split;
-    longint unsigned value;
     lost_packets_of(i, end_removed, end_kept, split, kept_to);
     removed_total += end_removed;
     kept_total += end_kept;
     split_total += split;
+  end
+  for (int i = 0; i < REAL_NODES; i++) begin
+    longint unsigned value;
     read_counter(i, lbs_reg_pkg::LBS_CNT_FLUSHED_PKTS, value);
     flushed_pkts += value;
     read_counter(i, lbs_reg_pkg::LBS_CNT_PURGED, value);

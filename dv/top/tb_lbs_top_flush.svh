@@ -586,12 +586,13 @@
     end
   endfunction
 
-  // Packets of four cells, one at a time. The second link entry written while a packet comes in,
-  // the one that names its third cell, gets a double error. The dequeue of the first cell reads it
-  // to refill the queue, and a flush that comes first reads it as it returns the cells, so the
-  // error is read once whatever the order, and CNT_LINK_DED must step by exactly one per packet. The flush is timed at every cycle
-  // from before to after the match slot that dequeues the first cell, so that in some packet it
-  // meets the dequeue's link read in flight.
+  // Packets of four cells, one at a time. The second link entry written while a packet comes in
+  // gets a double error. A dequeue reads it to refill the queue, and a flush that comes first
+  // reads it as it returns the cells, so the error is read once whatever the order, and
+  // CNT_LINK_DED must step by exactly one per packet. The table serves the node once a frame, and
+  // each packet starts just after one of its match slots has passed, so that the next one
+  // dequeues the first cell. The flush is timed at every cycle from before to after that match
+  // slot, so that in some packet it meets the refill's link read in flight.
   task automatic test_flush_link_ded();
     int unsigned cls;
     int offset_min;
@@ -599,6 +600,7 @@
     int position;
     longint unsigned ded_before;
     longint unsigned ded_after;
+    longint unsigned leaked_before;
     longint unsigned leaked;
     logic [31:0] free;
     logic [31:0] irq_status;
@@ -616,11 +618,17 @@
       int writes;
       int corrupted;
       int launched;
-      longint now_slot;
       longint t;
       longint target;
       wait_quiet(cls);
       read_counter(LBS_CNT_LINK_DED, ded_before);
+      read_counter(LBS_CNT_LEAKED, leaked_before);
+
+      // The packet starts after the launch of the node's match slot that passes now
+      t = slot_of(cyc());
+      while ((t - tl_epoch_slot) % tl_len != position) t++;
+      wait_until(tl_cycle + 2 * (t - tl_slot + L_SLOTS + N) + 4);
+      t += tl_len;
       copy.delete();
       for (int n = 0; n < link_depth(); n++) copy.push_back(link_read(n));
       queue_packet(node_id, cls, 4 * LBS_PAYLOAD_BYTES);
@@ -641,21 +649,18 @@
         end
       end
 
-      // The first match slot of the node's entry that finds the cells eligible
-      now_slot = slot_of(cyc());
-      t = now_slot + 10;
-      while ((t - tl_epoch_slot) % tl_len != position) t++;
       target = tl_cycle + 2 * (t - tl_slot) + offset;
       wait_until(target - 5);
       launched = kept_cells.size();
       flush_write();
       wait_cycles(8 * frame_len + 64);
       read_counter(LBS_CNT_LINK_DED, ded_after);
+      read_counter(LBS_CNT_LEAKED, leaked);
       trials++;
       $display(
-          "flush access ends %0d cycles from match slot %0d: %0d link writes, entry %0d corrupted, %0d cells sent, LINK_DED +%0d",
+          "flush access ends %0d cycles from match slot %0d: %0d link writes, entry %0d corrupted, %0d cells sent, LINK_DED +%0d, LEAKED +%0d",
           flush_done[flush_done.size()-1] - (tl_cycle + 2 * (t - tl_slot)), t, writes, corrupted,
-          kept_cells.size() - launched, ded_after - ded_before);
+          kept_cells.size() - launched, ded_after - ded_before, leaked - leaked_before);
       if (corrupted < 0) fail("link_ded", "fewer than two link writes while the packet came in");
       if (ded_after - ded_before != 1) begin
         fail("link_ded", $sformatf(
