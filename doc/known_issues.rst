@@ -13,23 +13,6 @@ Failing tests
 * ``mutants.m33``: the line it mutates is gone. A gap now adds its whole end count to
   ``CNT_LOST_PKTS``, so the subtraction for a hunting context that the row changed no longer
   exists in lbs_reasm. The row stays in the table until a new line is drawn for it.
-* ``top_flush_sweep``: the RTL of this tree still counts a packet in ``CNT_PURGED`` when a gap cuts
-  into it, so a packet that loses its head to one ``VOQ_FLUSH`` and its end to a later one is counted
-  in ``CNT_PURGED`` and in ``CNT_FLUSHED_PKTS``, against the rule of the specification (Reassembly)
-  that a packet is counted once, where its end went.
-* ``top_flush_sweep_t4``: the same counting of gaps in ``CNT_PURGED``, which also leaves
-  ``CNT_LOST_PKTS`` one short of the reference reassembly.
-* ``top_flush_split``: the same, for the one packet that the test splits across two flushes.
-* ``top_flush_split_min``: the same in the minimal build.
-* ``top_flush_busy``: the same, for the packets split across two flushes among 192 flush writes on
-  busy transmitters (one in the fixed seed).
-* ``top_flush_fence``: the reference reassembly follows the specification's counting rule, and the
-  RTL of this tree still takes one packet off the ``CNT_LOST_PKTS`` of a gap that ends a hunt, so
-  node 2 counts 0 where the reference counts 1.
-* ``top_flush_link_ded``: a flush that meets a queue refill whose link word has a double error
-  leaves the error uncounted in ``CNT_LINK_DED`` (the flush whose access ends 14 to 16 cycles after
-  the refill's match slot), where the specification (Errors, on pointer errors in the cell buffer) asks
-  for exactly one count by the reclaim walk.
 
 Missed targets
 --------------
@@ -107,8 +90,13 @@ Weaknesses
 * ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
   of 64 packet ends or more wraps its count. ``CNT_FLUSHED_PKTS`` counts flushed packets exactly
   at the input.
-* ``top_flush_sweep`` still bounds the flush account from above instead of checking it exactly,
-  as the specification's account now allows.
+* The specification does not give the cycle in which the dequeue of a match slot reads the link
+  RAM, so ``top_flush_link_ded`` times the flush at each of 43 cycles around the match slot instead
+  of aiming at the refill. Which of them meet the refill's read in flight is not checked from the
+  ports.
+* ``top_flush_busy_n32`` runs one lbs_top among behavioral peers, which keep no counters, so it
+  holds ``CNT_PURGED`` to the model at that node's output only and does not close the account over
+  all nodes.
 * A packet whose head was lost stays uncounted while reassembly skips it, and is counted only
   when its end arrives. With ``FLUSH_TIMEOUT`` = 0 its end can wait in the packer until the
   queue's next packet.

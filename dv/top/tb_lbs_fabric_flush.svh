@@ -229,6 +229,40 @@ task automatic flush_commands_spaced(int unsigned node, int unsigned destination
   end
 endtask
 
+// One short packet in every flow of every lbs_top once the flushes are over, so that each flow's
+// last gap reaches its output and every packet it lost is counted there
+lbs_tb_rand closing_rng;
+
+task automatic close_every_flow();
+  foreach (traffic[i]) traffic[i].enabled = 0;
+  foreach (driver[i]) while (!driver[i].idle_now()) @(posedge clk);
+  if (closing_rng == null) closing_rng = new(longint'(cycle_count));
+  fork
+    begin
+      for (int i = 0; i < REAL_NODES; i++) begin
+        automatic int unsigned node = i;
+        fork
+          begin
+            for (int k = 0; k < N; k++) begin
+              if (schedule.psi[node][k] == 0) continue;
+              for (int c = 0; c < CFG.classes; c++) begin
+                lbs_tb_packet packet;
+                packet = new();
+                packet.src = node;
+                packet.dst = k;
+                packet.cls = c;
+                packet.fill_random(closing_rng, 64);
+                driver[node].send(packet);
+              end
+            end
+          end
+        join_none
+      end
+      wait fork;
+    end
+  join
+endtask
+
 // Every lbs_top keeps all its queues backlogged in every class, so that its transmitter launches
 // a cell at every entry of its schedule. Behavioral peers keep their usual traffic in class 0. One node then gets 32 VOQ_FLUSH writes in consecutive
 // register accesses, cycling over the destinations, and 32 more spaced so that each is a flush
@@ -263,6 +297,7 @@ task automatic flush_busy();
   join
   for (int i = 0; i < REAL_NODES; i++) keep_backlog(i, 0);
   traffic_for(recovery_cycles);
+  close_every_flow();
   quiesce(40_000);
   outputs_checked = 0;
   $display("%0d second-stage cells checked against the model's cells", output_cells_checked);
@@ -271,6 +306,14 @@ task automatic flush_busy();
   check_flush_account(0);
   check_flush_packets();
   foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
+
+  // The selectors' class state moved on while the model was not exact, so the clean traffic that
+  // follows uses one class, whose service does not depend on it
+  foreach (traffic[i]) begin
+    traffic[i].class_set.delete();
+    traffic[i].class_set.push_back(0);
+    foreach (traffic[i].next_length[k]) traffic[i].next_length[k] = 0;
+  end
   resume_exact();
   traffic_for(traffic_cycles / 2);
   fault_expectations();
