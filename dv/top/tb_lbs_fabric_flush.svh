@@ -1,5 +1,4 @@
-// Back-to-back flushes on nodes whose transmitters are kept busy, with the cells checked at every
-// output and the packet account closed exactly
+// Back-to-back flushes on busy transmitters, with every output's cells and the account checked
 
 // ---------------------------------------------------------------------------------------------
 // Cells at the outputs against the model

@@ -1,5 +1,4 @@
-  // Flush tests of the looped-back node: the exact packet account of repeated flushes, a packet cut
-  // by two flushes, and link double errors met by a flush
+  // Flush tests of the looped-back node: exact account, split packets, link errors met by a flush
 
   // ---------------------------------------------------------------------------------------------
   // Flow streams
