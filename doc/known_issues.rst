@@ -94,6 +94,8 @@ Weaknesses
   RAM, so ``top_flush_link_ded`` times the flush at each of 43 cycles around the match slot instead
   of aiming at the refill. Which of them meet the refill's read in flight is not checked from the
   ports.
+* ``top_flush_sweep_min`` meets no packet split across two flushes in its fixed seed, so in the
+  minimal build only ``top_flush_split_min`` checks that case.
 * ``top_flush_busy_n32`` runs one lbs_top among behavioral peers, which keep no counters, so it
   holds ``CNT_PURGED`` to the model at that node's output only and does not close the account over
   all nodes.
