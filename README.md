@@ -127,7 +127,7 @@ Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 | lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved |
 | lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved |
-| lbs_fab_tx | 54,000 | 282.0 / 13.1 | 353.4 / 8.1 | 0 | proved |
+| lbs_fab_tx | 53,883 | 225.6 / 13.0 | 341.0 / 10.6 | 0 | proved |
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved |
 | lbs_pack | 111,911 | 175.0 / 16.7 | 292.4 / 14.3 | 0 | proved |
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
