@@ -73,9 +73,9 @@ module lbs_fab_tx_seq
   // Skips after a VOQ flush (every class of one destination) or truncation (one queue). They
   // wait here and are added by the next launch of the flow, or written back by the walker in
   // a cycle without a launch, whichever comes first. Each kind is ready for its next skip once
-  // nothing of the last one waits. A cell dequeued before the flush or the
-  // truncating dequeue is still launched up to two (flush) or one (truncation) cycles after
-  // the message and must keep its old number, so a skip is held back that long.
+  // nothing of the last one waits. A cell dequeued before the flush or the truncating dequeue
+  // is still launched up to two (flush) or one (truncation) cycles after the message and must
+  // keep its old number, so a skip is held back that long.
   logic   [   CLASSES-1:0] flush_pend_q;
   logic   [   CLASSES-1:0] flush_pend_next;
   logic   [ NODE_BITS-1:0] flush_dst_q;

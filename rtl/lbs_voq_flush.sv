@@ -220,6 +220,9 @@ module lbs_voq_flush #(
   assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> skip_ready);
   a_detach_ready :
   assert property (@(posedge clk) disable iff (!rst_n) detach_next |-> skip_ready);
+  // The transmitter lowers its ready only after taking a skip
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_ready && !skip_valid |=> skip_ready);
   a_gap_covers_splices :
   assert property (@(posedge clk) disable iff (!rst_n) detach_next |-> !(|segment_valid_q));
   a_onehot :
