@@ -60,8 +60,10 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 5.2 ps in lbs_egress (with a
-  10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq and 5.2 ps in lbs_egress (with a
+  10 ps margin asked of its repair) at the fast corner. lbs_reasm had about 4% of its die above
+  routing capacity after global routing, and its detailed routing starts from about 47,000
+  violations.
 * In the synthesis of lbs_egress on its own, the port path from ``chunk_valid`` into the context
   registers has -250 ps against the 940 ps input delay. Its layout met setup by 276 ps, so the
   path is judged in the whole design, where it had -12 ps (``make synth``).

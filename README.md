@@ -130,7 +130,7 @@ Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 | lbs_fab_tx | 53,883 | 225.6 / 13.0 | 341.0 / 10.6 | 0 | proved |
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved |
 | lbs_pack | 111,911 | 175.0 / 16.7 | 292.4 / 14.3 | 0 | proved |
-| lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
+| lbs_reasm | 209,526 | 803.1 / 16.4 | 1,115.3 / 10.8 | 0 | proved |
 | lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved |
 
 The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
