@@ -1,8 +1,8 @@
 // Merge stage of the packer. The rotated beat is merged into the open cell taken from zero,
-// the working register or the partial-cell RAM, and a closed cell is registered toward the
-// VOQ. Bytes that run past the cell end start the next cell of the same queue in the working
-// register, and an open cell goes back to the RAM at its packet's last beat. The RAM is read
-// two stages ahead and its word is corrected as it is captured; an open cell with an
+// the working register or the partial-cell RAM, and a closed cell waits for the VOQ in a
+// two-entry FIFO. Bytes that run past the cell end start the next cell of the same queue in the
+// working register, and an open cell goes back to the RAM at its packet's last beat. The RAM is
+// read two stages ahead and its word is corrected as it is captured; an open cell with an
 // uncorrectable error is replaced by one aborted one-byte cell per packet end it held, and the
 // beat that found it is then decided again as the first beat of an empty queue.
 module lbs_pack_data
@@ -270,11 +270,44 @@ module lbs_pack_data
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Output register
+  // Output FIFO
   // ---------------------------------------------------------------------------------------------
 
+  // Closed cells wait for the VOQ in a two-entry FIFO. The pipeline moves on the FIFO's
+  // registered room flag, so the VOQ's ready only steps the FIFO's read side and stays off the
+  // merge and the RAM write. One entry keeps a cell per cycle going while the VOQ takes one, and
+  // the second takes the cell that is already in the merge stage when the VOQ stops.
+  typedef struct packed {
+    enq_req_t req;
+    logic     flushed;
+  } out_cell_t;
+
+  logic            out_push;
+  logic            out_room;
+  out_cell_t       out_cell;
+  out_cell_t       out_head;
+  logic      [1:0] out_count;
+
+  lbs_fifo #(
+      .T    (out_cell_t),
+      .DEPTH(2)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_room),
+      .in_data  (out_cell),
+      .out_valid(enq_valid),
+      .out_ready(enq_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  assign enq         = out_head.req;
+  assign enq_flushed = out_head.flushed;
+
   // A beat whose spilled bytes close at once leaves a second cell in the working register.
-  // It goes out in the next free output cycle while the pipeline stands still.
+  // It goes out in the next cycle with room while the pipeline stands still.
   logic pending;
   lbs_desc_t pending_desc;
   logic [LBS_QUEUE_W-1:0] pending_qid;
@@ -288,7 +321,7 @@ module lbs_pack_data
   logic [PACK_END_IDX_W-1:0] repair_left;
   lbs_desc_t lost_desc;
 
-  assign out_free = !(enq_valid && !enq_ready);
+  assign out_free = out_room;
   assign repair_start = !repair && !pending && out_free && ram_ded;
   assign repair_emit = repair && (repair_left != '0) && out_free;
 
@@ -325,49 +358,42 @@ module lbs_pack_data
   assign emit = (dat.kind == PACK_OP_FLUSH) || (dat.kind == PACK_OP_BEAT && dat.complete);
   assign advance = out_free && !pending && !repair && !ram_ded;
 
+  // Cell into the FIFO: the pending second cell, a replacement cell, or the cell the op closes
+  assign out_push = (pending && out_free) || repair_start || repair_emit || (advance && emit);
+
+  always_comb begin
+    out_cell = '0;
+    if (pending) begin
+      out_cell.req.qid = voq_qid(pending_qid);
+      out_cell.req.desc = pending_desc;
+      out_cell.req.payload = work_data;
+    end else if (repair || ram_ded) begin
+      out_cell.req.qid  = voq_qid(dat.qid);
+      out_cell.req.desc = lost_desc;
+    end else if (dat.kind == PACK_OP_FLUSH) begin
+      out_cell.req.qid = voq_qid(dat.qid);
+      out_cell.req.desc = flush_desc;
+      out_cell.req.payload = base_data;
+      out_cell.flushed = 1'b1;
+    end else begin
+      out_cell.req.qid = voq_qid(dat.qid);
+      out_cell.req.desc = close_desc;
+      out_cell.req.payload = merged;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enq_valid <= 1'b0;
-      enq_flushed <= 1'b0;
       pending <= 1'b0;
     end else if (pending) begin
-      if (out_free) begin
-        enq_valid <= 1'b1;
-        enq_flushed <= 1'b0;
-        pending <= 1'b0;
-      end
-    end else if (repair_start || repair_emit) begin
-      enq_valid   <= 1'b1;
-      enq_flushed <= 1'b0;
+      if (out_free) pending <= 1'b0;
     end else if (advance) begin
-      enq_valid <= emit;
-      enq_flushed <= (dat.kind == PACK_OP_FLUSH);
       pending <= (dat.kind == PACK_OP_BEAT) && dat.spill_close;
-    end else if (out_free) begin
-      enq_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pending) begin
-      if (out_free) begin
-        enq.qid <= voq_qid(pending_qid);
-        enq.desc <= pending_desc;
-        enq.payload <= work_data;
-      end
-    end else if (repair_start || repair_emit) begin
-      enq.qid <= voq_qid(dat.qid);
-      enq.desc <= lost_desc;
-      enq.payload <= '0;
-    end else if (advance) begin
-      enq.qid <= voq_qid(dat.qid);
-      if (dat.kind == PACK_OP_FLUSH) begin
-        enq.desc <= flush_desc;
-        enq.payload <= base_data;
-      end else begin
-        enq.desc <= close_desc;
-        enq.payload <= merged;
-      end
+    if (advance) begin
       pending_desc <= spill_desc;
       pending_qid  <= dat.qid;
     end
@@ -392,8 +418,13 @@ module lbs_pack_data
   // The working register is the base only for the queue it holds, never over a pending cell
   assert property (@(posedge clk) disable iff (!rst_n)
       pending |-> dat.kind == PACK_OP_NONE || dat.base != PACK_BASE_WORK);
+  assert property (@(posedge clk) disable iff (!rst_n) pending && out_free |=> !pending && enq_valid);
+  // Output FIFO: nothing enters without room, a full FIFO holds the pipeline, and a cell that
+  // enters an empty FIFO is offered in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_room);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count == 2'd2 |-> !advance && !out_push);
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending && !(enq_valid && !enq_ready) |=> !pending && enq_valid);
+      rst_n && out_push && out_count == 2'd0 |=> enq_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       dat.kind == PACK_OP_BEAT && dat.spill_close |-> dat.complete);
   // An open cell in the RAM always holds at least one packet end

@@ -68,6 +68,8 @@ module tb_lbs_pack;
   string test_name;
   int gap_pct = 0;  // chance of an idle cycle before a beat
   int bp_pct = 0;  // chance of enq_ready low
+  int hold_pct = 0;  // chance of a run of cycles with enq_ready low
+  int hold_max = 0;  // longest such run
   int over_mode = 0;  // 0 off, 1 toggling queue_over and free_low
   int over_pct = 0;
   bit check_bound = 1'b0;  // flush bound holds: VOQ always ready, no oversize
@@ -235,10 +237,25 @@ module tb_lbs_pack;
     end
   end
 
-  // VOQ side
+  // VOQ side, ready low on random cycles or held low for runs of cycles
+  int hold_left = 0;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) enq_ready <= 1'b0;
-    else enq_ready <= in_drain || ($urandom_range(99) >= bp_pct);
+    if (!rst_n) begin
+      enq_ready <= 1'b0;
+      hold_left = 0;
+    end else if (in_drain) begin
+      enq_ready <= 1'b1;
+      hold_left = 0;
+    end else if (hold_left > 0) begin
+      enq_ready <= 1'b0;
+      hold_left--;
+    end else if (enq_ready && $urandom_range(99) < hold_pct) begin
+      enq_ready <= 1'b0;
+      hold_left = $urandom_range(hold_max, 1) - 1;
+    end else begin
+      enq_ready <= ($urandom_range(99) >= bp_pct);
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -582,7 +599,13 @@ module tb_lbs_pack;
     if (!forced && stream[q].size() > 0) race_flush++;
   endfunction
 
-  // Monitor
+  // Monitor. A cell offered to the VOQ side must stay unchanged until it is taken. We also count
+  // the stalls in which the packer held two closed cells for the VOQ.
+  bit held_valid = 1'b0;
+  lbs_enq_req_t held_enq;
+  bit held_two = 1'b0;
+  int two_held_runs = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -598,8 +621,19 @@ module tb_lbs_pack;
         acc_cycle  = cyc;
         acc_stalls = stall_total;
       end
+      if (held_valid && !(enq_valid && enq == held_enq)) begin
+        fail("cell withdrawn or changed while the VOQ side was not ready");
+      end
+      held_valid = enq_valid && !enq_ready;
+      held_enq   = enq;
       if (enq_valid && enq_ready) check_cell(enq);
       if (enq_valid && !enq_ready) stall_cycles++;
+      if (enq_valid && !enq_ready && dut.u_data.out_count == 2'd2) begin
+        if (!held_two) two_held_runs++;
+        held_two = 1'b1;
+      end else if (enq_valid && enq_ready) begin
+        held_two = 1'b0;
+      end
 
       got_accepted += ev.pkt_accepted;
       got_thresh += ev.drop_thresh;
@@ -843,6 +877,25 @@ module tb_lbs_pack;
     end
   endtask
 
+  // The VOQ side holds ready low for runs of up to 40 cycles while cells keep closing, so that
+  // closed cells wait in the packer and the pipeline behind them stands still
+  task automatic test_voq_hold();
+    ctrl.flush_timeout = 16'd48;
+    race_timeout = 48;
+    hold_pct = 8;
+    hold_max = 40;
+    bp_pct = 10;
+    for (int r = 0; r < 40; r++) begin
+      traffic(30, 1, 400, 0, 0, Q / 4);
+      traffic(10, CELL, 3 * CELL);
+      gen_idle($urandom_range(60, 1));
+    end
+    wait_ingress_idle();
+    $display("VOQ hold: %0d stalls with two cells waiting", two_held_runs);
+    if (two_held_runs < 20)
+      fail($sformatf("only %0d stalls with two cells waiting", two_held_runs));
+  endtask
+
   task automatic test_tail_drop();
     check_latency = 1'b1;
     ctrl.flush_timeout = 16'd200;
@@ -1050,6 +1103,7 @@ module tb_lbs_pack;
       "efficiency": test_efficiency();
       "reset": test_reset();
       "secded": test_secded();
+      "voq_hold": test_voq_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
