@@ -11,6 +11,9 @@ module tb_lbs_common_ram;
 `ifndef RAM_BYPASS
   `define RAM_BYPASS 1
 `endif
+`ifndef RAM_LATE_ADDR
+  `define RAM_LATE_ADDR 0
+`endif
 
   localparam int unsigned Depth = `RAM_DEPTH;
   localparam int unsigned Width = `RAM_WIDTH;
@@ -66,9 +69,10 @@ module tb_lbs_common_ram;
   );
 
   lbs_ram_1r1w #(
-      .DEPTH (Depth),
-      .WIDTH (Width),
-      .BYPASS(1'(`RAM_BYPASS))
+      .DEPTH    (Depth),
+      .WIDTH    (Width),
+      .BYPASS   (1'(`RAM_BYPASS)),
+      .LATE_ADDR(1'(`RAM_LATE_ADDR))
   ) dut_1r1w (
       .clk  (clk),
       .rst_n(rst_n),

@@ -7,6 +7,9 @@ module lbs_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     // Clear only where no word is ever read in the cycle after its write
     parameter bit BYPASS = 1'b1,
+    // Set where the read address comes late in the cycle. The output register then takes the
+    // pending word on every read, and the address compare only picks the output a cycle later.
+    parameter bit LATE_ADDR = 1'b0,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -226,9 +229,15 @@ module lbs_ram_1r1w #(
       end
     end
 
-    // Output register: a bypassed word, or a copy of the macro word that holds it afterwards
+    // Output register: a bypassed word, or a copy of the macro word that holds it afterwards.
+    // With a late address every read loads the pending word, which is used only if it was the
+    // word read, so the wide enable does not wait for the address compare.
+    logic take_pending;
+
+    assign take_pending = LATE_ADDR ? re : (re && bypass);
+
     always_ff @(posedge clk) begin
-      if (re && bypass) begin
+      if (take_pending) begin
         out_q <= pending_data_q;
       end else if (read_q && !bypass_used_q) begin
         out_q <= macro_rdata;
