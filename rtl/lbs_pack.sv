@@ -240,6 +240,7 @@ module lbs_pack
   logic [LBS_QUEUE_W-1:0] read_qid;
   logic read_capture;
   logic replay;
+  logic replay_rot;
   logic ev_sec;
   logic ev_ded;
   logic [1:0] skip_valid;
@@ -263,6 +264,7 @@ module lbs_pack
       .rst_n          (rst_n),
       .advance        (advance),
       .replay         (replay),
+      .replay_rot     (replay_rot),
       .flush_timeout  (ctrl.flush_timeout),
       .op_kind        (op_kind),
       .op_qid         (op_qid),
@@ -295,6 +297,7 @@ module lbs_pack
       .ctl_spill_mask(ctl_spill_mask),
       .advance       (advance),
       .replay        (replay),
+      .replay_rot    (replay_rot),
       .enq_valid     (enq_valid),
       .enq_ready     (enq_ready),
       .enq           (enq),

@@ -14,6 +14,7 @@ module lbs_pack_ctl
     input  logic                                                rst_n,
     input  logic                                                advance,
     input  logic                                                replay,
+    input  logic                                                replay_rot,
     input  logic       [    LBS_TIMEOUT_W-1:0]                  flush_timeout,
     input  pack_op_e                                            op_kind,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
@@ -245,12 +246,17 @@ module lbs_pack_ctl
   end
 
   // A replayed beat starts at offset 0, so it takes the merge stage's beat as it arrived. The
-  // replay selects after the rotator because its fan-out would not fit in front of it.
+  // replay selects after the rotator because its fan-out would not fit in front of it, and it
+  // uses its own copy of the replay flag.
+  logic step_rot;
+
+  assign step_rot = advance || replay_rot;
+
   always_ff @(posedge clk) begin
     if (advance) ctl_raw <= op_data;
+    if (step_rot) ctl_rot <= replay_rot ? ctl_raw : rotate_bytes(op_data, rot_fill);
     if (step) begin
-      ctl_rot <= replay ? ctl_raw : rotate_bytes(op_data, rot_fill);
-      ctl_cell_mask <= cell_mask;
+      ctl_cell_mask  <= cell_mask;
       ctl_spill_mask <= spill_mask;
     end
   end
@@ -425,6 +431,7 @@ module lbs_pack_ctl
       replay |-> !advance && ctl.kind != PACK_OP_NONE && ctl.base == PACK_BASE_RAM);
   assert property (@(posedge clk) disable iff (!rst_n)
       replay && op_beat_valid |-> eff_beat.first && base == PACK_BASE_ZERO);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_rot == replay);
   assert property (@(posedge clk) disable iff (!rst_n)
       op_beat_valid |-> eff_beat.nbytes != '0 && eff_beat.nbytes <= PACK_NBYTES_W'(LBS_BEAT_BYTES));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,7 @@ module lbs_pack_data
     input  logic      [   LBS_BEAT_BYTES-1:0] ctl_spill_mask,
     output logic                              advance,
     output logic                              replay,
+    output logic                              replay_rot,
     output logic                              enq_valid,
     input  logic                              enq_ready,
     output enq_req_t                          enq,
@@ -102,8 +103,9 @@ module lbs_pack_data
     assign ram_re = advance && read_valid;
 
     lbs_ram_1r1w #(
-        .DEPTH(Queues),
-        .WIDTH(CodeW)
+        .DEPTH    (Queues),
+        .WIDTH    (CodeW),
+        .LATE_ADDR(1'b1)
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),
@@ -326,24 +328,34 @@ module lbs_pack_data
   assign repair_emit = repair && (repair_left != '0) && out_free;
 
   // The replay follows the last replacement cell. It is a flop because it steers the queue
-  // state, whose read-modify-write fills the cycle.
+  // state, whose read-modify-write fills the cycle. The rotator's 1,024 selects take a copy of
+  // it, so that the queue-state arithmetic does not start behind their buffer tree. The
+  // attribute keeps synthesis from merging the two equal registers.
+  (* dont_touch = "true" *) logic replay_rot_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair <= 1'b0;
       repair_left <= '0;
       replay <= 1'b0;
+      replay_rot_q <= 1'b0;
     end else if (repair_start) begin
       repair <= 1'b1;
       repair_left <= dat.end_idx - 1'b1;
       replay <= (dat.end_idx == PACK_END_IDX_W'(1));
+      replay_rot_q <= (dat.end_idx == PACK_END_IDX_W'(1));
     end else if (repair_emit) begin
       repair_left <= repair_left - 1'b1;
       replay <= (repair_left == PACK_END_IDX_W'(1));
+      replay_rot_q <= (repair_left == PACK_END_IDX_W'(1));
     end else if (replay) begin
       repair <= 1'b0;
       replay <= 1'b0;
+      replay_rot_q <= 1'b0;
     end
   end
+
+  assign replay_rot = replay_rot_q;
 
   always_comb begin
     lost_desc = '0;
