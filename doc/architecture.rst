@@ -101,8 +101,11 @@ packets back to back and recording where each one ends. A cell is closed when it
 holds four packet ends, or when it has been open longer than the flush timeout. The admission
 decision is made once per packet at its first beat, so an admitted packet is never cut.
 
-Closed cells go into the shared cell buffer (lbs_voq), which keeps a linked list per queue. In every
-slot the schedule table (lbs_sched_tbl) names the output this node owns in the coming match slot,
+Closed cells go into the shared cell buffer (lbs_voq), which keeps a linked list per queue. They
+wait for it in a two-cell FIFO at the end of the packer. The packer's pipeline moves on a registered
+flag that says the FIFO has room, and the cell buffer's ready only takes cells out of the FIFO, so
+no timing path runs from the cell buffer's state into the packer's merge stage. In every slot the
+schedule table (lbs_sched_tbl) names the output this node owns in the coming match slot,
 with fenced peers masked out. The selector (lbs_slot_sel) picks a class for that output, strict
 priority first and deficit round robin after that, and dequeues the head cell. The transmitter
 (lbs_fab_tx) gives the cell its per-flow sequence number, parks the pointer in the launch table,
@@ -146,6 +149,9 @@ direction. Ingress can therefore outrun the fabric, and the VOQ thresholds absor
    * - Open cells (lbs_pack)
      - one per queue
      - one read and one write per cycle
+   * - Closed cells (lbs_pack)
+     - two cells
+     - one cell in and one out per cycle
    * - Schedule tables
      - two tables of 1,024 entries
      - loaded over APB, one lookup per slot

@@ -341,9 +341,11 @@ Pipeline constants
 
 The append of a cell is the cycle in which the cell buffer accepts it from the packer. The top-level
 testbench observes it on the ports ``enq_valid``, ``enq_ready`` and ``enq`` of the lbs_voq instance
-``u_voq`` in lbs_top. A cell closed by the ingress beat accepted in cycle *c* is offered there in
-cycle *c* + 4, one cycle later for every cycle in which the packer has to stand still, and is
-appended when the cell buffer takes it.
+``u_voq`` in lbs_top. The packer holds up to two closed cells for the cell buffer and offers the
+older one. A cell closed by the ingress beat accepted in cycle *c* is offered there in cycle *c* + 4,
+one cycle later for every cycle in which the packer has to stand still or still holds an earlier
+cell, and is appended when the cell buffer takes it. While the packer holds two cells,
+``s_axis_tready`` is low.
 
 The interleaved matching
 ~~~~~~~~~~~~~~~~~~~~~~~~
