@@ -15,13 +15,6 @@ There are none at present.
 Missed targets
 --------------
 
-* Clock at full size (``make synth`` on commit 3e988d6, slow corner, 2,350 ps, before placement):
-  the layout estimate meets the clock by 41 ps, but the timing report, with an ideal clock and no
-  buffering of wide nets, has one endpoint group below zero. Its worst path is -115.5 ps, from the
-  free list's ``init_done_q`` in lbs_voq through the cell buffer's ready into 287 bits of the write
-  stage of the packer's RAM wrapper, with a total negative slack of -20,571 ps. A registered ready
-  at the cell buffer port would remove it, and that change of the interface between the packer and
-  the VOQ has not been made.
 * CI time: ``.ci/run`` took 51.6 minutes on a clean clone of commit 3e988d6 with an empty home
   folder (694 passed, 0 failed), against the half-hour aim. ``make coverage`` took 14.2 minutes of
   it. The simulations ran at a load average of about 50 on eight cores.
@@ -58,6 +51,11 @@ Weaknesses
   wrapper's assertion against a read in the cycle after its write runs in every build.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
+* The full-size design meets 2,350 ps in ``make synth`` (commit b8f603d) by only 14.8 ps in the
+  timing report and 10 ps in the estimate, and the timing report moves between runs by more than
+  100 ps. The paths from the link RAM's double-error flag in lbs_voq into ``head_q`` and
+  ``second_q`` were -138.5 ps in the run of commit 106a870 and not negative in the runs before and
+  after it, with the same lbs_voq RTL.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short

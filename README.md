@@ -65,10 +65,12 @@ This is version 1.0. The targets it misses and its known weaknesses are listed i
 
 ## Measured results
 
-Figures from `make test` (simulation) in the CI run of commit 3e988d6, whose RTL is that of this
-tree. The four-node tests join four reduced
-nodes at N = 4 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts
-from a cell's append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
+Figures from `make test` (simulation) in the CI run of commit 3e988d6. Since then the packer and a
+parameter of the two-port RAM wrapper have changed (commit b8f603d), and `top_n4_uniform_t8`,
+`top_delay_uniform_t64`, `top_efficiency_t64` and `top_egress_stall` gave the same figures on that
+RTL. The other rows were not run again. The four-node tests join four reduced nodes at N = 4
+through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts from a cell's
+append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
 
 | Test | Traffic | Worst delay | Target |
@@ -111,13 +113,14 @@ closed.
 | The same, minimal build (61 tests) | 97.1% lines, 93.6% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
-Synthesis of the full-size design (`make synth`, commit 3e988d6) meets 2,350 ps in the layout
-estimate by 41 ps. Its timing report, with an ideal clock and unbuffered wide nets, has one endpoint
-group at -115.5 ps, the write stage of the packer's cell RAM behind the cell buffer's ready. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-645,950 cells (`make pnr`). Every unit passes layout at both corners at 2,350 ps with every net
-routed and no router violation, and every routed unit is proved equal to its RTL (`make eq`).
-Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
-`make pnr-check-<unit>` and proved by `make eq-<unit>`:
+Synthesis of the full-size design (`make synth`, commit b8f603d) has no negative setup slack at
+2,350 ps: the worst slack is +14.8 ps in its timing report, with an ideal clock and unbuffered wide
+nets, and +10 ps in the layout estimate. The N = 8 layout build is laid out unit by unit, because
+as a whole it synthesizes to 645,950 cells (`make pnr-synth-lbs_top`, commit 3e988d6). Every unit
+passes layout at both corners at 2,350 ps with every net routed and no router violation, and every
+routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of
+`make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and proved
+by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence |
 |---|---|---|---|---|---|
