@@ -122,19 +122,19 @@ routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each r
 `make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and proved
 by `make eq-<unit>`:
 
-| Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence |
-|---|---|---|---|---|---|
-| lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved |
-| lbs_slot_timer | 5,201 | 77.3 / 12.3 | 255.5 / 12.7 | 0 | proved |
-| lbs_sched_tbl | 7,000 | 243.8 / 25.1 | 342.8 / 18.6 | 0 | proved |
-| lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved |
-| lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved |
-| lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved |
-| lbs_fab_tx | 54,000 | 282.0 / 13.1 | 353.4 / 8.1 | 0 | proved |
-| lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved |
-| lbs_pack | 111,911 | 175.0 / 16.7 | 292.4 / 14.3 | 0 | proved |
-| lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
-| lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved |
+| Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
+|---|---|---|---|---|---|---|
+| lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
+| lbs_slot_timer | 5,201 | 77.3 / 12.3 | 255.5 / 12.7 | 0 | proved | c762965 |
+| lbs_sched_tbl | 7,000 | 243.8 / 25.1 | 342.8 / 18.6 | 0 | proved | c762965 |
+| lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved | 363f41a |
+| lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
+| lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved | 3dffecc |
+| lbs_fab_tx | 54,000 | 282.0 / 13.1 | 353.4 / 8.1 | 0 | proved | a9e9244 |
+| lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved | dcd56dd |
+| lbs_pack | 124,613 | 256.6 / 21.8 | 843.7 / 11.9 | 0 | proved | b8f603d |
+| lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved | ad417c8 |
+| lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved | 92c26c2 |
 
 The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
 every control output known (`make gate`). The tables, with the commit each unit was laid out
