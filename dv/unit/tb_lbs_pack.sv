@@ -609,6 +609,8 @@ module tb_lbs_pack;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      held_valid = 1'b0;
+      held_two   = 1'b0;
     end else begin
       cyc++;
       if (acc_valid) begin
