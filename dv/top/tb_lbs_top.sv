@@ -3811,6 +3811,9 @@ module tb_lbs_top;
     drain_and_account("enable_syncing");
   endtask
 
+  `include "tb_lbs_top_reset_rules.svh"
+  `include "tb_lbs_top_egress_fill.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -3890,6 +3893,8 @@ module tb_lbs_top;
       "egress_overflow": test_egress_overflow();
       "switch_rewrite": test_switch_rewrite();
       "enable_syncing": test_enable_syncing();
+      "sos_reset": test_sos_reset();
+      "egress_fill": test_egress_fill();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
