@@ -38,6 +38,7 @@ task automatic run_scenario();
     "flush_burst": flush_burst();
     "flush_fence": flush_fence();
     "ram_error": ram_error();
+    "relock_count": relock_count();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
