@@ -982,16 +982,29 @@ egress buffer, and packets leave in the order in which they were completed. With
 the order in which they entered the source. Each packet starts a new beat, so egress carries at most
 one packet per beat. ``tuser`` gives the source and class on every beat.
 
-Buffer space is taken chunk by chunk as a packet arrives. The buffer has six banks of equal size,
-numbered 0 to 5, each with its own free list. A packet's first chunk may go to any bank, and every
-later chunk goes to the bank after the previous one (bank 0 after bank 5). A packet whose next chunk
-finds that bank without a free chunk is dropped whole, even if other banks have room, its stored
-chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk arrives. New packets
-start at a bank that rotates every cycle and every packet spreads evenly over the banks, so the
-banks fill alike and a drop normally comes only with the buffer nearly full. Nothing of a delivered
-packet is ever cut. Space of purged or dropped packets is freed
-in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
-chunks, up to three cycles late.
+Buffer space is taken chunk by chunk as a packet arrives. The buffer has six banks of *B* chunks
+each (*B* = 1,024 at full size, one sixth of the buffer), each with its own free list, and any chunk
+of a packet can go to any bank. A chunk is in use from the cycle it is taken until the reader reads
+it. That covers the stored chunks of every packet waiting for egress or being sent, the stored
+chunks of every partial packet plus one chunk reserved for its next chunk, and the chunks of every
+purged or dropped packet until the reader has walked them. Every other chunk is free, except those
+lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up to three cycles
+late.
+
+A cell's chunks are stored three per cycle. A cycle takes at most four free chunks, all from
+different banks: the first chunk of each packet that starts in it, and the chunk reserved for the
+next chunk of each chunk stored in it that does not end its packet. The allocator takes them from
+the banks with the most free chunks, so in normal traffic the banks fill alike.
+
+Overflow. A packet is dropped whole when a chunk that it needs finds no bank left with a free
+chunk. Its stored chunks are freed, and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk
+arrives. A cycle needs at most four banks, so a drop can only happen in a cycle in which at least
+three banks have no free chunk. A freed chunk can be taken again four cycles after the reader reads
+it, so the rule seen from outside is this: no packet is dropped while more than 3\ *B* + 4 chunks
+(3,076 at full size) are free. At or below that bound a drop may happen but need not, and one or
+two banks without a free chunk never cause one. Chunks go back to the bank they came from, in egress order, so the
+banks need not stay level. Nothing of a packet that is not dropped is ever cut. Space of purged or
+dropped packets is freed in egress order, one chunk per cycle, without driving the port.
 
 ``m_axis_tuser[8]`` is set on the beat whose data had an uncorrectable error, in the egress buffer
 or in the part-filled beat held by reassembly, and on every later beat of that packet.
