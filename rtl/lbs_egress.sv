@@ -2,8 +2,9 @@
 // 128-byte chunks, linked per packet; a packet joins the completion queue when its last chunk is
 // stored and lbs_egress_read sends it. Each chunk is written together with the address of the
 // next one, taken from a free list when the chunk is stored, so a chain never needs a second
-// write. A chunk that finds no free space drops its whole packet, and a purged or dropped partial
-// chain is queued as a discard and freed by the reader.
+// write. Any chunk may go to any bank: we take the banks with the most free chunks, one chunk per
+// bank and cycle. A chunk that finds no bank left drops its whole packet, and a purged or dropped
+// partial chain is queued as a discard and freed by the reader.
 module lbs_egress #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
     parameter type chunk_t = lbs_pkg::lbs_chunk_t,
@@ -262,50 +263,84 @@ module lbs_egress #(
   // Allocation
   // ---------------------------------------------------------------------------------------------
 
-  // The chunks of a chain go to consecutive banks, and the lanes of one cycle take consecutive
-  // banks from base, so every bank is written and popped at most once per cycle by construction.
-  // A chain that continues sets base to the bank of its next chunk, and new chains start at a
-  // bank that rotates every cycle.
-  function automatic logic [BankW-1:0] bank_add(logic [BankW-1:0] bank, int unsigned step);
-    return (32'(bank) + step >= Banks) ? BankW'(32'(bank) + step - Banks) :
-                                         BankW'(32'(bank) + step);
-  endfunction
-
-  logic [  BankW-1:0]            start_q;
+  // Each chunk may go to any bank. The chunks taken in one cycle come from different banks, so
+  // every bank is written and popped at most once per cycle. Slot i is the address of lane i and
+  // slot i + 1 its link. When lane 0 continues a chain, slot 0 is the address reserved by the
+  // previous cycle and the other slots avoid its bank.
+  logic [  Banks-1:0][Banks-1:0] pref_q;  // pref_q[k][b]: bank b is k-th in preference
+  logic [  Banks-1:0]            cont_onehot;
   logic                          lane0_cont;
-  logic [  BankW-1:0]            base;
+  logic [WorkLanes:0][Banks-1:0] rel_onehot;
   logic [WorkLanes:0][BankW-1:0] rel_bank;
   logic [WorkLanes:0]            rel_avail;
   logic [WorkLanes:0][ PtrW-1:0] rel_ptr;
-  logic [WorkLanes:0]            cont_avail;
-  logic [WorkLanes:0][ PtrW-1:0] cont_ptr;
-  logic [WorkLanes:0]            start_avail;
-  logic [WorkLanes:0][ PtrW-1:0] start_ptr;
+  logic [WorkLanes:0][Banks-1:0] cont_pick;
+  logic [WorkLanes:0][Banks-1:0] start_pick;
 
   assign lane0_cont = work_valid_q[0] && !work_lane_q[0].purge && !work_lane_q[0].first &&
                       ctx_cur_q.open;
-  assign base = lane0_cont ? ctx_cur_q.next[PtrW-1:IdxW] : start_q;
 
-  // Both choices of base are looked up before lane 0 decides between them
+  always_comb begin
+    for (int b = 0; b < int'(Banks); b++) begin
+      cont_onehot[b] = ctx_cur_q.next[PtrW-1:IdxW] == BankW'(b);
+    end
+  end
+
+  // Preference order: the banks with the most free chunks first, lower bank first on a tie. It is
+  // ranked from free counts a few cycles old, which only costs balance, never a wrong pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < int'(Banks); k++) pref_q[k] <= Banks'(1) << k;
+    end else begin
+      for (int b = 0; b < int'(Banks); b++) begin
+        int unsigned rank;
+        rank = 0;
+        for (int a = 0; a < int'(Banks); a++) begin
+          if ((free_count[a] > free_count[b]) || ((free_count[a] == free_count[b]) && (a < b))) begin
+            rank++;
+          end
+        end
+        for (int k = 0; k < int'(Banks); k++) pref_q[k][b] <= rank == k;
+      end
+    end
+  end
+
+  // Both slot sets are picked before lane 0 decides between them, each taking the usable banks in
+  // preference order. The picks are one-hot, so the address is an AND-OR of the list heads.
+  always_comb begin
+    int unsigned start_n;
+    int unsigned cont_n;
+    start_pick   = '0;
+    cont_pick    = '0;
+    start_n      = 0;
+    cont_n       = 1;
+    cont_pick[0] = cont_onehot;
+    for (int k = 0; k < int'(Banks); k++) begin
+      if ((pref_q[k] & free_avail) != '0) begin
+        for (int i = 0; i <= int'(WorkLanes); i++) begin
+          if (start_n == i) start_pick[i] = pref_q[k];
+        end
+        start_n++;
+      end
+      if ((pref_q[k] & free_avail & ~cont_onehot) != '0) begin
+        for (int i = 1; i <= int'(WorkLanes); i++) begin
+          if (cont_n == i) cont_pick[i] = pref_q[k];
+        end
+        cont_n++;
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i <= int'(WorkLanes); i++) begin
-      cont_avail[i]  = 1'b0;
-      cont_ptr[i]    = '0;
-      start_avail[i] = 1'b0;
-      start_ptr[i]   = '0;
+      rel_onehot[i] = lane0_cont ? cont_pick[i] : start_pick[i];
+      rel_avail[i]  = rel_onehot[i] != '0;
+      rel_bank[i]   = '0;
+      rel_ptr[i]    = '0;
       for (int b = 0; b < int'(Banks); b++) begin
-        if (bank_add(ctx_cur_q.next[PtrW-1:IdxW], i) == BankW'(b)) begin
-          cont_avail[i] = free_avail[b];
-          cont_ptr[i]   = {BankW'(b), free_head[b]};
-        end
-        if (bank_add(start_q, i) == BankW'(b)) begin
-          start_avail[i] = free_avail[b];
-          start_ptr[i]   = {BankW'(b), free_head[b]};
-        end
+        rel_bank[i] = rel_bank[i] | (BankW'(b) & {BankW{rel_onehot[i][b]}});
+        rel_ptr[i]  = rel_ptr[i] | ({BankW'(b), free_head[b]} & {PtrW{rel_onehot[i][b]}});
       end
-      rel_bank[i]  = bank_add(base, i);
-      rel_avail[i] = lane0_cont ? cont_avail[i] : start_avail[i];
-      rel_ptr[i]   = lane0_cont ? cont_ptr[i] : start_ptr[i];
     end
   end
 
@@ -329,6 +364,7 @@ module lbs_egress #(
   logic   [WorkLanes-1:0]           lane_push;
   entry_t [WorkLanes-1:0]           lane_entry;
   logic   [          1:0]           drops;
+  logic                             space_short;
 
   always_comb begin
     logic                   open;
@@ -338,18 +374,19 @@ module lbs_egress #(
     int unsigned            last;  // last valid lane
     logic        [PtrW-1:0] head;
     logic        [CntW-1:0] count;
-    open       = ctx_cur_q.open;
-    drop       = ctx_cur_q.drop;
-    own        = 1'b1;
-    start      = 0;
-    last       = 0;
-    wr_valid   = '0;
-    wr_idx     = '0;
-    wr_link    = '0;
-    pop_rel    = '0;
-    lane_push  = '0;
-    lane_entry = '0;
-    drops      = '0;
+    open        = ctx_cur_q.open;
+    drop        = ctx_cur_q.drop;
+    own         = 1'b1;
+    start       = 0;
+    last        = 0;
+    wr_valid    = '0;
+    wr_idx      = '0;
+    wr_link     = '0;
+    pop_rel     = '0;
+    lane_push   = '0;
+    lane_entry  = '0;
+    drops       = '0;
+    space_short = 1'b0;
     for (int l = 0; l < int'(WorkLanes); l++) begin
       head = own ? ctx_cur_q.head : rel_ptr[start];
       count = own ? ctx_cur_q.count + CntW'(l) : CntW'(l - start + 1);
@@ -383,8 +420,9 @@ module lbs_egress #(
             end
             drop = 1'b0;
           end else begin
-            open = 1'b0;
-            drop = !work_lane_q[l].last;
+            open        = 1'b0;
+            drop        = !work_lane_q[l].last;
+            space_short = 1'b1;
             if (work_lane_q[l].last) drops = drops + 1'b1;
           end
         end else if (drop) begin
@@ -405,6 +443,7 @@ module lbs_egress #(
             lane_entry[l].discard = 1'b1;
             open                  = 1'b0;
             drop                  = 1'b1;
+            space_short           = space_short || !rel_avail[l+1];
           end
         end
       end
@@ -420,9 +459,7 @@ module lbs_egress #(
   always_comb begin
     free_pop = '0;
     for (int i = 0; i <= int'(WorkLanes); i++) begin
-      for (int b = 0; b < int'(Banks); b++) begin
-        if (pop_rel[i] && (rel_bank[i] == BankW'(b))) free_pop[b] = 1'b1;
-      end
+      if (pop_rel[i]) free_pop = free_pop | rel_onehot[i];
     end
   end
 
@@ -557,9 +594,7 @@ module lbs_egress #(
       wb_mark_q  <= 1'b0;
       pick_ctx_q <= '0;
       pick_hit_q <= '0;
-      start_q    <= '0;
     end else begin
-      start_q    <= bank_add(start_q, 1);
       pick_ctx_q <= sweep_ctx;
       wb_valid_q <= work_any;
       wb_ctx_q   <= work_ctx;
@@ -603,7 +638,7 @@ module lbs_egress #(
   logic [WorkLanes-1:0][     IdxW-1:0] wr_idx_q;
   logic [WorkLanes-1:0][    MetaW-1:0] wr_meta_q;
   logic [WorkLanes-1:0][DataCodeW-1:0] wr_code_q;
-  logic [    BankW-1:0]                wr_base_q;
+  logic [WorkLanes-1:0][    BankW-1:0] wr_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wr_valid_q <= '0;
@@ -611,8 +646,8 @@ module lbs_egress #(
   end
 
   always_ff @(posedge clk) begin
-    wr_base_q <= base;
     for (int l = 0; l < int'(WorkLanes); l++) begin
+      wr_bank_q[l] <= (l == 0 && lane0_cont) ? ctx_cur_q.next[PtrW-1:IdxW] : rel_bank[l];
       wr_idx_q[l]  <= wr_idx[l];
       wr_meta_q[l] <= {work_lane_q[l].err, wr_link[l]};
       wr_code_q[l] <= lane_code[l];
@@ -635,7 +670,7 @@ module lbs_egress #(
       meta      = '0;
       data_code = '0;
       for (int l = 0; l < int'(WorkLanes); l++) begin
-        if (wr_valid_q[l] && (bank_add(wr_base_q, l) == BankW'(b))) begin
+        if (wr_valid_q[l] && (wr_bank_q[l] == BankW'(b))) begin
           we        = 1'b1;
           waddr     = wr_idx_q[l];
           meta      = wr_meta_q[l];
@@ -882,6 +917,63 @@ module lbs_egress #(
   // Pops only from banks with a free chunk
   assert property (@(posedge clk) disable iff (!rst_n) (free_pop & ~free_avail) == '0)
   else $error("lbs_egress: pop from an empty free list");
+
+  // The preference order is a permutation of the banks
+  for (genvar k = 0; k < Banks; k++) begin : gen_pref
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot(pref_q[k]))
+    else $error("lbs_egress: preference position %0d holds no single bank", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+        {pref_q[0][k], pref_q[1][k], pref_q[2][k], pref_q[3][k], pref_q[4][k], pref_q[5][k]}
+    ))
+    else $error("lbs_egress: bank %0d not placed once in the preference order", k);
+  end
+
+  // Slots of one cycle take different banks, and so do the chunk writes
+  for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot
+    for (genvar j = i + 1; j <= WorkLanes; j++) begin : gen_pair
+      assert property (@(posedge clk) disable iff (!rst_n) (rel_onehot[i] & rel_onehot[j]) == '0)
+      else $error("lbs_egress: slots %0d and %0d share a bank", i, j);
+    end
+  end
+
+  for (genvar l = 0; l < WorkLanes; l++) begin : gen_write
+    for (genvar m = l + 1; m < WorkLanes; m++) begin : gen_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_valid_q[l] && wr_valid_q[m] |-> wr_bank_q[l] != wr_bank_q[m])
+      else $error("lbs_egress: lanes %0d and %0d write one bank", l, m);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_rel[0] |-> !lane0_cont)
+  else $error("lbs_egress: slot 0 popped for a chain that continues");
+
+  // Overflow rule: a chunk finds no bank only while three banks are empty, and so with at most
+  // 3B + 4 chunks free. Free chunks are counted here from the pops and the reader's returns, less
+  // free-list entries lost to double errors.
+  localparam int unsigned FreeBound = 3 * BankDepth + 4;
+
+  int unsigned in_use_q;
+  int unsigned free_lost_q;
+  int unsigned free_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use_q    <= 0;
+      free_lost_q <= 0;
+    end else begin
+      in_use_q    <= in_use_q + $countones(free_pop) - 32'(ret_valid);
+      free_lost_q <= free_lost_q + $countones(free_ded);
+    end
+  end
+
+  assign free_now = CFG.egress_chunks - in_use_q - free_lost_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) space_short |-> $countones(~free_avail) >= 3)
+  else $error("lbs_egress: packet dropped with fewer than three empty banks");
+
+  assert property (@(posedge clk) disable iff (!rst_n) space_short |-> free_now <= FreeBound)
+  else $error("lbs_egress: packet dropped with %0d chunks free", free_now);
 `endif
 
 endmodule
