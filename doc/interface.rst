@@ -1002,7 +1002,10 @@ arrives. A cycle needs at most four banks, so a drop can only happen in a cycle 
 three banks have no free chunk. A freed chunk can be taken again four cycles after the reader reads
 it, so the rule seen from outside is this: no packet is dropped while more than 3\ *B* + 4 chunks
 (3,076 at full size) are free. At or below that bound a drop may happen but need not, and one or
-two banks without a free chunk never cause one. Chunks go back to the bank they came from, in egress order, so the
+two banks without a free chunk never cause one. Free-list entries damaged by a double-bit error
+count as lost from the moment of the error. A free list reads past them at one entry per cycle, and
+until it has done so the free chunks queued behind them are not yet usable and are not covered by
+the bound. Chunks go back to the bank they came from, in egress order, so the
 banks need not stay level. Nothing of a packet that is not dropped is ever cut. Space of purged or
 dropped packets is freed in egress order, one chunk per cycle, without driving the port.
 
