@@ -949,9 +949,11 @@ module lbs_egress #(
   else $error("lbs_egress: slot 0 popped for a chain that continues");
 
   // Overflow rule: a chunk finds no bank only while three banks are empty, and so with at most
-  // 3B + 4 chunks free. Free chunks are counted here from the pops and the reader's returns, less
-  // free-list entries lost to double errors.
+  // 3B + 4 chunks free. Free chunks are counted here from the pops and the reader's returns. A
+  // damaged free-list entry is only found when its list reads it, at one entry per cycle, so the
+  // bound is checked a bank's depth later, against the entries found damaged by then.
   localparam int unsigned FreeBound = 3 * BankDepth + 4;
+  localparam int unsigned FreeSettle = BankDepth + 8;
 
   int unsigned in_use_q;
   int unsigned free_lost_q;
@@ -972,8 +974,19 @@ module lbs_egress #(
   assert property (@(posedge clk) disable iff (!rst_n) space_short |-> $countones(~free_avail) >= 3)
   else $error("lbs_egress: packet dropped with fewer than three empty banks");
 
-  assert property (@(posedge clk) disable iff (!rst_n) space_short |-> free_now <= FreeBound)
-  else $error("lbs_egress: packet dropped with %0d chunks free", free_now);
+  property free_bound_p;
+    int unsigned free_then
+    ;
+    int unsigned lost_then;
+    @(posedge clk) disable iff (!rst_n) (space_short,
+    free_then = free_now
+    ,
+    lost_then = free_lost_q
+    ) |-> ##FreeSettle free_then - (free_lost_q - lost_then) <= FreeBound;
+  endproperty
+
+  assert property (free_bound_p)
+  else $error("lbs_egress: packet dropped with more than %0d chunks free", FreeBound);
 `endif
 
 endmodule

@@ -761,6 +761,117 @@ module tb_lbs_output;
     exp_ptr_ded += 3;
   endtask
 
+  // Empty banks: every free-list entry of the chosen banks gets a double error as soon as the
+  // list is built, so each index is lost when the list reads it and the bank never offers a chunk.
+  // The flips follow the initial fill entry by entry, before the first prefetch read.
+  int drained = 1;
+  bit drained_bank[6];
+
+  task automatic drain_banks();
+    int order[6];
+    foreach (order[b]) order[b] = b;
+    order.shuffle();
+    foreach (drained_bank[b]) drained_bank[b] = 0;
+    for (int k = 0; k < drained; k++) drained_bank[order[k]] = 1;
+    do
+      @(negedge clk);
+    while (!(dut_egress.gen_free[0].u_free.init_q &&
+             int'(dut_egress.gen_free[0].u_free.init_idx_q) == EgBankDepth - 1));
+    for (int b = 0; b < 6; b++) begin
+      if (!drained_bank[b]) continue;
+      for (int e = 0; e < EgBankDepth - 1; e++) flip_free(b, e, 0, 3);
+    end
+    @(negedge clk);
+    for (int b = 0; b < 6; b++) if (drained_bank[b]) flip_free(b, EgBankDepth - 1, 0, 3);
+    exp_free_loss = drained * EgBankDepth;
+  endtask
+
+  // Drop model for three empty banks. Every cycle then has three banks to take chunks from, one
+  // per lane, so a chunk in the third lane of its cycle (lane 2 or 5 of the group) that does not
+  // end its packet finds no bank for its link and drops the packet. Packets are listed per flow in
+  // the order their last chunk reaches egress.
+  bit model_drop[Flows];
+  bit model_verdict[Flows][$];
+  bit model_on = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (chunk_valid[l]) begin
+          automatic
+          int
+          f = ((int'(chunk[l].ctx) >> 3) << ClassShift) |
+                            ((ClassShift != 0) ? int'(chunk[l].ctx) & 7 : 0);
+          if (chunk[l].purge) begin
+            $error("purge token in the drop model's traffic");
+            errors++;
+            continue;
+          end
+          if (chunk[l].first) model_drop[f] = 0;
+          if (l % 3 == 2 && !chunk[l].last) model_drop[f] = 1;
+          if (chunk[l].last) begin
+            model_verdict[f].push_back(model_drop[f]);
+            model_drop[f] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // The model holds only while the empty banks stay empty and the others never run dry
+  always @(posedge clk) begin
+    if (rst_n && model_on && init_done) begin
+      for (int b = 0; b < 6; b++) begin
+        if (dut_egress.free_avail[b] == drained_bank[b]) begin
+          $error("bank %0d %s a free chunk", b, drained_bank[b] ? "offers" : "has no");
+          errors++;
+        end
+      end
+    end
+  end
+
+  task automatic check_bank_drain(packet_c handed[Flows][$]);
+    int want_drops = 0;
+    int kept = 0;
+    if (sum_eg_ptr_ded != exp_free_loss || sum_eg_leaked != exp_free_loss || sum_eg_sec != 0 ||
+        sum_eg_ded != 0 || sum_eg_lost != 0) begin
+      $error("free-list errors: %0d uncorrectable and %0d chunks lost, expected %0d of each",
+             sum_eg_ptr_ded, sum_eg_leaked, exp_free_loss);
+      errors++;
+    end
+    if (drained < 3) begin
+      // One or two empty banks: nothing is dropped, even with the buffer close to full
+      if (min_free > 64 || min_free > 3 * EgBankDepth + 4) begin
+        $error("lowest free chunk count %0d, the traffic did not fill the buffer", min_free);
+        errors++;
+      end
+      return;
+    end
+    for (int f = 0; f < Flows; f++) begin
+      if (model_verdict[f].size() != handed[f].size()) begin
+        $error("flow %0d: %0d packets reached egress, %0d expected", f, model_verdict[f].size(),
+               handed[f].size());
+        errors++;
+        continue;
+      end
+      foreach (handed[f][k]) begin
+        if (model_verdict[f][k]) want_drops++;
+        else kept++;
+        if (handed[f][k].delivered == model_verdict[f][k]) begin
+          $error("flow %0d packet %0d (%0d bytes): %s, the model says %s", f, k,
+                 handed[f][k].data.size(), handed[f][k].delivered ? "delivered" : "dropped",
+                 model_verdict[f][k] ? "dropped" : "delivered");
+          errors++;
+        end
+      end
+    end
+    if (want_drops != sum_ovf || want_drops == 0 || kept == 0) begin
+      $error("%0d overflow drops counted, the model has %0d dropped and %0d kept", sum_ovf,
+             want_drops, kept);
+      errors++;
+    end
+  endtask
+
   task automatic drain(int limit);
     int quiet = 0;
     for (int i = 0; i < limit; i++) begin
@@ -830,6 +941,7 @@ module tb_lbs_output;
 
   initial begin
     int max_len;
+    packet_c handed[Flows][$];
     if (!$value$plusargs("test=%s", test)) test = "inorder";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     max_len = CFG.max_packet;
@@ -849,8 +961,14 @@ module tb_lbs_output;
     {sum_eg_ptr_ded, sum_eg_leaked, sum_eg_lost} = '0;
     {exp_ptr_ded, exp_leaked, exp_lost_pkts, exp_cut} = '0;
 
+    void'($value$plusargs("drained=%d", drained));
+    if (test == "bank_drain" && (!CFG.secded || drained < 1 || drained > 3)) begin
+      $fatal(1, "test bank_drain needs SECDED and one to three empty banks");
+    end
+
     repeat (5) @(negedge clk);
     rst_n = 1;
+    if (test == "bank_drain") drain_banks();
     wait (init_done);
     repeat (3) @(negedge clk);
 
@@ -1043,11 +1161,37 @@ module tb_lbs_output;
         allow_err = 1;
         gen_traffic(200, 100, 900, 4, 0, 0.1);
       end
+      "bank_drain": begin
+        if (drained < 3) begin
+          // Egress stalled until the buffer is within 40 chunks of the room the other banks have
+          int room;
+          int need;
+          room = CFG.egress_chunks - drained * EgBankDepth - 40;
+          need = 0;
+          while (need < room) begin
+            int len;
+            len = rand_len(1, 1200);
+            if (need + (len + 127) / 128 > room) len = 128 * (room - need);
+            pack($urandom_range(3) * (Flows / 4), len, 0, 0.1);
+            need += (len + 127) / 128;
+          end
+          flush_all();
+          stall = 1;
+        end else begin
+          // Egress running, most of the buffer free, packets of one to eight chunks
+          overload = 1;
+          gen_traffic(500, 1, 1000, 4, 0, 0.1);
+          idle_pct = 30;
+          model_on = 1;
+        end
+        interleave();
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
 
     keep_end_cells();
     compute_expected();
+    foreach (expect_q[f]) handed[f] = expect_q[f];
     traffic_on = 1;
 
     fork
@@ -1111,6 +1255,10 @@ module tb_lbs_output;
         end
       end
     join
+    if (test == "bank_drain") begin
+      repeat (20) @(negedge clk);
+      stall = 0;
+    end
     drain(200000);
 
     if (test == "ctx_ecc") begin
@@ -1179,6 +1327,11 @@ module tb_lbs_output;
                exp_done, sum_done);
         errors++;
       end
+    end else if (test == "bank_drain") begin
+      check_counts(1);
+      check_bank_drain(handed);
+      $display("bank_drain: %0d empty banks, %0d delivered, %0d dropped, lowest free count %0d",
+               drained, got_pkts, sum_ovf, min_free);
     end else if (test == "egress_ecc") begin
       if (sum_eg_sec != 1 || sum_eg_ded != 1 || got_err_pkts != 1) begin
         $error("egress errors: %0d corrected, %0d uncorrectable, %0d packets marked", sum_eg_sec,
@@ -1191,7 +1344,7 @@ module tb_lbs_output;
     end
     // Memory errors are only ever counted where one was injected
     if (test != "ctx_ecc" && test != "link_ecc" && test != "egress_ecc" && test != "free_ecc" &&
-        test != "ptr_ecc" && (sum_ctx_sec != 0 || sum_ctx_ded != 0 || sum_eg_sec != 0 ||
+        test != "ptr_ecc" && test != "bank_drain" && (sum_ctx_sec != 0 || sum_ctx_ded != 0 || sum_eg_sec != 0 ||
                               sum_eg_ded != 0 || sum_eg_ptr_ded != 0 || sum_eg_leaked != 0)) begin
       $error("memory errors counted with none injected: context %0d/%0d, egress %0d/%0d/%0d",
              sum_ctx_sec, sum_ctx_ded, sum_eg_sec, sum_eg_ded, sum_eg_ptr_ded);
