@@ -331,10 +331,18 @@ module lbs_egress #(
     end
   end
 
+  // Whether a slot gets a bank only depends on how many banks are usable, which is quicker to
+  // find than the pick itself and feeds the lane decisions
+  logic [BankW-1:0] start_usable;
+  logic [BankW-1:0] cont_usable;
+
+  assign start_usable = BankW'($countones(free_avail));
+  assign cont_usable  = BankW'($countones(free_avail & ~cont_onehot));
+
   always_comb begin
     for (int i = 0; i <= int'(WorkLanes); i++) begin
       rel_onehot[i] = lane0_cont ? cont_pick[i] : start_pick[i];
-      rel_avail[i]  = rel_onehot[i] != '0;
+      rel_avail[i]  = lane0_cont ? (i == 0) || (32'(cont_usable) >= i) : (32'(start_usable) > i);
       rel_bank[i]   = '0;
       rel_ptr[i]    = '0;
       for (int b = 0; b < int'(Banks); b++) begin
@@ -943,6 +951,11 @@ module lbs_egress #(
           wr_valid_q[l] && wr_valid_q[m] |-> wr_bank_q[l] != wr_bank_q[m])
       else $error("lbs_egress: lanes %0d and %0d write one bank", l, m);
     end
+  end
+
+  for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot_avail
+    assert property (@(posedge clk) disable iff (!rst_n) rel_avail[i] == (rel_onehot[i] != '0))
+    else $error("lbs_egress: slot %0d availability differs from its pick", i);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) pop_rel[0] |-> !lane0_cont)
