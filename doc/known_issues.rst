@@ -82,8 +82,11 @@ Weaknesses
   counted twice in ``CNT_LINK_DED``.
 * After a link cut in lbs_voq, dequeues answer empty for up to 2G + 2 cycles, so the input stage
   sends no data cell for that long.
-* lbs_egress drops a packet when the bank its next chunk needs is empty, even if other banks have
-  room. Drops normally come only when the buffer is nearly full, but no margin is guaranteed.
+* The egress overflow rule guarantees no drop only while more than half the buffer (3,076 chunks at
+  full size) is free. A cycle takes its chunks from four different banks, so three empty banks can
+  drop packets while the other three have room, as ``output_bank_drain3`` shows with banks emptied
+  by free-list errors. In normal traffic the banks fill alike, and ``output_stall`` keeps 1,909
+  chunks free through the 4,096-cycle stall.
 * Chunks and cells lost to pointer double errors stay unusable until the next datapath reset. They
   are counted.
 * After a fatal error in a reassembly context the lost-packet counts are no longer exact.

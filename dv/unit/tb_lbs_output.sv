@@ -381,6 +381,7 @@ module tb_lbs_output;
   longint sum_eg_ptr_ded, sum_eg_leaked, sum_eg_lost;
   int max_eg_sec = 0;
   int min_free;
+  int first_drop_free = -1;  // free chunks when the first overflow drop is counted
   int leaked = 0;
   int stall_cells = 0;
   bit traffic_on = 0;
@@ -436,6 +437,7 @@ module tb_lbs_output;
       sum_eg_lost += egress_ev.lost_pkts;
       if (int'(egress_ev.sec) > max_eg_sec) max_eg_sec = int'(egress_ev.sec);
       if (traffic_on && int'(free_chunks) < min_free) min_free = int'(free_chunks);
+      if (egress_ev.overflow_drop != 0 && first_drop_free < 0) first_drop_free = int'(free_chunks);
     end
     if (!rst_n) begin
       rx_bytes.delete();
@@ -1361,7 +1363,13 @@ module tb_lbs_output;
           min_free,
           CFG.egress_chunks
       );
-    if (test == "overload") $display("overload: %0d delivered, %0d dropped", got_pkts, sum_ovf);
+    if (test == "overload")
+      $display(
+          "overload: %0d delivered, %0d dropped, first drop counted with %0d chunks free",
+          got_pkts,
+          sum_ovf,
+          first_drop_free
+      );
     $display("%s: %0d cells, %0d packets, %0d delivered, gaps %0d, lost cells %0d, lost %0d + %0d",
              test, cells.size(), packets.size(), got_pkts, sum_gap, sum_lost_cells, sum_lost_pkts,
              sum_purged);
