@@ -999,8 +999,8 @@ the banks with the most free chunks, so in normal traffic the banks fill alike.
 Overflow. A packet is dropped whole when a chunk that it needs finds no bank left with a free
 chunk. Its stored chunks are freed, and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk
 arrives. A cycle needs at most four banks, so a drop can only happen in a cycle in which at least
-three banks have no free chunk. A freed chunk can be taken again four cycles after the reader reads
-it, so the rule seen from outside is this: no packet is dropped while more than 3\ *B* + 4 chunks
+three banks have no free chunk ready to be taken. A freed chunk is ready four cycles after the
+reader reads it, so the rule seen from outside is this: no packet is dropped while more than 3\ *B* + 4 chunks
 (3,076 at full size) are free. At or below that bound a drop may happen but need not, and one or
 two banks without a free chunk never cause one. Free-list entries damaged by a double-bit error
 count as lost from the moment of the error. A free list reads past them at one entry per cycle, and
