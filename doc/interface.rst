@@ -90,7 +90,7 @@ follows APB4.
      - out
      - 1
      - Slot start. High in the even cycle of every transmit slot while the node is syncing or in
-       service, low otherwise.
+       service and the datapath is not isolated, low otherwise.
    * - ``fab_rx_data``, ``fab_rx_valid``
      - in
      - 2048, 1
@@ -710,7 +710,7 @@ A node is unlocked, syncing or in service.
    * - any
      - unlocked
      - Datapath reset
-     - nothing is sent from the next cycle on
+     - nothing is sent from the first isolated cycle on (see `Resets`_)
    * - any
      - unlocked
      - ``CTRL.ENABLE`` cleared by a write whose access ends in cycle *a*
@@ -719,6 +719,10 @@ A node is unlocked, syncing or in service.
      - unlocked
      - Two consecutive receive slots with a missing or misplaced marker
      - nothing is sent from the second cycle after the second fault on
+   * - syncing
+     - unlocked
+     - No good cell for 2N receive slots, while no timing is being loaded from a status cell
+     - within one slot
    * - in service
      - syncing
      - The majority rule below
@@ -741,12 +745,34 @@ A node is unlocked, syncing or in service.
 
 A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
 in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
-service or syncing is counted in ``CNT_LOCK_LOST``. The marker is registered at the port, so a
+service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause. The marker is registered at the port, so a
 missing marker is acted on in the odd cycle of its slot and a misplaced one in the even cycle of the
 next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, the node sends nothing
 from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
 the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
 Every cell that does go out was prepared while the node was in the state it carries.
+
+Marker lock. Apart from its state, a node holds a lock on the marker phase, which
+``NODE_STATUS.LOCKED`` shows. A datapath reset clears it. The first cycle after the reset in which
+``fab_rx_sos`` is high takes the lock, and that cycle is the even cycle of a slot. The lock is lost
+at the second of two consecutive faulty slots, in the cycle in which that fault is acted on, and
+this happens in every node state, with ``CTRL.ENABLE`` set or clear. Marker faults are looked for
+and counted in ``CNT_DRIFT`` only while the lock is held. After a loss, the first cycle from the one
+in which the loss is acted on in which ``fab_rx_sos`` is high takes the lock again, again as an
+even cycle. This is a relock, and ``CNT_RELOCKED`` counts every relock once. The first lock after a
+datapath reset is not a relock, and a loss that a datapath reset follows before the marker returns
+is never counted in ``CNT_RELOCKED``. For example, a marker that moves by one cycle for good gives
+two faulty slots, so ``CNT_DRIFT`` counts 2, the lock is lost and at once regained on the moved
+marker, and ``CNT_RELOCKED`` counts 1.
+
+The counters of a loss therefore pair up as follows. A marker loss of a node that is syncing or in
+service counts once in ``CNT_LOCK_LOST`` and, once the marker is back, once in ``CNT_RELOCKED``. A
+marker loss of a node that is already unlocked (``CTRL.ENABLE`` clear, or in the quiet time) counts
+only in ``CNT_RELOCKED``. A move to unlocked for any other reason (``CTRL.ENABLE`` cleared, or a
+syncing node that hears nothing) keeps the marker lock and counts only in ``CNT_LOCK_LOST``. A loss of
+alignment by the majority rule below keeps the marker lock and does not pass through unlocked, so
+it counts only in ``CNT_MISALIGN``. Neither ``CNT_RELOCKED`` nor any other counter counts the later
+return to service, which ``CNT_IN_SERVICE`` counts.
 
 A cleared ``CTRL.ENABLE`` reaches the slot timer in cycle *a* + 2, as other configuration does
 (see `Register port`_), and the node is unlocked from cycle *a* + 3. The cell prepared in cycle
@@ -1275,6 +1301,16 @@ No port accepts a transfer while the logic behind it is isolated, in reset or in
 ``pready`` stays low for the register domain. A transfer may still complete in the cycles between
 the fall of the reset input and isolation. The first cycle in which a port is ready again takes a
 transfer normally.
+
+The fabric transmit port stops as a whole. When ``rst_n`` changes with the clock and is first low in
+cycle *c*, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2 the port behaves as
+if no reset were coming, with the marker and cells of the node's current state. From cycle *c* + 3
+``fab_tx_sos`` and ``fab_tx_valid`` are both low, through the internal reset, the release and
+initialization, and they stay low until the node is syncing again, which it cannot be before the
+quiet time after initialization has passed. So no marker goes out without the cells of its slot,
+and no cell goes out after the last marker. When cycle *c* + 3 is odd, the last slot has its marker
+and its even cycle, and its odd cycle carries nothing. When it is even, the last slot is the one
+that ends in cycle *c* + 2.
 
 Datapath reset alone (``rst_n``). The configuration, the schedule tables, the counters and the
 interrupt state are kept. Every packet and cell in the node's buffers is lost without being counted.

@@ -46,10 +46,8 @@ Weaknesses
   ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
   flushes. ``top_flush_sweep`` therefore bounds the counted losses from above and checks the
   flushed cells and packet ends exactly.
-* What ``fab_tx_sos`` does while the datapath is isolated before a reset takes hold is not
-  specified, and no test checks it.
-* ``CNT_RELOCKED`` is not defined closely enough in the specification for a test to check its
-  count exactly.
+* No top-level test yet checks ``fab_tx_sos`` while the datapath is isolated, or the count of
+  ``CNT_RELOCKED`` against ``CNT_LOCK_LOST`` and ``CNT_DRIFT``.
 * The context pre-read of lbs_egress takes the context of lane 0 for the whole chunk group, so it
   relies on lbs_reasm giving every lane of a group the same context. Simulation assertions check
   this, and no proof does.

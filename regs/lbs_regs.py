@@ -185,7 +185,7 @@ COUNTERS = [
     ("MID_FENCED_DROP", "mid_ev.fenced_drop", "Held cells dropped toward an output not up"),
     ("STALE_DROP", "mid_ev.stale_drop", "Held cells dropped when leaving service"),
     ("DRIFT", "timer_ev.drift", "Missing or misplaced slot markers"),
-    ("LOCK_LOST", "timer_ev.lock_lost", "Losses of marker lock"),
+    ("LOCK_LOST", "timer_ev.lock_lost", "Entries to unlocked from syncing or service"),
     ("RELOCKED", "timer_ev.relocked", "Marker locks regained"),
     ("IN_SERVICE", "timer_ev.in_service", "Entries into service"),
     ("SWITCH_SKIPPED", "timer_ev.switch_skipped", "Switches skipped as too close"),
