@@ -171,6 +171,7 @@ module lbs_top
   logic [LBS_NODE_W-1:0] src_purge;
 
   logic tx_valid;
+  logic tx_sos;
   logic egress_tvalid;
   logic egress_tready;
 
@@ -198,6 +199,7 @@ module lbs_top
   assign m_axis_tvalid = egress_tvalid && !dp_iso;
   assign egress_tready = m_axis_tready && !dp_iso;
   assign fab_tx_valid = tx_valid && !dp_iso;
+  assign fab_tx_sos = tx_sos && !dp_iso;
   assign rx_valid = fab_rx_valid && !dp_iso;
   assign rx_sos = fab_rx_sos && !dp_iso;
 
@@ -378,7 +380,7 @@ module lbs_top
       .trunc_skip_ends (trunc_skip_ends),
       .fab_tx_data     (fab_tx_data),
       .fab_tx_valid    (tx_valid),
-      .fab_tx_sos      (fab_tx_sos),
+      .fab_tx_sos      (tx_sos),
       .init_done       (tx_init_done),
       .ev              (tx_ev)
   );
@@ -475,7 +477,8 @@ module lbs_top
   // ---------------------------------------------------------------------------------------------
 
   // nothing accepted or sent while the datapath is isolated
-  assert property (@(posedge clk) dp_iso |-> !s_axis_tready && !m_axis_tvalid && !fab_tx_valid);
+  assert property (@(posedge clk)
+      dp_iso |-> !s_axis_tready && !m_axis_tvalid && !fab_tx_valid && !fab_tx_sos);
   // ingress data held while stalled
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       s_axis_tvalid && !s_axis_tready && !dp_iso |=> s_axis_tvalid || dp_iso);
