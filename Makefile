@@ -26,7 +26,7 @@ help:
 	@echo "make synth          synthesis and timing of the full-size design at the slow corner"
 	@echo "make pnr            layout of the layout build (N = 8, 1,024-cell buffer), unit by unit"
 	@echo "make eq             equivalence of each routed unit with its RTL"
-	@echo "make gate           the single-node power-on test on the synthesized layout build"
+	@echo "make gate           the power-on and register tests on the synthesized layout build"
 	@echo "make formal [P=..]  formal proofs, or those of the named proofs or tasks"
 	@echo "make formal-faults  each planted fault of formal/faults.tsv against its proof"
 	@echo "make model          protocol models (outside CI)"
