@@ -1074,6 +1074,12 @@ per frame and only while the node is in service. The picked table is the active 
 slots before the frame starts, so clearing a ready bit or changing an epoch applies from the next
 pick.
 
+Neither reset initializes the table words, and a register reset clears only the ready bits. A
+word that has not been written since power-on is undefined, and so is the match that the input
+stage makes at its frame position. Software therefore writes every position below the
+frame length before it sets the ready bit. The windows read 0 through the register port whatever
+they hold, so a read never shows an undefined word.
+
 A switch is programmed by writing ``SWITCH_FRAME`` and then ``SWITCH_CFG`` with the new epoch, the
 new frame length and ``ARMED`` set. The arm is refused, and nothing changes, if the node is not in
 service, a switch is already pending, the frame length is not a multiple of *N* in [*N*, maximum],
