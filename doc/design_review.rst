@@ -108,7 +108,7 @@ below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 
      - high
      - 6,144 chunks and six chunk writes per slot. Host egress carries one packet per beat, so
        sustained small packets overflow it by design and are dropped whole.
-     - output_stall, output_overload, top_egress_stall
+     - output_stall, output_overload, top_egress_stall, top_egress_fill_one_bank
    * - C1
      - Node 3 loses alignment in frame 999 and relearns its timing in frame 1000, after the switch
        slot. It takes the new epoch number but keeps matching from the old table, and its cells meet
@@ -127,7 +127,7 @@ below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 
        by clocked isolation, the internal reset asserts a few cycles later, and isolation lasts until
        after the release.
      - top_rst_dp_alone, top_rst_reg_alone, top_rst_iso_dp_short, top_rst_iso_reg_short,
-       assertions in the reset sequencer
+       top_rst_sos_isolation, assertions in the reset sequencer
    * - C3
      - Node 3's slot counter slips by one. Each peer sees mismatches from a single peer, and a rule
        that fences a peer after repeated mismatches has every peer fence node 3 before node 3 has

@@ -10,7 +10,10 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-There are none at present.
+* ``top_rst_sos_isolation``: a concurrent assertion of lbs_pack fails in cycle 6094, the first
+  isolated cycle of a 24-cycle datapath reset whose ``rst_n`` is first low in odd cycle 6091, while
+  an ingress packet is in its third beat. The same happens on the RTL of release 1.0. The transmit
+  port itself behaves as specified in every reset of the test.
 
 Missed targets
 --------------
@@ -46,8 +49,10 @@ Weaknesses
   ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
   flushes. ``top_flush_sweep`` therefore bounds the counted losses from above and checks the
   flushed cells and packet ends exactly.
-* No top-level test yet checks ``fab_tx_sos`` while the datapath is isolated, or the count of
-  ``CNT_RELOCKED`` against ``CNT_LOCK_LOST`` and ``CNT_DRIFT``.
+* The specification does not say in so many words whether the move to unlocked at a datapath
+  reset counts in ``CNT_LOCK_LOST``. Node states count every entry to unlocked "whatever its
+  cause", while Resets holds the event outputs of an isolated domain at zero. ``top_relock_counts``
+  expects no count, which is what the design does.
 * The context pre-read of lbs_egress takes the context of lane 0 for the whole chunk group, so it
   relies on lbs_reasm giving every lane of a group the same context. Simulation assertions check
   this, and no proof does.
@@ -85,6 +90,10 @@ Weaknesses
   drop packets while the other three have room, as ``output_bank_drain3`` shows with banks emptied
   by free-list errors. In normal traffic the banks fill alike, and ``output_stall`` keeps 1,909
   chunks free through the 4,096-cycle stall.
+* The bank that a chunk goes to cannot be seen at the ports. ``top_egress_fill_one_bank`` sends one
+  one-chunk packet per cell and one cell every 24 cycles, which made the earlier allocation drop
+  packets with 640 of 768 chunks free, and holds every drop to the bound in free chunks. It does not
+  show which banks were empty.
 * Chunks and cells lost to pointer double errors stay unusable until the next datapath reset. They
   are counted.
 * After a fatal error in a reassembly context the lost-packet counts are no longer exact.
