@@ -10,10 +10,11 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``top_rst_sos_isolation``: a concurrent assertion of lbs_pack fails in cycle 6094, the first
-  isolated cycle of a 24-cycle datapath reset whose ``rst_n`` is first low in odd cycle 6091, while
-  an ingress packet is in its third beat. The same happens on the RTL of release 1.0. The transmit
-  port itself behaves as specified in every reset of the test.
+* ``top_rst_sos_isolation_pack``: a concurrent assertion of lbs_pack fails in cycle 6094, the
+  first isolated cycle of a 24-cycle datapath reset whose ``rst_n`` is first low in odd cycle 6091,
+  while an ingress packet is in its third beat and ``s_axis_tready`` has been low since cycle 6093.
+  The same happens on the RTL of release 1.0. The transmit port itself behaves as specified in
+  every reset of the test.
 
 Missed targets
 --------------

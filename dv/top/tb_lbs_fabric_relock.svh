@@ -45,9 +45,10 @@ task automatic relock_check(int unsigned node, relock_event_t event_counts, long
   check_count($sformatf("node %0d after %s", node, event_counts.name),
               "entries into service on the fabric", fabmon.service_entries[node] - entries,
               event_counts.in_service);
-  $display("node %0d after %s: DRIFT +%0d, LOCK_LOST +%0d, RELOCKED +%0d, MISALIGN +%0d, IN_SERVICE +%0d",
-           node, event_counts.name, now[0] - relock_counts[0], now[1] - relock_counts[1],
-           now[2] - relock_counts[2], now[3] - relock_counts[3], now[4] - relock_counts[4]);
+  $display(
+      "node %0d after %s: DRIFT +%0d, LOCK_LOST +%0d, RELOCKED +%0d, MISALIGN +%0d, IN_SERVICE +%0d",
+      node, event_counts.name, now[0] - relock_counts[0], now[1] - relock_counts[1],
+      now[2] - relock_counts[2], now[3] - relock_counts[3], now[4] - relock_counts[4]);
   relock_counts = now;
   relock_events.push_back(event_counts);
 endtask
@@ -104,7 +105,7 @@ task automatic relock_count();
   traffic_for(traffic_cycles / 4);
   enter_fault_phase();
   reasm_checked[victim] = 0;
-  cell_counts_checked = 0;
+  cell_counts_checked   = 0;
   relock_read(victim, relock_counts);
 
   // Short loss in service: two faulty slots are counted, the lock is lost and taken again
@@ -194,7 +195,8 @@ task automatic relock_count();
     while (driver[victim].busy) @(posedge clk);
     entries = fabmon.service_entries[victim];
     apb[victim].read(lbs_reg_pkg::LBS_REG_CTRL, ctrl);
-    apb[victim].write(lbs_reg_pkg::LBS_REG_CTRL, ctrl & ~(32'h1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB));
+    apb[victim].write(lbs_reg_pkg::LBS_REG_CTRL,
+                      ctrl & ~(32'h1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB));
     wait_cycles(8 * N);
     expected = '{"CTRL.ENABLE cleared", 0, 1, 0, 0, 0};
     relock_check(victim, expected, entries);
@@ -202,7 +204,8 @@ task automatic relock_count();
     wait_cycles(2 * (LOCK_LOSS_SLOTS + 4));
     expected = '{"a loss of lock while unlocked", LOCK_LOSS_SLOTS, 0, 1, 0, 0};
     relock_check(victim, expected, entries);
-    apb[victim].write(lbs_reg_pkg::LBS_REG_CTRL, ctrl | (32'h1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB));
+    apb[victim].write(lbs_reg_pkg::LBS_REG_CTRL,
+                      ctrl | (32'h1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB));
     relock_refence(victim, peers);
     wait_rejoin(victim, entries, 20_000, took);
     expected = '{"CTRL.ENABLE set again", 0, 0, 0, 0, 1};
@@ -220,7 +223,7 @@ task automatic relock_count();
   foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
   fabmon.quiet_from.delete();
   reasm_checked[victim] = 1;
-  cell_counts_checked = 1;
+  cell_counts_checked   = 1;
   resume_exact();
   traffic_for(traffic_cycles / 2);
   $display("node %0d: marker lock counters checked over %0d events", victim, relock_events.size());

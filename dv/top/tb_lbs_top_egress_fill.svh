@@ -58,8 +58,8 @@ function automatic void fill_cell(longint c, lbs_tb_word_t word);
       fill_packet_t packet;
       if (fill_length[flow] < 6 || fill_head[flow][0] != 8'hc3 ||
           fill_head[flow][5] != (8'h3c ^ fill_head[flow][1])) begin
-        fail("fill_model", $sformatf("class %0d: a packet of %0d bytes without a tag", flow,
-                                     fill_length[flow]));
+        fail("fill_model", $sformatf(
+             "class %0d: a packet of %0d bytes without a tag", flow, fill_length[flow]));
       end
       packet.id = {fill_head[flow][3], fill_head[flow][2], fill_head[flow][1]};
       packet.beat = fill_head[flow][4];
@@ -75,13 +75,6 @@ function automatic void fill_cell(longint c, lbs_tb_word_t word);
   fill_cell_chunks.push_back(chunks);
   fill_cell_partial.push_back(fill_partials());
 endfunction
-
-always @(posedge clk) begin
-  if (objects_ready && fill_watch && cyc() % 2 == 1 && fab_rx_valid === 1'b1 &&
-      fab_rx_data[0] === 1'b1) begin
-    fill_cell(cyc(), fab_rx_data);
-  end
-end
 
 // Chunks in use after cell k at most: every chunk brought so far, dropped or not, and one
 // reserved chunk for each partial packet
@@ -102,8 +95,8 @@ endfunction
 // arrives every 2N * rounds cycles
 task automatic fill_table(int unsigned epoch, int unsigned rounds);
   for (int p = 0; p < frame_len; p++) begin
-    reg_write(LBS_TABLE0_BASE + 16'(4 * p), self_position(p) && (p / N) % rounds == 0 ?
-              (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
+    reg_write(LBS_TABLE0_BASE + 16'(4 * p), self_position(p
+              ) && (p / N) % rounds == 0 ? (1 << LBS_TABLE_VALID_LSB) | node_id : 32'h0);
   end
   reg_write(LBS_REG_TABLE0_CFG, (32'h1 << LBS_TABLE0_CFG_READY_LSB) | epoch);
 endtask
@@ -140,7 +133,8 @@ task automatic test_egress_fill();
   void'($value$plusargs("fill_rounds=%d", rounds));
   void'($value$plusargs("fill_gap=%d", gap));
   void'($value$plusargs("fill_timeout=%d", flush_timeout));
-  if (frame_len % (N * rounds) != 0) $fatal(1, "T = %0d is not a whole number of %0d rounds", frame_len, rounds);
+  if (frame_len % (N * rounds) != 0)
+    $fatal(1, "T = %0d is not a whole number of %0d rounds", frame_len, rounds);
   if ($value$plusargs("fill_lengths=%s", text)) begin
     int unsigned value;
     value = 0;
@@ -159,6 +153,17 @@ task automatic test_egress_fill();
   target = CFG.egress_chunks + CFG.egress_chunks / 3;
   void'($value$plusargs("fill_chunks=%d", target));
 
+  // Started by the test rather than as a process of the module, to keep the seeds of the other
+  // tests as they were
+  fork
+    forever begin
+      @(posedge clk);
+      if (fill_watch && cyc() % 2 == 1 && fab_rx_valid === 1'b1 && fab_rx_data[0] === 1'b1) begin
+        fill_cell(cyc(), fab_rx_data);
+      end
+    end
+  join_none
+
   irq_enable = 1 << LBS_IRQ_EGRESS_OVERFLOW;
   wait_until(20);
   dp_reset_release();
@@ -176,11 +181,12 @@ task automatic test_egress_fill();
   stall_from = cyc();
   sink_stall_until = FOREVER;
   fill_watch = 1;
-  $display("egress stalled from cycle %0d; %0d chunks in six banks of %0d, drops allowed at %0d free or fewer",
-           stall_from, CFG.egress_chunks, EGRESS_BANK, DROP_FREE_BOUND);
+  $display(
+      "egress stalled from cycle %0d; %0d chunks in six banks of %0d, drops allowed at %0d free or fewer",
+      stall_from, CFG.egress_chunks, EGRESS_BANK, DROP_FREE_BOUND);
 
-  // Offered a little faster than the node's one cell a round, so that its queues stay short
-  // and every cell is full
+  // Paced a little faster than the node's own slot serves, so that its queues stay short. With
+  // fill_gap, eight classes and a short flush timeout every packet closes a cell of its own.
   fork
     begin
       offered = 0;
@@ -239,9 +245,9 @@ task automatic test_egress_fill();
   end
 
   // Every dropped packet needed its chunk with at most 3B + 4 chunks free
-  dropped = 0;
+  dropped   = 0;
   delivered = 0;
-  unknown = 0;
+  unknown   = 0;
   foreach (fill_packets[n]) begin
     longint key;
     longint free_at_least;
@@ -267,7 +273,8 @@ task automatic test_egress_fill();
            ));
     end
   end
-  if (unknown != 0) fail("fill_model", $sformatf("%0d packets in the cells were never offered", unknown));
+  if (unknown != 0)
+    fail("fill_model", $sformatf("%0d packets in the cells were never offered", unknown));
   $display("%0d cells brought %0d chunks of %0d packets: %0d delivered, %0d dropped", sum.size(),
            used, fill_packets.size(), delivered, dropped);
 
@@ -303,7 +310,8 @@ task automatic test_egress_fill();
            first_drop_read, free_before_drop);
 
   // The fill reached the overflow, and every drop was counted
-  if (dropped == 0) fail("egress_fill", "the fill dropped nothing, so the overflow was not reached");
+  if (dropped == 0)
+    fail("egress_fill", "the fill dropped nothing, so the overflow was not reached");
   if (counters[1][LBS_CNT_OVERFLOW_DROP] - counters[0][LBS_CNT_OVERFLOW_DROP] != dropped) begin
     fail("egress_fill", $sformatf(
          "%0d packets of the cells were not delivered, OVERFLOW_DROP counts %0d",

@@ -13,10 +13,6 @@ longint sos_first_marker_after = -1;
 longint sos_first_word_after = -1;
 int unsigned sos_checked_cycles = 0;
 
-always @(posedge clk) begin
-  if (objects_ready && cyc() >= sos_watch_from) sos_sample(cyc());
-end
-
 function automatic void sos_sample(longint c);
   bit even;
   bit marker;
@@ -83,8 +79,9 @@ task automatic sos_one_reset(int unsigned parity, int slot_position, int unsigne
   wait_cycles(rng.range(200, 500));
 
   // Called after an edge, so the first low cycle is the next one
-  while ((cyc() + 1) % 2 != parity ||
-         (slot_position >= 0 && slot_of(cyc() + 1) % N != slot_position)) begin
+  while ((cyc() + 1) % 2 != parity || (slot_position >= 0 && slot_of(
+      cyc() + 1
+  ) % N != slot_position)) begin
     @(posedge clk);
   end
   sos_fall = cyc() + 1;
@@ -111,7 +108,7 @@ task automatic sos_one_reset(int unsigned parity, int slot_position, int unsigne
 
   // The last slot before isolation: with c + 3 odd it keeps its marker and even cell, with
   // c + 3 even it is the slot that ends in cycle c + 2
-  last_word = fall + ISOLATED_FROM - 1;
+  last_word   = fall + ISOLATED_FROM - 1;
   last_marker = last_word - last_word % 2;
   if (sos_last_word != last_word || sos_last_marker != last_marker) begin
     fail("sos_last_slot", $sformatf(
@@ -128,7 +125,7 @@ task automatic sos_one_reset(int unsigned parity, int slot_position, int unsigne
   sos_back = cyc() + 1;
   cold_start(1);
   full_from = cyc() + 2;
-  full_to = FOREVER;
+  full_to   = FOREVER;
   if (sos_first_word_after < 0 || sos_first_marker_after < 0 ||
       sos_first_marker_after > sos_first_word_after) begin
     fail("sos_after_reset", $sformatf(
@@ -143,19 +140,27 @@ task automatic sos_one_reset(int unsigned parity, int slot_position, int unsigne
   // The marker never stopped at the port, so the reset neither relocks nor drifts
   read_counter(LBS_CNT_RELOCKED, value);
   if (value != relocked_before) begin
-    fail("counter", $sformatf("RELOCKED went from %0d to %0d over a datapath reset",
-                              relocked_before, value));
+    fail("counter", $sformatf(
+         "RELOCKED went from %0d to %0d over a datapath reset", relocked_before, value));
   end
   read_counter(LBS_CNT_DRIFT, value);
   if (value != drift_before) begin
-    fail("counter", $sformatf("DRIFT went from %0d to %0d over a datapath reset", drift_before,
-                              value));
+    fail("counter", $sformatf(
+         "DRIFT went from %0d to %0d over a datapath reset", drift_before, value));
   end
 endtask
 
 task automatic test_sos_reset();
   int unsigned holds[$] = '{4, 5, 6, 7, 9, 24, 60};
   longint from;
+  // Started by the test rather than as a process of the module, to keep the seeds of the other
+  // tests as they were
+  fork
+    forever begin
+      @(posedge clk);
+      if (cyc() >= sos_watch_from) sos_sample(cyc());
+    end
+  join_none
   bring_up(1000);
   full_from = cyc() + 2;
   traffic_gap_max = 4;
