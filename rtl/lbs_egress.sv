@@ -265,20 +265,19 @@ module lbs_egress #(
 
   // Each chunk may go to any bank. The chunks taken in one cycle come from different banks, so
   // every bank is written and popped at most once per cycle. Slot i is the address of lane i and
-  // slot i + 1 its link. When lane 0 continues a chain, slot 0 is the address reserved by the
-  // previous cycle and the other slots avoid its bank.
+  // slot i + 1 its link. While the work context has an open chain, slot 0 is the address it
+  // reserved and the other slots avoid that bank. The choice follows the open chain alone, not
+  // what lane 0 does with it, to keep the lane flags out of the wide slot select. A purge in
+  // lane 0 then only costs that bank for the cycle.
   logic [  Banks-1:0][Banks-1:0] pref_q;  // pref_q[k][b]: bank b is k-th in preference
   logic [  Banks-1:0]            cont_onehot;
-  logic                          lane0_cont;
+  logic                          slot_cont_q;
   logic [WorkLanes:0][Banks-1:0] rel_onehot;
   logic [WorkLanes:0][BankW-1:0] rel_bank;
   logic [WorkLanes:0]            rel_avail;
   logic [WorkLanes:0][ PtrW-1:0] rel_ptr;
   logic [WorkLanes:0][Banks-1:0] cont_pick;
   logic [WorkLanes:0][Banks-1:0] start_pick;
-
-  assign lane0_cont = work_valid_q[0] && !work_lane_q[0].purge && !work_lane_q[0].first &&
-                      ctx_cur_q.open;
 
   always_comb begin
     for (int b = 0; b < int'(Banks); b++) begin
@@ -341,8 +340,8 @@ module lbs_egress #(
 
   always_comb begin
     for (int i = 0; i <= int'(WorkLanes); i++) begin
-      rel_onehot[i] = lane0_cont ? cont_pick[i] : start_pick[i];
-      rel_avail[i]  = lane0_cont ? (i == 0) || (32'(cont_usable) >= i) : (32'(start_usable) > i);
+      rel_onehot[i] = slot_cont_q ? cont_pick[i] : start_pick[i];
+      rel_avail[i]  = slot_cont_q ? (i == 0) || (32'(cont_usable) >= i) : (32'(start_usable) > i);
       rel_bank[i]   = '0;
       rel_ptr[i]    = '0;
       for (int b = 0; b < int'(Banks); b++) begin
@@ -402,7 +401,7 @@ module lbs_egress #(
       lane_entry[l].nbytes = work_lane_q[l].nbytes;
       lane_entry[l].head = head;
       lane_entry[l].count = count;
-      wr_idx[l] = (l == 0 && lane0_cont) ? ctx_cur_q.next[IdxW-1:0] : rel_ptr[l][IdxW-1:0];
+      wr_idx[l] = (l == 0 && slot_cont_q) ? ctx_cur_q.next[IdxW-1:0] : rel_ptr[l][IdxW-1:0];
       wr_link[l] = rel_ptr[l+1];
       if (work_valid_q[l]) begin
         last = l;
@@ -581,13 +580,15 @@ module lbs_egress #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_pre_q  <= '0;
-      mark_pre_q <= 1'b0;
-      ctx_cur_q  <= '0;
+      ctx_pre_q   <= '0;
+      mark_pre_q  <= 1'b0;
+      ctx_cur_q   <= '0;
+      slot_cont_q <= 1'b0;
     end else begin
-      ctx_pre_q  <= pre_value;
-      mark_pre_q <= pre_mark;
-      ctx_cur_q  <= pre_mark ? '0 : pre_value;
+      ctx_pre_q   <= pre_value;
+      mark_pre_q  <= pre_mark;
+      ctx_cur_q   <= pre_mark ? '0 : pre_value;
+      slot_cont_q <= !pre_mark && pre_value.open;
     end
   end
 
@@ -655,7 +656,7 @@ module lbs_egress #(
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < int'(WorkLanes); l++) begin
-      wr_bank_q[l] <= (l == 0 && lane0_cont) ? ctx_cur_q.next[PtrW-1:IdxW] : rel_bank[l];
+      wr_bank_q[l] <= rel_bank[l];
       wr_idx_q[l]  <= wr_idx[l];
       wr_meta_q[l] <= {work_lane_q[l].err, wr_link[l]};
       wr_code_q[l] <= lane_code[l];
@@ -940,7 +941,8 @@ module lbs_egress #(
   // Slots of one cycle take different banks, and so do the chunk writes
   for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot
     for (genvar j = i + 1; j <= WorkLanes; j++) begin : gen_pair
-      assert property (@(posedge clk) disable iff (!rst_n) (rel_onehot[i] & rel_onehot[j]) == '0)
+      assert property (@(posedge clk) disable iff (!rst_n)
+          work_any |-> (rel_onehot[i] & rel_onehot[j]) == '0)
       else $error("lbs_egress: slots %0d and %0d share a bank", i, j);
     end
   end
@@ -954,12 +956,16 @@ module lbs_egress #(
   end
 
   for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot_avail
-    assert property (@(posedge clk) disable iff (!rst_n) rel_avail[i] == (rel_onehot[i] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        work_any |-> rel_avail[i] == (rel_onehot[i] != '0))
     else $error("lbs_egress: slot %0d availability differs from its pick", i);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop_rel[0] |-> !lane0_cont)
-  else $error("lbs_egress: slot 0 popped for a chain that continues");
+  assert property (@(posedge clk) disable iff (!rst_n) work_any |-> slot_cont_q == ctx_cur_q.open)
+  else $error("lbs_egress: slot select out of step with the work context");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_rel[0] |-> !slot_cont_q)
+  else $error("lbs_egress: slot 0 popped while the work context holds its address");
 
   // Overflow rule: a chunk finds no bank only while three banks are empty, and so with at most
   // 3B + 4 chunks free. Free chunks are counted here from the pops and the reader's returns. A
