@@ -90,9 +90,6 @@ Weaknesses
   datapath.
 * The register port checks an access against the state of its wait cycle, one cycle before a
   write takes effect.
-* From unknown values at ``LBS_CFG_PNR`` (no test list runs this), a read of a never-written
-  location returns an unknown ``prdata``, and the interrupt-cause assertion of lbs_csr_counters
-  fires in the register tests of the gate-level testbench.
 * ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
   of 64 packet ends or more wraps its count. ``CNT_FLUSHED_PKTS`` counts flushed packets exactly
   at the input.

@@ -133,9 +133,10 @@ Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
 | lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved |
 
-The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
-every control output known (`make gate`). The tables, with the commit each unit was laid out
-from, are in `syn/README.rst`, and the misses in `doc/known_issues.rst`.
+The synthesized layout build of commit ee17dc7 passes the power-on test and the gate-level
+register test from unknown values with every control output known (`make gate`). The tables,
+with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
+`doc/known_issues.rst`.
 
 ## Build and test
 
@@ -153,6 +154,6 @@ home folder it passed 694 checks with none failed, in 51.6 minutes on eight core
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
 cover points in the open simulator over the models listed in `dv/coverage_models.txt`, and
 `make coverage-all` over every testbench model. `make synth` synthesizes the full-size design, `make pnr` lays out the layout build unit by
-unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on test on
-the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
+unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on and register
+tests on the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
 the frame schedules and `make regs` regenerates the register package, header and table.
