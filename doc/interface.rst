@@ -761,9 +761,10 @@ and counted in ``CNT_DRIFT`` only while the lock is held. After a loss, the firs
 in which the loss is acted on in which ``fab_rx_sos`` is high takes the lock again, again as an
 even cycle. This is a relock, and ``CNT_RELOCKED`` counts every relock once. The first lock after a
 datapath reset is not a relock, and a loss that a datapath reset follows before the marker returns
-is never counted in ``CNT_RELOCKED``. For example, a marker that moves by one cycle for good gives
-two faulty slots, so ``CNT_DRIFT`` counts 2, the lock is lost and at once regained on the moved
-marker, and ``CNT_RELOCKED`` counts 1.
+is never counted in ``CNT_RELOCKED``. For example, a marker that is missing for two slots or more
+and then comes back counts 2 in ``CNT_DRIFT`` and, for its return, 1 in ``CNT_RELOCKED``. A marker that moves by one cycle for good also gives two faulty slots, so
+``CNT_DRIFT`` counts 2, the lock is lost and at once regained on the moved marker, and
+``CNT_RELOCKED`` counts 1.
 
 The counters of a loss therefore pair up as follows. A marker loss of a node that is syncing or in
 service counts once in ``CNT_LOCK_LOST`` and, once the marker is back, once in ``CNT_RELOCKED``. A
@@ -771,8 +772,8 @@ marker loss of a node that is already unlocked (``CTRL.ENABLE`` clear, or in the
 only in ``CNT_RELOCKED``. A move to unlocked for any other reason (``CTRL.ENABLE`` cleared, or a
 syncing node that hears nothing) keeps the marker lock and counts only in ``CNT_LOCK_LOST``. A loss of
 alignment by the majority rule below keeps the marker lock and does not pass through unlocked, so
-it counts only in ``CNT_MISALIGN``. Neither ``CNT_RELOCKED`` nor any other counter counts the later
-return to service, which ``CNT_IN_SERVICE`` counts.
+it counts only in ``CNT_MISALIGN``. The later return to service is counted in ``CNT_IN_SERVICE``
+and not in ``CNT_RELOCKED``.
 
 A cleared ``CTRL.ENABLE`` reaches the slot timer in cycle *a* + 2, as other configuration does
 (see `Register port`_), and the node is unlocked from cycle *a* + 3. The cell prepared in cycle
@@ -1313,8 +1314,8 @@ cycle *c*, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2
 if no reset were coming, with the marker and cells of the node's current state. From cycle *c* + 3
 ``fab_tx_sos`` and ``fab_tx_valid`` are both low, through the internal reset, the release and
 initialization, and they stay low until the node is syncing again, which it cannot be before the
-quiet time after initialization has passed. So no marker goes out without the cells of its slot,
-and no cell goes out after the last marker. When cycle *c* + 3 is odd, the last slot has its marker
+quiet time after initialization has passed. The marker therefore never runs on without the node's
+cells, and no cell goes out after the last marker. When cycle *c* + 3 is odd, the last slot has its marker
 and its even cycle, and its odd cycle carries nothing. When it is even, the last slot is the one
 that ends in cycle *c* + 2.
 
