@@ -443,6 +443,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_targets.svh"
   `include "tb_lbs_fabric_recovery.svh"
   `include "tb_lbs_fabric_relock.svh"
+  `include "tb_lbs_fabric_egress.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -589,7 +590,7 @@ module `LBS_TB_MODULE;
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
           "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error",
-          "reg_alone", "enable_off", "relock_count":
+          "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
       default: $fatal(1, "unknown test %s", test_name);

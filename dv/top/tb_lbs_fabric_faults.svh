@@ -39,6 +39,7 @@ task automatic run_scenario();
     "flush_fence": flush_fence();
     "ram_error": ram_error();
     "relock_count": relock_count();
+    "egress_bound": egress_bound();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
