@@ -15,6 +15,10 @@ Failing tests
   while an ingress packet is in its third beat and ``s_axis_tready`` has been low since cycle 6093.
   The same happens on the RTL of release 1.0. The transmit port itself behaves as specified in
   every reset of the test.
+* ``top_enable_syncing_early``: ``NODE_STATUS`` reads 0x2c (unlocked, marker locked, transmit
+  enabled) in the wait cycle 407 of a read, three cycles after the node's first syncing status cell
+  went out in cycle 404, where the test expects syncing. The same happens on the RTL of release 1.0.
+  It was found when other processes in the testbench shifted the seed of ``top_enable_syncing``.
 
 Missed targets
 --------------
