@@ -204,6 +204,16 @@ task automatic relock_count();
     wait_cycles(2 * (LOCK_LOSS_SLOTS + 4));
     expected = '{"a loss of lock while unlocked", LOCK_LOSS_SLOTS, 0, 1, 0, 0};
     relock_check(victim, expected, entries);
+
+    // A marker moved by one cycle for good gives two faulty slots and an immediate relock on
+    // the moved marker, and so does its move back
+    for (int shift = 1; shift >= 0; shift--) begin
+      between_edges();
+      fabric.shift_marker(victim, shift);
+      wait_cycles(8 * N);
+      expected = '{shift ? "a marker moved by one cycle" : "the marker moved back", 2, 0, 1, 0, 0};
+      relock_check(victim, expected, entries);
+    end
     apb[victim].write(lbs_reg_pkg::LBS_REG_CTRL,
                       ctrl | (32'h1 << lbs_reg_pkg::LBS_CTRL_ENABLE_LSB));
     relock_refence(victim, peers);
