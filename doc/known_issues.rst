@@ -63,11 +63,13 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 5.2 ps in lbs_egress (with a
-  10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
-* In the synthesis of lbs_egress on its own, the port path from ``chunk_valid`` into the context
-  registers has -250 ps against the 940 ps input delay. Its layout met setup by 276 ps, so the
-  path is judged in the whole design, where it had -12 ps (``make synth``).
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 2.2 ps in lbs_egress (commit
+  ae57bce, with a 10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* In the synthesis of lbs_egress on its own, the port path from ``chunk`` into the context
+  registers has -271 ps against the 940 ps input delay (``make synth-lbs_egress`` on commit
+  ae57bce, -10.5 ps on commit 6985d0f). Its layout met setup by 330 ps, so the path is judged in
+  the whole design, where it had -12 ps before the change (``make synth``). The whole design has not
+  been synthesized with the new bank allocation.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
