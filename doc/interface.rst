@@ -90,7 +90,7 @@ follows APB4.
      - out
      - 1
      - Slot start. High in the even cycle of every transmit slot while the node is syncing or in
-       service, low otherwise.
+       service and the datapath is not isolated, low otherwise.
    * - ``fab_rx_data``, ``fab_rx_valid``
      - in
      - 2048, 1
@@ -726,7 +726,7 @@ A node is unlocked, syncing or in service.
    * - any
      - unlocked
      - Datapath reset
-     - nothing is sent from the next cycle on
+     - nothing is sent from the first isolated cycle on (see `Resets`_)
    * - any
      - unlocked
      - ``CTRL.ENABLE`` cleared by a write whose access ends in cycle *a*
@@ -735,6 +735,10 @@ A node is unlocked, syncing or in service.
      - unlocked
      - Two consecutive receive slots with a missing or misplaced marker
      - nothing is sent from the second cycle after the second fault on
+   * - syncing
+     - unlocked
+     - No good cell for 2N receive slots, while no timing is being loaded from a status cell
+     - within one slot
    * - in service
      - syncing
      - The majority rule below
@@ -757,12 +761,35 @@ A node is unlocked, syncing or in service.
 
 A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
 in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
-service or syncing is counted in ``CNT_LOCK_LOST``. The marker is registered at the port, so a
+service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause. The marker is registered at the port, so a
 missing marker is acted on in the odd cycle of its slot and a misplaced one in the even cycle of the
 next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, the node sends nothing
 from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
 the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
 Every cell that does go out was prepared while the node was in the state it carries.
+
+Marker lock. Apart from its state, a node holds a lock on the marker phase, which
+``NODE_STATUS.LOCKED`` shows. A datapath reset clears it. The first cycle after the reset in which
+``fab_rx_sos`` is high takes the lock, and that cycle is the even cycle of a slot. The lock is lost
+at the second of two consecutive faulty slots, in the cycle in which that fault is acted on, and
+this happens in every node state, with ``CTRL.ENABLE`` set or clear. Marker faults are looked for
+and counted in ``CNT_DRIFT`` only while the lock is held. After a loss, the first cycle from the one
+in which the loss is acted on in which ``fab_rx_sos`` is high takes the lock again, again as an
+even cycle. This is a relock, and ``CNT_RELOCKED`` counts every relock once. The first lock after a
+datapath reset is not a relock, and a loss that a datapath reset follows before the marker returns
+is never counted in ``CNT_RELOCKED``. For example, a marker that is missing for two slots or more
+and then comes back counts 2 in ``CNT_DRIFT`` and, for its return, 1 in ``CNT_RELOCKED``. A marker that moves by one cycle for good also gives two faulty slots, so
+``CNT_DRIFT`` counts 2, the lock is lost and at once regained on the moved marker, and
+``CNT_RELOCKED`` counts 1.
+
+The counters of a loss therefore pair up as follows. A marker loss of a node that is syncing or in
+service counts once in ``CNT_LOCK_LOST`` and, once the marker is back, once in ``CNT_RELOCKED``. A
+marker loss of a node that is already unlocked (``CTRL.ENABLE`` clear, or in the quiet time) counts
+only in ``CNT_RELOCKED``. A move to unlocked for any other reason (``CTRL.ENABLE`` cleared, or a
+syncing node that hears nothing) keeps the marker lock and counts only in ``CNT_LOCK_LOST``. A loss of
+alignment by the majority rule below keeps the marker lock and does not pass through unlocked, so
+it counts only in ``CNT_MISALIGN``. The later return to service is counted in ``CNT_IN_SERVICE``
+and not in ``CNT_RELOCKED``.
 
 A cleared ``CTRL.ENABLE`` reaches the slot timer in cycle *a* + 2, as other configuration does
 (see `Register port`_), and the node is unlocked from cycle *a* + 3. The cell prepared in cycle
@@ -1078,16 +1105,32 @@ egress buffer, and packets leave in the order in which they were completed. With
 the order in which they entered the source. Each packet starts a new beat, so egress carries at most
 one packet per beat. ``tuser`` gives the source and class on every beat.
 
-Buffer space is taken chunk by chunk as a packet arrives. The buffer has six banks of equal size,
-numbered 0 to 5, each with its own free list. A packet's first chunk may go to any bank, and every
-later chunk goes to the bank after the previous one (bank 0 after bank 5). A packet whose next chunk
-finds that bank without a free chunk is dropped whole, even if other banks have room, its stored
-chunks are freed and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk arrives. New packets
-start at a bank that rotates every cycle and every packet spreads evenly over the banks, so the
-banks fill alike and a drop normally comes only with the buffer nearly full. Nothing of a delivered
-packet is ever cut. Space of purged or dropped packets is freed
-in egress order, one chunk per cycle, without driving the port. ``EGRESS_FREE`` shows the free
-chunks, up to three cycles late.
+Buffer space is taken chunk by chunk as a packet arrives. The buffer has six banks of *B* chunks
+each (*B* = 1,024 at full size, one sixth of the buffer), each with its own free list, and any chunk
+of a packet can go to any bank. A chunk is in use from the cycle it is taken until the reader reads
+it. That covers the stored chunks of every packet waiting for egress or being sent, the stored
+chunks of every partial packet plus one chunk reserved for its next chunk, and the chunks of every
+purged or dropped packet until the reader has walked them. Every other chunk is free, except those
+lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up to three cycles
+late.
+
+A cell's chunks are stored three per cycle. A cycle takes at most four free chunks, all from
+different banks: the first chunk of each packet that starts in it, and the chunk reserved for the
+next chunk of each chunk stored in it that does not end its packet. The allocator takes them from
+the banks with the most free chunks, so in normal traffic the banks fill alike.
+
+Overflow. A packet is dropped whole when a chunk that it needs finds no bank left with a free
+chunk. Its stored chunks are freed, and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk
+arrives. A cycle needs at most four banks, so a drop can only happen in a cycle in which at least
+three banks have no free chunk ready to be taken. A freed chunk is ready four cycles after the
+reader reads it, so the rule seen from outside is this: no packet is dropped while more than 3\ *B* + 4 chunks
+(3,076 at full size) are free. At or below that bound a drop may happen but need not, and one or
+two banks without a free chunk never cause one. Free-list entries damaged by a double-bit error
+count as lost from the moment of the error. A free list reads past them at one entry per cycle, and
+until it has done so the free chunks queued behind them are not yet usable and are not covered by
+the bound. Chunks go back to the bank they came from, in egress order, so the
+banks need not stay level. Nothing of a packet that is not dropped is ever cut. Space of purged or
+dropped packets is freed in egress order, one chunk per cycle, without driving the port.
 
 ``m_axis_tuser[8]`` is set on the beat whose data had an uncorrectable error, in the egress buffer
 or in the part-filled beat held by reassembly, and on every later beat of that packet.
@@ -1143,6 +1186,12 @@ per frame and only while the node is in service. The picked table is the active 
 ``TABLE_STATUS``. Its window cannot be written (see `Concurrent requests`_). The pick is made 3
 slots before the frame starts, so clearing a ready bit or changing an epoch applies from the next
 pick.
+
+Neither reset initializes the table words, and a register reset clears only the ready bits. A
+word that has not been written since power-on is undefined, and so is the match that the input
+stage makes at its frame position. Software therefore writes every position below the
+frame length before it sets the ready bit. The windows read 0 through the register port whatever
+they hold, so a read never shows an undefined word.
 
 A switch is programmed by writing ``SWITCH_FRAME`` and then ``SWITCH_CFG`` with the new epoch, the
 new frame length and ``ARMED`` set. The arm is refused, and nothing changes, if the node is not in
@@ -1379,6 +1428,16 @@ No port accepts a transfer while the logic behind it is isolated, in reset or in
 ``pready`` stays low for the register domain. A transfer may still complete in the cycles between
 the fall of the reset input and isolation. The first cycle in which a port is ready again takes a
 transfer normally.
+
+The fabric transmit port stops as a whole. When ``rst_n`` changes with the clock and is first low in
+cycle *c*, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2 the port behaves as
+if no reset were coming, with the marker and cells of the node's current state. From cycle *c* + 3
+``fab_tx_sos`` and ``fab_tx_valid`` are both low, through the internal reset, the release and
+initialization, and they stay low until the node is syncing again, which it cannot be before the
+quiet time after initialization has passed. The marker therefore never runs on without the node's
+cells, and no cell goes out after the last marker. When cycle *c* + 3 is odd, the last slot has its marker
+and its even cycle, and its odd cycle carries nothing. When it is even, the last slot is the one
+that ends in cycle *c* + 2.
 
 Datapath reset alone (``rst_n``). The configuration, the schedule tables, the counters and the
 interrupt state are kept. Every packet and cell in the node's buffers is lost without being counted.

@@ -3742,6 +3742,8 @@ module tb_lbs_top;
   endtask
 
   `include "tb_lbs_top_flush.svh"
+  `include "tb_lbs_top_reset_rules.svh"
+  `include "tb_lbs_top_egress_fill.svh"
 
   // ---------------------------------------------------------------------------------------------
   // Main
@@ -3824,6 +3826,8 @@ module tb_lbs_top;
       "egress_overflow": test_egress_overflow();
       "switch_rewrite": test_switch_rewrite();
       "enable_syncing": test_enable_syncing();
+      "sos_reset": test_sos_reset();
+      "egress_fill": test_egress_fill();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
