@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Run every test of the dv/**/*.tests lists in Poppy, in parallel."""
+"""Run every test of the dv/**/*.tests lists in Poppy, building each testbench model once."""
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -114,14 +115,50 @@ def expand_filelist(flist, root, seen=None):
     return words
 
 
-def command_for(test, args, workdir):
-    flist = test.source.parent / f"{test.top}.f"
-    if not flist.is_file():
-        raise FileNotFoundError(f"file list {flist.relative_to(ROOT)} is missing")
-    flat = workdir / "files.f"
-    flat.write_text("\n".join(expand_filelist(flist, ROOT)) + "\n")
-    cmd = [args.simulator, "sim", "-f", str(flat), "--top", test.top,
-           "--seed", str(test.seed), "--status", str(workdir / "status")]
+class Model:
+    """A testbench top with its file list and defines, built once into a Poppy cache that every
+    test of the model then runs from. Poppy keeps no cache for a two-state start, so a test with
+    init=random is a model of its own and builds as it runs."""
+
+    def __init__(self, test, work_root):
+        self.top = test.top
+        self.defines = list(test.defines)
+        self.tests = []
+        self.error = ""
+        self.built = False
+        self.two_state = bool(test.init_modules)
+        key = "\0".join([str(test.source.parent), test.top, *test.defines])
+        if self.two_state:
+            key += "\0" + test.name
+        digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+        self.folder = work_root / "models" / f"{test.top}-{digest}"
+        self.cache = self.folder / "cache"
+        self.remaining = 0
+        # Long tests start first: the full-size mixed fabric, then other top-level benches
+        folder = test.source.parent.name
+        self.rank = 0 if test.top == "tb_lbs_mixed" else 1 if folder == "top" else 2
+
+    def prepare(self):
+        flist = self.tests[0].source.parent / f"{self.top}.f"
+        if not flist.is_file():
+            raise FileNotFoundError(f"file list {flist.relative_to(ROOT)} is missing")
+        if self.folder.exists():
+            shutil.rmtree(self.folder)
+        self.folder.mkdir(parents=True)
+        self.files = self.folder / "files.f"
+        self.files.write_text("\n".join(expand_filelist(flist, ROOT)) + "\n")
+
+
+def command_for(test, model, args, workdir, build):
+    cmd = [args.simulator, "sim", "-f", str(model.files), "--top", test.top,
+           "--seed", str(test.seed), "--status", str(workdir / "status"),
+           "--threads", "1"]
+    if model.two_state:
+        cmd += ["--build-threads", str(args.build_threads)]
+    else:
+        cmd += ["--cache", str(model.cache)]
+        if build:
+            cmd += ["--build-threads", str(args.build_threads)]
     cmd += test.defines + test.plusargs
     for module in test.init_modules:
         cmd += [f"--two-state=random:{test.seed}", "--two-state-module", module]
@@ -129,52 +166,103 @@ def command_for(test, args, workdir):
     return cmd
 
 
-def run_one(test, args):
+def run_one(test, model, args, build):
+    """Run one test; the first test of a model builds it. Returns whether it passed, the reason
+    if not, and its wall-clock and processor seconds."""
     workdir = args.work_root / test.name
-    workdir.mkdir(parents=True, exist_ok=True)
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
     log = workdir / "sim.log"
-    start = time.monotonic()
-    if test.error:
-        log.write_text(test.error + "\n")
-        return False, test.error, 0.0
-    try:
-        cmd = command_for(test, args, workdir)
-    except (OSError, ValueError) as exc:
-        log.write_text(f"{exc}\n")
-        return False, str(exc), 0.0
+    if test.error or model.error:
+        log.write_text((test.error or model.error) + "\n")
+        return False, test.error or model.error, 0.0, 0.0
+    cmd = command_for(test, model, args, workdir, build)
     (workdir / "command").write_text(shlex.join(cmd) + "\n")
     status = workdir / "status"
-    status.unlink(missing_ok=True)
 
+    start = time.monotonic()
     with open(log, "w") as out:
         try:
-            proc = subprocess.Popen(cmd, cwd=workdir, stdout=out,
-                                    stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL,
-                                    start_new_session=True)
+            proc = subprocess.Popen(cmd, cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as exc:
-            return False, f"cannot start {args.simulator}: {exc}", 0.0
-        try:
-            code = proc.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
+            return False, f"cannot start {args.simulator}: {exc}", 0.0, 0.0
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return False, f"time-out after {args.timeout} s", args.timeout
+        timer = threading.Timer(args.timeout, expire)
+        timer.start()
+        _, code, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(code)
     elapsed = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return False, f"time-out after {args.timeout:.0f} s", elapsed, cpu
 
     text = log.read_text(errors="replace")
-    passed_line = any(line.startswith(PASS_MARK) for line in text.splitlines())
+    lines = text.splitlines()
+    # The simulator writes "refused" when the sources did not compile or elaborate
+    if status.is_file() and status.read_text().startswith("refused"):
+        first = next((l for l in lines if "error" in l.lower()), "")
+        return False, f"build error {first.strip()}".strip(), elapsed, cpu
     if code != 0:
-        first = next((l for l in text.splitlines()
-                      if re.match(r"\s*(%?Error|ERROR|FATAL|%?Fatal)", l)), "")
-        # The simulator writes "refused" when the sources did not compile or elaborate
-        if status.is_file() and status.read_text().startswith("refused"):
-            first = next((l for l in text.splitlines() if "error" in l.lower()), "")
-            return False, f"build error {first.strip()}".strip(), elapsed
-        return False, f"exit {code} {first.strip()}".strip(), elapsed
-    if not passed_line:
-        return False, f"no '{PASS_MARK}' line", elapsed
-    return True, "", elapsed
+        first = next((l for l in lines if re.match(r"\s*(%?Error|ERROR|FATAL|%?Fatal)", l)), "")
+        return False, f"exit {code} {first.strip()}".strip(), elapsed, cpu
+    if not any(line.startswith(PASS_MARK) for line in lines):
+        return False, f"no '{PASS_MARK}' line", elapsed, cpu
+    return True, "", elapsed, cpu
+
+
+class Scheduler:
+    """Worker threads that take the most urgent task first and hold processor tokens while it
+    runs, so that the simulator threads of every job together stay within --cpus."""
+
+    def __init__(self, workers, tokens):
+        self.tokens = tokens
+        self.queue = []
+        self.order = 0
+        self.active = 0
+        self.cond = threading.Condition()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+
+    def submit(self, rank, need, task):
+        with self.cond:
+            self.queue.append((rank, self.order, min(need, self.tokens), task))
+            self.order += 1
+            self.cond.notify_all()
+
+    def work(self):
+        while True:
+            with self.cond:
+                while True:
+                    entry = next((e for e in sorted(self.queue) if e[2] <= self.tokens), None)
+                    if entry or (not self.queue and self.active == 0):
+                        break
+                    self.cond.wait()
+                if entry is None:
+                    self.cond.notify_all()
+                    return
+                self.queue.remove(entry)
+                _, _, need, task = entry
+                self.tokens -= need
+                self.active += 1
+            try:
+                task()
+            finally:
+                with self.cond:
+                    self.tokens += need
+                    self.active -= 1
+                    self.cond.notify_all()
+
+    def run(self):
+        for thread in self.threads:
+            thread.start()
+        for thread in self.threads:
+            thread.join()
 
 
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
@@ -203,7 +291,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", "--filter", default="",
                         help="run only tests whose name matches this regular expression")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                        help="processors to use: tests at once, and threads of all of them")
+    parser.add_argument("--build-threads", type=int, default=0,
+                        help="threads of one model build (a quarter of -j, 1 to 4, by default)")
     parser.add_argument("--timeout", type=float, default=120.0,
                         help="wall-clock limit of one test in seconds")
     parser.add_argument("--simulator", default="poppy")
@@ -214,6 +305,8 @@ def main():
                         help="read the files of rtl/ from this copy of the folder")
     parser.add_argument("--work-root", type=Path, default=ROOT / "build" / "sim",
                         help="folder that holds one build folder per test")
+    parser.add_argument("--keep-builds", action="store_true",
+                        help="keep each model's build once its tests have run")
     parser.add_argument("-v", "--verbose", action="store_true",
                         help="print the log of every failed test")
     args = parser.parse_args()
@@ -225,6 +318,8 @@ def main():
             print("0 passed, 1 failed")
             return 1
     args.work_root = args.work_root.resolve()
+    args.jobs = max(1, args.jobs)
+    args.build_threads = args.build_threads or min(4, max(1, args.jobs // 4))
 
     tests = parse_lists(ROOT)
     names = {}
@@ -241,39 +336,90 @@ def main():
             print(test.name)
         return 0
 
+    # One model per testbench, file list and defines
+    models = {}
+    for test in tests:
+        probe = Model(test, args.work_root)
+        model = models.setdefault(probe.folder, probe)
+        model.tests.append(test)
+    for model in models.values():
+        model.remaining = len(model.tests)
+        try:
+            model.prepare()
+        except (OSError, ValueError) as exc:
+            model.error = str(exc)
+
     known = known_failures()
-    passed = failed = expected = 0
+    counts = {"passed": 0, "failed": 0, "expected": 0, "build": 0.0, "runs": 0.0}
     lock = threading.Lock()
     width = max((len(t.name) for t in tests), default=10)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, t, args): t for t in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, reason, elapsed = future.result()
-            with lock:
-                if ok:
-                    passed += 1
-                    note = "  (listed as failing in the known issues)" if test.name in known else ""
-                    print(f"PASS  {test.name:<{width}}  {elapsed:6.1f} s{note}", flush=True)
-                elif test.name in known and not test.error:
-                    # A listed failure runs every time and is reported, but does not fail the run
-                    expected += 1
-                    print(f"KNOWN {test.name:<{width}}  {elapsed:6.1f} s  {reason}  "
-                          f"(known issue: {known[test.name]})", flush=True)
-                else:
-                    failed += 1
-                    log = args.work_root / test.name / "sim.log"
-                    if log.is_relative_to(ROOT):
-                        log = log.relative_to(ROOT)
-                    print(f"FAIL  {test.name:<{width}}  {elapsed:6.1f} s  {reason}  ({log})",
-                          flush=True)
-                    if args.verbose:
-                        print((ROOT / log).read_text(errors="replace"), flush=True)
+    scheduler = Scheduler(args.jobs, args.jobs)
 
-    if expected:
-        print(f"{expected} failing as listed in doc/known_issues.rst", flush=True)
-    print(f"{passed} passed, {failed} failed", flush=True)
-    return 1 if failed or passed == 0 else 0
+    def report(test, ok, reason, elapsed, cpu):
+        with lock:
+            timing = f"{elapsed:6.1f} s  cpu {cpu:6.1f} s"
+            if ok:
+                counts["passed"] += 1
+                note = "  (listed as failing in the known issues)" if test.name in known else ""
+                print(f"PASS  {test.name:<{width}}  {timing}{note}", flush=True)
+            elif test.name in known and not test.error:
+                # A listed failure runs every time and is reported, but does not fail the run
+                counts["expected"] += 1
+                print(f"KNOWN {test.name:<{width}}  {timing}  {reason}  "
+                      f"(known issue: {known[test.name]})", flush=True)
+            else:
+                counts["failed"] += 1
+                log = args.work_root / test.name / "sim.log"
+                if log.is_relative_to(ROOT):
+                    log = log.relative_to(ROOT)
+                print(f"FAIL  {test.name:<{width}}  {timing}  {reason}  ({log})", flush=True)
+                if args.verbose:
+                    print((ROOT / log).read_text(errors="replace"), flush=True)
+
+    def finish(model):
+        with lock:
+            model.remaining -= 1
+            done = model.remaining == 0
+        if done and not args.keep_builds:
+            shutil.rmtree(model.cache, ignore_errors=True)
+
+    def run_task(test, model):
+        ok, reason, elapsed, cpu = run_one(test, model, args, build=False)
+        with lock:
+            counts["runs"] += cpu
+        report(test, ok, reason, elapsed, cpu)
+        finish(model)
+
+    def build_task(model):
+        # The first test builds the model; a build error fails every test of the model
+        first, rest = model.tests[0], model.tests[1:]
+        if first.error and rest:
+            report(first, False, first.error, 0.0, 0.0)
+            model.tests = rest
+            finish(model)
+            return build_task(model)
+        ok, reason, elapsed, cpu = run_one(first, model, args, build=True)
+        with lock:
+            counts["build"] += cpu
+        if reason.startswith("build error"):
+            model.error = reason
+        elif not model.two_state and not ok and not any(model.cache.glob("*.image")):
+            model.error = f"model not built: {reason}"
+        report(first, ok, reason, elapsed, cpu)
+        for test in rest:
+            scheduler.submit((model.rank, 1), 1, lambda t=test: run_task(t, model))
+        finish(model)
+
+    for model in models.values():
+        scheduler.submit((model.rank, 0), args.build_threads, lambda m=model: build_task(m))
+    scheduler.run()
+
+    if counts["expected"]:
+        print(f"{counts['expected']} failing as listed in doc/known_issues.rst", flush=True)
+    print(f"{len(models)} models; processor time {counts['build'] / 60:.1f} min in the runs "
+          f"that built a model, {counts['runs'] / 60:.1f} min in the others", flush=True)
+    print(f"{counts['passed']} passed, {counts['failed']} failed", flush=True)
+    return 1 if counts["failed"] or counts["passed"] == 0 else 0
 
 
 if __name__ == "__main__":
