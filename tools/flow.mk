@@ -95,13 +95,14 @@ elab.%: force
 # Test runner; T selects tests by a regular expression on their names
 RUN_TESTS = $(PYTHON) tools/run_tests.py --simulator $(POPPY) -j $(JOBS) --timeout $(TEST_TIMEOUT)
 
+# NIGHTLY=1 adds the tests of the dv/**/*.nightly lists, which CI leaves out
 sim-test:
-	$(RUN_TESTS) $(if $(T),-k '$(T)')
+	$(RUN_TESTS) $(if $(T),-k '$(T)') $(if $(NIGHTLY),--nightly)
 
 # One test by its exact name, with its log printed on failure
 sim-one:
 	@test -n "$(T)" || { echo "sim: give the test name, e.g. make sim T=fifo_random"; exit 1; }
-	$(RUN_TESTS) -v -k '^$(T)$$'
+	$(RUN_TESTS) -v --nightly -k '^$(T)$$'
 
 # Commands that CI checks for before it starts
 .PHONY: print-tools

@@ -42,9 +42,13 @@ class Test:
         self.error = None
 
 
-def parse_lists(root):
+def parse_lists(root, nightly=False):
+    """Tests of the dv/**/*.tests lists, and of the dv/**/*.nightly lists that CI leaves out."""
     tests = []
-    for path in sorted(root.glob("dv/**/*.tests")):
+    paths = sorted(root.glob("dv/**/*.tests"))
+    if nightly:
+        paths += sorted(root.glob("dv/**/*.nightly"))
+    for path in paths:
         rel = path.relative_to(root)
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
@@ -134,9 +138,11 @@ class Model:
         self.folder = work_root / "models" / f"{test.top}-{digest}"
         self.cache = self.folder / "cache"
         self.remaining = 0
-        # Long tests start first: the full-size mixed fabric, then other top-level benches
+        # Long tests start first: the full-size mixed fabric, then other top-level benches. The
+        # full-size runs are the longest of all, so they also simulate on more than one thread.
         folder = test.source.parent.name
         self.rank = 0 if test.top == "tb_lbs_mixed" else 1 if folder == "top" else 2
+        self.threads = 1
 
     def prepare(self):
         flist = self.tests[0].source.parent / f"{self.top}.f"
@@ -152,7 +158,7 @@ class Model:
 def command_for(test, model, args, workdir, build):
     cmd = [args.simulator, "sim", "-f", str(model.files), "--top", test.top,
            "--seed", str(test.seed), "--status", str(workdir / "status"),
-           "--threads", "1"]
+           "--threads", str(model.threads)]
     if model.two_state:
         cmd += ["--build-threads", str(args.build_threads)]
     else:
@@ -301,6 +307,8 @@ def main():
     parser.add_argument("--sim-args", default="",
                         help="more options for every simulation")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--nightly", action="store_true",
+                        help="also run the tests of the dv/**/*.nightly lists")
     parser.add_argument("--rtl-root", type=Path, default=None,
                         help="read the files of rtl/ from this copy of the folder")
     parser.add_argument("--work-root", type=Path, default=ROOT / "build" / "sim",
@@ -321,7 +329,7 @@ def main():
     args.jobs = max(1, args.jobs)
     args.build_threads = args.build_threads or min(4, max(1, args.jobs // 4))
 
-    tests = parse_lists(ROOT)
+    tests = parse_lists(ROOT, args.nightly)
     names = {}
     for test in tests:
         if test.name in names and not test.error:
@@ -342,6 +350,8 @@ def main():
         probe = Model(test, args.work_root)
         model = models.setdefault(probe.folder, probe)
         model.tests.append(test)
+        if model.rank == 0:
+            model.threads = args.build_threads
     for model in models.values():
         model.remaining = len(model.tests)
         try:
@@ -407,7 +417,7 @@ def main():
             model.error = f"model not built: {reason}"
         report(first, ok, reason, elapsed, cpu)
         for test in rest:
-            scheduler.submit((model.rank, 1), 1, lambda t=test: run_task(t, model))
+            scheduler.submit((model.rank, 1), model.threads, lambda t=test: run_task(t, model))
         finish(model)
 
     for model in models.values():
