@@ -13,26 +13,22 @@ Running it
 
 ``make coverage`` is the CI target. ``make coverage-all`` builds and runs every model of the test
 lists instead, the four-node fabrics and the full-size node included, and ``T=regex`` restricts
-either one to the tests whose names match. ``JOBS`` sets how many tests run at once.
-``COVERAGE_BUILD_JOBS`` (3 by default) is the number of Verilator runs and C++ compilers at once,
-counted over every model, because the model builds share one make job server. Half as many models
-as that are built at once, so one model can be verilated while another compiles. Each model is
-built in ``build/coverage/models/``, and a model whose commands are unchanged and which is newer
-than every file in Verilator's dependency list is kept. Each test runs in
-``build/coverage/tests/<test-name>/`` as soon as its model is built. The figures are written to
+either one to the tests whose names match. ``COVERAGE_BUILDS`` (2 by default) models are built at
+once, and each model's tests start as soon as it is built. The C++ compilers of every build and
+the tests share one make job server of ``JOBS`` jobs, so the whole run never keeps more than
+``JOBS`` processes busy. Each model is built afresh in ``build/coverage/models/`` and each test
+runs in ``build/coverage/tests/<test-name>/``. The figures are written to
 ``build/coverage/report.txt``, and ``build/coverage/<build>_annotated/`` holds the RTL sources with
-the count of every point. ``scripts/coverage.py --report-only`` redoes the figures from the data
-files of the last run, for example after a change of the exclusions, and ``-m regex`` selects
-models by name.
+the count of every point.
 
 The target prints one ``PASS`` or ``FAIL`` line per model build, test, figure and cover point and
-ends with ``N passed, N failed``. A build line gives the time spent verilating and compiling, and
-the last lines the processor time of each phase. The target fails when a figure is below 90%, a
-cover point has no hit, a test fails, crashes or runs past ``TEST_TIMEOUT``, its model does not
-build, a data file is missing, an excluded point is reached, a line of the model list names no
-model, or a line of Verilator's coverage output cannot be read. A test named under "Failing tests"
-in the known-issues list is reported as ``KNOWN`` and does not fail the run, as in ``make test``,
-but its data is not merged.
+ends with ``N passed, N failed``. The target fails when a figure is below 90%, a cover point has
+no hit, a covergroup instance is never sampled, a test fails, crashes or runs past
+``TEST_TIMEOUT``, its model does not build, a data file is missing, an exclusion's text is not
+found or one of its points is reached, a line of the model list names no model, a tool cannot be
+started, or a line of Verilator's coverage output cannot be read. A test named under "Failing
+tests" in the known-issues list is reported as ``KNOWN`` and does not fail the run, as in
+``make test``, but its data is not merged.
 
 Tests whose list line has ``init=random:MODULE`` start from zeros here, because Verilator can only
 randomize the start state of every variable at once, the testbench's included. Their seed still
@@ -71,7 +67,7 @@ to Verilator's make rules as the compiler launcher (``OBJCACHE``). It passes the
 coroutine to GCC (``COVERAGE_CORO_CXX``) and the others to the compiler of ``COVERAGE_CXX``, which is
 Clang where one is installed. Both compilers use the same C++ library and coroutine frame layout,
 and every test of the models built this way passes. The model code is compiled at ``-O0``
-(``COVERAGE_OPT_FAST`` and ``COVERAGE_OPT_SLOW``) and Verilator's run-time library at ``-O1``,
+(``COVERAGE_OPT``) and Verilator's run-time library at ``-O1``,
 compiled once per compiler setting and copied into every model. The launcher appends the processor
 time of each file to ``compile_times.txt`` in the model's folder.
 

@@ -1,24 +1,23 @@
 # Line and branch coverage of rtl/ and the test plan's cover points, in Verilator
 
 VERILATOR_COVERAGE ?= verilator_coverage
-COVERAGE_BUILD_JOBS ?= 3
+COVERAGE_BUILDS ?= 2
 
 # Clang compiles the generated C++ several times faster than GCC, so it is taken when installed.
 # The models' own code is compiled at -O0, because -O1 took Clang ten times as long on the largest
 # files and the tests run in seconds either way.
 COVERAGE_CXX ?= $(or $(shell command -v clang++ 2>/dev/null),$(lastword $(sort $(foreach d,$(subst :, ,$(PATH)),$(wildcard $(d)/clang++-[0-9]*)))),c++)
-COVERAGE_OPT_FAST ?= -O0
-COVERAGE_OPT_SLOW ?= -O0
+COVERAGE_OPT ?= -O0
 
 # Clang takes minutes on the testbenches' large coroutines, so GCC compiles the files that hold them
 COVERAGE_CORO_CXX ?= g++
 
 .PHONY: coverage coverage-all
 
-COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
+COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --builds $(COVERAGE_BUILDS) \
   --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR) \
   --verilator-coverage $(VERILATOR_COVERAGE) --cxx $(COVERAGE_CXX) \
-  --coro-cxx $(COVERAGE_CORO_CXX) --opt-fast=$(COVERAGE_OPT_FAST) --opt-slow=$(COVERAGE_OPT_SLOW) $(if $(T),-k '$(T)')
+  --coro-cxx $(COVERAGE_CORO_CXX) --opt=$(COVERAGE_OPT) $(if $(T),-k '$(T)')
 
 # The models of dv/coverage_models.txt
 coverage:
