@@ -175,6 +175,13 @@ def command_for(test, model, args, workdir, build):
 def run_one(test, model, args, build):
     """Run one test; the first test of a model builds it. Returns whether it passed, the reason
     if not, and its wall-clock and processor seconds."""
+    try:
+        return attempt(test, model, args, build)
+    except (OSError, ValueError) as exc:
+        return False, f"cannot run: {exc}", 0.0, 0.0
+
+
+def attempt(test, model, args, build):
     workdir = args.work_root / test.name
     if workdir.exists():
         shutil.rmtree(workdir)
@@ -424,6 +431,11 @@ def main():
         scheduler.submit((model.rank, 0), args.build_threads, lambda m=model: build_task(m))
     scheduler.run()
 
+    # A test that reported nothing is a failure, never a skip
+    missing = len(tests) - counts["passed"] - counts["failed"] - counts["expected"]
+    if missing:
+        print(f"FAIL  {missing} tests ended without a result", flush=True)
+        counts["failed"] += missing
     if counts["expected"]:
         print(f"{counts['expected']} failing as listed in doc/known_issues.rst", flush=True)
     print(f"{len(models)} models; processor time {counts['build'] / 60:.1f} min in the runs "
