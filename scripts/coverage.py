@@ -346,7 +346,10 @@ def main():
         passed, pending = [], []
 
         def finished(test, future):
-            reason = future.result()
+            try:
+                reason = future.result()
+            except (OSError, RuntimeError, ValueError) as exc:
+                reason = f"cannot run: {exc}"
             if not reason:
                 passed.append(test)
                 check(True, f"test.{test.name}")

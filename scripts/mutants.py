@@ -9,7 +9,6 @@ import random
 import re
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -74,7 +73,7 @@ def write_table(path, rows):
 def expression(line):
     """The part of a code line that a mutant may change, its start, and whether the line is a
     condition; None where the line is no candidate."""
-    if DECLARATION.match(line) or re.search(r"\bif\s*\(\s*!\s*rst_n", line):
+    if DECLARATION.match(line) or re.search(r"\bif\s*\(\s*!\s*rst_n|begin\s*:\s*g_", line):
         return None
     if match := re.match(r"\s*(?:end\s+)?(?:else\s+)?(?:if|case|unique\s+case)\s*\((.*)\)", line):
         return match.group(1), match.start(1), True
@@ -99,7 +98,9 @@ def candidates():
             code = line.split("//", 1)[0]
             # Reset branches are left alone
             if reset or re.search(r"\bif\s*\(\s*!\s*rst_n\w*\s*\)\s*begin", code):
-                reset += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+                closing = reset == 1 and re.match(r"\s*end\b", code)
+                reset = 0 if closing else \
+                    reset + len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
                 continue
             # The assertions stand under `ifndef SYNTHESIS, and neither branch is drawn
             if re.match(r"\s*`if(n)?def\s+SYNTHESIS", code) or skipped and "`if" in code:
@@ -213,25 +214,6 @@ def run_tests(args, names, work, rtl_root=None, jobs=1):
     return found
 
 
-def kill_tree(pid):
-    """End a process and its descendants; the solvers of SymbiYosys run in groups of their own."""
-    children = {}
-    for stat in Path("/proc").glob("[0-9]*/stat"):
-        try:
-            parent = int(stat.read_text().rsplit(")", 1)[1].split()[1])
-        except (OSError, IndexError, ValueError):
-            continue
-        children.setdefault(parent, []).append(int(stat.parent.name))
-    todo = [pid]
-    while todo:
-        current = todo.pop()
-        todo += children.get(current, [])
-        try:
-            os.kill(current, signal.SIGKILL)
-        except OSError:
-            pass
-
-
 def prove(row, folder, timeout):
     """Prove the mutant equal to the RTL with eqy at the ports and registers of its proof's top
     module, at each configuration of the proof. Returns the configurations that failed."""
@@ -296,7 +278,9 @@ def prove(row, folder, timeout):
         except OSError as error:
             output, process = f"{error}\n", None
         except subprocess.TimeoutExpired:
-            kill_tree(process.pid)
+            # The solvers of SymbiYosys run in process groups of their own, so the whole session
+            # of eqy is ended
+            subprocess.run(["pkill", "-KILL", "-s", str(process.pid)])
             output = process.communicate()[0] + f"\nwall-clock limit of {timeout} s reached\n"
             process.returncode = 1
         log.write_text(output)
