@@ -24,7 +24,11 @@ Missed targets
   the VOQ has not been made.
 * CI time: ``.ci/run`` took 51.6 minutes on a clean clone of commit 3e988d6 with an empty home
   folder (694 passed, 0 failed), against the half-hour aim. ``make coverage`` took 14.2 minutes of
-  it. The simulations ran at a load average of about 50 on eight cores.
+  it. The simulations ran at a load average of about 50 on eight cores. Since then the test runner
+  builds each model once and keeps the simulator threads of all jobs within ``nproc``, and seven
+  duplicate recovery tests have left CI, but no full CI run has measured the result yet. The proof
+  of mutant m27 alone took 10.6 minutes on one core at a load of about 60, and ``make`` runs the CI
+  targets one after another, so it sets a floor under the time of ``make mutants-ci``.
 
 Features not yet built
 ----------------------

@@ -149,6 +149,28 @@ make lint mutants-ci test elab formal coverage
 home folder it passed 694 checks with none failed, in 51.6 minutes on eight cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
+`make test` builds each testbench model (top, file list and defines) once in the simulator and
+runs all of its tests on that build. A test that starts from a random state builds its own model,
+because the simulator keeps no build for that mode. Every job runs the simulator on one thread,
+or on a quarter of the cores for the full-size node and for a build, and the runner holds one of
+`JOBS` tokens per thread, so the jobs together never use more threads than `nproc` reports
+(`tools/README.rst` has the details). The mutant runs build each mutant once and run its test on
+that build, and the coverage builds and tests share one pool of `JOBS` jobs.
+
+CI leaves out the tests below, because another test in CI runs the same scenario with the same
+checks (with another seed, and with the service counts added). They stand in
+`dv/top/lbs_top.nightly`, and `make test NIGHTLY=1` runs them with the rest.
+
+| Test left out of CI | Test in CI that checks the same case |
+|---|---|
+| `top_reset_dp_alone` | `top_reset_dp_alone_counts` |
+| `top_lock_loss_short` | `top_lock_loss_short_counts` (and `top_lock_loss_short_sos`) |
+| `top_lock_loss_long` | `top_lock_loss_long_counts` |
+| `top_slot_slip` | `top_slot_slip_counts` |
+| `top_switch_during_relock` | `top_switch_relock_counts` |
+| `top_rejoin_frame` | `top_rejoin_frame_counts` |
+| `top_reset_twice` | `top_reset_twice_counts` |
+
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
 cover points in the open simulator over the models listed in `dv/coverage_models.txt`, and
