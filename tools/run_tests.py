@@ -129,7 +129,6 @@ class Model:
         self.defines = list(test.defines)
         self.tests = []
         self.error = ""
-        self.built = False
         self.two_state = bool(test.init_modules)
         key = "\0".join([str(test.source.parent), test.top, *test.defines])
         if self.two_state:
@@ -420,9 +419,13 @@ def main():
             counts["build"] += cpu
         if reason.startswith("build error"):
             model.error = reason
-        elif not model.two_state and not ok and not any(model.cache.glob("*.image")):
-            model.error = f"model not built: {reason}"
         report(first, ok, reason, elapsed, cpu)
+        if rest and not model.error and not model.two_state and \
+                not any(model.cache.glob("*.image")):
+            # A run ended before Poppy wrote its build, so the next test builds the model
+            model.tests = rest
+            finish(model)
+            return build_task(model)
         for test in rest:
             scheduler.submit((model.rank, 1), model.threads, lambda t=test: run_task(t, model))
         finish(model)
