@@ -45,7 +45,7 @@ OPERATORS = {
     "index": [(r"(?<=\w\[)\d+(?=\])", lambda m: str(int(m.group()) ^ 1))],
 }
 DECLARATION = re.compile(r"^\s*(logic|wire|reg|input|output|inout|localparam|parameter|typedef|"
-                         r"genvar|import|module|function|task|for|initial|end|begin|\.)\b")
+                         r"genvar|import|module|function|task|for|initial|\.)\b")
 CONTROL_NAMES = re.compile(
     r"(^|_)(valid|ready|ok|en|enable|done|hit|fire|busy|empty|armed|stall|due|state)(_q|_d)?$")
 
