@@ -158,12 +158,12 @@ def command_for(test, model, args, workdir, build):
     cmd = [args.simulator, "sim", "-f", str(model.files), "--top", test.top,
            "--seed", str(test.seed), "--status", str(workdir / "status"),
            "--threads", str(model.threads)]
-    if model.two_state:
-        cmd += ["--build-threads", str(args.build_threads)]
-    else:
+    # A run from the cache still compiles the code paths that the cache lacks, on every core
+    # unless told otherwise, so it gets the threads of its own token count
+    building = build or model.two_state
+    cmd += ["--build-threads", str(args.build_threads if building else model.threads)]
+    if not model.two_state:
         cmd += ["--cache", str(model.cache)]
-        if build:
-            cmd += ["--build-threads", str(args.build_threads)]
     cmd += test.defines + test.plusargs
     for module in test.init_modules:
         cmd += [f"--two-state=random:{test.seed}", "--two-state-module", module]
