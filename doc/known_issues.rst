@@ -28,7 +28,9 @@ Missed targets
   builds each model once and keeps the simulator threads of all jobs within ``nproc``, and seven
   duplicate recovery tests have left CI, but no full CI run has measured the result yet. The proof
   of mutant m27 alone took 10.6 minutes on one core at a load of about 60, and ``make`` runs the CI
-  targets one after another, so it sets a floor under the time of ``make mutants-ci``.
+  targets one after another, so it sets a floor under the time of ``make mutants-ci``. Running the
+  proofs of ``make mutants-ci`` and ``make formal`` beside the simulations, each with its share of
+  the cores, would hide most of that floor on eight cores, and has not been tried.
 
 Features not yet built
 ----------------------
