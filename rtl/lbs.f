@@ -7,6 +7,9 @@ rtl/lbs_egress.sv
 rtl/lbs_egress_free.sv
 rtl/lbs_egress_queue.sv
 rtl/lbs_egress_read.sv
+rtl/lbs_egress_pick.sv
+rtl/lbs_egress_banks.sv
+rtl/lbs_egress_events.sv
 rtl/lbs_fab_rx.sv
 rtl/lbs_fab_rx_peer.sv
 rtl/lbs_fab_tx.sv

@@ -263,93 +263,33 @@ module lbs_egress #(
   // Allocation
   // ---------------------------------------------------------------------------------------------
 
-  // Each chunk may go to any bank. The chunks taken in one cycle come from different banks, so
+  // Each chunk may go to any bank, and the chunks taken in one cycle come from different banks, so
   // every bank is written and popped at most once per cycle. Slot i is the address of lane i and
-  // slot i + 1 its link. While the work context has an open chain, slot 0 is the address it
-  // reserved and the other slots avoid that bank. The choice follows the open chain alone, not
-  // what lane 0 does with it, to keep the lane flags out of the wide slot select. A purge in
-  // lane 0 then only costs that bank for the cycle.
-  logic [  Banks-1:0][Banks-1:0] pref_q;  // pref_q[k][b]: bank b is k-th in preference
-  logic [  Banks-1:0]            cont_onehot;
+  // slot i + 1 its link. The slot set follows the open chain of the work context, not what lane 0
+  // does with it, to keep the lane flags out of the wide slot select. A purge in lane 0 then only
+  // costs the bank of the reserved address for the cycle.
   logic                          slot_cont_q;
   logic [WorkLanes:0][Banks-1:0] rel_onehot;
-  logic [WorkLanes:0][BankW-1:0] rel_bank;
   logic [WorkLanes:0]            rel_avail;
   logic [WorkLanes:0][ PtrW-1:0] rel_ptr;
-  logic [WorkLanes:0][Banks-1:0] cont_pick;
-  logic [WorkLanes:0][Banks-1:0] start_pick;
 
-  always_comb begin
-    for (int b = 0; b < int'(Banks); b++) begin
-      cont_onehot[b] = ctx_cur_q.next[PtrW-1:IdxW] == BankW'(b);
-    end
-  end
-
-  // Preference order: the banks with the most free chunks first, lower bank first on a tie. It is
-  // ranked from free counts a few cycles old, which only costs balance, never a wrong pop.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < int'(Banks); k++) pref_q[k] <= Banks'(1) << k;
-    end else begin
-      for (int b = 0; b < int'(Banks); b++) begin
-        int unsigned rank;
-        rank = 0;
-        for (int a = 0; a < int'(Banks); a++) begin
-          if ((free_count[a] > free_count[b]) || ((free_count[a] == free_count[b]) && (a < b))) begin
-            rank++;
-          end
-        end
-        for (int k = 0; k < int'(Banks); k++) pref_q[k][b] <= rank == k;
-      end
-    end
-  end
-
-  // Both slot sets are picked before lane 0 decides between them, each taking the usable banks in
-  // preference order. The picks are one-hot, so the address is an AND-OR of the list heads.
-  always_comb begin
-    int unsigned start_n;
-    int unsigned cont_n;
-    start_pick   = '0;
-    cont_pick    = '0;
-    start_n      = 0;
-    cont_n       = 1;
-    cont_pick[0] = cont_onehot;
-    for (int k = 0; k < int'(Banks); k++) begin
-      if ((pref_q[k] & free_avail) != '0) begin
-        for (int i = 0; i <= int'(WorkLanes); i++) begin
-          if (start_n == i) start_pick[i] = pref_q[k];
-        end
-        start_n++;
-      end
-      if ((pref_q[k] & free_avail & ~cont_onehot) != '0) begin
-        for (int i = 1; i <= int'(WorkLanes); i++) begin
-          if (cont_n == i) cont_pick[i] = pref_q[k];
-        end
-        cont_n++;
-      end
-    end
-  end
-
-  // Whether a slot gets a bank only depends on how many banks are usable, which is quicker to
-  // find than the pick itself and feeds the lane decisions
-  logic [BankW-1:0] start_usable;
-  logic [BankW-1:0] cont_usable;
-
-  assign start_usable = BankW'($countones(free_avail));
-  assign cont_usable  = BankW'($countones(free_avail & ~cont_onehot));
-
-  always_comb begin
-    for (int i = 0; i <= int'(WorkLanes); i++) begin
-      rel_onehot[i] = slot_cont_q ? cont_pick[i] : start_pick[i];
-      rel_avail[i]  = slot_cont_q ? (i == 0) || (32'(cont_usable) >= i) : (32'(start_usable) > i);
-      rel_bank[i]   = '0;
-      rel_ptr[i]    = '0;
-      for (int b = 0; b < int'(Banks); b++) begin
-        rel_bank[i] = rel_bank[i] | (BankW'(b) & {BankW{rel_onehot[i][b]}});
-        rel_ptr[i]  = rel_ptr[i] | ({BankW'(b), free_head[b]} & {PtrW{rel_onehot[i][b]}});
-      end
-    end
-  end
+  lbs_egress_pick #(
+      .BANKS  (Banks),
+      .SLOTS  (WorkLanes + 1),
+      .IDX_W  (IdxW),
+      .COUNT_W(FreeCountW)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .free_count (free_count),
+      .free_avail (free_avail),
+      .free_head  (free_head),
+      .cont       (slot_cont_q),
+      .cont_ptr   (ctx_cur_q.next),
+      .slot_onehot(rel_onehot),
+      .slot_avail (rel_avail),
+      .slot_ptr   (rel_ptr)
+  );
 
   // Length limit of the chain that was open at the start of the cycle, at each lane. A chain
   // that starts in this cycle is still far below it.
@@ -401,7 +341,7 @@ module lbs_egress #(
       lane_entry[l].nbytes = work_lane_q[l].nbytes;
       lane_entry[l].head = head;
       lane_entry[l].count = count;
-      wr_idx[l] = (l == 0 && slot_cont_q) ? ctx_cur_q.next[IdxW-1:0] : rel_ptr[l][IdxW-1:0];
+      wr_idx[l] = rel_ptr[l][IdxW-1:0];
       wr_link[l] = rel_ptr[l+1];
       if (work_valid_q[l]) begin
         last = l;
@@ -623,96 +563,33 @@ module lbs_egress #(
   // Chunk banks
   // ---------------------------------------------------------------------------------------------
 
-  logic [WorkLanes-1:0][DataCodeW-1:0] lane_code;
+  logic [WorkLanes-1:0][BankW-1:0] wr_bank;
+  logic [    Banks-1:0]            bank_re;
+  logic [     IdxW-1:0]            bank_raddr;
+  logic [    Banks-1:0][WordW-1:0] bank_rdata;
 
-  for (genvar l = 0; l < WorkLanes; l++) begin : gen_lane_ecc
-    if (CFG.secded) begin : gen_ecc
-      for (genvar w = 0; w < Words; w++) begin : gen_word
-        lbs_secded_enc #(
-            .DATA_W(128)
-        ) u_enc (
-            .data(work_lane_q[l].data[w*128+:128]),
-            .code(lane_code[l][w*WordCodeW+:WordCodeW])
-        );
-      end
-    end else begin : gen_plain
-      assign lane_code[l] = work_lane_q[l].data;
-    end
+  always_comb begin
+    for (int l = 0; l < int'(WorkLanes); l++) wr_bank[l] = rel_ptr[l][PtrW-1:IdxW];
   end
 
-  // Chunk writes are registered by lane and steered to their banks after the register, because
-  // the lane-to-bank choice comes late from the allocation. A chunk is only read once its packet
-  // has been through the completion queue, which takes longer.
-  logic [WorkLanes-1:0]                wr_valid_q;
-  logic [WorkLanes-1:0][     IdxW-1:0] wr_idx_q;
-  logic [WorkLanes-1:0][    MetaW-1:0] wr_meta_q;
-  logic [WorkLanes-1:0][DataCodeW-1:0] wr_code_q;
-  logic [WorkLanes-1:0][    BankW-1:0] wr_bank_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_valid_q <= '0;
-    else wr_valid_q <= wr_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < int'(WorkLanes); l++) begin
-      wr_bank_q[l] <= rel_bank[l];
-      wr_idx_q[l]  <= wr_idx[l];
-      wr_meta_q[l] <= {work_lane_q[l].err, wr_link[l]};
-      wr_code_q[l] <= lane_code[l];
-    end
-  end
-
-  logic [Banks-1:0]            bank_re;
-  logic [ IdxW-1:0]            bank_raddr;
-  logic [Banks-1:0][WordW-1:0] bank_rdata;
-
-  for (genvar b = 0; b < Banks; b++) begin : gen_bank
-    logic                 we;
-    logic [     IdxW-1:0] waddr;
-    logic [    MetaW-1:0] meta;
-    logic [MetaCodeW-1:0] meta_code;
-    logic [DataCodeW-1:0] data_code;
-    always_comb begin
-      we        = 1'b0;
-      waddr     = '0;
-      meta      = '0;
-      data_code = '0;
-      for (int l = 0; l < int'(WorkLanes); l++) begin
-        if (wr_valid_q[l] && (wr_bank_q[l] == BankW'(b))) begin
-          we        = 1'b1;
-          waddr     = wr_idx_q[l];
-          meta      = wr_meta_q[l];
-          data_code = wr_code_q[l];
-        end
-      end
-    end
-    if (CFG.secded) begin : gen_meta_ecc
-      lbs_secded_enc #(
-          .DATA_W(MetaW)
-      ) u_meta_enc (
-          .data(meta),
-          .code(meta_code)
-      );
-    end else begin : gen_meta_plain
-      assign meta_code = meta;
-    end
-    // A chunk is never read in the cycle after its write, as above, so the bank needs no bypass
-    lbs_ram_1r1w #(
-        .DEPTH (BankDepth),
-        .WIDTH (WordW),
-        .BYPASS(1'b0)
-    ) u_bank (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .re   (bank_re[b]),
-        .raddr(bank_raddr),
-        .rdata(bank_rdata[b]),
-        .we   (we),
-        .waddr(waddr),
-        .wdata({meta_code, data_code})
-    );
-  end
+  lbs_egress_banks #(
+      .chunk_t(chunk_t),
+      .LANES  (WorkLanes),
+      .BANKS  (Banks),
+      .DEPTH  (BankDepth),
+      .SECDED (CFG.secded)
+  ) u_banks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(wr_valid),
+      .wr_bank (wr_bank),
+      .wr_idx  (wr_idx),
+      .wr_link (wr_link),
+      .wr_chunk(work_lane_q),
+      .rd_en   (bank_re),
+      .rd_idx  (bank_raddr),
+      .rd_word (bank_rdata)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Completion queue and reader
@@ -814,66 +691,28 @@ module lbs_egress #(
       .leaked       (read_leaked)
   );
 
-  // Events. Every RAM read with an error counts once, so several can land in one cycle. The
-  // error flags come late from the decoders and are registered before they are added up.
-  logic [Banks-1:0] free_sec_q;
-  logic [Banks-1:0] free_ded_q;
-  logic [      1:0] queue_sec_q;
-  logic [      1:0] queue_ded_q;
-  logic             queue_lost_pkt_q;
-  logic [ CntW-1:0] queue_lost_count_q;
-  logic [      1:0] read_sec_q;
-  logic             read_link_ded_q;
-  logic [ CntW-1:0] read_leaked_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_sec_q         <= '0;
-      free_ded_q         <= '0;
-      queue_sec_q        <= '0;
-      queue_ded_q        <= '0;
-      queue_lost_pkt_q   <= 1'b0;
-      queue_lost_count_q <= '0;
-      read_sec_q         <= '0;
-      read_link_ded_q    <= 1'b0;
-      read_leaked_q      <= '0;
-    end else begin
-      free_sec_q         <= free_sec;
-      free_ded_q         <= free_ded;
-      queue_sec_q        <= queue_sec;
-      queue_ded_q        <= queue_ded;
-      queue_lost_pkt_q   <= queue_lost && !queue_lost_side.discard;
-      queue_lost_count_q <= queue_lost ? queue_lost_side.count : '0;
-      read_sec_q         <= read_sec;
-      read_link_ded_q    <= read_link_ded;
-      read_leaked_q      <= read_leaked;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    logic [    $bits(ev.sec)-1:0] sec_sum;
-    logic [$bits(ev.ptr_ded)-1:0] ptr_ded_sum;
-    logic [ $bits(ev.leaked)-1:0] leaked_sum;
-    if (!rst_n) begin
-      ev <= '0;
-    end else begin
-      sec_sum = $bits(sec_sum)'(queue_sec_q) + $bits(sec_sum)'(read_sec_q);
-      ptr_ded_sum = $bits(ptr_ded_sum)'(queue_ded_q) + $bits(ptr_ded_sum)'(read_link_ded_q);
-      leaked_sum = $bits(leaked_sum)'(read_leaked_q) + $bits(leaked_sum)'(queue_lost_count_q);
-      for (int b = 0; b < int'(Banks); b++) begin
-        sec_sum     = sec_sum + $bits(sec_sum)'(free_sec_q[b]);
-        ptr_ded_sum = ptr_ded_sum + $bits(ptr_ded_sum)'(free_ded_q[b]);
-        leaked_sum  = leaked_sum + $bits(leaked_sum)'(free_ded_q[b]);
-      end
-      ev.overflow_drop <= 3'(drops);
-      ev.sec           <= sec_sum;
-      ev.ded           <= read_data_ded;
-      ev.ptr_ded       <= ptr_ded_sum;
-      ev.leaked        <= leaked_sum;
-      ev.lost_pkts     <= queue_lost_pkt_q;
-      ev.pkt_sent      <= pkt_sent;
-    end
-  end
+  lbs_egress_events #(
+      .ev_t (ev_t),
+      .BANKS(Banks),
+      .CNT_W(CntW)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .drops             (drops),
+      .free_sec          (free_sec),
+      .free_ded          (free_ded),
+      .queue_sec         (queue_sec),
+      .queue_ded         (queue_ded),
+      .queue_lost        (queue_lost),
+      .queue_lost_discard(queue_lost_side.discard),
+      .queue_lost_count  (queue_lost_side.count),
+      .read_sec          (read_sec),
+      .read_data_ded     (read_data_ded),
+      .read_link_ded     (read_link_ded),
+      .read_leaked       (read_leaked),
+      .pkt_sent          (pkt_sent),
+      .ev                (ev)
+  );
 
 `ifndef SYNTHESIS
   initial begin
@@ -926,40 +765,6 @@ module lbs_egress #(
   // Pops only from banks with a free chunk
   assert property (@(posedge clk) disable iff (!rst_n) (free_pop & ~free_avail) == '0)
   else $error("lbs_egress: pop from an empty free list");
-
-  // The preference order is a permutation of the banks
-  for (genvar k = 0; k < Banks; k++) begin : gen_pref
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(pref_q[k]))
-    else $error("lbs_egress: preference position %0d holds no single bank", k);
-
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-        {pref_q[0][k], pref_q[1][k], pref_q[2][k], pref_q[3][k], pref_q[4][k], pref_q[5][k]}
-    ))
-    else $error("lbs_egress: bank %0d not placed once in the preference order", k);
-  end
-
-  // Slots of one cycle take different banks, and so do the chunk writes
-  for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot
-    for (genvar j = i + 1; j <= WorkLanes; j++) begin : gen_pair
-      assert property (@(posedge clk) disable iff (!rst_n)
-          work_any |-> (rel_onehot[i] & rel_onehot[j]) == '0)
-      else $error("lbs_egress: slots %0d and %0d share a bank", i, j);
-    end
-  end
-
-  for (genvar l = 0; l < WorkLanes; l++) begin : gen_write
-    for (genvar m = l + 1; m < WorkLanes; m++) begin : gen_pair
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wr_valid_q[l] && wr_valid_q[m] |-> wr_bank_q[l] != wr_bank_q[m])
-      else $error("lbs_egress: lanes %0d and %0d write one bank", l, m);
-    end
-  end
-
-  for (genvar i = 0; i <= WorkLanes; i++) begin : gen_slot_avail
-    assert property (@(posedge clk) disable iff (!rst_n)
-        work_any |-> rel_avail[i] == (rel_onehot[i] != '0))
-    else $error("lbs_egress: slot %0d availability differs from its pick", i);
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n) work_any |-> slot_cont_q == ctx_cur_q.open)
   else $error("lbs_egress: slot select out of step with the work context");

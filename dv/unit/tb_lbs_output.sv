@@ -716,12 +716,12 @@ module tb_lbs_output;
     int a = DataCodeW + bit_a;
     int b = DataCodeW + bit_b;
     case (ptr >> EgIdxW)
-      0: `LBS_TB_FLIP(dut_egress.gen_bank[0].u_bank.gen_flops.mem_q, idx, a, b)
-      1: `LBS_TB_FLIP(dut_egress.gen_bank[1].u_bank.gen_flops.mem_q, idx, a, b)
-      2: `LBS_TB_FLIP(dut_egress.gen_bank[2].u_bank.gen_flops.mem_q, idx, a, b)
-      3: `LBS_TB_FLIP(dut_egress.gen_bank[3].u_bank.gen_flops.mem_q, idx, a, b)
-      4: `LBS_TB_FLIP(dut_egress.gen_bank[4].u_bank.gen_flops.mem_q, idx, a, b)
-      default: `LBS_TB_FLIP(dut_egress.gen_bank[5].u_bank.gen_flops.mem_q, idx, a, b)
+      0: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[0].u_bank.gen_flops.mem_q, idx, a, b)
+      1: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[1].u_bank.gen_flops.mem_q, idx, a, b)
+      2: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[2].u_bank.gen_flops.mem_q, idx, a, b)
+      3: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[3].u_bank.gen_flops.mem_q, idx, a, b)
+      4: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[4].u_bank.gen_flops.mem_q, idx, a, b)
+      default: `LBS_TB_FLIP(dut_egress.u_banks.gen_bank[5].u_bank.gen_flops.mem_q, idx, a, b)
     endcase
   endtask
 
