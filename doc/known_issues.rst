@@ -63,11 +63,11 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 2.2 ps in lbs_egress (commit
-  ae57bce, with a 10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 9.2 ps in lbs_egress (commit
+  0452e91, with a 10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
 * In the synthesis of lbs_egress on its own, the port path from ``chunk`` into the context
-  registers has -271 ps against the 940 ps input delay (``make synth-lbs_egress`` on commit
-  ae57bce, -10.5 ps on commit 6985d0f). Its layout met setup by 330 ps, so the path is judged in
+  registers has -167 ps against the 940 ps input delay (``make synth-lbs_egress`` on commit
+  0452e91, -10.5 ps on commit 6985d0f). Its layout met setup by 204 ps, so the path is judged in
   the whole design, where it had -12 ps before the change (``make synth``). The whole design has not
   been synthesized with the new bank allocation.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.

@@ -131,7 +131,7 @@ Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` read by
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved |
 | lbs_pack | 111,911 | 175.0 / 16.7 | 292.4 / 14.3 | 0 | proved |
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved |
-| lbs_egress | 211,986 | 330.4 / 11.5 | 847.0 / 2.2 | 0 | proved |
+| lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved |
 
 The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
 every control output known (`make gate`). The tables, with the commit each unit was laid out
