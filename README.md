@@ -134,7 +134,7 @@ by `make eq-<unit>`:
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved | dcd56dd |
 | lbs_pack | 124,613 | 256.6 / 21.8 | 843.7 / 11.9 | 0 | proved | b8f603d |
 | lbs_reasm | 209,526 | 803.1 / 16.4 | 1,115.3 / 10.8 | 0 | proved | 8863a05 |
-| lbs_egress | 211,986 | 330.4 / 11.5 | 847.0 / 2.2 | 0 | proved | ae57bce |
+| lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
 
 The synthesized layout build of commit ee17dc7 passes the power-on test and the gate-level
