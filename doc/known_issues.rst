@@ -10,7 +10,15 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-There are none at present.
+* ``top_rst_sos_isolation_pack``: a concurrent assertion of lbs_pack fails in cycle 6094, the
+  first isolated cycle of a 24-cycle datapath reset whose ``rst_n`` is first low in odd cycle 6091,
+  while an ingress packet is in its third beat and ``s_axis_tready`` has been low since cycle 6093.
+  The same happens on the RTL of release 1.0. The transmit port itself behaves as specified in
+  every reset of the test.
+* ``top_enable_syncing_early``: ``NODE_STATUS`` reads 0x2c (unlocked, marker locked, transmit
+  enabled) in the wait cycle 407 of a read, three cycles after the node's first syncing status cell
+  went out in cycle 404, where the test expects syncing. The same happens on the RTL of release 1.0.
+  It was found when other processes in the testbench shifted the seed of ``top_enable_syncing``.
 
 Missed targets
 --------------
@@ -39,10 +47,10 @@ Weaknesses
   ``CNT_FLUSHED_PKTS`` at the input, so the conservation account overcounts losses under repeated
   flushes. ``top_flush_sweep`` therefore bounds the counted losses from above and checks the
   flushed cells and packet ends exactly.
-* What ``fab_tx_sos`` does while the datapath is isolated before a reset takes hold is not
-  specified, and no test checks it.
-* ``CNT_RELOCKED`` is not defined closely enough in the specification for a test to check its
-  count exactly.
+* The specification does not say in so many words whether the move to unlocked at a datapath
+  reset counts in ``CNT_LOCK_LOST``. Node states count every entry to unlocked "whatever its
+  cause", while Resets holds the event outputs of an isolated domain at zero. ``top_relock_counts``
+  expects no count, which is what the design does.
 * The context pre-read of lbs_egress takes the context of lane 0 for the whole chunk group, so it
   relies on lbs_reasm giving every lane of a group the same context. Simulation assertions check
   this, and no proof does.
@@ -61,11 +69,13 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 5.2 ps in lbs_egress (with a
-  10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
-* In the synthesis of lbs_egress on its own, the port path from ``chunk_valid`` into the context
-  registers has -250 ps against the 940 ps input delay. Its layout met setup by 276 ps, so the
-  path is judged in the whole design, where it had -12 ps (``make synth``).
+* Hold margins after layout are thin in places: 3.7 ps in lbs_voq, 2.2 ps in lbs_egress (commit
+  ae57bce, with a 10 ps margin asked of its repair) and 6.1 ps in lbs_reasm at the fast corner. lbs_reasm had about 4% of its die above routing capacity after global routing.
+* In the synthesis of lbs_egress on its own, the port path from ``chunk`` into the context
+  registers has -271 ps against the 940 ps input delay (``make synth-lbs_egress`` on commit
+  ae57bce, -10.5 ps on commit 6985d0f). Its layout met setup by 330 ps, so the path is judged in
+  the whole design, where it had -12 ps before the change (``make synth``). The whole design has not
+  been synthesized with the new bank allocation.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
@@ -80,8 +90,15 @@ Weaknesses
   counted twice in ``CNT_LINK_DED``.
 * After a link cut in lbs_voq, dequeues answer empty for up to 2G + 2 cycles, so the input stage
   sends no data cell for that long.
-* lbs_egress drops a packet when the bank its next chunk needs is empty, even if other banks have
-  room. Drops normally come only when the buffer is nearly full, but no margin is guaranteed.
+* The egress overflow rule guarantees no drop only while more than half the buffer (3,076 chunks at
+  full size) is free. A cycle takes its chunks from four different banks, so three empty banks can
+  drop packets while the other three have room, as ``output_bank_drain3`` shows with banks emptied
+  by free-list errors. In normal traffic the banks fill alike, and ``output_stall`` keeps 1,909
+  chunks free through the 4,096-cycle stall.
+* The bank that a chunk goes to cannot be seen at the ports. ``top_egress_fill_one_bank`` sends one
+  one-chunk packet per cell and one cell every 24 cycles, which made the earlier allocation drop
+  packets with 640 of 768 chunks free, and holds every drop to the bound in free chunks. It does not
+  show which banks were empty.
 * Chunks and cells lost to pointer double errors stay unusable until the next datapath reset. They
   are counted.
 * After a fatal error in a reassembly context the lost-packet counts are no longer exact.
@@ -90,9 +107,6 @@ Weaknesses
   datapath.
 * The register port checks an access against the state of its wait cycle, one cycle before a
   write takes effect.
-* From unknown values at ``LBS_CFG_PNR`` (no test list runs this), a read of a never-written
-  location returns an unknown ``prdata``, and the interrupt-cause assertion of lbs_csr_counters
-  fires in the register tests of the gate-level testbench.
 * ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
   of 64 packet ends or more wraps its count. ``CNT_FLUSHED_PKTS`` counts flushed packets exactly
   at the input.

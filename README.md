@@ -134,11 +134,12 @@ by `make eq-<unit>`:
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved | dcd56dd |
 | lbs_pack | 124,613 | 256.6 / 21.8 | 843.7 / 11.9 | 0 | proved | b8f603d |
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved | ad417c8 |
-| lbs_egress | 220,021 | 219.0 / 20.7 | 790.0 / 7.0 | 0 | proved | 92c26c2 |
+| lbs_egress | 211,986 | 330.4 / 11.5 | 847.0 / 2.2 | 0 | proved | ae57bce |
 
-The synthesized layout build of commit 3e988d6 passes the power-on test from unknown values with
-every control output known (`make gate`). The tables, with the commit each unit was laid out
-from, are in `syn/README.rst`, and the misses in `doc/known_issues.rst`.
+The synthesized layout build of commit ee17dc7 passes the power-on test and the gate-level
+register test from unknown values with every control output known (`make gate`). The tables,
+with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
+`doc/known_issues.rst`.
 
 ## Build and test
 
@@ -156,6 +157,6 @@ home folder it passed 694 checks with none failed, in 51.6 minutes on eight core
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
 cover points in the open simulator over the models listed in `dv/coverage_models.txt`, and
 `make coverage-all` over every testbench model. `make synth` synthesizes the full-size design, `make pnr` lays out the layout build unit by
-unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on test on
-the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
+unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on and register
+tests on the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
 the frame schedules and `make regs` regenerates the register package, header and table.
