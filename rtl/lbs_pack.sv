@@ -20,6 +20,7 @@ module lbs_pack
     input  logic         [ LBS_TUSER_IN_W-1:0] s_axis_tuser,
     input  logic                               s_axis_tvalid,
     output logic                               s_axis_tready,
+    input  logic                               port_open,
     input  logic         [num_queues(CFG)-1:0] queue_over,
     input  logic                               free_low,
     output logic                               enq_valid,
@@ -67,7 +68,9 @@ module lbs_pack
   logic in_last;
   logic [LBS_TUSER_IN_W-1:0] in_user;
 
-  assign s_axis_tready = ready_en && advance && !flush_req;
+  // The node closes the port through tready alone. Masking tvalid instead would withdraw a beat
+  // that was offered and stalled just before isolation.
+  assign s_axis_tready = ready_en && advance && !flush_req && port_open;
   assign accept = s_axis_tvalid && s_axis_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,6 +332,7 @@ module lbs_pack
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !(in_beat && in_flush));
   assert property (@(posedge clk) disable iff (!rst_n) !ready_en |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) !port_open |-> !s_axis_tready);
   assert property (@(posedge clk) disable iff (!rst_n)
       pkt_busy && pkt_pass |-> pkt_len <= pkt_limit);
   assert property (@(posedge clk) disable iff (!rst_n)

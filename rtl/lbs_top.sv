@@ -115,8 +115,6 @@ module lbs_top
   logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES];
   logic [LBS_MAX_NODES-1:0] fence_vec;
 
-  logic pack_tvalid;
-  logic pack_tready;
   logic enq_valid;
   logic enq_ready;
   lbs_enq_req_t enq;
@@ -194,8 +192,6 @@ module lbs_top
 
   // No port takes a transfer while the logic behind it is in reset or initializing
   assign init_done = voq_init_done && tx_init_done && egress_init_done && !dp_iso;
-  assign pack_tvalid = s_axis_tvalid && init_done;
-  assign s_axis_tready = pack_tready && init_done;
   assign m_axis_tvalid = egress_tvalid && !dp_iso;
   assign egress_tready = m_axis_tready && !dp_iso;
   assign fab_tx_valid = tx_valid && !dp_iso;
@@ -217,8 +213,9 @@ module lbs_top
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
-      .s_axis_tvalid(pack_tvalid),
-      .s_axis_tready(pack_tready),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .port_open    (init_done),
       .queue_over   (queue_over),
       .free_low     (free_low),
       .enq_valid    (enq_valid),

@@ -53,6 +53,7 @@ module tb_lbs_pack;
       .s_axis_tuser (tuser),
       .s_axis_tvalid(tvalid),
       .s_axis_tready(tready),
+      .port_open    (1'b1),
       .queue_over   (queue_over),
       .free_low     (free_low),
       .enq_valid    (enq_valid),
