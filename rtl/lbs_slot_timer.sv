@@ -97,7 +97,8 @@ module lbs_slot_timer
   logic            [     COUNT_W-1:0] silent_q;
   logic            [     COUNT_W-1:0] silent_next;
   logic                               master;
-  logic                               master_waiting;
+  logic                               provisional_q;
+  logic                               provisional_next;
 
   // Timing load and rejoin
   logic                               catching_q;
@@ -305,8 +306,6 @@ module lbs_slot_timer
     quiet_done = (quiet_q >= quiet_limit);
     echo_done = (echo_q == '0);
     master = ctrl.master_start;
-    master_waiting = (state_q == LBS_NODE_UNLOCKED) && locked_q && ctrl.enable && quiet_done &&
-        master;
   end
 
   // Node state
@@ -316,6 +315,7 @@ module lbs_slot_timer
     cur_jump = 1'b0;
     shadow_next = shadow_q;
     state_next = state_q;
+    provisional_next = provisional_q;
     deficit_next = deficit_q;
     catching_next = catching_q;
     finishing_next = 1'b0;
@@ -342,6 +342,12 @@ module lbs_slot_timer
           cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
           cur_jump = 1'b1;
           state_next = LBS_NODE_SYNCING;
+          provisional_next = 1'b0;
+        end else if (locked_q && ctrl.enable && quiet_done && master) begin
+          // Nobody sends yet, so the master sends syncing status cells on a provisional slot
+          // count. The receive checks stay those of an unlocked node until a good cell, its own
+          // included, gives the slot phase.
+          provisional_next = 1'b1;
         end
       end
       LBS_NODE_SYNCING: begin
@@ -420,6 +426,7 @@ module lbs_slot_timer
          (silent_q == TWO_ROUNDS));
     if (go_unlocked) begin
       state_next        = LBS_NODE_UNLOCKED;
+      provisional_next  = 1'b0;
       catching_next     = 1'b0;
       finishing_next    = 1'b0;
       prime_next        = '0;
@@ -456,6 +463,7 @@ module lbs_slot_timer
       cur_q           <= '0;
       shadow_q        <= '0;
       state_q         <= LBS_NODE_UNLOCKED;
+      provisional_q   <= 1'b0;
       sos_q           <= 1'b0;
       locked_q        <= 1'b0;
       slot_fault_q    <= 1'b0;
@@ -485,14 +493,15 @@ module lbs_slot_timer
       switch_seen_q   <= '0;
       ev              <= '0;
     end else begin
-      cur_q        <= cur_next;
-      shadow_q     <= shadow_next;
-      state_q      <= state_next;
-      sos_q        <= fab_rx_sos;
-      locked_q     <= locked_next;
-      slot_fault_q <= slot_fault_next;
-      prev_fault_q <= prev_fault_next;
-      lost_q       <= lost_next;
+      cur_q         <= cur_next;
+      shadow_q      <= shadow_next;
+      state_q       <= state_next;
+      provisional_q <= provisional_next;
+      sos_q         <= fab_rx_sos;
+      locked_q      <= locked_next;
+      slot_fault_q  <= slot_fault_next;
+      prev_fault_q  <= prev_fault_next;
+      lost_q        <= lost_next;
       if (init_done && !quiet_done) quiet_q <= quiet_q + 1'b1;
       // Our cells are back 2 lambda cycles after we stop, one later if the marker moved, and
       // the receive checks take two more
@@ -520,7 +529,7 @@ module lbs_slot_timer
       switch_seen_q <= switch_ctrl;
       ev.drift <= drift;
       // Every move to unlocked from service or syncing, whatever the cause
-      ev.lock_lost <= go_unlocked && (state_q != LBS_NODE_UNLOCKED);
+      ev.lock_lost <= go_unlocked && ((state_q != LBS_NODE_UNLOCKED) || provisional_q);
       ev.relocked <= relocked;
       ev.in_service <= in_service_event;
       ev.switch_skipped <= ((state_q == LBS_NODE_IN_SERVICE) && boundary && skipped_live) ||
@@ -531,13 +540,14 @@ module lbs_slot_timer
 
   // Output
   always_comb begin
-    slot_time              = cur_q;
-    slot_time.node_state   = state_q;
-    slot_time.locked       = locked_q;
-    slot_time.tx_enable    = (state_q != LBS_NODE_UNLOCKED) || master_waiting;
-    slot_time.tx_hold      = go_unlocked || cur_jump || (state_next != state_q);
+    slot_time = cur_q;
+    slot_time.node_state = state_q;
+    slot_time.locked = locked_q;
+    slot_time.tx_enable = (state_q != LBS_NODE_UNLOCKED) || provisional_q;
+    slot_time.tx_hold      = go_unlocked || cur_jump || (state_next != state_q) ||
+        (provisional_next != provisional_q);
     slot_time.input_enable = input_enable_q;
-    slot_time.reset_flag   = reset_flag_q;
+    slot_time.reset_flag = reset_flag_q;
     slot_time.rejoin_valid = rejoin_valid_q;
     slot_time.rejoin_frame = rejoin_frame_q;
   end
@@ -567,6 +577,9 @@ module lbs_slot_timer
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == LBS_NODE_UNLOCKED) && (state_next == LBS_NODE_SYNCING) && !echo_done
       |-> rx_good.is_status);
+  // A provisional master is unlocked at its receive checks and holds the marker lock
+  assert property (@(posedge clk) disable iff (!rst_n)
+      provisional_q |-> (state_q == LBS_NODE_UNLOCKED) && locked_q);
   // Phase alternates while locked
   assert property (@(posedge clk) disable iff (!rst_n)
       locked_q && locked_next |=> (cur_q.odd != $past(
