@@ -723,7 +723,8 @@ A node is unlocked, syncing or in service.
      - nothing is sent from the second cycle after the second fault on
    * - syncing
      - unlocked
-     - No good cell for 2N receive slots, while no timing is being loaded from a status cell
+     - No good cell for 2N receive slots, while no timing is being loaded from a status cell and
+       the slot phase is known
      - within one slot
    * - in service
      - syncing
@@ -735,6 +736,12 @@ A node is unlocked, syncing or in service.
        marker has been seen in an even cycle, and a CRC-good status cell or even-cycle data cell has
        given the slot phase (*r* ≡ *i* − ``src``)
      - by the end of the slot after that cell
+   * - unlocked
+     - syncing
+     - Timing master only: ``CTRL.ENABLE`` and ``CTRL.MASTER`` are set, the quiet time has passed
+       and a marker has been seen in an even cycle, with no cell yet to give the slot phase (see
+       cold start below)
+     - in the next cycle
    * - syncing
      - in service
      - At least *N* slots spent syncing, and a good status cell from a node in service, whose timing
@@ -863,10 +870,14 @@ service is counted in ``CNT_IN_SERVICE``.
 
 Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
 yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
-sends syncing status cells in every slot. Its own cells come back to it in the slot that connects it
+sends syncing status cells in every slot. ``NODE_STATUS`` reads syncing from the cycle after the
+master's conditions are met, and its first syncing status cell goes out at the earliest in the
+cycle after that. Until the slot phase is known, the master checks received cells as an unlocked
+node does and has no 2N-slot time-out. Its own cells come back to it in the slot that connects it
 to itself, and the first CRC-good cell it receives (its own or another node's) gives it the slot
 phase. At that slot its receive count takes the value (*i* − ``src``) mod *N*, and frame 0 is taken
-to start at slot 0. After *N* more slots without a status cell from a node in service, it enters
+to start at slot 0. A move to unlocked before the phase is known is counted in ``CNT_LOCK_LOST``
+like any other move from syncing. After *N* more slots without a status cell from a node in service, it enters
 service with the epoch and frame length of ``COLD_FRAME``, epoch 0 starting at slot 0 and no switch
 pending. If a status cell from a node in service comes first, it syncs to that like any other node.
 The other nodes learn the slot phase from the master's cells and their timing from its first status
@@ -1325,7 +1336,9 @@ No port accepts a transfer while the logic behind it is isolated, in reset or in
 ``s_axis_tready`` stays low and ``fab_tx_valid`` and ``m_axis_tvalid`` are low for the datapath, and
 ``pready`` stays low for the register domain. A transfer may still complete in the cycles between
 the fall of the reset input and isolation. The first cycle in which a port is ready again takes a
-transfer normally.
+transfer normally. At ingress, the first beat taken after a datapath reset starts a packet and its
+``tuser`` is read, even when the host is in the middle of a packet whose earlier beats were taken
+before isolation. Those earlier beats are lost with the rest of the node's buffers.
 
 The fabric transmit port stops as a whole. When ``rst_n`` changes with the clock and is first low in
 cycle *c*, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2 the port behaves as
