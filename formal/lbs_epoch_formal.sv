@@ -104,7 +104,7 @@ module lbs_epoch_formal
   always_comb begin
     if (!rst_n) begin
       assume (u_timer.state_q == LBS_NODE_SYNCING);
-      assume (u_timer.locked_q);
+      assume (u_timer.locked_q && !u_timer.provisional_q);
       assume (!u_timer.catching_q && !u_timer.finishing_q && !u_timer.entering_q);
       assume (!u_timer.epoch_fix_q && (u_timer.prime_q == '0));
       assume (!u_timer.input_enable_q && !u_timer.rejoin_valid_q);
