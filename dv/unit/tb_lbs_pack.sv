@@ -32,6 +32,7 @@ module tb_lbs_pack;
   logic [LBS_TUSER_IN_W-1:0] tuser;
   logic tvalid;
   logic tready;
+  logic port_open = 1'b1;
   logic [Q-1:0] queue_over;
   logic free_low;
   logic enq_valid;
@@ -53,7 +54,7 @@ module tb_lbs_pack;
       .s_axis_tuser (tuser),
       .s_axis_tvalid(tvalid),
       .s_axis_tready(tready),
-      .port_open    (1'b1),
+      .port_open    (port_open),
       .queue_over   (queue_over),
       .free_low     (free_low),
       .enq_valid    (enq_valid),
@@ -73,6 +74,7 @@ module tb_lbs_pack;
   int hold_max = 0;  // longest such run
   int over_mode = 0;  // 0 off, 1 toggling queue_over and free_low
   int over_pct = 0;
+  int close_pct = 0;  // chance of closing the port for a run of cycles
   bit check_bound = 1'b0;  // flush bound holds: VOQ always ready, no oversize
   bit check_rate = 1'b0;  // tready high except one cycle for each beat that closes two cells
   bit check_latency = 1'b0;  // VOQ always ready
@@ -675,6 +677,17 @@ module tb_lbs_pack;
   // Reset holds tready low
   always @(negedge clk) begin
     if (!rst_n && tready) fail("tready high in reset");
+    if (!port_open && tready) fail("tready high with the port closed");
+  end
+
+  // Port closed for runs of 1 to 12 cycles, as the top level does at isolation. The driver
+  // keeps its beat offered throughout.
+  int closed_left = 0;
+
+  always @(posedge clk) begin
+    if (closed_left > 0) closed_left--;
+    else if (close_pct > 0 && $urandom_range(99) < close_pct) closed_left = $urandom_range(12, 1);
+    port_open <= (closed_left == 0);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -803,6 +816,17 @@ module tb_lbs_pack;
     bp_pct = 30;
     traffic(PACKING ? 1500 : 1200, 1, int'(CFG.max_packet));
     traffic(400, 1, 200);
+  endtask
+
+  task automatic test_port_closed();
+    ctrl.flush_timeout = 16'd300;
+    race_timeout = 300;
+    gap_pct = 10;
+    bp_pct = 20;
+    close_pct = 8;
+    traffic(PACKING ? 1000 : 800, 1, int'(CFG.max_packet));
+    traffic(400, 1, 200);
+    close_pct = 0;
   endtask
 
   task automatic test_b2b();
@@ -1096,6 +1120,7 @@ module tb_lbs_pack;
 
     case (test_name)
       "random": test_random();
+      "port_closed": test_port_closed();
       "b2b": test_b2b();
       "one_beat_runs": test_one_beat_runs();
       "flush_race": test_flush_race();
