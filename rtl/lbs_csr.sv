@@ -427,14 +427,6 @@ module lbs_csr
     end
   end
 
-  // A master that sends syncing status cells before it has the slot phase is unlocked at the
-  // slot timer, where that keeps the receive checks of an unlocked node. At the ports it is
-  // syncing, so the state reads as syncing whenever transmission is enabled.
-  lbs_node_state_e node_state_shown;
-
-  assign node_state_shown = (slot_time.node_state == LBS_NODE_UNLOCKED && slot_time.tx_enable) ?
-      LBS_NODE_SYNCING : slot_time.node_state;
-
   // Current value of the addressed register, as read and as the base of a partial write
   always_comb begin
     reg_value = '0;
@@ -513,7 +505,7 @@ module lbs_csr
       LBS_REG_IRQ_ENABLE: reg_value = word_t'(irq_enable_q);
       LBS_REG_NODE_STATUS: begin
         reg_value = field(
-            LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(node_state_shown)
+            LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(slot_time.node_state)
         ) | field(
             LBS_NODE_STATUS_LOCKED_LSB, LBS_NODE_STATUS_LOCKED_W, word_t'(slot_time.locked)
         ) | field(

@@ -111,6 +111,7 @@ module lbs_top
   // ---------------------------------------------------------------------------------------------
 
   lbs_time_t slot_time;
+  lbs_time_t csr_time;
   lbs_peer_state_e peer_state[LBS_MAX_NODES];
   logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES];
   logic [LBS_MAX_NODES-1:0] fence_vec;
@@ -428,6 +429,16 @@ module lbs_top
   // Registers
   // ---------------------------------------------------------------------------------------------
 
+  // A master that sends syncing status cells before any cell has given it the slot phase stays
+  // unlocked at the slot timer, which keeps the receive checks of an unlocked node. Software
+  // sees it as syncing, which it is at the ports.
+  always_comb begin
+    csr_time = slot_time;
+    if (slot_time.node_state == LBS_NODE_UNLOCKED && slot_time.tx_enable) begin
+      csr_time.node_state = LBS_NODE_SYNCING;
+    end
+  end
+
   // Events cross into the register block only while the datapath is not isolated
   lbs_csr #(
       .CFG(CFG)
@@ -459,7 +470,7 @@ module lbs_top
       .timer_ev    (dp_iso ? '0 : timer_ev),
       .reasm_ev    (dp_iso ? '0 : reasm_ev),
       .egress_ev   (dp_iso ? '0 : egress_ev),
-      .slot_time   (slot_time),
+      .slot_time   (csr_time),
       .peer_state  (peer_state),
       .fence_vec   (fence_vec),
       .voq_free    (voq_free),
