@@ -10,15 +10,7 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``top_rst_sos_isolation_pack``: a concurrent assertion of lbs_pack fails in cycle 6094, the
-  first isolated cycle of a 24-cycle datapath reset whose ``rst_n`` is first low in odd cycle 6091,
-  while an ingress packet is in its third beat and ``s_axis_tready`` has been low since cycle 6093.
-  The same happens on the RTL of release 1.0. The transmit port itself behaves as specified in
-  every reset of the test.
-* ``top_enable_syncing_early``: ``NODE_STATUS`` reads 0x2c (unlocked, marker locked, transmit
-  enabled) in the wait cycle 407 of a read, three cycles after the node's first syncing status cell
-  went out in cycle 404, where the test expects syncing. The same happens on the RTL of release 1.0.
-  It was found when other processes in the testbench shifted the seed of ``top_enable_syncing``.
+There are none at present.
 
 Missed targets
 --------------
