@@ -134,7 +134,7 @@ by `make eq-<unit>`:
 | lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved | 3dffecc |
 | lbs_fab_tx | 54,000 | 282.0 / 13.1 | 353.4 / 8.1 | 0 | proved | a9e9244 |
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved | dcd56dd |
-| lbs_pack | 124,613 | 256.6 / 21.8 | 843.7 / 11.9 | 0 | proved | b8f603d |
+| lbs_pack | 122,901 | 198.4 / 37.0 | 345.2 / 11.0 | 0 | proved | c7aef9c |
 | lbs_reasm | 213,899 | 680.1 / 13.5 | 1,057.9 / 6.1 | 0 | proved | ad417c8 |
 | lbs_egress | 211,986 | 330.4 / 11.5 | 847.0 / 2.2 | 0 | proved | ae57bce |
 
