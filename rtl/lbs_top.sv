@@ -111,12 +111,11 @@ module lbs_top
   // ---------------------------------------------------------------------------------------------
 
   lbs_time_t slot_time;
+  lbs_time_t csr_time;
   lbs_peer_state_e peer_state[LBS_MAX_NODES];
   logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES];
   logic [LBS_MAX_NODES-1:0] fence_vec;
 
-  logic pack_tvalid;
-  logic pack_tready;
   logic enq_valid;
   logic enq_ready;
   lbs_enq_req_t enq;
@@ -196,8 +195,6 @@ module lbs_top
 
   // No port takes a transfer while the logic behind it is in reset or initializing
   assign init_done = voq_init_done && tx_init_done && egress_init_done && !dp_iso;
-  assign pack_tvalid = s_axis_tvalid && init_done;
-  assign s_axis_tready = pack_tready && init_done;
   assign m_axis_tvalid = egress_tvalid && !dp_iso;
   assign egress_tready = m_axis_tready && !dp_iso;
   assign fab_tx_valid = tx_valid && !dp_iso;
@@ -219,8 +216,9 @@ module lbs_top
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
-      .s_axis_tvalid(pack_tvalid),
-      .s_axis_tready(pack_tready),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .port_open    (init_done),
       .queue_over   (queue_over),
       .free_low     (free_low),
       .enq_valid    (enq_valid),
@@ -437,6 +435,16 @@ module lbs_top
   // Registers
   // ---------------------------------------------------------------------------------------------
 
+  // A master that sends syncing status cells before any cell has given it the slot phase stays
+  // unlocked at the slot timer, which keeps the receive checks of an unlocked node. Software
+  // sees it as syncing, which it is at the ports.
+  always_comb begin
+    csr_time = slot_time;
+    if (slot_time.node_state == LBS_NODE_UNLOCKED && slot_time.tx_enable) begin
+      csr_time.node_state = LBS_NODE_SYNCING;
+    end
+  end
+
   // Events cross into the register block only while the datapath is not isolated
   lbs_csr #(
       .CFG(CFG)
@@ -468,7 +476,7 @@ module lbs_top
       .timer_ev    (dp_iso ? '0 : timer_ev),
       .reasm_ev    (dp_iso ? '0 : reasm_ev),
       .egress_ev   (dp_iso ? '0 : egress_ev),
-      .slot_time   (slot_time),
+      .slot_time   (csr_time),
       .peer_state  (peer_state),
       .fence_vec   (fence_vec),
       .voq_free    (voq_free),

@@ -68,7 +68,9 @@ This is version 1.0. The targets it misses and its known weaknesses are listed i
 Figures from `make test` (simulation) in the CI run of commit 3e988d6. Since then the packer and a
 parameter of the two-port RAM wrapper have changed (commit b8f603d), and `top_n4_uniform_t8`,
 `top_delay_uniform_t64`, `top_efficiency_t64` and `top_egress_stall` gave the same figures on that
-RTL. The other rows were not run again. The four-node tests join four reduced nodes at N = 4
+RTL. The packer's ingress port and the timing master's start changed again in commits c1c9e73,
+c7aef9c and 40ed531, and the five four-node rows below gave the same figures on that RTL. The other
+rows were not run again on it. The four-node tests join four reduced nodes at N = 4
 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts from a cell's
 append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
@@ -125,14 +127,14 @@ by `make eq-<unit>`:
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
-| lbs_slot_timer | 5,201 | 77.3 / 12.3 | 255.5 / 12.7 | 0 | proved | c762965 |
+| lbs_slot_timer | 5,181 | 74.8 / 11.1 | 254.1 / 12.6 | 0 | proved | c7aef9c |
 | lbs_sched_tbl | 7,000 | 243.8 / 25.1 | 342.8 / 18.6 | 0 | proved | c762965 |
 | lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved | 363f41a |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
 | lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved | 3dffecc |
 | lbs_fab_tx | 53,883 | 225.6 / 13.0 | 341.0 / 10.6 | 0 | proved | 8863a05 |
 | lbs_voq | 105,973 | 239.1 / 14.0 | 796.7 / 3.7 | 0 | proved | dcd56dd |
-| lbs_pack | 124,613 | 256.6 / 21.8 | 843.7 / 11.9 | 0 | proved | b8f603d |
+| lbs_pack | 122,901 | 198.4 / 37.0 | 345.2 / 11.0 | 0 | proved | c7aef9c |
 | lbs_reasm | 209,526 | 803.1 / 16.4 | 1,115.3 / 10.8 | 0 | proved | 8863a05 |
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
