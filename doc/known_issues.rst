@@ -10,9 +10,7 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``mutants.m33``: the line it mutates is gone. A gap now adds its whole end count to
-  ``CNT_LOST_PKTS``, so the subtraction for a hunting context that the row changed no longer
-  exists in lbs_reasm. The row stays in the table until a new line is drawn for it.
+There are none at present.
 
 Missed targets
 --------------
