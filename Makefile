@@ -11,12 +11,13 @@ include dv/mutants/mutants.mk
 include formal/formal.mk
 include dv/coverage.mk
 
-.PHONY: all lint test elab sim synth pnr eq gate help regs regs-check mutants-ci
+.PHONY: all lint test elab sim synth pnr eq gate help regs regs-check mutants-ci ci
 .DEFAULT_GOAL := help
 
 all: lint test elab
 
 help:
+	@echo "make ci             the CI checks: lint, mutants-ci, test, elab, formal and coverage"
 	@echo "make lint           Verilator and slang on every unit, default and minimal build"
 	@echo "make test [T=re]    unit and top-level tests, or those whose name matches re"
 	@echo "make sim T=name     one test, with its log on failure"
@@ -74,3 +75,17 @@ gate:
 # Every row of the mutant table runs in CI
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants
+
+# The CI checks. The mutants run beside the other five, because their equivalence proofs take one
+# processor each for up to ten minutes. Their two jobs come on top of JOBS, and their log is
+# printed at the end.
+CI_MUTANTS_JOBS ?= 2
+
+ci:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory mutants-ci MUTANTS_JOBS=$(CI_MUTANTS_JOBS) \
+	  > $(BUILD)/ci-mutants.log 2>&1 & side=$$!; \
+	$(MAKE) --no-print-directory -k lint test elab formal coverage; main=$$?; \
+	wait $$side; mutants=$$?; \
+	echo "== make mutants-ci"; cat $(BUILD)/ci-mutants.log; \
+	test $$main -eq 0 && test $$mutants -eq 0

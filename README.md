@@ -149,8 +149,11 @@ with the commit each unit was laid out from, are in `syn/README.rst`, and the mi
 The tools are those listed in `tools/README.rst`, on PATH. The test command, which CI runs, is:
 
 ```
-make lint mutants-ci test elab formal coverage
+make ci
 ```
+
+It runs `make lint test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
+whose equivalence proofs take one processor each for several minutes.
 
 `.ci/run` installs what is missing and runs it. On a clean clone of commit 3e988d6 with an empty
 home folder it passed 694 checks with none failed, in 51.6 minutes on eight cores.
