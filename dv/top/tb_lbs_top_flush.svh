@@ -205,8 +205,12 @@
     stream_cell_ends[flow] = used;
   endfunction
 
+  // Only the flush tests follow the streams, because other tests keep cells too and change
+  // tables and traffic in ways the stream model does not follow
+  bit stream_on = 0;
+
   always @(posedge clk) begin
-    if (objects_ready) begin
+    if (objects_ready && stream_on) begin
       if (fab_rx_valid === 1'b1 && fab_rx_data[0] && cyc() % 2 == 1) begin
         reasm_cells.push_back(lbs_tb_header(fab_rx_data));
       end
@@ -278,6 +282,7 @@
     wait_input_enable();
     reasm_model = new(N);
     keep_cells  = 1;
+    stream_on   = 1;
     for (int c = 0; c < 8; c++) flow_flushed[c] = 1;
     fork
       deep_traffic();
