@@ -140,13 +140,16 @@ see a double count.
 
 The ``lbs_epoch`` proof has two bounded tasks. ``bmc`` starts both units from reset. ``relock``
 starts them without a reset, from any state of a node that has just lost its alignment: the node is
-syncing with its marker locked, its timing load (catch-up, finish, entry and epoch fix) has not
-begun, and its input role and rejoin frame are cleared, as the slot timer leaves them when the node
+syncing with its marker locked and its slot phase known, its timing load (catch-up, finish, entry
+and epoch fix) has not begun, and its input role and rejoin frame are cleared, as the slot timer leaves them when the node
 drops out of service. Every other register, the slot count, the switch registers and the table
 contents included, starts from a free value. Every lookup that ``relock`` checks therefore follows a
 return to service through a status cell, and ``relock_cover`` reaches the first one at 8 cycles. A
 free start also holds states that no run reaches, so a failure of this task has to be replayed from
-reset before it is taken for a design fault.
+reset before it is taken for a design fault. After the timing master's provisional syncing was
+added to the slot timer (commit c7aef9c), the four tasks passed again in one ``make formal
+P=lbs_epoch FORMAL_JOBS=2``: ``bmc`` in 92 s, ``cover`` in 84 s, ``relock`` in 76 s and
+``relock_cover`` in 3 s.
 
 Results
 -------
