@@ -15,6 +15,14 @@ There are none at present.
 Missed targets
 --------------
 
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). On commit 557029b the
+  layout estimate meets the clock by 50 ps, but the timing report, with an ideal clock and no
+  buffering of wide nets, has two endpoint groups below zero: -91.2 ps from the packer's replay
+  flag through its queue-state adders to ``ctl_cell_mask``, and -56.3 ps inside lbs_reasm, with a
+  total negative slack of -3,229 ps. The best figure of the two attempts at this target was the run
+  of commit b8f603d, with +14.8 ps in the timing report and +10 ps in the estimate. The figure moves
+  between runs by more than 100 ps on unchanged RTL, so the margin of that run was not held.
+
 * CI time: ``.ci/run`` took 51.6 minutes on a clean clone of commit 3e988d6 with an empty home
   folder (694 passed, 0 failed), against the half-hour aim. ``make coverage`` took 14.2 minutes of
   it. The simulations ran at a load average of about 50 on eight cores. Since then the test runner
@@ -52,11 +60,6 @@ Weaknesses
   wrapper's assertion against a read in the cycle after its write runs in every build.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
-* The full-size design meets 2,350 ps in ``make synth`` (commit b8f603d) by only 14.8 ps in the
-  timing report and 10 ps in the estimate, and the timing report moves between runs by more than
-  100 ps. The paths from the link RAM's double-error flag in lbs_voq into ``head_q`` and
-  ``second_q`` were -138.5 ps in the run of commit 106a870 and not negative in the runs before and
-  after it, with the same lbs_voq RTL.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short

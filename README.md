@@ -115,9 +115,12 @@ closed.
 | The same, minimal build (61 tests) | 97.1% lines, 93.6% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
-Synthesis of the full-size design (`make synth`, commit b8f603d) has no negative setup slack at
-2,350 ps: the worst slack is +14.8 ps in its timing report, with an ideal clock and unbuffered wide
-nets, and +10 ps in the layout estimate. The N = 8 layout build is laid out unit by unit, because
+Synthesis of the full-size design (`make synth`) had no negative setup slack at 2,350 ps on commit
+b8f603d, with +14.8 ps in its timing report (ideal clock, unbuffered wide nets) and +10 ps in the
+layout estimate. On commit 557029b, which adds the flush-skip handshake, the egress allocation and
+the reset fixes, the estimate meets the clock by 50 ps, but the timing report has two endpoint
+groups below zero, -91.2 ps in the packer and -56.3 ps in lbs_reasm, with a total of -3,229 ps.
+This is listed as a missed target. The N = 8 layout build is laid out unit by unit, because
 as a whole it synthesizes to 645,950 cells (`make pnr-synth-lbs_top`, commit 3e988d6). Every unit
 passes layout at both corners at 2,350 ps with every net routed and no router violation, and every
 routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of
@@ -139,8 +142,8 @@ by `make eq-<unit>`:
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
 
-The synthesized layout build of commit ee17dc7 passes the power-on test and the gate-level
-register test from unknown values with every control output known (`make gate`). The tables,
+The synthesized layout build of commit 557029b (651,152 cells) passes the power-on test and the
+gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
 
