@@ -69,9 +69,8 @@ Figures from `make test` (simulation) in the CI run of commit 3e988d6. Since the
 parameter of the two-port RAM wrapper have changed (commit b8f603d), and `top_n4_uniform_t8`,
 `top_delay_uniform_t64`, `top_efficiency_t64` and `top_egress_stall` gave the same figures on that
 RTL. The packer's ingress port and the timing master's start changed again in commits c1c9e73,
-c7aef9c and 40ed531. On that RTL the five four-node rows, the two delay rows at T = 64 and the
-efficiency, backlog, silent-peer, dying-peer and egress-stall rows gave the same figures. The delay
-rows at T = 320, the efficiency row without packing and the coverage rows were not run again on it. The four-node tests join four reduced nodes at N = 4
+c7aef9c and 40ed531, and every simulation row below gave the same figure on that RTL. The coverage
+rows were not run again on it. The four-node tests join four reduced nodes at N = 4
 through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts from a cell's
 append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
