@@ -74,6 +74,8 @@ Weaknesses
   0452e91, -10.5 ps on commit 6985d0f). Its layout met setup by 204 ps, so the path is judged in
   the whole design, where it had -12 ps before the change (``make synth``). The whole design has not
   been synthesized with the new bank allocation.
+* No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
+  syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
