@@ -65,8 +65,8 @@ Weaknesses
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
   power straps and routed clean in lbs_voq, but could show the same violations in another
   placement.
-* Hold margins after layout are thin in places: 3.7 ps in lbs_voq and 9.2 ps in lbs_egress (commit
-  0452e91, with a 10 ps margin asked of its repair) at the fast corner. lbs_reasm had about 4% of
+* Hold margins after layout are thin in places: 6.2 ps in lbs_voq (commit 557029b) and 9.2 ps in
+  lbs_egress (commit 0452e91, with a 10 ps margin asked of its repair) at the fast corner. lbs_reasm had about 4% of
   its die above routing capacity after global routing, and its detailed routing starts from about
   47,000 violations.
 * In the synthesis of lbs_egress on its own, the port path from ``chunk`` into the context
