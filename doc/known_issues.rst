@@ -72,8 +72,8 @@ Weaknesses
 * In the synthesis of lbs_egress on its own, the port path from ``chunk`` into the context
   registers has -167 ps against the 940 ps input delay (``make synth-lbs_egress`` on commit
   0452e91, -10.5 ps on commit 6985d0f). Its layout met setup by 204 ps, so the path is judged in
-  the whole design, where it had -12 ps before the change (``make synth``). The whole design has not
-  been synthesized with the new bank allocation.
+  the whole design, where it had -12 ps before the change and is not among the negative groups of
+  the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
