@@ -72,7 +72,7 @@ Proofs
        later one is counted as a conflict. Each cell has exactly one outcome. A cell due while the
        node can send is shown or dropped with a count by its drain slot, and a cell still held
        when the node stops sending is counted as a stale drop within 2N slots of that departure,
-       or 2N + 1 slots of a later slot count reload.
+       or 2N + 1 slots of a later slot count reload or change of ``NODE_ID`` or ``LAMBDA``.
        Nothing leaves without an arrival, a first arrival is a conflict only with a cell of its own
        match slot, and cells leave only in service.
      - Cells come in even cycles as lbs_fab_rx passes them: two cycles after a port cycle in
@@ -128,15 +128,16 @@ before) is owed a stale drop, whether the store drops it at its drain check, rep
 slot count reload or counts it late. A stale drop that belongs to no arrival's write stage and to no
 followed cell's drain check pays the oldest debt, and every debt must be paid within 2N slots (4N
 cycles) of its departure (``a_late_in_time``). A slot count reload while a debt is open moves the
-drain checks, so it gives every open debt a new window of 2N + 1 slots (4N + 2 cycles). A late drop
-may wait for a cycle with no other store event, so past its window a debt is overdue only in a cycle
-in which the store is free. The store is busy in an even cycle when an arrival's write stage falls
-in it, and in an odd cycle when a followed cell is at its drain check or the store counts a fenced
-drop. A cell fenced at its drain check in the last cycle in service is credited with that drop in
-the cycle in which it is handed to the late account. In simulation every entry is
-followed, so a stale drop with no debt behind it is a double count and fails ``a_late_owed``. The
-proof follows one entry, so the stale drops of other cells can pay its debt as well, and it does not
-see a double count.
+drain checks, so it gives every open debt a new window of 2N + 1 slots (4N + 2 cycles). A change of
+``NODE_ID`` or ``LAMBDA`` in a cycle in which the node cannot send does the same. The proof holds
+both constant, so only simulation meets such a change. A late drop may wait for a cycle with no
+other store event, so past its window a debt is overdue only in a cycle in which the store is free.
+The store is busy in an even cycle when an arrival's write stage falls in it, and in an odd cycle
+when a followed cell is at its drain check or the store counts a fenced drop. A cell fenced at its
+drain check in the last cycle in service is credited with that drop in the cycle in which it is
+handed to the late account. In simulation every entry is followed, so a stale drop with no debt
+behind it is a double count and fails ``a_late_owed``. The proof follows one entry, so the stale
+drops of other cells can pay its debt as well, and it does not see a double count.
 
 The ``lbs_epoch`` proof has two bounded tasks. ``bmc`` starts both units from reset. ``relock``
 starts them without a reset, from any state of a node that has just lost its alignment: the node is
@@ -318,6 +319,22 @@ each on two copies of the properties to see that neither allowance is larger tha
 a window of 4N + 1 cycles after a reload it fails ``a_late_in_time`` at 28 cycles. With no wait for
 busy cycles it fails at 29 cycles, where a debt opened by a reload at cycle 10 is paid at cycle 29
 because the write stage of an arrival takes the stale count of cycle 28.
+
+In simulation ``top_reg_reset_alone`` and ``top_reg_reset_alone_n8`` then failed ``a_late_in_time``
+in the node whose register domain alone was reset. The reset returns ``NODE_ID`` to 0 in the cycle
+in which the cleared ``CTRL.ENABLE`` stops the node sending. At N = 4 node 2 left service with cells
+held in entries 1 and 2. Under node number 0 the checks of the new order began a slot after the
+change, entry 2 came last in it, and its stale drop was counted 17 cycles after the departure, one
+cycle past the window of 4N cycles. The entry checked in a slot follows the node number and D(*k*)
+exactly as it follows the slot count, so the store behaves as it does after a reload. Holding the
+2N-slot bound would need the store to keep the old node number for its drain checks after the
+datapath has taken the new configuration. We kept the store, the specification now names the change
+beside the reload, and the property restarts its window at a change of either value while the node
+cannot send. Both tests then pass, with three and six late stale drops matched. The failure showed
+only once the recent changes of the packer, the VOQ and the transmitter came together, because the
+testbench draws its traffic seed from the simulator and the merged design drew another one. With
+that seed (``+seed=1089226976``) ``top_reg_reset_alone`` fails in the same cycle on the RTL from
+before those changes as well.
 
 Planted faults
 --------------

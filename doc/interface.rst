@@ -699,16 +699,19 @@ which the node leaves, because the transmitter sends nothing out of service. The
 only in a cycle in which the node is in service and the transmitter is not held, so such a cell is
 never shown and lost without a count.
 
-A slot count reload while the node is out of service moves the drain checks. A held cell is then
-dropped at the first drain check of its entry after the last such reload, within 2N + 1 slots of
-that reload rather than 2N slots of the departure. The extra slot is there because the store works
-out the entry of each drain check one slot ahead, so the check in the first slot after a reload
-still follows the old count. The cell may still be in its entry when the node returns. If the first
-cell of a later match slot arrives for that entry, the held cell is replaced and counted as a stale
-drop, and the new cell is stored. This is not a conflict, which is counted only for a second cell of
-the same match slot. The stale drops of these two cases can be counted a few cycles late, in the
-first cycle with no other store event, that is, in which the store neither takes an arrival
-through its write stage nor finds a held cell at a drain check.
+A slot count reload while the node is out of service moves the drain checks. So does a change of
+``NODE_ID`` or ``LAMBDA`` while the node is out of service or in the cycle in which it stops
+sending, because the output that a slot connects to and D(*k*) follow from them. A register reset
+alone is such a change (see `Resets`_). A held cell is then dropped at the first drain check of its
+entry after the last such reload or change, within 2N + 1 slots of it rather than 2N slots of the
+departure. The extra slot is there because the store works out the entry of each drain check one
+slot ahead, so the check in the first slot after a reload or change still follows the old values.
+The cell may still be in its entry when the node returns. If the first cell of a later match slot
+arrives for that entry, the held cell is replaced and counted as a stale drop, and the new cell is
+stored. This is not a conflict, which is counted only for a second cell of the same match slot. The
+stale drops of these two cases can be counted a few cycles late, in the first cycle with no other
+store event, that is, in which the store neither takes an arrival through its write stage nor finds
+a held cell at a drain check.
 
 Node states
 ~~~~~~~~~~~

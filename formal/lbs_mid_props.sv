@@ -51,22 +51,33 @@ module lbs_mid_props
   endfunction
 
   // Slot count steps, so that a tracker can drop a cell whose drain slot the count jumped over
-  slot_t slot_prev;
-  logic  odd_prev;
-  logic  slot_jump;
+  slot_t                    slot_prev;
+  logic                     odd_prev;
+  logic                     slot_jump;
+  logic  [   NODE_BITS-1:0] node_prev;
+  logic  [LBS_LAMBDA_W-1:0] lambda_prev;
+  logic                     place_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_prev <= '0;
-      odd_prev  <= 1'b0;
+      slot_prev   <= '0;
+      odd_prev    <= 1'b0;
+      node_prev   <= '0;
+      lambda_prev <= '0;
     end else begin
-      slot_prev <= slot_time.slot;
-      odd_prev  <= slot_time.odd;
+      slot_prev   <= slot_time.slot;
+      odd_prev    <= slot_time.odd;
+      node_prev   <= ctrl.node_id[NODE_BITS-1:0];
+      lambda_prev <= ctrl.lambda;
     end
   end
 
   assign slot_jump = slot_time.odd ? (slot_time.slot != slot_prev) || odd_prev :
       (slot_time.slot != slot_prev + 1'b1) || !odd_prev;
+
+  // The node number and the fabric latency place the drain checks as the slot count does. A
+  // register reset alone changes them in the cycle in which the node stops sending.
+  assign place_change = (ctrl.node_id[NODE_BITS-1:0] != node_prev) || (ctrl.lambda != lambda_prev);
 
   // Output of the cell due out in this even cycle, and the bank of its match slot. A cell can be
   // shown only while the node is in service and the transmitter is not held.
@@ -333,8 +344,9 @@ module lbs_mid_props
   // a late one, and it pays a cell lost to a departure. The owed cells of the last two departures
   // are counted apart, and the older ones are paid first, since each must be paid within 2N slots
   // of its departure. Departures are more than 2N slots apart, so a third never overlaps. A slot
-  // count reload moves the drain checks and restarts the window of every open debt at 2N + 1
-  // slots, so the two groups merge there. A late drop waits for a cycle with no other store event,
+  // count reload, or a change of the node number or the fabric latency while the node cannot
+  // send, moves the drain checks and restarts the window of every open debt at 2N + 1 slots, so
+  // the two groups merge there. A late drop waits for a cycle with no other store event,
   // so a debt past its window is overdue only in a cycle in which the store is free. With every
   // entry tracked, a late drop that nothing is owed is a double count. With one entry tracked, the
   // late drops of other cells look the same as its own and pay it as well.
@@ -359,8 +371,10 @@ module lbs_mid_props
   logic              due_new;
   logic              late_unowed;
   logic              late_overdue;
+  logic              drain_move;
 
   always_comb begin
+    drain_move = slot_jump || (!send_ok && place_change);
     late_drop = ev.stale_drop && !arrival_pipe[1] && (claim_vec == '0);
     owed_add = OWED_W'($countones(owed_vec));
     pay_old = late_drop && (owed_old != '0);
@@ -379,7 +393,7 @@ module lbs_mid_props
     due_new = 32'(age_new) >= (reload_new ? RELOAD_CYCLES : STALE_CYCLES);
 
     // At a departure the cells owed since the one before become the older group
-    late_overdue = ((old_next != '0) && ((due_old && !store_busy) || (leave && !slot_jump))) ||
+    late_overdue = ((old_next != '0) && ((due_old && !store_busy) || (leave && !drain_move))) ||
         ((new_next + add_next != '0) && !leave && due_new && !store_busy);
   end
 
@@ -398,7 +412,7 @@ module lbs_mid_props
       arrival_pipe <= {arrival_pipe[0], mid_wr_valid && (first_vec == '0)};
       write_pipe <= {write_pipe[0], mid_wr_valid};
       send_prev <= send_ok;
-      if (slot_jump) begin
+      if (drain_move) begin
         owed_old <= '0;
         owed_new <= old_next + new_next + add_next;
         age_old <= AGE_W'(1);
