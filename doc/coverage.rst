@@ -114,11 +114,9 @@ syncing, which is the one way from syncing back to unlocked.
 Results
 -------
 
-``make coverage`` ran to its end in the CI run of commit 3e988d6 (``.ci/run`` on a clean clone): 23
-models built, their 204 tests passed and were merged, both builds met the 90% target and all 60
-cover points were hit (291 passed, 0 failed). It took 14.2 minutes of wall time and 51 minutes of
-processor time (verilation 7, compilation 30, tests 15) on eight cores, at a load average of about
-6 once the simulations before it had ended.
+``make coverage`` ran to its end in the CI run of commit a6d31ad (``.ci/run`` on a clean clone,
+eight cores): 23 models built, their 226 tests passed and were merged, both builds met the 90%
+target and all 60 cover points were hit (313 passed, 0 failed). The mutants ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -129,33 +127,35 @@ processor time (verilation 7, compilation 30, tests 15) on eight cores, at a loa
      - Lines
      - Branches
    * - Default
-     - 150: the units at ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
-     - 99.6% (569/571)
-     - 97.9% (905/924)
+     - 169: the units at ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
+     - 99.5% (586/589)
+     - 97.9% (912/932)
    * - Minimal
-     - 61: the units at ``LBS_CFG_N4_MIN``, the register unit at ``LBS_CFG_MIN``,
+     - 64: the units at ``LBS_CFG_N4_MIN``, the register unit at ``LBS_CFG_MIN``,
        ``tb_lbs_top`` and the shared modules
-     - 97.1% (537/553)
-     - 93.6% (824/880)
+     - 97.0% (554/571)
+     - 93.8% (833/888)
 
+The run of commit 3e988d6 had 99.6% and 97.9% in the default build and 97.1% and 93.6% in the
+minimal one, and took 14.2 minutes of wall time and 51 minutes of processor time on eight cores.
 An earlier run on a machine shared with other jobs at load averages of 80 to 150 took 57.8 minutes
 for 167 tests. Its largest process used 3.2 GB, and the sum over the run's processes, sampled every
-5 s, reached 5.2 GB. Memory was not measured in the CI run.
+5 s, reached 5.2 GB.
 
 The lines and branches that no test reaches in the CI run are these, as
 ``build/coverage/<build>_annotated/`` shows them:
 
 * Both builds: in ``lbs_reset_ctrl``, a new request while the reset is being released (lines 71 to
   73), in ``lbs_voq_cbuf``, the choice between two available banks with neither preferred (line
-  113), and in ``lbs_mid``, a write that is out of range or late (line 197) and the replacement of a
-  doomed entry of another match slot (lines 210 and 211).
+  113), in ``lbs_mid``, a write that is out of range or late (line 197) and the replacement of a
+  doomed entry of another match slot (lines 210 and 211), and the free-space property at the end
+  of ``lbs_egress`` (lines 802 to 810), whose local variables the coverage tool counts as lines.
 * Minimal build only: the isolation step of ``lbs_reset_ctrl`` (lines 50 to 60), the truncation gap
-  of ``lbs_voq`` (lines 438 to 441), a tail of 128 bytes or more in ``lbs_reasm`` (lines 307 to
-  309), the corrected link of the egress reader (``lbs_egress_read``, lines 194 to 196, which
-  needs SECDED and so cannot happen in this build), the sweep clear of the egress context table
-  (``lbs_egress``, lines 496 to 498 and 525 to 527), and in the packer the base taken from
-  RAM, the repair and replay after a lost end and the flush in ``lbs_pack``, ``lbs_pack_ctl`` and
-  ``lbs_pack_data``.
+  of ``lbs_voq`` (lines 440 to 443), a tail of 128 bytes or more in ``lbs_reasm`` (lines 309 to
+  311), the corrected link of the egress reader (``lbs_egress_read``, which needs SECDED and so
+  cannot happen in this build), the sweep clear of the egress context table (``lbs_egress``, lines
+  480 to 482 and 509 to 511), and in the packer the base taken from RAM, the repair and replay
+  after a lost end and the flush in ``lbs_pack``, ``lbs_pack_ctl`` and ``lbs_pack_data``.
 
 Both builds are above the target, so these were left open. None of them is excluded.
 

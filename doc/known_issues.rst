@@ -20,18 +20,9 @@ Missed targets
   buffering of wide nets, has two endpoint groups below zero: -91.2 ps from the packer's replay
   flag through its queue-state adders to ``ctl_cell_mask``, and -56.3 ps inside lbs_reasm, with a
   total negative slack of -3,229 ps. The best figure of the two attempts at this target was the run
-  of commit b8f603d, with +14.8 ps in the timing report and +10 ps in the estimate. The figure moves
-  between runs by more than 100 ps on unchanged RTL, so the margin of that run was not held.
-
-* CI time: ``.ci/run`` took 51.6 minutes on a clean clone of commit 3e988d6 with an empty home
-  folder (694 passed, 0 failed), against the half-hour aim. ``make coverage`` took 14.2 minutes of
-  it. The simulations ran at a load average of about 50 on eight cores. Since then the test runner
-  builds each model once and keeps the simulator threads of all jobs within ``nproc``, and seven
-  duplicate recovery tests have left CI, but no full CI run has measured the result yet. The proof
-  of mutant m27 alone took 10.6 minutes on one core at a load of about 60, and ``make`` runs the CI
-  targets one after another, so it sets a floor under the time of ``make mutants-ci``. Running the
-  proofs of ``make mutants-ci`` and ``make formal`` beside the simulations, each with its share of
-  the cores, would hide most of that floor on eight cores, and has not been tried.
+  of commit b8f603d, with +14.8 ps in the timing report and +10 ps in the estimate. Paths whose own
+  RTL did not change have moved by more than 100 ps between runs, so the margin of that run was not
+  held.
 
 Features not yet built
 ----------------------
@@ -76,6 +67,10 @@ Weaknesses
   the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
+* ``.ci/run`` took 29.7 minutes on a clean clone of commit a6d31ad on eight cores, close to the
+  half-hour aim. On two cores it is estimated at about 70 minutes from the processor time of its
+  parts, and that has not been measured. The proof of mutant m27 takes about 10 minutes on one
+  core, so ``make ci`` runs the mutants beside the other checks.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it

@@ -8,7 +8,7 @@ nodes, so the fabric emulates an input-queued crossbar with a fixed delay and de
 in order with no resequencing. The design follows "The Interleaved Matching Switch Architecture"
 (Lin and Keslassy), with its two meshes combined into one link at twice the line rate.
 
-This is version 1.0. The targets it misses and its known weaknesses are listed in
+This is version 1.0.1. The targets it misses and its known weaknesses are listed in
 `doc/known_issues.rst`.
 
 ```
@@ -65,13 +65,9 @@ This is version 1.0. The targets it misses and its known weaknesses are listed i
 
 ## Measured results
 
-Figures from `make test` (simulation) in the CI run of commit 3e988d6. Since then the packer and a
-parameter of the two-port RAM wrapper have changed (commit b8f603d), and `top_n4_uniform_t8`,
-`top_delay_uniform_t64`, `top_efficiency_t64` and `top_egress_stall` gave the same figures on that
-RTL. The packer's ingress port and the timing master's start changed again in commits c1c9e73,
-c7aef9c and 40ed531, and every simulation row below gave the same figure on that RTL. The coverage
-rows were not run again on it. The four-node tests join four reduced nodes at N = 4
-through a behavioral cyclic fabric with a fabric latency of one slot. Delay counts from a cell's
+Figures from `make test` (simulation) and `make coverage` in the CI run of commit a6d31ad. The
+four-node tests join four reduced nodes at N = 4 through a behavioral cyclic fabric with a fabric
+latency of one slot. Delay counts from a cell's
 append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
 
@@ -81,7 +77,7 @@ slots plus 32 cycles.
 | `top_n4_uniform_t16` | uniform, T = 16, load 0.9 | 66 cycles | 78 cycles |
 | `top_n4_diagonal_t8` | diagonal, T = 8, load 0.9 | 52 cycles | 62 cycles |
 | `top_n4_diagonal_t16` | diagonal, T = 16, load 0.9 | 66 cycles | 78 cycles |
-| `top_n4_min` | uniform, T = 16, minimal build | 66 cycles | 78 cycles |
+| `top_n4_min` | uniform, T = 16, minimal build | 67 cycles | 78 cycles |
 
 The full-size node (`LBS_CFG_DEFAULT`, N = 32) runs against 31 behavioral peers written from the
 specification's timing rules. Delay figures are for every cell of the run, the behavioral peers'
@@ -91,8 +87,8 @@ own cells included.
 |---|---|---|---|
 | `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
 | `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 251 cycles | 286 cycles |
-| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 773 cycles | 798 cycles |
-| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 644 cycles | 798 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles | 798 cycles |
+| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 641 cycles | 798 cycles |
 
 In every delay test each second-stage cell arrived at
 exactly its shadow crossbar's departure slot plus the output's fixed offset, within 2N slots of
@@ -101,18 +97,20 @@ closed.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,036 cells) | at least 95% | `make test T=top_efficiency_t64` |
-| The same without packing, to show the check can fail | 86.88% | must miss | `make test T=top_efficiency_nopack` |
+| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,062 cells) | at least 95% | `make test T=top_efficiency_t64` |
+| The same without packing, to show the check can fail | 87.39% | must miss | `make test T=top_efficiency_nopack` |
 | Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
 | The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
 | Backlogged pair served exactly ψ_ik cells in every frame after the first, queue kept backlogged from its first frame, N = 32, T = 64 | exact in 22 frames (ψ = 14) | exact | `make test T=top_backlog_t64` |
 | The same at T = 320 | exact in 17 frames (ψ = 72) | exact | `make test T=top_backlog_t320` |
-| Payload efficiency with the flush timeout at its reset value (256 cycles) | 98.35% (1,201 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
+| Payload efficiency with the flush timeout at its reset value (256 cycles) | 98.12% (1,202 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
 | Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
-| Line and branch coverage of the RTL, default build (150 tests of 23 models) | 99.6% lines, 97.9% branches | at least 90% each | `make coverage` |
-| The same, minimal build (61 tests) | 97.1% lines, 93.6% branches | at least 90% each | `make coverage` |
+| Egress buffer filled with the port stalled, one one-chunk packet per cell, N = 4 | no drop while more than 3B + 4 chunks were free, every drop counted | the specification's bound | `make test T=top_egress_fill_one_bank` |
+| Packets lost to 40 flushes under traffic, each counted once | 159 lost: 126 in `CNT_FLUSHED_PKTS`, 33 in `CNT_PURGED`, account exact | exact | `make test T=top_flush_sweep` |
+| Line and branch coverage of the RTL, default build (169 tests of 23 models) | 99.5% lines, 97.9% branches | at least 90% each | `make coverage` |
+| The same, minimal build (64 tests) | 97.0% lines, 93.8% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
 Synthesis of the full-size design (`make synth`) had no negative setup slack at 2,350 ps on commit
@@ -158,8 +156,8 @@ make ci
 It runs `make lint test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
 whose equivalence proofs take one processor each for several minutes.
 
-`.ci/run` installs what is missing and runs it. On a clean clone of commit 3e988d6 with an empty
-home folder it passed 694 checks with none failed, in 51.6 minutes on eight cores.
+`.ci/run` installs what is missing and runs it. On a clean clone of commit a6d31ad with an empty
+home folder it passed 745 checks with none failed, in 29.7 minutes on eight cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
