@@ -119,7 +119,7 @@ layout estimate. On commit 557029b, which adds the flush-skip handshake, the egr
 the reset fixes, the estimate meets the clock by 50 ps, but the timing report has two endpoint
 groups below zero, -91.2 ps in the packer and -56.3 ps in lbs_reasm, with a total of -3,229 ps.
 This is listed as a missed target. The N = 8 layout build is laid out unit by unit, because
-as a whole it synthesizes to 645,950 cells (`make pnr-synth-lbs_top`, commit 3e988d6). Every unit
+as a whole it synthesizes to 651,152 cells (`make pnr-synth-lbs_top`, commit 557029b). Every unit
 passes layout at both corners at 2,350 ps with every net routed and no router violation, and every
 routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of
 `make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and proved
