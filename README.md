@@ -182,6 +182,8 @@ checks (with another seed, and with the service counts added). They stand in
 | `top_rejoin_frame` | `top_rejoin_frame_counts` |
 | `top_reset_twice` | `top_reset_twice_counts` |
 
+All seven passed with `make test NIGHTLY=1` on the RTL of commit a6d31ad.
+
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
 cover points in the open simulator over the models listed in `dv/coverage_models.txt`, and
