@@ -44,7 +44,10 @@ This is version 1.0.1. The targets it misses and its known weaknesses are listed
   and rejoin at a frame boundary, egress overflow with whole-packet drops. Every error has a
   counter, and several errors in one cycle are all counted.
 - Flush commands queued per destination, so back-to-back flushes and a flush meeting a fence all
-  take effect.
+  take effect, with a valid and ready handshake for the flow skips toward the transmitter. Every
+  lost packet is counted exactly once, by where its end went.
+- Egress chunks taken from any bank with room, with no overflow drop while more than half the
+  buffer is free.
 - Build options in one configuration struct: SECDED, cell packing and classes beyond one can be
   left out (`LBS_CFG_MIN`).
 
