@@ -10,7 +10,8 @@ package lbs_pkg;
     int unsigned nodes;          // N, a power of two from 4 to 32
     int unsigned classes;        // 1 or 8
     int unsigned voq_cells;      // VOQ cell buffer, a power of two, two banks
-    int unsigned max_frame;      // largest frame length T in slots, a multiple of N
+    int unsigned max_frame;      // largest frame-table length T in slots, a multiple of N
+    int unsigned bvn_entries;    // largest BvN table in entries, at most max_frame
     int unsigned egress_chunks;  // egress buffer in 128-byte chunks, a multiple of 6 banks
     int unsigned max_packet;     // largest packet in bytes
     bit          secded;         // SECDED on buffer and pointer RAMs
@@ -22,6 +23,7 @@ package lbs_pkg;
       classes: 8,
       voq_cells: 16384,
       max_frame: 1024,
+      bvn_entries: 1024,
       egress_chunks: 6144,
       max_packet: 9216,
       secded: 1'b1,
@@ -33,6 +35,7 @@ package lbs_pkg;
       classes: 1,
       voq_cells: 16384,
       max_frame: 1024,
+      bvn_entries: 1024,
       egress_chunks: 6144,
       max_packet: 9216,
       secded: 1'b0,
@@ -44,6 +47,7 @@ package lbs_pkg;
       classes: 8,
       voq_cells: 1024,
       max_frame: 1024,
+      bvn_entries: 1024,
       egress_chunks: 768,
       max_packet: 9216,
       secded: 1'b1,
@@ -55,6 +59,7 @@ package lbs_pkg;
       classes: 8,
       voq_cells: 512,
       max_frame: 64,
+      bvn_entries: 64,
       egress_chunks: 768,
       max_packet: 2048,
       secded: 1'b1,
@@ -66,6 +71,7 @@ package lbs_pkg;
       classes: 1,
       voq_cells: 512,
       max_frame: 64,
+      bvn_entries: 64,
       egress_chunks: 768,
       max_packet: 2048,
       secded: 1'b0,
@@ -77,6 +83,7 @@ package lbs_pkg;
       classes: 8,
       voq_cells: 1024,
       max_frame: 128,
+      bvn_entries: 128,
       egress_chunks: 1536,
       max_packet: 2048,
       secded: 1'b1,
@@ -116,8 +123,8 @@ package lbs_pkg;
 
   localparam int unsigned LBS_SLOT_W = 48;
   localparam int unsigned LBS_FRAME_W = 32;
-  localparam int unsigned LBS_POS_W = 10;
-  localparam int unsigned LBS_FLEN_W = 11;
+  localparam int unsigned LBS_POS_W = 16;
+  localparam int unsigned LBS_FLEN_W = 17;
   localparam int unsigned LBS_EPOCH_W = 4;
   localparam int unsigned LBS_MSLOT_W = 12;
   localparam int unsigned LBS_SEQ_W = 12;
@@ -131,6 +138,19 @@ package lbs_pkg;
   localparam int unsigned LBS_THRESH_W = 16;
   localparam int unsigned LBS_QUANTUM_W = 8;
   localparam int unsigned LBS_TIMEOUT_W = 16;
+
+  // Schedule tables: one 32-bit word per entry in both modes
+  localparam int unsigned LBS_TBL_WORD_W = 32;
+  localparam int unsigned LBS_TBL_ADDR_W = 10;  // entries per bank, 1,024 at most
+  localparam int unsigned LBS_BVN_MAX_FRAME = 65536;
+  localparam int unsigned LBS_BVN_STRATA = 16;
+  localparam int unsigned LBS_BVN_PRIME = 4;  // visits per stratum ready at a frame start
+  localparam int unsigned LBS_BVN_WCODE_W = 16;  // weight - 1
+  localparam int unsigned LBS_BVN_ID_W = 10;
+  localparam int unsigned LBS_BVN_CNT_W = LBS_TBL_ADDR_W + 1;
+  localparam int unsigned LBS_BVN_USES_W = 17;
+  localparam int unsigned LBS_BVN_ROUND_W = 15;
+  localparam int unsigned LBS_BVN_SIG_W = 32;
 
   localparam int unsigned LBS_APB_ADDR_W = 16;
   localparam int unsigned LBS_APB_DATA_W = 32;
@@ -152,6 +172,8 @@ package lbs_pkg;
   localparam int unsigned LBS_DEQ_LAT = 2;  // dequeue request to response
   localparam int unsigned LBS_CBUF_RD_LAT = 3;  // cell-buffer read request to response
   localparam int unsigned LBS_RX_LAT = 2;  // cell on the receive port to the checked outputs
+  localparam int unsigned LBS_TBL_RD_LAT = 2;  // granted table read request to its data
+  localparam int unsigned LBS_BVN_SEL_LAT = 2;  // selector step to its pick
 
   // ---------------------------------------------------------------------------------------------
   // Helper functions
@@ -257,6 +279,8 @@ package lbs_pkg;
 
   // Status-cell payload, in the low bits of the payload field; the rest of the payload is zero
   typedef struct packed {
+    logic                     bvn_valid;     // table in force is a ready BvN table
+    logic [LBS_BVN_SIG_W-1:0] bvn_sig;       // its signature
     logic [LBS_MAX_NODES-1:0] fence_vec;     // peers this node holds down
     logic [LBS_FRAME_W-1:0]   rejoin_frame;  // frame at which this node becomes up everywhere
     logic                     rejoin_valid;
@@ -310,6 +334,21 @@ package lbs_pkg;
   // Configuration and commands from lbs_csr
   // ---------------------------------------------------------------------------------------------
 
+  typedef enum logic {
+    LBS_TBL_FRAME = 1'b0,
+    LBS_TBL_BVN   = 1'b1
+  } lbs_tbl_mode_e;
+
+  // One schedule table bank as software configured it
+  typedef struct packed {
+    logic                     ready;     // software's READY bit
+    logic [LBS_EPOCH_W-1:0]   epoch;
+    lbs_tbl_mode_e            mode;
+    logic [LBS_BVN_CNT_W-1:0] entries;   // BvN entries H
+    logic [LBS_FLEN_W-1:0]    bvn_len;   // BvN frame T_b
+    logic [LBS_MAX_NODES-1:0] excluded;  // BvN excluded intermediates
+  } lbs_tbl_cfg_t;
+
   typedef struct packed {
     logic enable;  // node may join the fabric
     logic [LBS_NODE_W-1:0] node_id;
@@ -321,8 +360,9 @@ package lbs_pkg;
     logic [LBS_FRAME_W-1:0] switch_frame;
     logic [LBS_EPOCH_W-1:0] switch_epoch;
     logic [LBS_FLEN_W-1:0] switch_len;
-    logic [1:0] tbl_ready;  // per table
-    logic [1:0][LBS_EPOCH_W-1:0] tbl_epoch;  // per table
+    lbs_tbl_cfg_t [1:0] tbl;  // per table
+    logic [1:0] tbl_check;  // pulses: READY written 1 to a BvN table
+    logic [1:0] tbl_clear;  // pulses: a table or its configuration was written
     logic [LBS_MAX_CLASSES-1:0][LBS_THRESH_W-1:0] class_thresh;  // cells per queue
     logic [LBS_THRESH_W-1:0] reserve_cells;
     logic [LBS_TIMEOUT_W-1:0] flush_timeout;  // cycles, 0 disables
@@ -348,11 +388,82 @@ package lbs_pkg;
     logic [LBS_NODE_W-1:0] out;
   } lbs_tbl_entry_t;
 
+  // BvN view of a table word
   typedef struct packed {
-    logic                 table_sel;
-    logic [LBS_POS_W-1:0] addr;
-    lbs_tbl_entry_t       entry;
+    logic [LBS_BVN_ID_W-1:0]    id;     // [31:22]
+    logic                       valid;  // [21]
+    logic [LBS_NODE_W-1:0]      out;    // [20:16]
+    logic [LBS_BVN_WCODE_W-1:0] wcode;  // [15:0], weight - 1
+  } lbs_bvn_entry_t;
+
+  typedef struct packed {
+    logic                      table_sel;
+    logic [LBS_TBL_ADDR_W-1:0] addr;
+    logic [LBS_TBL_WORD_W-1:0] word;
   } lbs_tbl_wr_t;
+
+  // Frame view of a table word: OUT [4:0], VALID [8]
+  function automatic lbs_tbl_entry_t frame_entry(logic [LBS_TBL_WORD_W-1:0] word);
+    return '{valid: word[8], out: word[LBS_NODE_W-1:0]};
+  endfunction
+
+  typedef enum logic [2:0] {
+    LBS_BVN_OK     = 3'd0,
+    LBS_BVN_COUNT  = 3'd1,
+    LBS_BVN_LENGTH = 3'd2,
+    LBS_BVN_ORDER  = 3'd3,
+    LBS_BVN_ECC    = 3'd4
+  } lbs_bvn_cause_e;
+
+  typedef struct packed {
+    logic [LBS_TBL_ADDR_W-1:0]  start;
+    logic [LBS_BVN_CNT_W-1:0]   count;
+    logic [LBS_BVN_USES_W-1:0]  uses;
+    logic [LBS_TBL_ADDR_W-1:0]  fetch_ptr;    // entry of visit LBS_BVN_PRIME, within the stratum
+    logic [LBS_BVN_ROUND_W-1:0] fetch_round;  // and its round
+  } lbs_bvn_stratum_t;
+
+  // One visit of a stratum's entry stream: one use, or two with extra
+  typedef struct packed {
+    logic                  valid;
+    logic [LBS_NODE_W-1:0] out;
+    logic                  extra;
+  } lbs_bvn_visit_t;
+
+  // A checked BvN bank, from the check to the selector
+  typedef struct packed {
+    logic                                                   ok;
+    logic [LBS_FLEN_W-1:0]                                  tb;
+    logic [LBS_BVN_USES_W-1:0]                              wsum;
+    logic [LBS_MAX_NODES-1:0]                               excluded;
+    logic [LBS_BVN_SIG_W-1:0]                               sig;
+    lbs_bvn_stratum_t [LBS_BVN_STRATA-1:0]                  stratum;
+    lbs_bvn_visit_t [LBS_BVN_STRATA-1:0][LBS_BVN_PRIME-1:0] prime;
+  } lbs_bvn_plan_t;
+
+  // lbs_sched_tbl to lbs_bvn_sel, one per slot at most
+  typedef struct packed {
+    logic                 restart;   // position 0 of a BvN frame
+    logic                 bank;
+    logic [LBS_POS_W-1:0] pos;
+    logic                 excluded;  // intermediate of the slot excluded
+  } lbs_bvn_step_t;
+
+  // lbs_bvn_sel to lbs_sched_tbl, LBS_BVN_SEL_LAT cycles after the step
+  typedef struct packed {
+    logic                      used;   // a use of the frame, not an excluded slot
+    logic [LBS_TBL_ADDR_W-1:0] entry;
+    logic                      valid;
+    logic [LBS_NODE_W-1:0]     out;
+    logic                      err;    // no entry can be given until the next restart
+  } lbs_bvn_pick_t;
+
+  // Signature of the BvN table in force, from lbs_sched_tbl to lbs_fab_tx and lbs_fab_rx
+  typedef struct packed {
+    logic                     valid;
+    logic [LBS_EPOCH_W-1:0]   epoch;
+    logic [LBS_BVN_SIG_W-1:0] sig;
+  } lbs_bvn_sig_t;
 
   // ---------------------------------------------------------------------------------------------
   // Input side
@@ -485,9 +596,20 @@ package lbs_pkg;
   } lbs_voq_ev_t;
 
   typedef struct packed {
+    logic check_done;
+    logic refused;
+    logic sec;
+    logic ded;
+  } lbs_bvn_ev_t;
+
+  typedef struct packed {
     logic table_miss;
     logic epoch_switch;
     logic write_refused;
+    logic tbl_refused;    // BvN table refused by its check
+    logic bvn_sec;
+    logic bvn_ded;        // input stage stopped by an uncorrectable table error
+    logic sig_stop;       // input stage stopped by a signature that differs from most peers
   } lbs_sched_ev_t;
 
   typedef struct packed {
@@ -510,6 +632,7 @@ package lbs_pkg;
     logic data_s1;
     logic data_s2;
     logic not_in_service;
+    logic sig_peer;  // a peer's BvN signature differs from this node's
   } lbs_rx_ev_t;
 
   typedef struct packed {
