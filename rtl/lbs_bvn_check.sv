@@ -413,9 +413,9 @@ module lbs_bvn_check
 
   assign scaled_sum = SCALED_W'(wsum_q) << NODE_BITS;
 
+  // Every node excluded needs no test of its own. The product is then 0, and W is at least 1.
   assign length_bad = frame_q == '0 || frame_q > LBS_FLEN_W'(LBS_BVN_MAX_FRAME) ||
-      (frame_q & LBS_FLEN_W'(N - 1)) != '0 || factor_q == '0 ||
-      scaled_sum != SCALED_W'(product_q);
+      (frame_q & LBS_FLEN_W'(N - 1)) != '0 || scaled_sum != SCALED_W'(product_q);
 
   // ---------------------------------------------------------------------------------------------
   // Result

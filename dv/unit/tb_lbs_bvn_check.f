@@ -1,0 +1,3 @@
+-f rtl/lbs_common.f
+rtl/lbs_bvn_check.sv
+dv/unit/tb_lbs_bvn_check.sv
