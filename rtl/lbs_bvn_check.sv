@@ -60,11 +60,12 @@ module lbs_bvn_check
   localparam logic [SIG_W-1:0] CRC_START = 32'hffff_ffff;
   localparam logic [SIG_W-1:0] CRC_FINAL_XOR = 32'hffff_ffff;
 
-  typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_READ   = 2'd1,
-    ST_FINISH = 2'd2,
-    ST_DONE   = 2'd3
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SETUP  = 3'd1,
+    ST_READ   = 3'd2,
+    ST_FINISH = 3'd3,
+    ST_DONE   = 3'd4
   } check_state_e;
 
   // First entries of a stratum as they stream past, with the extra bit of rounds 0 to 3
@@ -184,11 +185,14 @@ module lbs_bvn_check
       unique case (state_q)
         ST_IDLE: begin
           if (start_engine) begin
-            state_q <= ST_READ;
+            state_q <= ST_SETUP;
             bank_q  <= pick;
-            req_q   <= !pick_count_bad;
-            issue_q <= '0;
           end
+        end
+        ST_SETUP: begin
+          state_q <= ST_READ;
+          req_q   <= !count_bad_q;
+          issue_q <= '0;
         end
         ST_READ: begin
           if (rd_req && rd_gnt) begin
@@ -202,7 +206,7 @@ module lbs_bvn_check
         end
         ST_FINISH: begin
           step_q <= step_q + 1'b1;
-          if (step_q == STEP_W'(FACTOR_W - 1)) state_q <= ST_DONE;
+          if (step_q == STEP_W'(FACTOR_W)) state_q <= ST_DONE;
         end
         ST_DONE: state_q <= ST_IDLE;
         default: state_q <= ST_IDLE;
@@ -335,6 +339,33 @@ module lbs_bvn_check
   seen_entry_t [STRATA-1:0][PRIME-1:0] firsts_q;
   logic new_run;
   logic [SIG_W-1:0] crc_q;
+  logic feed_word_valid_q;
+  logic [31:0] feed_word_q;
+  logic feed_valid_q;
+  logic [SIG_W-1:0] feed_q;
+
+  // The CRC is linear, so each word's share is computed in a stage of its own and the loop
+  // through the running value only shifts it. The words are the entries, then the excluded mask,
+  // then the frame length.
+  always_ff @(posedge clk or negedge preset_n) begin
+    if (!preset_n) begin
+      feed_word_valid_q <= 1'b0;
+      feed_valid_q      <= 1'b0;
+    end else if (abort) begin
+      feed_word_valid_q <= 1'b0;
+      feed_valid_q      <= 1'b0;
+    end else begin
+      feed_word_valid_q <= word_valid_q || (state_q == ST_FINISH && step_q < STEP_W'(2));
+      feed_valid_q      <= feed_word_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid_q) feed_word_q <= {6'd0, word_q.id, word_q.wcode};
+    else if (step_q == '0) feed_word_q <= 32'(excluded_q);
+    else feed_word_q <= 32'(frame_q);
+    feed_q <= crc_word('0, feed_word_q);
+  end
 
   assign new_run = seen_q == '0 || norm_stratum_q != prev_stratum_q;
   assign last_entry = norm_valid_q && seen_q == last_index_q;
@@ -351,8 +382,10 @@ module lbs_bvn_check
     end
   end
 
+  // The working state is cleared in the setup cycle rather than at the start, which keeps the
+  // late start decision off its wide enable.
   always_ff @(posedge clk) begin
-    if (start_engine) begin
+    if (state_q == ST_SETUP) begin
       seen_q      <= '0;
       wsum_q      <= '0;
       order_bad_q <= 1'b0;
@@ -362,7 +395,7 @@ module lbs_bvn_check
     end else begin
       if (due_q[RD_LAT-1] && rd_ded) ecc_bad_q <= 1'b1;
 
-      if (word_valid_q) crc_q <= crc_word(crc_q, {6'd0, word_q.id, word_q.wcode});
+      if (feed_valid_q) crc_q <= crc_word(crc_q, '0) ^ feed_q;
 
       if (norm_valid_q) begin
         seen_q <= seen_q + 1'b1;
@@ -372,7 +405,7 @@ module lbs_bvn_check
         run_q <= run_next;
         runs_q[norm_stratum_q] <= run_next;
         for (int i = 0; i < PRIME; i++) begin
-          if (32'(run_next.count) == i + 1) begin
+          if (new_run ? i == 0 : 32'(run_q.count) == i) begin
             firsts_q[norm_stratum_q][i] <= '{
                 valid: norm_entry_valid_q,
                 out: norm_out_q,
@@ -381,10 +414,6 @@ module lbs_bvn_check
           end
         end
       end
-
-      // Signature tail: the excluded mask, then the frame length
-      if (state_q == ST_FINISH && step_q == '0) crc_q <= crc_word(crc_q, 32'(excluded_q));
-      if (state_q == ST_FINISH && step_q == STEP_W'(1)) crc_q <= crc_word(crc_q, 32'(frame_q));
     end
   end
 
@@ -422,6 +451,7 @@ module lbs_bvn_check
   // ---------------------------------------------------------------------------------------------
 
   lbs_bvn_cause_e result;
+  lbs_bvn_cause_e result_q;
   plan_t found;
 
   always_comb begin
@@ -430,6 +460,11 @@ module lbs_bvn_check
     else if (order_bad_q) result = LBS_BVN_ORDER;
     else if (ecc_bad_q) result = LBS_BVN_ECC;
     else result = LBS_BVN_OK;
+  end
+
+  // The cause is registered in the last step, after the product is complete
+  always_ff @(posedge clk) begin
+    if (state_q == ST_FINISH) result_q <= result;
   end
 
   // Plan of the checked bank. Visit k of a stratum of n entries is entry k mod n in round
@@ -503,13 +538,13 @@ module lbs_bvn_check
           cause[b]      <= LBS_BVN_OK;
           plan[b]       <= '0;
         end else if (finish_now && bank_q == 1'(b)) begin
-          bank_ready[b] <= result == LBS_BVN_OK;
-          cause[b]      <= result;
-          plan[b]       <= result == LBS_BVN_OK ? found : '0;
+          bank_ready[b] <= result_q == LBS_BVN_OK;
+          cause[b]      <= result_q;
+          plan[b]       <= result_q == LBS_BVN_OK ? found : '0;
         end
       end
       ev.check_done <= finish_now;
-      ev.refused    <= finish_now && result != LBS_BVN_OK;
+      ev.refused    <= finish_now && result_q != LBS_BVN_OK;
       ev.sec        <= due_q[RD_LAT-1] && !abort && rd_sec;
       ev.ded        <= due_q[RD_LAT-1] && !abort && rd_ded;
     end
