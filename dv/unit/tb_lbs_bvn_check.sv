@@ -74,6 +74,7 @@ module tb_lbs_bvn_check;
   bit solo;
   int unsigned done_count[2];
   int last_finished;
+  longint worst_overhead;
 
   lbs_bvn_check #(
       .CFG   (CFG),
@@ -295,6 +296,12 @@ module tb_lbs_bvn_check;
           started_at[b] = cycle;
           denied_at[b]  = denied;
         end
+
+        // A restart counts from its own pulse
+        if (bank_checking[b] && (check_start[b] || bank_clear[b])) begin
+          started_at[b] = cycle + 1;
+          denied_at[b]  = denied;
+        end
         if (bank_checking[b] && bank_ready[b]) fail($sformatf("bank %0d ready while checking", b));
       end
 
@@ -346,6 +353,12 @@ module tb_lbs_bvn_check;
           end
 
           // A lone check takes at most H + 64 cycles plus the cycles its reads were denied
+          if (solo && want.cause != LBS_BVN_COUNT) begin
+            longint overhead;
+            overhead = longint'(cycle - started_at[finished]) - longint'(tbl_cfg[finished].entries) -
+                longint'(denied - denied_at[finished]);
+            if (overhead > worst_overhead) worst_overhead = overhead;
+          end
           if (solo && cycle - started_at[finished] >
               longint'(tbl_cfg[finished].entries) + 64 + (denied - denied_at[finished]))
             fail($sformatf(
@@ -862,6 +875,7 @@ module tb_lbs_bvn_check;
     solo = 1;
     restarts = 0;
     last_finished = 1;
+    worst_overhead = 0;
     resp[0] = '0;
     resp[1] = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "strata";
@@ -900,6 +914,7 @@ module tb_lbs_bvn_check;
         "%s: %0d checks, %0d refused (count %0d, length %0d, order %0d, ecc %0d), %0d restarts",
         test_name, checks_seen, refused_seen, cause_seen[1], cause_seen[2], cause_seen[3],
         cause_seen[4], restarts);
+    if (solo) $display("longest lone check: H + %0d cycles plus denied reads", worst_overhead);
     $display("accepted strata of 1, 2, 3, 4, more entries: %0d %0d %0d %0d %0d",
              stratum_sizes_seen[0], stratum_sizes_seen[1], stratum_sizes_seen[2],
              stratum_sizes_seen[3], stratum_sizes_seen[4]);
