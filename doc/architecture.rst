@@ -211,3 +211,44 @@ count of disagreeing peers. It then announces itself with syncing status cells, 
 from the first status cell of a node in service, and rejoins at a frame boundary that it announces
 in advance, so that every peer brings it up in the same frame. Loss and relock together are short
 enough that peers never fence a node for a brief slip.
+
+BvN table check
+---------------
+
+A BvN bank becomes usable only after a check of its contents. When software writes READY = 1 with
+MODE = BvN, lbs_bvn_check reads entries 0 to H − 1 of the bank through the table read port that it
+shares with the selector's fetches, one read per cycle, and repeats a denied read in the next cycle.
+Each word then passes a short pipeline. The first stage forms the weight w = WCODE + 1. The second
+normalizes it, so that the leading zeros give the stratum s and the bits below the leading one give
+the fraction f = e / 2^s. The third adds the weight to the sum W, compares the stratum with the one
+before it for the order rule, and keeps the start, count and uses of the stratum run it belongs to.
+The word's ID and WCODE are folded into the signature CRC in a separate two-stage path, with the
+cell CRC's polynomial and 32 bits per cycle.
+
+The selector needs the first four visits of every stratum ready at a frame start, so the check keeps
+the first four entries of each stratum as they go by, each with its second-use bit for rounds 0 to 3.
+Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f, 3f and 4f,
+of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4, and only
+round 3 gets the second use. Once the count n of a stratum is known, its visits follow from a small
+table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the selector's own
+fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
+
+After the last entry the check feeds the excluded mask and T_b into the signature and tests the
+length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
+W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
+LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
+stays not ready with the cause shown and a refused event. A check with every read granted finishes
+H + 15 cycles after its start pulse. A table whose H is 0 or above the build's limit is refused for
+its count without any read.
+
+There is one check engine. The two banks are checked one after the other, and when both wait, the
+bank checked less recently goes first. The second bank's check can therefore take up to about
+2H + 30 cycles from its start pulse, which software sees as CHECKING set for that time.
+
+A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
+plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
+starts again from entry 0, because the write may have changed a word that was already read. A check
+uses H, T_b and the excluded mask as they were at its start, which is safe because every change of
+them comes with a clear. If software's READY bit falls or the mode leaves BvN, the check is dropped
+without a result. The check, its plans and the ready state are in the register reset domain, so they
+survive a datapath reset.
