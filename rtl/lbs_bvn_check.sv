@@ -1,9 +1,9 @@
-// Check of a BvN table bank that software has marked ready. One engine reads the bank's entries
-// in order through the shared table read port and runs each word through a short pipeline that
-// finds its stratum, keeps the weight sum, the order, the per-stratum runs and the first visits of
-// every stratum, and folds the word into the signature. At the end it checks the frame length with
-// a sequential multiply and either publishes the bank's plan and marks it ready, or refuses it
-// with a cause. The two banks are checked one after the other, taking turns when both wait.
+// The check of a BvN table bank that software has marked ready. One engine reads the bank's
+// entries in order through the shared table read port and runs each word through a short pipeline
+// that finds its stratum, keeps the weight sum, the order, the stratum runs and their first
+// visits, and folds the word into the signature. At the end it tests the frame length with a
+// sequential multiply and either hands the bank's plan over and marks it ready, or refuses it with
+// a cause. The two banks are checked one after the other, taking turns when both wait.
 module lbs_bvn_check
   import lbs_pkg::*;
 #(
@@ -119,7 +119,7 @@ module lbs_bvn_check
     assign bvn_ready[b] = tbl_cfg[b].ready && tbl_cfg[b].mode == LBS_TBL_BVN;
     assign drop[b] = !check_start[b] && !bvn_ready[b];
     assign active[b] = state_q != ST_IDLE && bank_q == 1'(b);
-    assign restart[b] = !drop[b] && (check_start[b] || (bank_clear[b] && (pending_q[b] || active[b])));
+    assign restart[b] = !drop[b] && (check_start[b] || (bank_clear[b] && bank_checking[b]));
     assign clear[b] = check_start[b] || bank_clear[b] || drop[b];
     assign eligible[b] = pending_q[b] && !restart[b] && !drop[b];
   end

@@ -348,14 +348,17 @@ module tb_lbs_bvn_check;
             for (int s = 0; s < LBS_BVN_STRATA; s++) begin
               int n;
               n = int'(want.plan.stratum[s].count);
-              if (n > 0) stratum_sizes_seen[n>4?4 : n-1]++;
+              if (n > 4) stratum_sizes_seen[4]++;
+              else if (n > 0) stratum_sizes_seen[n-1]++;
             end
           end
 
           // A lone check takes at most H + 64 cycles plus the cycles its reads were denied
           if (solo && want.cause != LBS_BVN_COUNT) begin
             longint overhead;
-            overhead = longint'(cycle - started_at[finished]) - longint'(tbl_cfg[finished].entries) -
+            longint entries;
+            entries = longint'(tbl_cfg[finished].entries);
+            overhead = longint'(cycle - started_at[finished]) - entries -
                 longint'(denied - denied_at[finished]);
             if (overhead > worst_overhead) worst_overhead = overhead;
           end
