@@ -843,6 +843,69 @@ module tb_lbs_bvn_check;
     end
   endtask
 
+  // A table of the BvN model's test cases at one node, against the plan that the model wrote for
+  // it: +table names the table file (every node's words) and +expect the selector expectation
+  // file (summary, then per stratum start, count, uses, fetch pointer and round, four visits).
+  logic [31:0] table_image [  LBS_MAX_NODES*DEPTH];
+  logic [31:0] expect_image[LBS_BVN_MAX_FRAME+256];
+
+  task automatic test_model();
+    string table_file;
+    string expect_file;
+    int entries;
+    int node;
+    int at;
+    lbs_bvn_plan_t got;
+    logic [31:0] words[$];
+    if (!$value$plusargs("table=%s", table_file) || !$value$plusargs("expect=%s", expect_file))
+      $fatal(1, "model test needs +table and +expect");
+    foreach (table_image[i]) table_image[i] = 'x;
+    foreach (expect_image[i]) expect_image[i] = 'x;
+    $readmemh(table_file, table_image);
+    $readmemh(expect_file, expect_image);
+    entries = int'(expect_image[0]);
+    node = int'(expect_image[5]);
+    for (int h = 0; h < entries; h++) words.push_back(table_image[node*entries+h]);
+    load_words(0, words);
+    set_cfg(0, entries, longint'(expect_image[1]), expect_image[3]);
+    check_bank(0);
+    got = plan[0];
+    if (!bank_ready[0]) fail("model table refused");
+    if (32'(got.tb) != expect_image[1] || 32'(got.wsum) != expect_image[2] ||
+        got.excluded != expect_image[3] || got.sig != expect_image[4])
+      fail($sformatf(
+           "summary tb %0d wsum %0d excluded %h sig %h, model %0d %0d %h %h",
+           got.tb,
+           got.wsum,
+           got.excluded,
+           got.sig,
+           expect_image[1],
+           expect_image[2],
+           expect_image[3],
+           expect_image[4]
+           ));
+    at = 7;
+    for (int s = 0; s < LBS_BVN_STRATA; s++) begin
+      logic [31:0] want[9];
+      logic [31:0] seen[9];
+      for (int i = 0; i < 9; i++) want[i] = expect_image[at+i];
+      at += 9;
+      seen[0] = 32'(got.stratum[s].start);
+      seen[1] = 32'(got.stratum[s].count);
+      seen[2] = 32'(got.stratum[s].uses);
+      seen[3] = 32'(got.stratum[s].fetch_ptr);
+      seen[4] = 32'(got.stratum[s].fetch_round);
+      for (int k = 0; k < LBS_BVN_PRIME; k++) begin
+        seen[5+k] = {25'd0, got.prime[s][k].valid, got.prime[s][k].out, got.prime[s][k].extra};
+      end
+      for (int i = 0; i < 9; i++) begin
+        if (seen[i] !== want[i])
+          fail($sformatf("stratum %0d word %0d is %h, model %h", s, i, seen[i], want[i]));
+      end
+    end
+    $display("model table of %0d entries at node %0d, signature %h", entries, node, got.sig);
+  endtask
+
   // A register reset in mid-check clears every bank, and a check right after it works
   task automatic test_reset();
     longint frame;
@@ -907,6 +970,7 @@ module tb_lbs_bvn_check;
       "excluded": test_excluded();
       "random": test_random();
       "reset": test_reset();
+      "model": test_model();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     step(4);
