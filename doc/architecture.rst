@@ -238,12 +238,12 @@ length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per
 W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
 LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
 stays not ready with the cause shown and a refused event. A check with every read granted finishes
-within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused for
-its count without any read.
+within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused
+for its count without any read.
 
 There is one check engine. The two banks are checked one after the other, and when both wait, the
-bank checked less recently goes first. The second bank's check can therefore take up to about
-2H + 32 cycles from its start pulse, which software sees as CHECKING set for that time.
+bank checked less recently goes first. A bank that waits for the other bank's check can therefore
+take up to that check's H + 16 cycles longer, and software sees CHECKING set for that time.
 
 A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
 plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
