@@ -225,13 +225,13 @@ before it for the order rule, and keeps the start, count and uses of the stratum
 The word's ID and WCODE are folded into the signature CRC in a separate two-stage path, with the
 cell CRC's polynomial and 32 bits per cycle.
 
-The selector needs the first four visits of every stratum ready at a frame start, so the check keeps
-the first four entries of each stratum as they go by, each with its second-use bit for rounds 0 to 3.
-Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f, 3f and 4f,
-of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4, and only
-round 3 gets the second use. Once the count n of a stratum is known, its visits follow from a small
-table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the selector's own
-fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
+The selector needs the first four visits of every stratum ready at a frame start, so the check
+keeps the first four entries of each stratum as they go by, each with its second-use bit for rounds
+0 to 3. Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f,
+3f and 4f, of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4,
+and only round 3 gets the second use. Once the count n of a stratum is known, its visits follow from
+a small table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the
+selector's own fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
 
 After the last entry the check feeds the excluded mask and T_b into the signature and tests the
 length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
