@@ -22,6 +22,9 @@ rtl/lbs_reasm.sv
 rtl/lbs_reasm_plan.sv
 rtl/lbs_reasm_window.sv
 rtl/lbs_sched_tbl.sv
+rtl/lbs_bvn_sel_fifo.sv
+rtl/lbs_bvn_sel_fetch.sv
+rtl/lbs_bvn_sel.sv
 rtl/lbs_slot_sel.sv
 rtl/lbs_slot_timer.sv
 rtl/lbs_slot_timer_step.sv
