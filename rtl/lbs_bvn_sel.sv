@@ -55,8 +55,8 @@ module lbs_bvn_sel
 
   // One queued visit of a stratum's entry stream
   typedef struct packed {
-    logic                      bad;    // uncorrectable error in the fetched word
-    logic [LBS_TBL_ADDR_W-1:0] entry;
+    logic                      bad;     // uncorrectable error in the fetched word
+    logic [LBS_TBL_ADDR_W-1:0] offset;  // entry within the stratum
     lbs_bvn_visit_t            visit;
   } queued_t;
 
@@ -121,16 +121,18 @@ module lbs_bvn_sel
 
   assign check_rd_valid = tbl_rd_valid && check_rd_pending[LBS_TBL_RD_LAT-1];
 
-  // Run state
-  logic                 restart;
-  logic                 run_bank_q;
-  logic                 run_err_q;
-  logic                 plan_lost;
-  logic                 pick_fail;
-  credit_t              uses_q       [STRATA];
-  credit_t              uses_less_w_q[STRATA];
-  credit_t              credit_q     [STRATA];
-  logic    [STRATA-1:0] second_q;
+  // Run state. The uses less W are worked out in the cycle after the restart step, in time for
+  // the next step, which is the first to need them.
+  logic                         restart;
+  logic                         restart_q;
+  logic                         run_bank_q;
+  logic                         run_err_q;
+  logic                         plan_lost;
+  logic                         pick_fail;
+  credit_t                      wsum_q;
+  credit_t                      uses_q       [STRATA];
+  credit_t                      uses_less_w_q[STRATA];
+  logic    [LBS_TBL_ADDR_W-1:0] start_q      [STRATA];
 
   assign restart   = step_valid && step.restart;
 
@@ -151,46 +153,61 @@ module lbs_bvn_sel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      restart_q <= 1'b0;
+      wsum_q    <= '0;
       for (int s = 0; s < STRATA; s++) begin
         uses_q[s]        <= '0;
         uses_less_w_q[s] <= '0;
       end
-    end else if (restart) begin
-      for (int s = 0; s < STRATA; s++) begin
-        uses_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-        uses_less_w_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses) -
-            CREDIT_W'(plan[step.bank].wsum);
+    end else begin
+      restart_q <= restart;
+      if (restart) begin
+        wsum_q <= CREDIT_W'(plan[step.bank].wsum);
+        for (int s = 0; s < STRATA; s++) begin
+          uses_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
+        end
+      end
+      if (restart_q) begin
+        for (int s = 0; s < STRATA; s++) begin
+          uses_less_w_q[s] <= uses_q[s] - wsum_q;
+        end
       end
     end
   end
 
-  // Step stage: the credits after this step's add, with and without the charge
-  logic    sel_valid_q;
-  logic    sel_used_q;
-  credit_t gain_q       [STRATA];
-  credit_t gain_less_w_q[STRATA];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STRATA; s++) start_q[s] <= '0;
+    end else if (restart) begin
+      for (int s = 0; s < STRATA; s++) start_q[s] <= plan[step.bank].stratum[s].start;
+    end
+  end
+
+  // Credits. We keep each credit as the value after its last add, base_s, and a flag that W is
+  // still to be taken from it, so that the select stage only loads registers and never follows
+  // the compare with a subtract. The credit of section 3 is base_s - charge_s * W.
+  credit_t              base_q      [STRATA];
+  logic    [STRATA-1:0] charge_q;
+
+  // Step stage: every credit after this step's add
+  logic                 sel_valid_q;
+  logic                 sel_used_q;
+  credit_t              gain_q      [STRATA];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
       sel_used_q  <= 1'b0;
       for (int s = 0; s < STRATA; s++) begin
-        gain_q[s]        <= '0;
-        gain_less_w_q[s] <= '0;
+        gain_q[s] <= '0;
       end
     end else begin
       sel_valid_q <= step_valid;
       if (step_valid) begin
         sel_used_q <= !step.excluded;
         for (int s = 0; s < STRATA; s++) begin
-          if (step.restart) begin
-            gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-            gain_less_w_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses) -
-                CREDIT_W'(plan[step.bank].wsum);
-          end else begin
-            gain_q[s]        <= credit_q[s] + uses_q[s];
-            gain_less_w_q[s] <= credit_q[s] + uses_less_w_q[s];
-          end
+          if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
+          else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
         end
       end
     end
@@ -213,28 +230,32 @@ module lbs_bvn_sel
   queued_t                             head               [STRATA];
   logic           [        STRATA-1:0] empty;
   logic           [        STRATA-1:0] pop;
+  logic           [        STRATA-1:0] pop_q;
   logic                                fetch_push;
   logic           [     STRATUM_W-1:0] fetch_push_stratum;
-  logic           [LBS_TBL_ADDR_W-1:0] fetch_push_entry;
+  logic           [LBS_TBL_ADDR_W-1:0] fetch_push_offset;
   lbs_bvn_visit_t                      fetch_push_visit;
   logic                                fetch_push_bad;
   queued_t                             fetch_push_item;
 
   assign fetch_push_item = '{
           bad: fetch_push_bad,
-          entry: fetch_push_entry,
+          offset: fetch_push_offset,
           visit: fetch_push_visit
       };
 
+  // The queues take the head visit with the restart step, for its own use, and the other prime
+  // visits in the next cycle, which halves the load on the step's input paths.
   for (genvar s = 0; s < STRATA; s++) begin : gen_queue
-    queued_t prime[DEPTH];
+    queued_t prime_head;
+    queued_t prime_rest [1:DEPTH-1];
 
     always_comb begin
-      for (int k = 0; k < DEPTH; k++) begin
-        prime[k].bad = 1'b0;
-        prime[k].entry = plan[step.bank].stratum[s].start +
-            prime_offset(k, plan[step.bank].stratum[s].count);
-        prime[k].visit = plan[step.bank].prime[s][k];
+      prime_head = '{bad: 1'b0, offset: '0, visit: plan[step.bank].prime[s][0]};
+      for (int k = 1; k < DEPTH; k++) begin
+        prime_rest[k].bad    = 1'b0;
+        prime_rest[k].offset = prime_offset(k, plan[run_bank_q].stratum[s].count);
+        prime_rest[k].visit  = plan[run_bank_q].prime[s][k];
       end
     end
 
@@ -246,31 +267,41 @@ module lbs_bvn_sel
         .rst_n     (rst_n),
         .load      (restart),
         .load_full (plan[step.bank].stratum[s].count != '0),
-        .load_visit(prime),
+        .load_head (prime_head),
+        .fill      (restart_q),
+        .fill_visit(prime_rest),
         .push      (fetch_push && (fetch_push_stratum == STRATUM_W'(s))),
         .push_visit(fetch_push_item),
-        .pop       (pop[s]),
+        .pop       (pop_q[s]),
         .head      (head[s]),
         .empty     (empty[s])
     );
   end
 
-  // Select stage: the winner's head visit becomes the pick
-  logic                    use_step;
-  logic                    head_ok;
-  queued_t                 chosen;
-  logic                    take;
-  logic    [STRATUM_W-1:0] take_stratum;
+  // Select stage: the winner's head visit becomes the pick. Its entry number is added up in every
+  // stratum beside the compare. Pops, second uses and credits are decided per stratum from the
+  // winner bit, not from the muxed head, to keep the compare's fan-out short. When the head is
+  // missing or bad the run stops, so the credits taken regardless in that step are never read.
+  logic                         use_step;
+  logic                         head_ok;
+  queued_t                      chosen;
+  logic    [LBS_TBL_ADDR_W-1:0] chosen_entry;
+  logic    [LBS_TBL_ADDR_W-1:0] head_entry   [STRATA];
+  logic                         take;
+  logic    [        STRATA-1:0] head_good;
+  logic    [        STRATA-1:0] second_q;
 
   always_comb begin
     chosen       = '0;
+    chosen_entry = '0;
     head_ok      = 1'b0;
-    take_stratum = '0;
     for (int s = 0; s < STRATA; s++) begin
+      head_entry[s] = start_q[s] + head[s].offset;
+      head_good[s]  = !empty[s] && !head[s].bad;
       if (win[s]) begin
         chosen       = chosen | head[s];
+        chosen_entry = chosen_entry | head_entry[s];
         head_ok      = head_ok | !empty[s];
-        take_stratum = take_stratum | STRATUM_W'(s);
       end
     end
 
@@ -279,74 +310,81 @@ module lbs_bvn_sel
     pick_fail = use_step && !take;
 
     for (int s = 0; s < STRATA; s++) begin
-      pop[s] = take && win[s] && (second_q[s] || !head[s].visit.extra);
+      pop[s] = use_step && win[s] && head_good[s] && (second_q[s] || !head[s].visit.extra);
     end
+  end
+
+  // A visit leaves its queue in the cycle after the select, which keeps the queue shifts off the
+  // compare. The next select comes a cycle later still and sees the queue after the pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pop_q <= '0;
+    else pop_q <= pop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < STRATA; s++) begin
-        credit_q[s] <= '0;
-      end
+      for (int s = 0; s < STRATA; s++) base_q[s] <= '0;
+      charge_q <= '0;
       second_q <= '0;
     end else if (restart) begin
-      for (int s = 0; s < STRATA; s++) begin
-        credit_q[s] <= '0;
-      end
+      for (int s = 0; s < STRATA; s++) base_q[s] <= '0;
+      charge_q <= '0;
       second_q <= '0;
-    end else if (take) begin
+    end else if (use_step) begin
       for (int s = 0; s < STRATA; s++) begin
-        credit_q[s] <= win[s] ? gain_less_w_q[s] : gain_q[s];
-        if (win[s]) second_q[s] <= !second_q[s] && head[s].visit.extra;
+        base_q[s] <= gain_q[s];
+        if (win[s] && head_good[s]) second_q[s] <= !second_q[s] && head[s].visit.extra;
       end
+      charge_q <= win;
     end
   end
 
-  // Fetch engine
-  logic [ LBS_TBL_ADDR_W-1:0] restart_start      [STRATA];
-  logic [  LBS_BVN_CNT_W-1:0] restart_count      [STRATA];
-  logic [ LBS_TBL_ADDR_W-1:0] restart_fetch_ptr  [STRATA];
-  logic [LBS_BVN_ROUND_W-1:0] restart_fetch_round[STRATA];
+  // Fetch engine. The fetch positions are loaded in the cycle after the restart, from the run's
+  // bank, which keeps the plan's adds off the step's input paths.
+  logic [ LBS_TBL_ADDR_W-1:0] reload_start      [STRATA];
+  logic [  LBS_BVN_CNT_W-1:0] reload_count      [STRATA];
+  logic [ LBS_TBL_ADDR_W-1:0] reload_fetch_ptr  [STRATA];
+  logic [LBS_BVN_ROUND_W-1:0] reload_fetch_round[STRATA];
   logic                       fetch_sec;
   logic                       fetch_denied;
 
   always_comb begin
     for (int s = 0; s < STRATA; s++) begin
-      restart_start[s]       = plan[step.bank].stratum[s].start;
-      restart_count[s]       = plan[step.bank].stratum[s].count;
-      restart_fetch_ptr[s]   = plan[step.bank].stratum[s].fetch_ptr;
-      restart_fetch_round[s] = plan[step.bank].stratum[s].fetch_round;
+      reload_start[s]       = plan[run_bank_q].stratum[s].start;
+      reload_count[s]       = plan[run_bank_q].stratum[s].count;
+      reload_fetch_ptr[s]   = plan[run_bank_q].stratum[s].fetch_ptr;
+      reload_fetch_round[s] = plan[run_bank_q].stratum[s].fetch_round;
     end
   end
 
   lbs_bvn_sel_fetch #(
       .DEPTH(DEPTH)
   ) u_fetch (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .enable             (!run_err_q),
-      .restart            (restart),
-      .restart_bank       (step.bank),
-      .restart_start      (restart_start),
-      .restart_count      (restart_count),
-      .restart_fetch_ptr  (restart_fetch_ptr),
-      .restart_fetch_round(restart_fetch_round),
-      .pop                (|pop),
-      .pop_stratum        (take_stratum),
-      .rd_req             (fetch_rd_req),
-      .rd_addr            (fetch_rd_addr),
-      .rd_gnt             (tbl_rd_gnt),
-      .rd_valid           (tbl_rd_valid),
-      .rd_data            (tbl_rd_data),
-      .rd_sec             (tbl_rd_sec),
-      .rd_ded             (tbl_rd_ded),
-      .push               (fetch_push),
-      .push_stratum       (fetch_push_stratum),
-      .push_entry         (fetch_push_entry),
-      .push_visit         (fetch_push_visit),
-      .push_bad           (fetch_push_bad),
-      .sec                (fetch_sec),
-      .denied             (fetch_denied)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (!run_err_q),
+      .restart           (restart),
+      .reload            (restart_q),
+      .reload_bank       (run_bank_q),
+      .reload_start      (reload_start),
+      .reload_count      (reload_count),
+      .reload_fetch_ptr  (reload_fetch_ptr),
+      .reload_fetch_round(reload_fetch_round),
+      .pop               (pop),
+      .rd_req            (fetch_rd_req),
+      .rd_addr           (fetch_rd_addr),
+      .rd_gnt            (tbl_rd_gnt),
+      .rd_valid          (tbl_rd_valid),
+      .rd_data           (tbl_rd_data),
+      .rd_sec            (tbl_rd_sec),
+      .rd_ded            (tbl_rd_ded),
+      .push              (fetch_push),
+      .push_stratum      (fetch_push_stratum),
+      .push_offset       (fetch_push_offset),
+      .push_visit        (fetch_push_visit),
+      .push_bad          (fetch_push_bad),
+      .sec               (fetch_sec),
+      .denied            (fetch_denied)
   );
 
   // Pick and events
@@ -364,7 +402,7 @@ module lbs_bvn_sel
       ded_q        <= use_step && head_ok && chosen.bad;
       if (sel_valid_q) begin
         pick_q.used  <= sel_used_q;
-        pick_q.entry <= take ? chosen.entry : '0;
+        pick_q.entry <= take ? chosen_entry : '0;
         pick_q.valid <= take && chosen.visit.valid;
         pick_q.out   <= take ? chosen.visit.out : '0;
         pick_q.err   <= run_err_q || pick_fail;
@@ -430,7 +468,9 @@ module lbs_bvn_sel
           if (LBS_FLEN_W'(step.pos) != sva_steps) sva_in_order <= 1'b0;
         end
         if (fetch_denied) sva_denied <= 1'b1;
-        if (take) sva_uses[take_stratum] <= sva_uses[take_stratum] + 1'b1;
+        for (int s = 0; s < STRATA; s++) begin
+          if (take && win[s]) sva_uses[s] <= sva_uses[s] + 1'b1;
+        end
       end
     end
   end
@@ -438,17 +478,26 @@ module lbs_bvn_sel
   // A full frame: every position once and in order, and no error in the run
   assign sva_full_frame = sva_in_order && (sva_steps == sva_tb) && !run_err_q;
 
+  // Credits as section 3 of the specification has them
+  credit_t sva_credit[STRATA];
+
+  always_comb begin
+    for (int s = 0; s < STRATA; s++) begin
+      sva_credit[s] = base_q[s] - (charge_q[s] ? sva_wsum : '0);
+    end
+  end
+
   a_no_starve :
   assert property (@(posedge clk) disable iff (!rst_n) use_step && !head_ok |-> sva_denied);
   for (genvar s = 0; s < STRATA; s++) begin : gen_stratum_checks
     a_pop_nonempty :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> !empty[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) pop[s] || pop_q[s] |-> !empty[s]);
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !run_err_q |-> credit_q[s] > -2 * sva_wsum && credit_q[s] < 2 * sva_wsum);
+        !run_err_q |-> sva_credit[s] > -2 * sva_wsum && sva_credit[s] < 2 * sva_wsum);
     a_frame_credit_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        restart && sva_full_frame |-> credit_q[s] == '0);
+        restart && sva_full_frame |-> sva_credit[s] == '0);
     a_frame_stratum_uses :
     assert property (@(posedge clk) disable iff (!rst_n)
         restart && sva_full_frame |-> sva_uses[s] == (LBS_BVN_USES_W + 1)'(uses_q[s]));

@@ -17,17 +17,18 @@ module lbs_bvn_sel_fetch
     // New fetches only while the run is good
     input logic enable,
 
-    // Reload at a restart step, from the bank's plan
+    // A restart step drops the reads in flight, and the next cycle reloads the fetch positions
+    // from the bank's plan
     input logic                       restart,
-    input logic                       restart_bank,
-    input logic [ LBS_TBL_ADDR_W-1:0] restart_start      [STRATA],
-    input logic [  LBS_BVN_CNT_W-1:0] restart_count      [STRATA],
-    input logic [ LBS_TBL_ADDR_W-1:0] restart_fetch_ptr  [STRATA],
-    input logic [LBS_BVN_ROUND_W-1:0] restart_fetch_round[STRATA],
+    input logic                       reload,
+    input logic                       reload_bank,
+    input logic [ LBS_TBL_ADDR_W-1:0] reload_start      [STRATA],
+    input logic [  LBS_BVN_CNT_W-1:0] reload_count      [STRATA],
+    input logic [ LBS_TBL_ADDR_W-1:0] reload_fetch_ptr  [STRATA],
+    input logic [LBS_BVN_ROUND_W-1:0] reload_fetch_round[STRATA],
 
     // A visit leaves its queue
-    input logic                 pop,
-    input logic [STRATUM_W-1:0] pop_stratum,
+    input logic [STRATA-1:0] pop,
 
     // Table RAM read port
     output logic                      rd_req,
@@ -41,7 +42,7 @@ module lbs_bvn_sel_fetch
     // Fetched visit into its stratum's queue
     output logic                                push,
     output logic           [     STRATUM_W-1:0] push_stratum,
-    output logic           [LBS_TBL_ADDR_W-1:0] push_entry,
+    output logic           [LBS_TBL_ADDR_W-1:0] push_offset,
     output lbs_bvn_visit_t                      push_visit,
     output logic                                push_bad,
 
@@ -71,18 +72,20 @@ module lbs_bvn_sel_fetch
   logic                      choose_any;
   logic [     STRATUM_W-1:0] choose_stratum;
   logic [LBS_TBL_ADDR_W-1:0] choose_addr;
+  logic [LBS_TBL_ADDR_W-1:0] choose_offset;
   logic [       ROUND_W-1:0] choose_round;
 
   // Request held until granted
   logic                      req_q;
   logic [     STRATUM_W-1:0] req_stratum_q;
   logic [LBS_TBL_ADDR_W-1:0] req_entry_q;
+  logic [LBS_TBL_ADDR_W-1:0] req_offset_q;
   logic [       ROUND_W-1:0] req_round_q;
   logic                      granted;
 
   always_comb begin
     for (int s = 0; s < STRATA; s++) begin
-      want[s] = enable && !restart && !req_q && active_q[s] && (level_q[s] < Full);
+      want[s] = enable && !req_q && active_q[s] && (level_q[s] < Full);
     end
 
     for (int s = 0; s < STRATA; s++) begin
@@ -96,11 +99,13 @@ module lbs_bvn_sel_fetch
     choose_any     = |choose;
     choose_stratum = '0;
     choose_addr    = '0;
+    choose_offset  = '0;
     choose_round   = '0;
     for (int s = 0; s < STRATA; s++) begin
       if (choose[s]) begin
         choose_stratum = choose_stratum | STRATUM_W'(s);
         choose_addr    = choose_addr | addr_q[s];
+        choose_offset  = choose_offset | ptr_q[s];
         choose_round   = choose_round | round_q[s];
       end
     end
@@ -111,39 +116,52 @@ module lbs_bvn_sel_fetch
   assign rd_addr = {bank_q, req_entry_q};
   assign denied  = req_q && !rd_gnt;
 
-  // Fetch positions and levels
+  // Levels. The reload finds every queue full of the plan's prime visits, less the one that the
+  // restart step's own use may take in that cycle. Choices made before the reload are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STRATA; s++) begin
+        level_q[s] <= '0;
+      end
+    end else if (reload) begin
+      for (int s = 0; s < STRATA; s++) begin
+        level_q[s] <= Full - LEVEL_W'(pop[s]);
+      end
+    end else begin
+      for (int s = 0; s < STRATA; s++) begin
+        if (choose[s] && !pop[s]) begin
+          level_q[s] <= level_q[s] + 1'b1;
+        end else if (!choose[s] && pop[s]) begin
+          level_q[s] <= level_q[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fetch positions. Round s counts modulo 2^s.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q <= 1'b0;
       for (int s = 0; s < STRATA; s++) begin
         active_q[s] <= 1'b0;
-        level_q[s]  <= '0;
         start_q[s]  <= '0;
         count_q[s]  <= '0;
         ptr_q[s]    <= '0;
         addr_q[s]   <= '0;
         round_q[s]  <= '0;
       end
-    end else if (restart) begin
-      bank_q <= restart_bank;
+    end else if (reload) begin
+      bank_q <= reload_bank;
       for (int s = 0; s < STRATA; s++) begin
-        active_q[s] <= restart_count[s] != '0;
-        level_q[s]  <= Full;
-        start_q[s]  <= restart_start[s];
-        count_q[s]  <= restart_count[s];
-        ptr_q[s]    <= restart_fetch_ptr[s];
-        addr_q[s]   <= restart_start[s] + restart_fetch_ptr[s];
-        round_q[s]  <= restart_fetch_round[s];
+        active_q[s] <= reload_count[s] != '0;
+        start_q[s]  <= reload_start[s];
+        count_q[s]  <= reload_count[s];
+        ptr_q[s]    <= reload_fetch_ptr[s];
+        addr_q[s]   <= reload_start[s] + reload_fetch_ptr[s];
+        round_q[s]  <= reload_fetch_round[s];
       end
     end else begin
       for (int s = 0; s < STRATA; s++) begin
-        if (choose[s] && !(pop && (pop_stratum == STRATUM_W'(s)))) begin
-          level_q[s] <= level_q[s] + 1'b1;
-        end else if (!choose[s] && pop && (pop_stratum == STRATUM_W'(s))) begin
-          level_q[s] <= level_q[s] - 1'b1;
-        end
-
-        // Round s counts modulo 2^s
         if (choose[s]) begin
           if (LBS_BVN_CNT_W'(ptr_q[s]) + 1'b1 == count_q[s]) begin
             ptr_q[s]   <= '0;
@@ -160,19 +178,27 @@ module lbs_bvn_sel_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q         <= 1'b0;
-      req_stratum_q <= '0;
-      req_entry_q   <= '0;
-      req_round_q   <= '0;
-    end else if (restart || !enable) begin
+      req_q <= 1'b0;
+    end else if (restart || reload || !enable) begin
       req_q <= 1'b0;
     end else if (choose_any) begin
-      req_q         <= 1'b1;
-      req_stratum_q <= choose_stratum;
-      req_entry_q   <= choose_addr;
-      req_round_q   <= choose_round;
+      req_q <= 1'b1;
     end else if (granted) begin
       req_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_stratum_q <= '0;
+      req_entry_q   <= '0;
+      req_offset_q  <= '0;
+      req_round_q   <= '0;
+    end else if (choose_any) begin
+      req_stratum_q <= choose_stratum;
+      req_entry_q   <= choose_addr;
+      req_offset_q  <= choose_offset;
+      req_round_q   <= choose_round;
     end
   end
 
@@ -180,7 +206,7 @@ module lbs_bvn_sel_fetch
   // grant, in the last issued stage.
   logic [LBS_TBL_RD_LAT-1:0] issue_live_q;
   logic [     STRATUM_W-1:0] issue_stratum_q[LBS_TBL_RD_LAT];
-  logic [LBS_TBL_ADDR_W-1:0] issue_entry_q  [LBS_TBL_RD_LAT];
+  logic [LBS_TBL_ADDR_W-1:0] issue_offset_q [LBS_TBL_RD_LAT];
   logic [       ROUND_W-1:0] issue_round_q  [LBS_TBL_RD_LAT];
   logic                      data_live;
 
@@ -191,17 +217,17 @@ module lbs_bvn_sel_fetch
       issue_live_q <= '0;
       for (int i = 0; i < LBS_TBL_RD_LAT; i++) begin
         issue_stratum_q[i] <= '0;
-        issue_entry_q[i]   <= '0;
+        issue_offset_q[i]  <= '0;
         issue_round_q[i]   <= '0;
       end
     end else begin
       issue_live_q       <= restart ? '0 : {issue_live_q[LBS_TBL_RD_LAT-2:0], granted};
       issue_stratum_q[0] <= req_stratum_q;
-      issue_entry_q[0]   <= req_entry_q;
+      issue_offset_q[0]  <= req_offset_q;
       issue_round_q[0]   <= req_round_q;
       for (int i = 1; i < LBS_TBL_RD_LAT; i++) begin
         issue_stratum_q[i] <= issue_stratum_q[i-1];
-        issue_entry_q[i]   <= issue_entry_q[i-1];
+        issue_offset_q[i]  <= issue_offset_q[i-1];
         issue_round_q[i]   <= issue_round_q[i-1];
       end
     end
@@ -214,7 +240,7 @@ module lbs_bvn_sel_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 ret_live_q;
   logic           [      STRATUM_W-1:0] ret_stratum_q;
-  logic           [ LBS_TBL_ADDR_W-1:0] ret_entry_q;
+  logic           [ LBS_TBL_ADDR_W-1:0] ret_offset_q;
   logic           [        ROUND_W-1:0] ret_round_q;
   logic                                 ret_valid_q;
   logic           [     LBS_NODE_W-1:0] ret_out_q;
@@ -228,7 +254,7 @@ module lbs_bvn_sel_fetch
     if (!rst_n) begin
       ret_live_q    <= 1'b0;
       ret_stratum_q <= '0;
-      ret_entry_q   <= '0;
+      ret_offset_q  <= '0;
       ret_round_q   <= '0;
       ret_valid_q   <= 1'b0;
       ret_out_q     <= '0;
@@ -240,7 +266,7 @@ module lbs_bvn_sel_fetch
       sec_q      <= data_live && !restart && rd_sec;
       if (data_live) begin
         ret_stratum_q <= issue_stratum_q[LBS_TBL_RD_LAT-1];
-        ret_entry_q   <= issue_entry_q[LBS_TBL_RD_LAT-1];
+        ret_offset_q  <= issue_offset_q[LBS_TBL_RD_LAT-1];
         ret_round_q   <= issue_round_q[LBS_TBL_RD_LAT-1];
         ret_valid_q   <= word.valid;
         ret_out_q     <= word.out;
@@ -261,7 +287,7 @@ module lbs_bvn_sel_fetch
 
   logic                                mul_live_q;
   logic           [     STRATUM_W-1:0] mul_stratum_q;
-  logic           [LBS_TBL_ADDR_W-1:0] mul_entry_q;
+  logic           [LBS_TBL_ADDR_W-1:0] mul_offset_q;
   lbs_bvn_visit_t                      mul_visit_q;
   logic                                mul_bad_q;
   logic           [       ROUND_W-1:0] mul_low_q;
@@ -276,7 +302,7 @@ module lbs_bvn_sel_fetch
     if (!rst_n) begin
       mul_live_q    <= 1'b0;
       mul_stratum_q <= '0;
-      mul_entry_q   <= '0;
+      mul_offset_q  <= '0;
       mul_visit_q   <= '0;
       mul_bad_q     <= 1'b0;
       mul_low_q     <= '0;
@@ -286,7 +312,7 @@ module lbs_bvn_sel_fetch
       mul_live_q <= ret_live_q && !restart;
       if (ret_live_q) begin
         mul_stratum_q <= ret_stratum_q;
-        mul_entry_q <= ret_entry_q;
+        mul_offset_q <= ret_offset_q;
         mul_visit_q.valid <= ret_valid_q;
         mul_visit_q.out <= ret_out_q;
         mul_visit_q.extra <= 1'b0;
@@ -312,7 +338,7 @@ module lbs_bvn_sel_fetch
 
     push             = mul_live_q && !restart;
     push_stratum     = mul_stratum_q;
-    push_entry       = mul_entry_q;
+    push_offset      = mul_offset_q;
     push_visit       = mul_visit_q;
     push_visit.extra = $signed(THRESH_W'(product_mod)) >= mul_thresh_q;
     push_bad         = mul_bad_q;
@@ -325,7 +351,7 @@ module lbs_bvn_sel_fetch
   assert property (@(posedge clk) disable iff (!rst_n) issue_live_q[LBS_TBL_RD_LAT-1] |-> rd_valid);
   a_retry_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req && !rd_gnt && !restart && enable |=> rd_req && $stable(
+      rd_req && !rd_gnt && !restart && !reload && enable |=> rd_req && $stable(
       rd_addr
   ));
   a_choose_onehot :
@@ -334,8 +360,7 @@ module lbs_bvn_sel_fetch
     a_level_range :
     assert property (@(posedge clk) disable iff (!rst_n) level_q[s] <= Full);
     a_pop_level :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pop && !restart && pop_stratum == STRATUM_W'(s) |-> level_q[s] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) pop[s] && !reload |-> level_q[s] != '0);
   end
 `endif
 

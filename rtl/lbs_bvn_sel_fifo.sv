@@ -6,9 +6,12 @@ module lbs_bvn_sel_fifo #(
 ) (
     input  logic   clk,
     input  logic   rst_n,
+    // A load sets the head and the count, and a fill the entries behind the head a cycle later
     input  logic   load,
     input  logic   load_full,
-    input  visit_t load_visit[DEPTH],
+    input  visit_t load_head,
+    input  logic   fill,
+    input  visit_t fill_visit[1:DEPTH-1],
     input  logic   push,
     input  visit_t push_visit,
     input  logic   pop,
@@ -49,8 +52,14 @@ module lbs_bvn_sel_fifo #(
     end
 
     if (load) begin
-      entries_next = load_visit;
-      count_next   = load_full ? Full : '0;
+      entries_next[0] = load_head;
+      count_next      = load_full ? Full : '0;
+    end
+
+    if (fill) begin
+      for (int i = 1; i < DEPTH; i++) begin
+        entries_next[i] = fill_visit[i];
+      end
     end
   end
 
@@ -71,6 +80,8 @@ module lbs_bvn_sel_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pop && !load |-> !empty);
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop && !load |-> count_q < Full);
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> !pop && !push && !load);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= Full);
 `endif
