@@ -1,9 +1,8 @@
-// Birkhoff-von Neumann selector. Every used step adds each stratum's uses to its credit, takes the
-// stratum with the largest credit (ties to the higher stratum), charges it the table's total
-// weight and hands out the next visit of that stratum's entry stream. Each stratum keeps its next
-// visits in a four-entry queue that the fetch engine refills from the table RAM, so a step costs at
-// most one table read and nothing is searched. A restart step reloads credits, queues and fetch
-// positions from the bank's plan, which the table check computes.
+// Birkhoff-von Neumann selector. At every used step it adds each stratum's uses to its credit,
+// takes the stratum with the largest credit (ties to the higher one), charges it the table's total
+// weight and hands out that stratum's next visit. Each stratum keeps its next visits in a
+// four-entry queue that the fetch engine refills from the table RAM, so nothing is ever searched.
+// A restart step reloads credits, queues and fetch positions from the plan of the table check.
 module lbs_bvn_sel
   import lbs_pkg::*;
 #(
@@ -185,26 +184,26 @@ module lbs_bvn_sel
 
   // Credits. We keep each credit as the value after its last add, base_s, and a flag that W is
   // still to be taken from it, so that the select stage only loads registers and never follows
-  // the compare with a subtract. The credit of section 3 is base_s - charge_s * W.
-  credit_t              base_q      [STRATA];
+  // the compare with a subtract. The credit itself is base_s - charge_s * W.
+  credit_t              base_q         [STRATA];
   logic    [STRATA-1:0] charge_q;
 
   // Step stage: every credit after this step's add
-  logic                 sel_valid_q;
-  logic                 sel_used_q;
-  credit_t              gain_q      [STRATA];
+  logic                 select_valid_q;
+  logic                 select_used_q;
+  credit_t              gain_q         [STRATA];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid_q <= 1'b0;
-      sel_used_q  <= 1'b0;
+      select_valid_q <= 1'b0;
+      select_used_q  <= 1'b0;
       for (int s = 0; s < STRATA; s++) begin
         gain_q[s] <= '0;
       end
     end else begin
-      sel_valid_q <= step_valid;
+      select_valid_q <= step_valid;
       if (step_valid) begin
-        sel_used_q <= !step.excluded;
+        select_used_q <= !step.excluded;
         for (int s = 0; s < STRATA; s++) begin
           if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
           else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
@@ -245,7 +244,7 @@ module lbs_bvn_sel
       };
 
   // The queues take the head visit with the restart step, for its own use, and the other prime
-  // visits in the next cycle, which halves the load on the step's input paths.
+  // visits in the next cycle, which keeps most of the queue load off the step's input paths.
   for (genvar s = 0; s < STRATA; s++) begin : gen_queue
     queued_t prime_head;
     queued_t prime_rest [1:DEPTH-1];
@@ -305,7 +304,7 @@ module lbs_bvn_sel
       end
     end
 
-    use_step  = sel_valid_q && sel_used_q && !run_err_q;
+    use_step  = select_valid_q && select_used_q && !run_err_q;
     take      = use_step && head_ok && !chosen.bad;
     pick_fail = use_step && !take;
 
@@ -398,10 +397,10 @@ module lbs_bvn_sel
       pick_q       <= '0;
       ded_q        <= 1'b0;
     end else begin
-      pick_valid_q <= sel_valid_q;
+      pick_valid_q <= select_valid_q;
       ded_q        <= use_step && head_ok && chosen.bad;
-      if (sel_valid_q) begin
-        pick_q.used  <= sel_used_q;
+      if (select_valid_q) begin
+        pick_q.used  <= select_used_q;
         pick_q.entry <= take ? chosen_entry : '0;
         pick_q.valid <= take && chosen.visit.valid;
         pick_q.out   <= take ? chosen.visit.out : '0;
@@ -425,31 +424,31 @@ module lbs_bvn_sel
   a_step_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |=> !step_valid);
   a_pick_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ##2 pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ##LBS_BVN_SEL_LAT pick_valid);
   a_pick_has_step :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $past(step_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $past(
+      step_valid, LBS_BVN_SEL_LAT
+  ));
   a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid_q |-> $onehot(win));
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid_q |-> $onehot(win));
   a_err_until_restart :
   assert property (@(posedge clk) disable iff (!rst_n) run_err_q && !restart |=> run_err_q);
   a_fetch_port_first :
   assert property (@(posedge clk) disable iff (!preset_n)
       fetch_rd_req |-> tbl_rd_addr == fetch_rd_addr);
 
-  // Frame bookkeeping for the checks below: W and T_b of the run, the steps seen since the
+  // Frame bookkeeping for the checks below: T_b of the run, the steps seen since the
   // restart with their positions in order, any denied fetch, and the uses of every stratum.
-  logic        [  LBS_FLEN_W-1:0] sva_tb;
-  logic signed [    CREDIT_W-1:0] sva_wsum;
-  logic        [  LBS_FLEN_W-1:0] sva_steps;
-  logic                           sva_in_order;
-  logic                           sva_denied;
-  logic        [LBS_BVN_USES_W:0] sva_uses       [STRATA];
-  logic                           sva_full_frame;
+  logic [  LBS_FLEN_W-1:0] sva_tb;
+  logic [  LBS_FLEN_W-1:0] sva_steps;
+  logic                    sva_in_order;
+  logic                    sva_denied;
+  logic [LBS_BVN_USES_W:0] sva_uses       [STRATA];
+  logic                    sva_full_frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sva_tb       <= '0;
-      sva_wsum     <= '0;
       sva_steps    <= '0;
       sva_in_order <= 1'b0;
       sva_denied   <= 1'b0;
@@ -457,7 +456,6 @@ module lbs_bvn_sel
     end else begin
       if (restart) begin
         sva_tb       <= plan[step.bank].tb;
-        sva_wsum     <= CREDIT_W'(plan[step.bank].wsum);
         sva_steps    <= LBS_FLEN_W'(1);
         sva_in_order <= step.pos == '0;
         sva_denied   <= 1'b0;
@@ -478,12 +476,12 @@ module lbs_bvn_sel
   // A full frame: every position once and in order, and no error in the run
   assign sva_full_frame = sva_in_order && (sva_steps == sva_tb) && !run_err_q;
 
-  // Credits as section 3 of the specification has them
+  // Credits as the algorithm defines them
   credit_t sva_credit[STRATA];
 
   always_comb begin
     for (int s = 0; s < STRATA; s++) begin
-      sva_credit[s] = base_q[s] - (charge_q[s] ? sva_wsum : '0);
+      sva_credit[s] = base_q[s] - (charge_q[s] ? wsum_q : '0);
     end
   end
 
@@ -494,7 +492,7 @@ module lbs_bvn_sel
     assert property (@(posedge clk) disable iff (!rst_n) pop[s] || pop_q[s] |-> !empty[s]);
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !run_err_q |-> sva_credit[s] > -2 * sva_wsum && sva_credit[s] < 2 * sva_wsum);
+        !run_err_q |-> sva_credit[s] > -2 * wsum_q && sva_credit[s] < 2 * wsum_q);
     a_frame_credit_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         restart && sva_full_frame |-> sva_credit[s] == '0);

@@ -53,7 +53,7 @@ module lbs_bvn_sel_fetch
   localparam int unsigned ROUND_W = LBS_BVN_ROUND_W;
   localparam int unsigned LOW_W = ROUND_W / 2;
   localparam int unsigned HIGH_W = ROUND_W - LOW_W;
-  localparam int unsigned THRESH_W = LBS_BVN_WCODE_W + 2;
+  localparam int unsigned THRESHOLD_W = LBS_BVN_WCODE_W + 2;
   localparam logic [LEVEL_W-1:0] Full = LEVEL_W'(DEPTH);
 
   // Per-stratum fetch position. The level counts the visits queued and those on their way.
@@ -234,44 +234,45 @@ module lbs_bvn_sel_fetch
   end
 
   // Returned word, registered before any arithmetic because the corrected data comes late
+
   // The permutation number only feeds the signature
   /* verilator lint_off UNUSEDSIGNAL */
   lbs_bvn_entry_t                       word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 ret_live_q;
-  logic           [      STRATUM_W-1:0] ret_stratum_q;
-  logic           [ LBS_TBL_ADDR_W-1:0] ret_offset_q;
-  logic           [        ROUND_W-1:0] ret_round_q;
-  logic                                 ret_valid_q;
-  logic           [     LBS_NODE_W-1:0] ret_out_q;
-  logic           [LBS_BVN_WCODE_W-1:0] ret_wcode_q;
-  logic                                 ret_ded_q;
+  logic                                 word_live_q;
+  logic           [      STRATUM_W-1:0] word_stratum_q;
+  logic           [ LBS_TBL_ADDR_W-1:0] word_offset_q;
+  logic           [        ROUND_W-1:0] word_round_q;
+  logic                                 word_valid_q;
+  logic           [     LBS_NODE_W-1:0] word_out_q;
+  logic           [LBS_BVN_WCODE_W-1:0] word_wcode_q;
+  logic                                 word_ded_q;
   logic                                 sec_q;
 
   assign word = lbs_bvn_entry_t'(rd_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_live_q    <= 1'b0;
-      ret_stratum_q <= '0;
-      ret_offset_q  <= '0;
-      ret_round_q   <= '0;
-      ret_valid_q   <= 1'b0;
-      ret_out_q     <= '0;
-      ret_wcode_q   <= '0;
-      ret_ded_q     <= 1'b0;
-      sec_q         <= 1'b0;
+      word_live_q    <= 1'b0;
+      word_stratum_q <= '0;
+      word_offset_q  <= '0;
+      word_round_q   <= '0;
+      word_valid_q   <= 1'b0;
+      word_out_q     <= '0;
+      word_wcode_q   <= '0;
+      word_ded_q     <= 1'b0;
+      sec_q          <= 1'b0;
     end else begin
-      ret_live_q <= data_live && !restart;
-      sec_q      <= data_live && !restart && rd_sec;
+      word_live_q <= data_live && !restart;
+      sec_q       <= data_live && !restart && rd_sec;
       if (data_live) begin
-        ret_stratum_q <= issue_stratum_q[LBS_TBL_RD_LAT-1];
-        ret_offset_q  <= issue_offset_q[LBS_TBL_RD_LAT-1];
-        ret_round_q   <= issue_round_q[LBS_TBL_RD_LAT-1];
-        ret_valid_q   <= word.valid;
-        ret_out_q     <= word.out;
-        ret_wcode_q   <= word.wcode;
-        ret_ded_q     <= rd_ded;
+        word_stratum_q <= issue_stratum_q[LBS_TBL_RD_LAT-1];
+        word_offset_q  <= issue_offset_q[LBS_TBL_RD_LAT-1];
+        word_round_q   <= issue_round_q[LBS_TBL_RD_LAT-1];
+        word_valid_q   <= word.valid;
+        word_out_q     <= word.out;
+        word_wcode_q   <= word.wcode;
+        word_ded_q     <= rd_ded;
       end
     end
   end
@@ -281,49 +282,51 @@ module lbs_bvn_sel_fetch
   // Second use, first half. With w = wcode + 1 in stratum s and e = w - 2^s, the test
   // ((r*e) mod 2^s) + e >= 2^s is the same as ((r*w) mod 2^s) >= 2^(s+1) - w, and r*w = r*wcode + r.
   // We take the low half of r*wcode in two products and the threshold here, and add up next cycle.
-  logic           [       ROUND_W-1:0] round_low;
-  logic           [        HIGH_W-1:0] round_high;
-  logic           [       ROUND_W-1:0] wcode_low;
+  logic        [    ROUND_W-1:0] round_low;
+  logic        [     HIGH_W-1:0] round_high;
+  logic        [    ROUND_W-1:0] wcode_low;
+  logic signed [THRESHOLD_W-1:0] threshold;
 
-  logic                                mul_live_q;
-  logic           [     STRATUM_W-1:0] mul_stratum_q;
-  logic           [LBS_TBL_ADDR_W-1:0] mul_offset_q;
-  lbs_bvn_visit_t                      mul_visit_q;
-  logic                                mul_bad_q;
-  logic           [       ROUND_W-1:0] mul_low_q;
-  logic           [        HIGH_W-1:0] mul_high_q;
-  logic signed    [      THRESH_W-1:0] mul_thresh_q;
+  always_comb begin
+    round_low  = ROUND_W'(word_round_q[LOW_W-1:0]);
+    round_high = word_round_q[ROUND_W-1:LOW_W];
+    wcode_low  = word_wcode_q[ROUND_W-1:0];
+    threshold  = $signed((THRESHOLD_W'(2) << word_stratum_q) - 1'b1);
+    threshold  = threshold - $signed(THRESHOLD_W'(word_wcode_q));
+  end
 
-  assign round_low  = ROUND_W'(ret_round_q[LOW_W-1:0]);
-  assign round_high = ret_round_q[ROUND_W-1:LOW_W];
-  assign wcode_low  = ret_wcode_q[ROUND_W-1:0];
+  logic                             product_live_q;
+  logic        [     STRATUM_W-1:0] product_stratum_q;
+  logic        [LBS_TBL_ADDR_W-1:0] product_offset_q;
+  logic                             product_valid_q;
+  logic        [    LBS_NODE_W-1:0] product_out_q;
+  logic                             product_bad_q;
+  logic        [       ROUND_W-1:0] product_low_q;
+  logic        [        HIGH_W-1:0] product_high_q;
+  logic signed [   THRESHOLD_W-1:0] product_threshold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mul_live_q    <= 1'b0;
-      mul_stratum_q <= '0;
-      mul_offset_q  <= '0;
-      mul_visit_q   <= '0;
-      mul_bad_q     <= 1'b0;
-      mul_low_q     <= '0;
-      mul_high_q    <= '0;
-      mul_thresh_q  <= '0;
+      product_live_q      <= 1'b0;
+      product_stratum_q   <= '0;
+      product_offset_q    <= '0;
+      product_valid_q     <= 1'b0;
+      product_out_q       <= '0;
+      product_bad_q       <= 1'b0;
+      product_low_q       <= '0;
+      product_high_q      <= '0;
+      product_threshold_q <= '0;
     end else begin
-      mul_live_q <= ret_live_q && !restart;
-      if (ret_live_q) begin
-        mul_stratum_q <= ret_stratum_q;
-        mul_offset_q <= ret_offset_q;
-        mul_visit_q.valid <= ret_valid_q;
-        mul_visit_q.out <= ret_out_q;
-        mul_visit_q.extra <= 1'b0;
-        mul_bad_q <= ret_ded_q;
-        mul_low_q <= round_low * wcode_low + ret_round_q;
-        mul_high_q <= round_high * wcode_low[HIGH_W-1:0];
-        mul_thresh_q <= $signed(
-            (THRESH_W'(2) << ret_stratum_q) - 1'b1
-        ) - $signed(
-            THRESH_W'(ret_wcode_q)
-        );
+      product_live_q <= word_live_q && !restart;
+      if (word_live_q) begin
+        product_stratum_q   <= word_stratum_q;
+        product_offset_q    <= word_offset_q;
+        product_valid_q     <= word_valid_q;
+        product_out_q       <= word_out_q;
+        product_bad_q       <= word_ded_q;
+        product_low_q       <= round_low * wcode_low + word_round_q;
+        product_high_q      <= round_high * wcode_low[HIGH_W-1:0];
+        product_threshold_q <= threshold;
       end
     end
   end
@@ -333,15 +336,18 @@ module lbs_bvn_sel_fetch
   logic [ROUND_W-1:0] product_mod;
 
   always_comb begin
-    product          = mul_low_q + {mul_high_q, LOW_W'(0)};
-    product_mod      = product & ROUND_W'((32'd1 << mul_stratum_q) - 1);
+    product = product_low_q + {product_high_q, LOW_W'(0)};
+    product_mod = product & ROUND_W'((32'd1 << product_stratum_q) - 1);
 
-    push             = mul_live_q && !restart;
-    push_stratum     = mul_stratum_q;
-    push_offset      = mul_offset_q;
-    push_visit       = mul_visit_q;
-    push_visit.extra = $signed(THRESH_W'(product_mod)) >= mul_thresh_q;
-    push_bad         = mul_bad_q;
+    push = product_live_q && !restart;
+    push_stratum = product_stratum_q;
+    push_offset = product_offset_q;
+    push_visit = '{
+        valid: product_valid_q,
+        out: product_out_q,
+        extra: $signed(THRESHOLD_W'(product_mod)) >= product_threshold_q
+    };
+    push_bad = product_bad_q;
   end
 
 `ifndef SYNTHESIS
