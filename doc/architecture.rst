@@ -211,3 +211,82 @@ count of disagreeing peers. It then announces itself with syncing status cells, 
 from the first status cell of a node in service, and rejoins at a frame boundary that it announces
 in advance, so that every peer brings it up in the same frame. Loss and relock together are short
 enough that peers never fence a node for a brief slip.
+
+BvN selector
+------------
+
+In BvN mode the schedule table no longer names an output per frame position. Instead lbs_bvn_sel
+chooses a table entry for every match slot, and lbs_sched_tbl masks that entry's output exactly as
+it masks a frame entry. The schedule table sends one step per slot (the bank, the frame position,
+whether it is position 0, and whether the slot's intermediate is excluded) and takes the pick two
+cycles later. The selector also holds the table check, lbs_bvn_check, which reads a bank once after
+software marks it ready and leaves a plan for it: the stratum boundaries and uses, the first four
+visits of every stratum and where the fetches continue after them.
+
+The selector keeps no state per entry. Each stratum's entry stream is a sequence of visits, one per
+entry and round, and a visit is used twice in a row when its entry gets its extra use in that
+round. Every stratum has a queue of up to four visits, kept as a shift register so that its head is
+always a flop, and a fetch engine refills the queues from the table RAM.
+
+Step pipeline
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - step
+     - Every credit gets its stratum's uses added, 16 adds side by side. A restart step takes the
+       uses from the plan instead and loads the queue heads.
+   * - select
+     - All 120 pairs of credits are compared at once, and the winner is the stratum that beats
+       every other one (the higher stratum on a tie). Its head visit goes to the pick register. The
+       pops, second-use flags and credits are loaded per stratum from the winner bit.
+   * - pick
+     - The pick is presented. The winner's queue shifts if its visit is used up.
+
+A credit is held as its value after the last add plus a flag saying that W is still owed, so that
+the select cycle only loads registers and the subtraction of W folds into the next step's add. For
+the same reason each queue entry holds the entry's offset in its stratum, and every stratum adds its
+start to its own head beside the compare, before the winner is known. The queue shift waits a
+cycle after the select, which is free because the next select comes two cycles later at the
+earliest. Credits are 19-bit signed values and stay within ±2W.
+
+Fetch engine
+~~~~~~~~~~~~
+
+The fetch engine counts, per stratum, the visits queued and those on their way. When it has no
+request pending it asks for the stratum with the lowest count below four, the higher stratum on a
+tie, and it makes at most one read every other cycle. The word returns two cycles after the grant
+and is registered before any arithmetic, because the corrected data arrives late in its cycle. The
+extra bit is then worked out over two cycles. With w the entry's weight in stratum s and r the
+visit's round, the test ((r·e) mod 2^s) + e ≥ 2^s on e = w − 2^s becomes (r·w mod 2^s) ≥ 2^(s+1) − w,
+so the first cycle forms the low half of r·w from two small products together with the threshold,
+and the second cycle adds the products and compares. The visit enters its queue five cycles after
+its grant.
+
+Four visits per queue are enough. A step takes at most one visit and steps are at least two cycles
+apart, while the engine can fetch a visit every two cycles, so the shortfall over all queues stays
+small. A queue gives up at most three visits while its refill is on the way. The table RAM's read
+port gives our fetches priority over the check's reads, so the check still gets at least every
+other cycle. A denied fetch is held and retried. The schedule table denies reads only in slots that
+look up a frame bank, so in a BvN frame every fetch is granted and no pick finds its queue empty.
+
+Restart and errors
+~~~~~~~~~~~~~~~~~~
+
+A restart step reloads everything from its bank's plan. The credits are cleared, the queue heads
+take the plan's first visits with the step itself and the other three in the next cycle, and the
+fetch positions and levels are loaded in that next cycle too. Reads still in flight are dropped as
+they return. Since every part of the running state comes from the plan, and the plan is rebuilt by
+every check and cleared by every load or clear of its bank, nothing from before a reset, a refused
+switch or a stretch in frame mode can be read as current.
+
+A pick carries an error flag when the selector cannot give the slot's entry. That happens after a
+reset or a change of the running bank's plan until the next restart step, for a step of the other
+bank, and when the winner's head visit came with an uncorrectable error (counted as an event once)
+or is missing after denied fetches. The flag stays set until the next restart, and lbs_sched_tbl
+then stops the input stage for the rest of the epoch. Single-bit errors on fetched words are
+corrected by the RAM's decoder and counted.
