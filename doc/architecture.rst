@@ -277,10 +277,11 @@ look up a frame bank, so in a BvN frame every fetch is granted and no pick finds
 Restart and errors
 ~~~~~~~~~~~~~~~~~~
 
-A restart step reloads everything from its bank's plan. The credits are cleared, the queue heads
-take the plan's first visits with the step itself and the other three in the next cycle, and the
-fetch positions and levels are loaded in that next cycle too. Reads still in flight are dropped as
-they return. Since every part of the running state comes from the plan, and the plan is rebuilt by
+A restart step reloads everything from its bank's plan. Its own add takes the uses straight from
+the plan, and the credits and second-use flags start over in its select cycle. The queue heads take
+the plan's first visits with the step itself and the other three in the next cycle, and the fetch
+positions and levels are loaded in that next cycle too. Reads still in flight are dropped as they
+return. Spreading the reload over two cycles keeps the step's input paths short. Since every part of the running state comes from the plan, and the plan is rebuilt by
 every check and cleared by every load or clear of its bank, nothing from before a reset, a refused
 switch or a stretch in frame mode can be read as current.
 

@@ -289,6 +289,7 @@ module lbs_bvn_sel
   logic                         take;
   logic    [        STRATA-1:0] head_good;
   logic    [        STRATA-1:0] second_q;
+  logic    [        STRATA-1:0] second;
 
   always_comb begin
     chosen       = '0;
@@ -304,12 +305,14 @@ module lbs_bvn_sel
       end
     end
 
+    // The restart step's own select sees the second-use flags cleared
+    second    = restart_q ? '0 : second_q;
     use_step  = select_valid_q && select_used_q && !run_err_q;
     take      = use_step && head_ok && !chosen.bad;
     pick_fail = use_step && !take;
 
     for (int s = 0; s < STRATA; s++) begin
-      pop[s] = use_step && win[s] && head_good[s] && (second_q[s] || !head[s].visit.extra);
+      pop[s] = use_step && win[s] && head_good[s] && (second[s] || !head[s].visit.extra);
     end
   end
 
@@ -320,21 +323,20 @@ module lbs_bvn_sel
     else pop_q <= pop;
   end
 
+  // Credits and second-use flags start over in the select cycle of the restart step, which keeps
+  // them off the step's input paths. The restart step's own add ignores them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < STRATA; s++) base_q[s] <= '0;
       charge_q <= '0;
       second_q <= '0;
-    end else if (restart) begin
-      for (int s = 0; s < STRATA; s++) base_q[s] <= '0;
-      charge_q <= '0;
-      second_q <= '0;
-    end else if (use_step) begin
+    end else if (use_step || restart_q) begin
       for (int s = 0; s < STRATA; s++) begin
-        base_q[s] <= gain_q[s];
-        if (win[s] && head_good[s]) second_q[s] <= !second_q[s] && head[s].visit.extra;
+        base_q[s] <= use_step ? gain_q[s] : '0;
+        if (use_step && win[s] && head_good[s]) second_q[s] <= !second[s] && head[s].visit.extra;
+        else second_q[s] <= second[s];
       end
-      charge_q <= win;
+      charge_q <= use_step ? win : '0;
     end
   end
 
@@ -492,7 +494,7 @@ module lbs_bvn_sel
     assert property (@(posedge clk) disable iff (!rst_n) pop[s] || pop_q[s] |-> !empty[s]);
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !run_err_q |-> sva_credit[s] > -2 * wsum_q && sva_credit[s] < 2 * wsum_q);
+        !run_err_q && !restart_q |-> sva_credit[s] > -2 * wsum_q && sva_credit[s] < 2 * wsum_q);
     a_frame_credit_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         restart && sva_full_frame |-> sva_credit[s] == '0);

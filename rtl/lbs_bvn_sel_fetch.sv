@@ -331,7 +331,8 @@ module lbs_bvn_sel_fetch
     end
   end
 
-  // Second use, second half: the product modulo 2^s against the threshold
+  // Second use, second half: the product modulo 2^s against the threshold. A push in the cycle of
+  // a restart step is left to the queue, whose load overrides it.
   logic [ROUND_W-1:0] product;
   logic [ROUND_W-1:0] product_mod;
 
@@ -339,7 +340,7 @@ module lbs_bvn_sel_fetch
     product = product_low_q + {product_high_q, LOW_W'(0)};
     product_mod = product & ROUND_W'((32'd1 << product_stratum_q) - 1);
 
-    push = product_live_q && !restart;
+    push = product_live_q;
     push_stratum = product_stratum_q;
     push_offset = product_offset_q;
     push_visit = '{
