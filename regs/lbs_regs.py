@@ -9,6 +9,29 @@ from pathlib import Path
 
 COMMAND = "regs/lbs_regs.py (make regs)"
 
+# Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE: (name, description)
+CAUSES = [
+    ("PEER_DOWN", "A peer was declared down"),
+    ("PEER_UP", "A peer became up"),
+    ("LOCK_LOST", "Marker lock or alignment lost"),
+    ("IN_SERVICE", "The node entered service"),
+    ("TABLE_MISS", "A frame had no ready table"),
+    ("EPOCH_SWITCH", "The epoch switched"),
+    ("ECC_FATAL", "Uncorrectable error in a pointer or context"),
+    ("ECC_DATA", "Uncorrectable error in cell or packet data"),
+    ("ECC_CORRECTED", "A single-bit error was corrected"),
+    ("CRC", "CRC error on a received cell"),
+    ("STAMP_EPOCH", "Stamp, connection, destination or epoch error"),
+    ("GAP", "Sequence gap at the output"),
+    ("EGRESS_OVERFLOW", "Packet dropped for lack of egress buffer"),
+    ("TAIL_DROP", "Packet dropped or aborted at ingress"),
+    ("CONFLICT", "Intermediate conflict"),
+    ("WRITE_REFUSED", "Register write refused"),
+    ("TABLE_REFUSED", "A BvN table check refused its table"),
+    ("BVN_STOP", "The input stage stopped for a BvN signature or table error"),
+]
+CAUSE_COUNT = len(CAUSES)
+
 # Access kinds: ro read-only, rw read-write, wo write-only command (reads 0), w1c write 1 to clear
 # Field: (name, lsb, width, reset, description); reset None means the value comes from the build.
 REGISTERS = [
@@ -20,6 +43,7 @@ REGISTERS = [
         ("CLASSES", 8, 4, None, "Number of classes C"),
         ("SECDED", 16, 1, None, "SECDED is built"),
         ("PACKING", 17, 1, None, "Cell packing is built"),
+        ("BVN_ENTRIES", 20, 11, None, "Largest BvN table in entries"),
     ]),
     ("BUILD_VOQ", 0x008, "ro", "Cell buffer size", [
         ("CELLS", 0, 17, None, "Cells in the VOQ buffer"),
@@ -41,30 +65,38 @@ REGISTERS = [
         ("SLOTS", 0, 4, 1, "Latency of the fabric in slots"),
     ]),
     ("COLD_FRAME", 0x02C, "rw", "Cold-start timing", [
-        ("LEN", 0, 11, 64, "Frame length in slots after a cold start"),
-        ("EPOCH", 16, 4, 0, "Epoch after a cold start"),
+        ("LEN", 0, 17, 64, "Frame length in slots after a cold start"),
+        ("EPOCH", 20, 4, 0, "Epoch after a cold start"),
     ]),
     ("SWITCH_FRAME", 0x030, "rw", "Switch frame", [
         ("FRAME", 0, 32, 0, "Frame number at which the switch takes effect"),
     ]),
     ("SWITCH_CFG", 0x034, "rw", "Switch epoch and arm", [
-        ("LEN", 0, 11, 0, "Frame length in slots from the switch on"),
-        ("EPOCH", 16, 4, 0, "Epoch from the switch on"),
+        ("LEN", 0, 17, 0, "Frame length in slots from the switch on"),
+        ("EPOCH", 20, 4, 0, "Epoch from the switch on"),
         ("ARMED", 31, 1, 0, "Write 1 to arm the switch; reads the switch pending in the datapath"),
     ]),
-    ("TABLE0_CFG", 0x038, "rw", "Schedule table 0", [
-        ("EPOCH", 0, 4, 0, "Epoch of table 0"),
-        ("READY", 8, 1, 0, "Table 0 is loaded and may be used"),
-    ]),
-    ("TABLE1_CFG", 0x03C, "rw", "Schedule table 1", [
-        ("EPOCH", 0, 4, 0, "Epoch of table 1"),
-        ("READY", 8, 1, 0, "Table 1 is loaded and may be used"),
-    ]),
-    ("TABLE_STATUS", 0x040, "ro", "Active table and epoch in force", [
+] + [
+    (f"TABLE{t}_CFG", 0x038 + 4 * t, "rw", f"Schedule table {t}", [
+        ("EPOCH", 0, 4, 0, f"Epoch of table {t}"),
+        ("READY", 8, 1, 0, f"Table {t} is loaded and may be used; in BvN mode, writing 1 starts "
+         "its check"),
+        ("MODE", 12, 1, 0, "0 frame table, 1 BvN table"),
+        ("ENTRIES", 16, 11, 0, "Entries H of a BvN table"),
+    ]) for t in range(2)
+] + [
+    ("TABLE_STATUS", 0x040, "ro", "Active table, table checks and epoch in force", [
         ("ACTIVE", 0, 1, 0, "Table picked at the last frame start"),
         ("ACTIVE_VALID", 1, 1, 0, "A table was picked at the last frame start"),
+        ("MODE", 2, 1, 0, "MODE of the active table while ACTIVE_VALID is set"),
+        ("READY", 4, 2, 0, "Bit n: table n may be picked (a BvN table only once checked)"),
+        ("CHECKING", 6, 2, 0, "Bit n: the check of table n is running"),
         ("EPOCH", 8, 4, 0, "Epoch in force"),
-        ("FRAME_LEN", 16, 11, 0, "Frame length in force"),
+        ("FRAME_LEN", 12, 17, 0, "Frame length in force"),
+    ]),
+    ("TABLE_CAUSE", 0x044, "ro", "Results of the BvN table checks", [
+        ("CAUSE0", 0, 3, 0, "Why the last check of table 0 refused it; 0 none"),
+        ("CAUSE1", 4, 3, 0, "Why the last check of table 1 refused it; 0 none"),
     ]),
 ] + [
     (f"THRESH{c}", 0x050 + 4 * c, "rw", f"Queue threshold of class {c}", [
@@ -102,11 +134,20 @@ REGISTERS = [
         ("CLEAR", 0, 1, 0, "Write 1 to clear every counter"),
     ]),
     ("IRQ_STATUS", 0x0C0, "w1c", "Pending interrupt causes", [
-        ("CAUSES", 0, 16, 0, "One bit per cause, write 1 to clear"),
+        ("CAUSES", 0, CAUSE_COUNT, 0, "One bit per cause, write 1 to clear"),
     ]),
     ("IRQ_ENABLE", 0x0C4, "rw", "Enabled interrupt causes", [
-        ("CAUSES", 0, 16, 0, "One bit per cause"),
+        ("CAUSES", 0, CAUSE_COUNT, 0, "One bit per cause"),
     ]),
+] + [
+    (f"TABLE{t}_BVN", 0x0D0 + 4 * t, "rw", f"BvN frame of table {t}", [
+        ("FRAME", 0, 17, 0, "BvN frame length T_b in slots"),
+    ]) for t in range(2)
+] + [
+    (f"TABLE{t}_EXCL", 0x0D8 + 4 * t, "rw", f"Excluded intermediates of table {t}", [
+        ("NODES", 0, 32, 0, "Bit j: node j is never an intermediate of a BvN table"),
+    ]) for t in range(2)
+] + [
     ("NODE_STATUS", 0x100, "ro", "Node state", [
         ("STATE", 0, 2, 0, "0 unlocked, 1 syncing, 2 in service"),
         ("LOCKED", 2, 1, 0, "Marker phase locked"),
@@ -124,7 +165,7 @@ REGISTERS = [
         ("FRAME", 0, 32, 0, "Frame of the transmit slot"),
     ]),
     ("POS_EPOCH", 0x110, "ro", "Frame position and epoch", [
-        ("POS", 0, 10, 0, "Frame position of the transmit slot"),
+        ("POS", 0, 16, 0, "Frame position of the transmit slot"),
         ("EPOCH", 16, 4, 0, "Epoch in force"),
         ("PREV_EPOCH", 20, 4, 0, "Previous epoch"),
     ]),
@@ -138,6 +179,10 @@ REGISTERS = [
     ("EGRESS_FREE", 0x128, "ro", "Free egress chunks", [
         ("CHUNKS", 0, 16, 0, "Free chunks in the egress buffer"),
     ]),
+] + [
+    (f"TABLE{t}_SIG", 0x12C + 4 * t, "ro", f"Signature of table {t}", [
+        ("SIG", 0, 32, 0, f"Signature of table {t} while it is a ready BvN table, else 0"),
+    ]) for t in range(2)
 ]
 
 # Counters, in address order from COUNTER_BASE: (name, source, description)
@@ -206,32 +251,24 @@ COUNTERS = [
     ("EGRESS_LOST", "egress_ev.lost_pkts", "Packets lost with an egress queue entry"),
     ("PKT_SENT", "egress_ev.pkt_sent", "Packets sent on the egress port"),
     ("WRITE_REFUSED", "csr and sched_ev.write_refused", "Register writes refused"),
+    ("TABLE_REFUSED", "sched_ev.tbl_refused", "BvN tables refused by their check"),
+    ("BVN_SEC", "sched_ev.bvn_sec", "Corrected errors in BvN table entries read by the selector"),
+    ("BVN_DED", "sched_ev.bvn_ded",
+     "Input-stage stops for an uncorrectable error in a BvN table entry"),
+    ("SIG_PEER", "rx_ev.sig_peer", "Status cells whose BvN signature differs from this node's"),
+    ("SIG_STOP", "sched_ev.sig_stop", "Input-stage stops for a signature that differs from most peers"),
 ]
 
-# Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE: (name, description)
-CAUSES = [
-    ("PEER_DOWN", "A peer was declared down"),
-    ("PEER_UP", "A peer became up"),
-    ("LOCK_LOST", "Marker lock or alignment lost"),
-    ("IN_SERVICE", "The node entered service"),
-    ("TABLE_MISS", "A frame had no ready table"),
-    ("EPOCH_SWITCH", "The epoch switched"),
-    ("ECC_FATAL", "Uncorrectable error in a pointer or context"),
-    ("ECC_DATA", "Uncorrectable error in cell or packet data"),
-    ("ECC_CORRECTED", "A single-bit error was corrected"),
-    ("CRC", "CRC error on a received cell"),
-    ("STAMP_EPOCH", "Stamp, connection, destination or epoch error"),
-    ("GAP", "Sequence gap at the output"),
-    ("EGRESS_OVERFLOW", "Packet dropped for lack of egress buffer"),
-    ("TAIL_DROP", "Packet dropped or aborted at ingress"),
-    ("CONFLICT", "Intermediate conflict"),
-    ("WRITE_REFUSED", "Register write refused"),
-]
 
-# Schedule table windows, one word per frame position
+# Schedule table windows, one word per frame position or BvN entry. The frame fields keep their
+# release 1.0 names, and the BvN fields carry the BVN_ prefix.
 TABLES = [("TABLE0", 0x2000), ("TABLE1", 0x3000)]
-TABLE_FIELDS = [("OUT", 0, 5, "Output node of the frame position"),
-                ("VALID", 8, 1, "The frame position has an entry")]
+TABLE_FIELDS = [("OUT", 0, 5, "Frame table: output node of the frame position"),
+                ("VALID", 8, 1, "Frame table: the frame position has an entry"),
+                ("BVN_WCODE", 0, 16, "BvN table: weight of the entry less one"),
+                ("BVN_OUT", 16, 5, "BvN table: output node of this node in the permutation"),
+                ("BVN_VALID", 21, 1, "BvN table: the permutation has an output at this node"),
+                ("BVN_ID", 22, 10, "BvN table: number of the permutation, the same at every node")]
 
 
 def reset_word(fields):
@@ -362,13 +399,23 @@ def rst_doc():
            "These writes are refused:", "",
            "* a write to the window of the table that ``TABLE_STATUS`` shows as active, while "
            "``ACTIVE_VALID`` is set;",
+           "* a write of ``TABLEn_CFG``, ``TABLEn_BVN`` or ``TABLEn_EXCL`` of that table, while "
+           "``ACTIVE_VALID`` and ``TABLE_STATUS.MODE`` are set;",
            "* ``VOQ_FLUSH``, ``FENCE_SET`` and ``FENCE_CLEAR`` while ``NODE_STATUS.INIT_DONE`` "
            "is 0;",
            "* an arm, that is a write of ``SWITCH_CFG`` with byte 3 enabled and ``ARMED`` set, "
            "unless the node is in service, no switch is pending (``ARMED`` reads 0 and no earlier "
-           "arm is waiting), ``LEN`` is a multiple of N from N to the largest frame, and "
-           "``SWITCH_FRAME`` is at least two frames ahead of the current frame in the modular "
-           "comparison of frame numbers.", "",
+           "arm is waiting), ``LEN`` is allowed, and ``SWITCH_FRAME`` is at least two frames "
+           "ahead of the current frame in the modular comparison of frame numbers. ``LEN`` is "
+           "allowed when it is a multiple of N from N to the largest frame, or a multiple of N "
+           "above the largest frame and at most 65,536 that equals ``TABLEn_BVN.FRAME`` of a "
+           "table n with ``MODE`` = 1, its ``READY`` bit set in ``TABLE_STATUS`` and the arm's "
+           "``EPOCH``.", "",
+           "An accepted write to the window of table n, and every write of ``TABLEn_CFG``, "
+           "``TABLEn_BVN`` or ``TABLEn_EXCL``, clears the check of table n, and a write of "
+           "``TABLEn_CFG`` with ``READY`` = 1 and ``MODE`` = 1 starts it (see `BvN tables`_). "
+           "The table windows take the whole written word in both modes, and the fields of both "
+           "word formats are listed below.", "",
            "A write of ``SWITCH_CFG`` without an arm only stores ``LEN`` and ``EPOCH``. An "
            "accepted arm hands ``SWITCH_FRAME``, ``EPOCH`` and ``LEN`` to the datapath. "
            "``CTRL.MASTER`` reads 0 while the node is in service, so it is cleared when the node "
@@ -383,7 +430,7 @@ def rst_doc():
                  "Counters, one word each (table below)"])
     for name, addr in TABLES:
         rows.append([f"0x{addr:04X}", f"``{name}``", "WO", "",
-                     "Schedule table window, one word per frame position"])
+                     "Schedule table window, one word per frame position or BvN entry"])
     out += rst_table(["Address", "Register", "Access", "Reset", "Description"], rows,
                      [10, 22, 8, 12, 48])
     out += ["Fields", "~~~~~~", ""]
@@ -408,6 +455,24 @@ def rst_doc():
     return "\n".join(out)
 
 
+def check_table():
+    addresses = [r[1] for r in REGISTERS]
+    assert addresses == sorted(addresses) and len(set(addresses)) == len(addresses), "addresses"
+    for name, _, _, _, fields in REGISTERS:
+        used = 0
+        for field, lsb, width, reset, _ in fields:
+            mask = ((1 << width) - 1) << lsb
+            assert lsb + width <= 32 and not used & mask, f"{name}.{field} overlaps or overflows"
+            assert reset is None or reset < (1 << width), f"{name}.{field} reset"
+            used |= mask
+    for fields in (TABLE_FIELDS[:2], TABLE_FIELDS[2:]):
+        used = 0
+        for field, lsb, width, _ in fields:
+            mask = ((1 << width) - 1) << lsb
+            assert lsb + width <= 32 and not used & mask, f"table word {field}"
+            used |= mask
+
+
 OUTPUTS = {
     "rtl/lbs_reg_pkg.sv": sv_package,
     "sw/lbs_regs.h": c_header,
@@ -419,6 +484,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=".", help="folder that receives rtl/, sw/ and doc/")
     args = parser.parse_args()
+    check_table()
     for path, make in OUTPUTS.items():
         target = Path(args.out) / path
         target.parent.mkdir(parents=True, exist_ok=True)

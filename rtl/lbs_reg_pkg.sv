@@ -16,6 +16,7 @@ package lbs_reg_pkg;
   localparam logic [15:0] LBS_REG_TABLE0_CFG = 16'h0038;
   localparam logic [15:0] LBS_REG_TABLE1_CFG = 16'h003c;
   localparam logic [15:0] LBS_REG_TABLE_STATUS = 16'h0040;
+  localparam logic [15:0] LBS_REG_TABLE_CAUSE = 16'h0044;
   localparam logic [15:0] LBS_REG_THRESH0 = 16'h0050;
   localparam logic [15:0] LBS_REG_THRESH1 = 16'h0054;
   localparam logic [15:0] LBS_REG_THRESH2 = 16'h0058;
@@ -36,6 +37,10 @@ package lbs_reg_pkg;
   localparam logic [15:0] LBS_REG_COUNTER_CLEAR = 16'h00ac;
   localparam logic [15:0] LBS_REG_IRQ_STATUS = 16'h00c0;
   localparam logic [15:0] LBS_REG_IRQ_ENABLE = 16'h00c4;
+  localparam logic [15:0] LBS_REG_TABLE0_BVN = 16'h00d0;
+  localparam logic [15:0] LBS_REG_TABLE1_BVN = 16'h00d4;
+  localparam logic [15:0] LBS_REG_TABLE0_EXCL = 16'h00d8;
+  localparam logic [15:0] LBS_REG_TABLE1_EXCL = 16'h00dc;
   localparam logic [15:0] LBS_REG_NODE_STATUS = 16'h0100;
   localparam logic [15:0] LBS_REG_SLOT_LO = 16'h0104;
   localparam logic [15:0] LBS_REG_SLOT_HI = 16'h0108;
@@ -47,6 +52,8 @@ package lbs_reg_pkg;
   localparam logic [15:0] LBS_REG_FENCE_VEC = 16'h0120;
   localparam logic [15:0] LBS_REG_VOQ_FREE = 16'h0124;
   localparam logic [15:0] LBS_REG_EGRESS_FREE = 16'h0128;
+  localparam logic [15:0] LBS_REG_TABLE0_SIG = 16'h012c;
+  localparam logic [15:0] LBS_REG_TABLE1_SIG = 16'h0130;
 
   // Reset values, for registers whose reset does not depend on the build
   localparam logic [31:0] LBS_RST_ID = 32'h4c425301;
@@ -59,6 +66,7 @@ package lbs_reg_pkg;
   localparam logic [31:0] LBS_RST_TABLE0_CFG = 32'h00000000;
   localparam logic [31:0] LBS_RST_TABLE1_CFG = 32'h00000000;
   localparam logic [31:0] LBS_RST_TABLE_STATUS = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE_CAUSE = 32'h00000000;
   localparam logic [31:0] LBS_RST_THRESH0 = 32'h00000400;
   localparam logic [31:0] LBS_RST_THRESH1 = 32'h00000400;
   localparam logic [31:0] LBS_RST_THRESH2 = 32'h00000400;
@@ -78,6 +86,10 @@ package lbs_reg_pkg;
   localparam logic [31:0] LBS_RST_COUNTER_CLEAR = 32'h00000000;
   localparam logic [31:0] LBS_RST_IRQ_STATUS = 32'h00000000;
   localparam logic [31:0] LBS_RST_IRQ_ENABLE = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE0_BVN = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE1_BVN = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE0_EXCL = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE1_EXCL = 32'h00000000;
   localparam logic [31:0] LBS_RST_NODE_STATUS = 32'h00000000;
   localparam logic [31:0] LBS_RST_SLOT_LO = 32'h00000000;
   localparam logic [31:0] LBS_RST_SLOT_HI = 32'h00000000;
@@ -89,6 +101,8 @@ package lbs_reg_pkg;
   localparam logic [31:0] LBS_RST_FENCE_VEC = 32'h00000000;
   localparam logic [31:0] LBS_RST_VOQ_FREE = 32'h00000000;
   localparam logic [31:0] LBS_RST_EGRESS_FREE = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE0_SIG = 32'h00000000;
+  localparam logic [31:0] LBS_RST_TABLE1_SIG = 32'h00000000;
 
   // Field positions and widths
   localparam int unsigned LBS_ID_VALUE_LSB = 0;
@@ -101,6 +115,8 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_BUILD_SECDED_W = 1;
   localparam int unsigned LBS_BUILD_PACKING_LSB = 17;
   localparam int unsigned LBS_BUILD_PACKING_W = 1;
+  localparam int unsigned LBS_BUILD_BVN_ENTRIES_LSB = 20;
+  localparam int unsigned LBS_BUILD_BVN_ENTRIES_W = 11;
   localparam int unsigned LBS_BUILD_VOQ_CELLS_LSB = 0;
   localparam int unsigned LBS_BUILD_VOQ_CELLS_W = 17;
   localparam int unsigned LBS_BUILD_FRAME_SLOTS_LSB = 0;
@@ -116,14 +132,14 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_LAMBDA_SLOTS_LSB = 0;
   localparam int unsigned LBS_LAMBDA_SLOTS_W = 4;
   localparam int unsigned LBS_COLD_FRAME_LEN_LSB = 0;
-  localparam int unsigned LBS_COLD_FRAME_LEN_W = 11;
-  localparam int unsigned LBS_COLD_FRAME_EPOCH_LSB = 16;
+  localparam int unsigned LBS_COLD_FRAME_LEN_W = 17;
+  localparam int unsigned LBS_COLD_FRAME_EPOCH_LSB = 20;
   localparam int unsigned LBS_COLD_FRAME_EPOCH_W = 4;
   localparam int unsigned LBS_SWITCH_FRAME_FRAME_LSB = 0;
   localparam int unsigned LBS_SWITCH_FRAME_FRAME_W = 32;
   localparam int unsigned LBS_SWITCH_CFG_LEN_LSB = 0;
-  localparam int unsigned LBS_SWITCH_CFG_LEN_W = 11;
-  localparam int unsigned LBS_SWITCH_CFG_EPOCH_LSB = 16;
+  localparam int unsigned LBS_SWITCH_CFG_LEN_W = 17;
+  localparam int unsigned LBS_SWITCH_CFG_EPOCH_LSB = 20;
   localparam int unsigned LBS_SWITCH_CFG_EPOCH_W = 4;
   localparam int unsigned LBS_SWITCH_CFG_ARMED_LSB = 31;
   localparam int unsigned LBS_SWITCH_CFG_ARMED_W = 1;
@@ -131,18 +147,36 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE0_CFG_EPOCH_W = 4;
   localparam int unsigned LBS_TABLE0_CFG_READY_LSB = 8;
   localparam int unsigned LBS_TABLE0_CFG_READY_W = 1;
+  localparam int unsigned LBS_TABLE0_CFG_MODE_LSB = 12;
+  localparam int unsigned LBS_TABLE0_CFG_MODE_W = 1;
+  localparam int unsigned LBS_TABLE0_CFG_ENTRIES_LSB = 16;
+  localparam int unsigned LBS_TABLE0_CFG_ENTRIES_W = 11;
   localparam int unsigned LBS_TABLE1_CFG_EPOCH_LSB = 0;
   localparam int unsigned LBS_TABLE1_CFG_EPOCH_W = 4;
   localparam int unsigned LBS_TABLE1_CFG_READY_LSB = 8;
   localparam int unsigned LBS_TABLE1_CFG_READY_W = 1;
+  localparam int unsigned LBS_TABLE1_CFG_MODE_LSB = 12;
+  localparam int unsigned LBS_TABLE1_CFG_MODE_W = 1;
+  localparam int unsigned LBS_TABLE1_CFG_ENTRIES_LSB = 16;
+  localparam int unsigned LBS_TABLE1_CFG_ENTRIES_W = 11;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_LSB = 0;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_W = 1;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_VALID_LSB = 1;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_VALID_W = 1;
+  localparam int unsigned LBS_TABLE_STATUS_MODE_LSB = 2;
+  localparam int unsigned LBS_TABLE_STATUS_MODE_W = 1;
+  localparam int unsigned LBS_TABLE_STATUS_READY_LSB = 4;
+  localparam int unsigned LBS_TABLE_STATUS_READY_W = 2;
+  localparam int unsigned LBS_TABLE_STATUS_CHECKING_LSB = 6;
+  localparam int unsigned LBS_TABLE_STATUS_CHECKING_W = 2;
   localparam int unsigned LBS_TABLE_STATUS_EPOCH_LSB = 8;
   localparam int unsigned LBS_TABLE_STATUS_EPOCH_W = 4;
-  localparam int unsigned LBS_TABLE_STATUS_FRAME_LEN_LSB = 16;
-  localparam int unsigned LBS_TABLE_STATUS_FRAME_LEN_W = 11;
+  localparam int unsigned LBS_TABLE_STATUS_FRAME_LEN_LSB = 12;
+  localparam int unsigned LBS_TABLE_STATUS_FRAME_LEN_W = 17;
+  localparam int unsigned LBS_TABLE_CAUSE_CAUSE0_LSB = 0;
+  localparam int unsigned LBS_TABLE_CAUSE_CAUSE0_W = 3;
+  localparam int unsigned LBS_TABLE_CAUSE_CAUSE1_LSB = 4;
+  localparam int unsigned LBS_TABLE_CAUSE_CAUSE1_W = 3;
   localparam int unsigned LBS_THRESH0_CELLS_LSB = 0;
   localparam int unsigned LBS_THRESH0_CELLS_W = 16;
   localparam int unsigned LBS_THRESH1_CELLS_LSB = 0;
@@ -192,9 +226,17 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_COUNTER_CLEAR_CLEAR_LSB = 0;
   localparam int unsigned LBS_COUNTER_CLEAR_CLEAR_W = 1;
   localparam int unsigned LBS_IRQ_STATUS_CAUSES_LSB = 0;
-  localparam int unsigned LBS_IRQ_STATUS_CAUSES_W = 16;
+  localparam int unsigned LBS_IRQ_STATUS_CAUSES_W = 18;
   localparam int unsigned LBS_IRQ_ENABLE_CAUSES_LSB = 0;
-  localparam int unsigned LBS_IRQ_ENABLE_CAUSES_W = 16;
+  localparam int unsigned LBS_IRQ_ENABLE_CAUSES_W = 18;
+  localparam int unsigned LBS_TABLE0_BVN_FRAME_LSB = 0;
+  localparam int unsigned LBS_TABLE0_BVN_FRAME_W = 17;
+  localparam int unsigned LBS_TABLE1_BVN_FRAME_LSB = 0;
+  localparam int unsigned LBS_TABLE1_BVN_FRAME_W = 17;
+  localparam int unsigned LBS_TABLE0_EXCL_NODES_LSB = 0;
+  localparam int unsigned LBS_TABLE0_EXCL_NODES_W = 32;
+  localparam int unsigned LBS_TABLE1_EXCL_NODES_LSB = 0;
+  localparam int unsigned LBS_TABLE1_EXCL_NODES_W = 32;
   localparam int unsigned LBS_NODE_STATUS_STATE_LSB = 0;
   localparam int unsigned LBS_NODE_STATUS_STATE_W = 2;
   localparam int unsigned LBS_NODE_STATUS_LOCKED_LSB = 2;
@@ -212,7 +254,7 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_FRAME_FRAME_LSB = 0;
   localparam int unsigned LBS_FRAME_FRAME_W = 32;
   localparam int unsigned LBS_POS_EPOCH_POS_LSB = 0;
-  localparam int unsigned LBS_POS_EPOCH_POS_W = 10;
+  localparam int unsigned LBS_POS_EPOCH_POS_W = 16;
   localparam int unsigned LBS_POS_EPOCH_EPOCH_LSB = 16;
   localparam int unsigned LBS_POS_EPOCH_EPOCH_W = 4;
   localparam int unsigned LBS_POS_EPOCH_PREV_EPOCH_LSB = 20;
@@ -229,11 +271,15 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_VOQ_FREE_CELLS_W = 17;
   localparam int unsigned LBS_EGRESS_FREE_CHUNKS_LSB = 0;
   localparam int unsigned LBS_EGRESS_FREE_CHUNKS_W = 16;
+  localparam int unsigned LBS_TABLE0_SIG_SIG_LSB = 0;
+  localparam int unsigned LBS_TABLE0_SIG_SIG_W = 32;
+  localparam int unsigned LBS_TABLE1_SIG_SIG_LSB = 0;
+  localparam int unsigned LBS_TABLE1_SIG_SIG_W = 32;
 
   // Register list: kind 0 RO, 1 RW, 2 WO, 3 W1C; mask of the defined bits; reset
   // value and whether it depends on the build
-  localparam int unsigned LBS_NUM_REGS = 45;
-  localparam logic [15:0] LBS_REG_ADDRS[45] = '{
+  localparam int unsigned LBS_NUM_REGS = 52;
+  localparam logic [15:0] LBS_REG_ADDRS[52] = '{
       16'h0000,
       16'h0004,
       16'h0008,
@@ -248,6 +294,7 @@ package lbs_reg_pkg;
       16'h0038,
       16'h003c,
       16'h0040,
+      16'h0044,
       16'h0050,
       16'h0054,
       16'h0058,
@@ -268,6 +315,10 @@ package lbs_reg_pkg;
       16'h00ac,
       16'h00c0,
       16'h00c4,
+      16'h00d0,
+      16'h00d4,
+      16'h00d8,
+      16'h00dc,
       16'h0100,
       16'h0104,
       16'h0108,
@@ -278,9 +329,11 @@ package lbs_reg_pkg;
       16'h011c,
       16'h0120,
       16'h0124,
-      16'h0128
+      16'h0128,
+      16'h012c,
+      16'h0130
   };
-  localparam int unsigned LBS_REG_KINDS[45] = '{
+  localparam int unsigned LBS_REG_KINDS[52] = '{
       0,
       0,
       0,
@@ -294,6 +347,7 @@ package lbs_reg_pkg;
       1,
       1,
       1,
+      0,
       0,
       1,
       1,
@@ -315,6 +369,12 @@ package lbs_reg_pkg;
       2,
       3,
       1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
       0,
       0,
       0,
@@ -327,21 +387,22 @@ package lbs_reg_pkg;
       0,
       0
   };
-  localparam logic [31:0] LBS_REG_MASKS[45] = '{
+  localparam logic [31:0] LBS_REG_MASKS[52] = '{
       32'hffffffff,
-      32'h00030f3f,
+      32'h7ff30f3f,
       32'h0001ffff,
       32'h000007ff,
       32'h0000ffff,
       32'h00000003,
       32'h0000001f,
       32'h0000000f,
-      32'h000f07ff,
+      32'h00f1ffff,
       32'hffffffff,
-      32'h800f07ff,
-      32'h0000010f,
-      32'h0000010f,
-      32'h07ff0f03,
+      32'h80f1ffff,
+      32'h07ff110f,
+      32'h07ff110f,
+      32'h1ffffff7,
+      32'h00000077,
       32'h0000ffff,
       32'h0000ffff,
       32'h0000ffff,
@@ -360,21 +421,27 @@ package lbs_reg_pkg;
       32'hffffffff,
       32'hffffffff,
       32'h00000001,
-      32'h0000ffff,
-      32'h0000ffff,
+      32'h0003ffff,
+      32'h0003ffff,
+      32'h0001ffff,
+      32'h0001ffff,
+      32'hffffffff,
+      32'hffffffff,
       32'h0000003f,
       32'hffffffff,
       32'h0000ffff,
       32'hffffffff,
-      32'h00ff03ff,
+      32'h00ffffff,
       32'hffffffff,
       32'hffffffff,
       32'hffffffff,
       32'hffffffff,
       32'h0001ffff,
-      32'h0000ffff
+      32'h0000ffff,
+      32'hffffffff,
+      32'hffffffff
   };
-  localparam logic [31:0] LBS_REG_RESETS[45] = '{
+  localparam logic [31:0] LBS_REG_RESETS[52] = '{
       32'h4c425301,
       32'h00000000,
       32'h00000000,
@@ -384,6 +451,7 @@ package lbs_reg_pkg;
       32'h00000000,
       32'h00000001,
       32'h00000040,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -419,9 +487,15 @@ package lbs_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
-  localparam bit LBS_REG_BUILD_DEP[45] = '{
+  localparam bit LBS_REG_BUILD_DEP[52] = '{
       1'b0,
       1'b1,
       1'b1,
@@ -446,7 +520,14 @@ package lbs_reg_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -471,7 +552,7 @@ package lbs_reg_pkg;
 
   // Counters, one word each from LBS_CNT_BASE
   localparam logic [15:0] LBS_CNT_BASE = 16'h0400;
-  localparam int unsigned LBS_NUM_COUNTERS = 62;
+  localparam int unsigned LBS_NUM_COUNTERS = 67;
   localparam int unsigned LBS_CNT_PKT_ACCEPTED = 0;
   localparam int unsigned LBS_CNT_DROP_THRESH = 1;
   localparam int unsigned LBS_CNT_DROP_RESERVE = 2;
@@ -534,9 +615,14 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_CNT_EGRESS_LOST = 59;
   localparam int unsigned LBS_CNT_PKT_SENT = 60;
   localparam int unsigned LBS_CNT_WRITE_REFUSED = 61;
+  localparam int unsigned LBS_CNT_TABLE_REFUSED = 62;
+  localparam int unsigned LBS_CNT_BVN_SEC = 63;
+  localparam int unsigned LBS_CNT_BVN_DED = 64;
+  localparam int unsigned LBS_CNT_SIG_PEER = 65;
+  localparam int unsigned LBS_CNT_SIG_STOP = 66;
 
   // Interrupt causes
-  localparam int unsigned LBS_NUM_CAUSES = 16;
+  localparam int unsigned LBS_NUM_CAUSES = 18;
   localparam int unsigned LBS_IRQ_PEER_DOWN = 0;
   localparam int unsigned LBS_IRQ_PEER_UP = 1;
   localparam int unsigned LBS_IRQ_LOCK_LOST = 2;
@@ -553,6 +639,8 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_IRQ_TAIL_DROP = 13;
   localparam int unsigned LBS_IRQ_CONFLICT = 14;
   localparam int unsigned LBS_IRQ_WRITE_REFUSED = 15;
+  localparam int unsigned LBS_IRQ_TABLE_REFUSED = 16;
+  localparam int unsigned LBS_IRQ_BVN_STOP = 17;
 
   // Schedule table windows
   localparam logic [15:0] LBS_TABLE0_BASE = 16'h2000;
@@ -561,5 +649,13 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE_OUT_W = 5;
   localparam int unsigned LBS_TABLE_VALID_LSB = 8;
   localparam int unsigned LBS_TABLE_VALID_W = 1;
+  localparam int unsigned LBS_TABLE_BVN_WCODE_LSB = 0;
+  localparam int unsigned LBS_TABLE_BVN_WCODE_W = 16;
+  localparam int unsigned LBS_TABLE_BVN_OUT_LSB = 16;
+  localparam int unsigned LBS_TABLE_BVN_OUT_W = 5;
+  localparam int unsigned LBS_TABLE_BVN_VALID_LSB = 21;
+  localparam int unsigned LBS_TABLE_BVN_VALID_W = 1;
+  localparam int unsigned LBS_TABLE_BVN_ID_LSB = 22;
+  localparam int unsigned LBS_TABLE_BVN_ID_W = 10;
 
 endpackage
