@@ -38,6 +38,11 @@ module lbs_csr
     output tbl_wr_t                               tbl_wr,
     input  logic                                  active_table,
     input  logic                                  active_valid,
+    input  logic            [                1:0] bvn_ready,
+    input  logic            [                1:0] bvn_checking,
+    input  lbs_bvn_cause_e                        bvn_cause   [            2],
+    input  logic            [  LBS_BVN_SIG_W-1:0] bvn_sig     [            2],
+    input  logic            [     LBS_FLEN_W-1:0] bvn_len     [            2],
     input  pack_ev_t                              pack_ev,
     input  voq_ev_t                               voq_ev,
     input  sched_ev_t                             sched_ev,
@@ -62,6 +67,9 @@ module lbs_csr
   localparam int unsigned NodeMask = CFG.nodes - 1;
   localparam logic [15:0] CounterEnd = LBS_CNT_BASE + 16'(4 * LBS_NUM_COUNTERS);
   localparam logic [15:0] TableWindow = 16'(4 * CFG.max_frame);
+  localparam int unsigned ClearHold = 4;
+
+  typedef logic [$clog2(ClearHold+1)-1:0] hold_t;
 
   // Insert a field into a word
   function automatic word_t field(int unsigned lsb, int unsigned width, word_t value);
@@ -90,37 +98,47 @@ module lbs_csr
   // Access decode
   // ---------------------------------------------------------------------------------------------
 
-  logic                      active_q;
-  logic                      held_q;
-  logic                      ready_q;
-  logic [LBS_APB_ADDR_W-1:0] addr_q;
-  word_t                     wdata_q;
-  logic  [              3:0] strb_q;
-  logic                      write_q;
-  logic                      sample;
-  logic                      error_q;
-  logic                      refused_q;
-  logic                      access;
-  logic                      write;
-  logic                      aligned;
-  logic                      counter_hit;
-  logic                      table_hit;
-  logic                      table_sel;
-  logic  [    LBS_POS_W-1:0] table_pos;
-  logic                      reg_hit;
-  logic                      mapped;
-  logic  [CounterIndexW-1:0] counter_index;
-  logic                      refused;
-  logic                      write_ok;
-  logic                      arm_request;
-  logic                      arm_ok;
-  logic  [  LBS_FRAME_W-1:0] switch_frame_q;
-  logic  [   LBS_FLEN_W-1:0] switch_len_q;
-  logic                      dp_command;
-  word_t                     frame_ahead;
-  word_t                     arm_len;
-  word_t                     write_word;
-  word_t                     reg_value;
+  logic                       active_q;
+  logic                       held_q;
+  logic                       ready_q;
+  logic  [LBS_APB_ADDR_W-1:0] addr_q;
+  word_t                      wdata_q;
+  logic  [               3:0] strb_q;
+  logic                       write_q;
+  logic                       sample;
+  logic                       error_q;
+  logic                       refused_q;
+  logic                       access;
+  logic                       write;
+  logic                       aligned;
+  logic                       counter_hit;
+  logic                       table_hit;
+  logic                       table_sel;
+  logic  [LBS_TBL_ADDR_W-1:0] table_pos;
+  logic                       reg_hit;
+  logic                       mapped;
+  logic  [ CounterIndexW-1:0] counter_index;
+  logic                       refused;
+  logic                       write_ok;
+  logic                       arm_request;
+  logic                       arm_ok;
+  logic  [   LBS_FRAME_W-1:0] switch_frame_q;
+  logic  [    LBS_FLEN_W-1:0] switch_len_q;
+  logic  [   LBS_EPOCH_W-1:0] switch_epoch_q;
+  logic                       config_hit;
+  logic                       config_sel;
+  logic                       config_locked;
+  logic  [               1:0] clear_bank;
+  logic                       check_write;
+  logic                       long_ok;
+  logic  [               1:0] bank_ready;
+  logic  [               1:0] bank_hold;
+  word_t                      arm_epoch;
+  logic                       dp_command;
+  word_t                      frame_ahead;
+  word_t                      arm_len;
+  word_t                      write_word;
+  word_t                      reg_value;
 
   // Request registers, loaded in every cycle of a transfer before the one that completes it, so
   // that the ports reach nothing but these flops and the handshake
@@ -168,13 +186,33 @@ module lbs_csr
     end
   end
 
-  assign table_pos = LBS_POS_W'((addr_q - (table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE)) >> 2);
+  assign table_pos = LBS_TBL_ADDR_W'((addr_q - (table_sel ? LBS_TABLE1_BASE : LBS_TABLE0_BASE)) >> 2);
+
+  // Table configuration registers, each of which clears the check of its table, and the window
+  // writes, which do the same
+  always_comb begin
+    config_hit = 1'b0;
+    config_sel = 1'b0;
+    case (addr_q)
+      LBS_REG_TABLE0_CFG, LBS_REG_TABLE0_BVN, LBS_REG_TABLE0_EXCL: config_hit = 1'b1;
+      LBS_REG_TABLE1_CFG, LBS_REG_TABLE1_BVN, LBS_REG_TABLE1_EXCL: begin
+        config_hit = 1'b1;
+        config_sel = 1'b1;
+      end
+      default: ;
+    endcase
+    clear_bank = '0;
+    if (table_hit) clear_bank[table_sel] = 1'b1;
+    if (config_hit) clear_bank[config_sel] = 1'b1;
+  end
 
   always_comb begin
     case (addr_q)
       LBS_REG_ID, LBS_REG_BUILD, LBS_REG_BUILD_VOQ, LBS_REG_BUILD_FRAME, LBS_REG_BUILD_EGRESS,
       LBS_REG_CTRL, LBS_REG_NODE_ID, LBS_REG_LAMBDA, LBS_REG_COLD_FRAME, LBS_REG_SWITCH_FRAME,
       LBS_REG_SWITCH_CFG, LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG, LBS_REG_TABLE_STATUS,
+      LBS_REG_TABLE_CAUSE, LBS_REG_TABLE0_BVN, LBS_REG_TABLE1_BVN, LBS_REG_TABLE0_EXCL,
+      LBS_REG_TABLE1_EXCL, LBS_REG_TABLE0_SIG, LBS_REG_TABLE1_SIG,
       LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
       LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7, LBS_REG_RESERVE, LBS_REG_FLUSH_TIMEOUT,
       LBS_REG_MAX_PKT, LBS_REG_CLASS_STRICT, LBS_REG_QUANTUM_LO, LBS_REG_QUANTUM_HI,
@@ -192,13 +230,17 @@ module lbs_csr
   // Register value after a write with byte strobes
   assign write_word = merge(reg_value, wdata_q, strb_q);
 
+  assign check_write = ((addr_q == LBS_REG_TABLE0_CFG) || (addr_q == LBS_REG_TABLE1_CFG)) &&
+      write_word[LBS_TABLE0_CFG_READY_LSB] && write_word[LBS_TABLE0_CFG_MODE_LSB];
+
   // ---------------------------------------------------------------------------------------------
   // Refused writes
   // ---------------------------------------------------------------------------------------------
 
   // A switch may be armed in service, with no switch pending here or in the datapath, for a frame
-  // length that is a multiple of N within the build's range, and at least two frames ahead.
-  // ARMED reads the datapath's pending switch, so an arm needs its own byte lane written.
+  // length that is a multiple of N within the build's range, and at least two frames ahead. A
+  // longer frame needs a checked BvN table of the switch epoch with that length. ARMED reads the
+  // datapath's pending switch, so an arm needs its own byte lane written.
   assign arm_request = (addr_q == LBS_REG_SWITCH_CFG) && strb_q[LBS_SWITCH_CFG_ARMED_LSB/8] &&
       wdata_q[LBS_SWITCH_CFG_ARMED_LSB];
   assign arm_len = get(
@@ -208,17 +250,42 @@ module lbs_csr
       LBS_SWITCH_CFG_LEN_LSB,
       LBS_SWITCH_CFG_LEN_W
   );
+  assign arm_epoch = get(
+      merge(
+          word_t'(switch_epoch_q) << LBS_SWITCH_CFG_EPOCH_LSB, wdata_q, strb_q
+      ),
+      LBS_SWITCH_CFG_EPOCH_LSB,
+      LBS_SWITCH_CFG_EPOCH_W
+  );
   assign frame_ahead = word_t'(switch_frame_q) - word_t'(slot_time.frame);
+
+  always_comb begin
+    long_ok = 1'b0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (bank_ready[b] && (ctrl.tbl[b].mode == LBS_TBL_BVN) &&
+          (word_t'(ctrl.tbl[b].epoch) == arm_epoch) && (word_t'(bvn_len[b]) == arm_len)) begin
+        long_ok = 1'b1;
+      end
+    end
+  end
+
   assign arm_ok = init_done && (slot_time.node_state == LBS_NODE_IN_SERVICE) &&
       !slot_time.switch_armed && !ctrl.switch_armed && ((arm_len & NodeMask) == 0) &&
-      (arm_len >= CFG.nodes) && (arm_len <= CFG.max_frame) && (frame_ahead >= 2) &&
-      !frame_ahead[31];
+      (arm_len >= CFG.nodes) &&
+      ((arm_len <= CFG.max_frame) || ((arm_len <= LBS_BVN_MAX_FRAME) && long_ok)) &&
+      (frame_ahead >= 2) && !frame_ahead[31];
+
+  // The configuration of a BvN table in use is locked with its window, because a write would
+  // clear its check and stop the selector in mid-frame
+  assign config_locked = config_hit && active_valid && (config_sel == active_table) &&
+      (ctrl.tbl[active_table].mode == LBS_TBL_BVN);
 
   assign dp_command = (addr_q == LBS_REG_VOQ_FLUSH) || (addr_q == LBS_REG_FENCE_SET) ||
       (addr_q == LBS_REG_FENCE_CLEAR);
 
   assign refused = write_q && ((table_hit && active_valid && (table_sel == active_table)) ||
-                              (dp_command && !init_done) || (arm_request && !arm_ok));
+                              config_locked || (dp_command && !init_done) ||
+                              (arm_request && !arm_ok));
 
   // A write is checked in the cycle before the access completes and takes effect at its end
   assign write_ok = write && !error_q;
@@ -227,8 +294,9 @@ module lbs_csr
   // Registers
   // ---------------------------------------------------------------------------------------------
 
-  logic [LBS_EPOCH_W-1:0] switch_epoch_q;
   logic switch_taken_q;
+  logic [1:0] check_started_q;
+  hold_t [1:0] hold_q;
   logic [LBS_NUM_CAUSES-1:0] irq_status_q;
   logic [LBS_NUM_CAUSES-1:0] irq_enable_q;
   logic [LBS_NUM_CAUSES-1:0] cause;
@@ -277,6 +345,8 @@ module lbs_csr
       irq <= 1'b0;
       tbl_wr_valid <= 1'b0;
       tbl_wr <= '0;
+      check_started_q <= '0;
+      hold_q <= '0;
     end else begin
       active_q <= 1'b1;
 
@@ -284,6 +354,8 @@ module lbs_csr
       ctrl.voq_flush <= 1'b0;
       ctrl.fence_set <= '0;
       ctrl.fence_clear <= '0;
+      ctrl.tbl_check <= '0;
+      ctrl.tbl_clear <= '0;
       tbl_wr_valid <= 1'b0;
 
       if (write_ok) begin
@@ -316,10 +388,23 @@ module lbs_csr
             ));
           end
           LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
-            ctrl.tbl_epoch[addr_q==LBS_REG_TABLE1_CFG] <= LBS_EPOCH_W'(get(
+            ctrl.tbl[config_sel].epoch <= LBS_EPOCH_W'(get(
                 write_word, LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W
             ));
-            ctrl.tbl_ready[addr_q==LBS_REG_TABLE1_CFG] <= write_word[LBS_TABLE0_CFG_READY_LSB];
+            ctrl.tbl[config_sel].ready <= write_word[LBS_TABLE0_CFG_READY_LSB];
+            ctrl.tbl[config_sel].mode <= lbs_tbl_mode_e'(write_word[LBS_TABLE0_CFG_MODE_LSB]);
+            ctrl.tbl[config_sel].entries <= LBS_BVN_CNT_W'(get(
+                write_word, LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W
+            ));
+            ctrl.tbl_check[config_sel] <= check_write;
+          end
+          LBS_REG_TABLE0_BVN, LBS_REG_TABLE1_BVN: begin
+            ctrl.tbl[config_sel].bvn_len <=
+                LBS_FLEN_W'(get(write_word, LBS_TABLE0_BVN_FRAME_LSB, LBS_TABLE0_BVN_FRAME_W));
+          end
+          LBS_REG_TABLE0_EXCL, LBS_REG_TABLE1_EXCL: begin
+            ctrl.tbl[config_sel].excluded <=
+                LBS_MAX_NODES'(get(write_word, LBS_TABLE0_EXCL_NODES_LSB, LBS_TABLE0_EXCL_NODES_W));
           end
           LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
           LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7: begin
@@ -363,13 +448,24 @@ module lbs_csr
           default: ;
         endcase
 
-        // Table entries go to the schedule table one cycle later
+        // Table words go to the schedule table one cycle later, whole in both modes
         if (table_hit) begin
           tbl_wr_valid <= 1'b1;
           tbl_wr.table_sel <= table_sel;
           tbl_wr.addr <= table_pos;
-          tbl_wr.entry.valid <= wdata_q[LBS_TABLE_VALID_LSB];
-          tbl_wr.entry.out <= LBS_NODE_W'(get(wdata_q, LBS_TABLE_OUT_LSB, LBS_TABLE_OUT_W));
+          tbl_wr.word <= wdata_q;
+        end
+        ctrl.tbl_clear <= clear_bank;
+      end
+
+      // The selector answers a clear or a check start a few cycles after the pulse, so for that
+      // long the status shows the answer it will give
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (write_ok && clear_bank[b]) begin
+          hold_q[b] <= hold_t'(ClearHold);
+          check_started_q[b] <= check_write;
+        end else if (hold_q[b] != 0) begin
+          hold_q[b] <= hold_q[b] - 1'b1;
         end
       end
 
@@ -411,6 +507,28 @@ module lbs_csr
   // Read data
   // ---------------------------------------------------------------------------------------------
 
+  // Table checks as software sees them
+  logic [1:0] checking_view;
+  lbs_bvn_cause_e cause_view[2];
+  word_t sig_view[2];
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      bank_hold[b] = hold_q[b] != 0;
+      checking_view[b] = 1'b0;
+      cause_view[b] = LBS_BVN_OK;
+      sig_view[b] = '0;
+      if (ctrl.tbl[b].mode == LBS_TBL_BVN) begin
+        bank_ready[b] = bvn_ready[b] && !bank_hold[b];
+        checking_view[b] = bank_hold[b] ? check_started_q[b] : bvn_checking[b];
+        if (!bank_hold[b]) cause_view[b] = bvn_cause[b];
+        if (bank_ready[b]) sig_view[b] = word_t'(bvn_sig[b]);
+      end else begin
+        bank_ready[b] = ctrl.tbl[b].ready;
+      end
+    end
+  end
+
   // Peer state as one bit per peer
   word_t peer_up;
   word_t peer_joining;
@@ -436,7 +554,8 @@ module lbs_csr
         reg_value = field(LBS_BUILD_NODES_LSB, LBS_BUILD_NODES_W, CFG.nodes) |
             field(LBS_BUILD_CLASSES_LSB, LBS_BUILD_CLASSES_W, CFG.classes) |
             field(LBS_BUILD_SECDED_LSB, LBS_BUILD_SECDED_W, word_t'(CFG.secded)) |
-            field(LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, word_t'(CFG.packing));
+            field(LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, word_t'(CFG.packing)) |
+            field(LBS_BUILD_BVN_ENTRIES_LSB, LBS_BUILD_BVN_ENTRIES_W, CFG.bvn_entries);
       end
       LBS_REG_BUILD_VOQ:
       reg_value = field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
@@ -448,42 +567,62 @@ module lbs_csr
         reg_value = field(LBS_CTRL_ENABLE_LSB, LBS_CTRL_ENABLE_W, word_t'(ctrl.enable)) |
             field(LBS_CTRL_MASTER_LSB, LBS_CTRL_MASTER_W, word_t'(ctrl.master_start));
       end
-      LBS_REG_NODE_ID: reg_value = field(LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W, word_t'(ctrl.node_id));
-      LBS_REG_LAMBDA: reg_value = field(LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W, word_t'(ctrl.lambda));
+      LBS_REG_NODE_ID:
+      reg_value = field(LBS_NODE_ID_ID_LSB, LBS_NODE_ID_ID_W, word_t'(ctrl.node_id));
+      LBS_REG_LAMBDA:
+      reg_value = field(LBS_LAMBDA_SLOTS_LSB, LBS_LAMBDA_SLOTS_W, word_t'(ctrl.lambda));
       LBS_REG_COLD_FRAME: begin
-        reg_value = field(LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W, word_t'(ctrl.cold_frame_len)) |
-            field(LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W, word_t'(ctrl.cold_epoch));
+        reg_value = field(LBS_COLD_FRAME_LEN_LSB, LBS_COLD_FRAME_LEN_W, word_t'(ctrl.cold_frame_len)
+            ) | field(LBS_COLD_FRAME_EPOCH_LSB, LBS_COLD_FRAME_EPOCH_W, word_t'(ctrl.cold_epoch));
       end
       LBS_REG_SWITCH_FRAME: reg_value = switch_frame_q;
       LBS_REG_SWITCH_CFG: begin
-        reg_value = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, word_t'(switch_len_q)) | field(
-            LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, word_t'(switch_epoch_q)) | field(
-            LBS_SWITCH_CFG_ARMED_LSB, LBS_SWITCH_CFG_ARMED_W, word_t'(slot_time.switch_armed));
+        reg_value = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, word_t'(switch_len_q)) |
+            field(LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, word_t'(switch_epoch_q)) | field
+            (LBS_SWITCH_CFG_ARMED_LSB, LBS_SWITCH_CFG_ARMED_W, word_t'(slot_time.switch_armed));
       end
       LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG: begin
         reg_value = field(
-            LBS_TABLE0_CFG_EPOCH_LSB,
-            LBS_TABLE0_CFG_EPOCH_W,
-            word_t'(ctrl.tbl_epoch[addr_q==LBS_REG_TABLE1_CFG])
+          LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W, word_t'(ctrl.tbl[config_sel].epoch)
         ) | field(
-            LBS_TABLE0_CFG_READY_LSB,
-            LBS_TABLE0_CFG_READY_W,
-            word_t'(ctrl.tbl_ready[addr_q==LBS_REG_TABLE1_CFG])
+          LBS_TABLE0_CFG_READY_LSB, LBS_TABLE0_CFG_READY_W, word_t'(ctrl.tbl[config_sel].ready)
+        ) | field(
+          LBS_TABLE0_CFG_MODE_LSB, LBS_TABLE0_CFG_MODE_W, word_t'(ctrl.tbl[config_sel].mode)
+        ) | field(
+          LBS_TABLE0_CFG_ENTRIES_LSB,
+          LBS_TABLE0_CFG_ENTRIES_W,
+          word_t'(ctrl.tbl[config_sel].entries)
         );
+      end
+      LBS_REG_TABLE0_BVN, LBS_REG_TABLE1_BVN: begin
+        reg_value = field(LBS_TABLE0_BVN_FRAME_LSB, LBS_TABLE0_BVN_FRAME_W,
+                          word_t'(ctrl.tbl[config_sel].bvn_len));
+      end
+      LBS_REG_TABLE0_EXCL, LBS_REG_TABLE1_EXCL: reg_value = word_t'(ctrl.tbl[config_sel].excluded);
+      LBS_REG_TABLE0_SIG: reg_value = sig_view[0];
+      LBS_REG_TABLE1_SIG: reg_value = sig_view[1];
+      LBS_REG_TABLE_CAUSE: begin
+        reg_value =
+            field(LBS_TABLE_CAUSE_CAUSE0_LSB, LBS_TABLE_CAUSE_CAUSE0_W, word_t'(cause_view[0])) |
+            field(LBS_TABLE_CAUSE_CAUSE1_LSB, LBS_TABLE_CAUSE_CAUSE1_W, word_t'(cause_view[1]));
       end
       LBS_REG_TABLE_STATUS: begin
         reg_value = field(
-            LBS_TABLE_STATUS_ACTIVE_LSB, LBS_TABLE_STATUS_ACTIVE_W, word_t'(active_table)
+          LBS_TABLE_STATUS_ACTIVE_LSB, LBS_TABLE_STATUS_ACTIVE_W, word_t'(active_table)
         ) | field(
-            LBS_TABLE_STATUS_ACTIVE_VALID_LSB,
-            LBS_TABLE_STATUS_ACTIVE_VALID_W,
-            word_t'(active_valid)
+          LBS_TABLE_STATUS_ACTIVE_VALID_LSB, LBS_TABLE_STATUS_ACTIVE_VALID_W, word_t'(active_valid)
         ) | field(
-            LBS_TABLE_STATUS_EPOCH_LSB, LBS_TABLE_STATUS_EPOCH_W, word_t'(slot_time.epoch)
+          LBS_TABLE_STATUS_MODE_LSB,
+          LBS_TABLE_STATUS_MODE_W,
+          word_t'(active_valid && (ctrl.tbl[active_table].mode == LBS_TBL_BVN))
         ) | field(
-            LBS_TABLE_STATUS_FRAME_LEN_LSB,
-            LBS_TABLE_STATUS_FRAME_LEN_W,
-            word_t'(slot_time.frame_len)
+          LBS_TABLE_STATUS_READY_LSB, LBS_TABLE_STATUS_READY_W, word_t'(bank_ready)
+        ) | field(
+          LBS_TABLE_STATUS_CHECKING_LSB, LBS_TABLE_STATUS_CHECKING_W, word_t'(checking_view)
+        ) | field(
+          LBS_TABLE_STATUS_EPOCH_LSB, LBS_TABLE_STATUS_EPOCH_W, word_t'(slot_time.epoch)
+        ) | field(
+          LBS_TABLE_STATUS_FRAME_LEN_LSB, LBS_TABLE_STATUS_FRAME_LEN_W, word_t'(slot_time.frame_len)
         );
       end
       LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
@@ -505,17 +644,17 @@ module lbs_csr
       LBS_REG_IRQ_ENABLE: reg_value = word_t'(irq_enable_q);
       LBS_REG_NODE_STATUS: begin
         reg_value = field(
-            LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(slot_time.node_state)
+          LBS_NODE_STATUS_STATE_LSB, LBS_NODE_STATUS_STATE_W, word_t'(slot_time.node_state)
         ) | field(
-            LBS_NODE_STATUS_LOCKED_LSB, LBS_NODE_STATUS_LOCKED_W, word_t'(slot_time.locked)
+          LBS_NODE_STATUS_LOCKED_LSB, LBS_NODE_STATUS_LOCKED_W, word_t'(slot_time.locked)
         ) | field(
-            LBS_NODE_STATUS_TX_ENABLE_LSB, LBS_NODE_STATUS_TX_ENABLE_W, word_t'(slot_time.tx_enable)
+          LBS_NODE_STATUS_TX_ENABLE_LSB, LBS_NODE_STATUS_TX_ENABLE_W, word_t'(slot_time.tx_enable)
         ) | field(
-            LBS_NODE_STATUS_INPUT_ENABLE_LSB,
-            LBS_NODE_STATUS_INPUT_ENABLE_W,
-            word_t'(slot_time.input_enable)
+          LBS_NODE_STATUS_INPUT_ENABLE_LSB,
+          LBS_NODE_STATUS_INPUT_ENABLE_W,
+          word_t'(slot_time.input_enable)
         ) | field(
-            LBS_NODE_STATUS_INIT_DONE_LSB, LBS_NODE_STATUS_INIT_DONE_W, word_t'(init_done)
+          LBS_NODE_STATUS_INIT_DONE_LSB, LBS_NODE_STATUS_INIT_DONE_W, word_t'(init_done)
         );
       end
       LBS_REG_SLOT_LO: reg_value = slot_time.slot[31:0];
@@ -630,6 +769,22 @@ module lbs_csr
       {ctrl.voq_flush, |ctrl.fence_set, |ctrl.fence_clear, tbl_wr_valid}
   ) <= 1)
   else $error("two commands from one access");
+
+  assert property (@(posedge clk) disable iff (!preset_n) (ctrl.tbl_check & ~ctrl.tbl_clear) == '0)
+  else $error("table check started without clearing the table");
+
+  assert property (@(posedge clk) disable iff (!preset_n) $countones(ctrl.tbl_clear) <= 1)
+  else $error("one access cleared both tables");
+
+  assert property (@(posedge clk) disable iff (!preset_n) tbl_wr_valid |-> ctrl.tbl_clear[tbl_wr.table_sel])
+  else $error("table word written without clearing its table");
+
+  assert property (@(posedge clk) disable iff (!preset_n) ctrl.switch_armed && !$past(
+      ctrl.switch_armed
+  ) |-> (32'(ctrl.switch_len) <= CFG.max_frame) || $past(
+      long_ok, 2
+  ))
+  else $error("long frame armed without a checked BvN table");
 
   assert property (@(posedge clk) disable iff (!preset_n) access && refused_q |-> pslverr)
   else $error("refused write answered without PSLVERR");

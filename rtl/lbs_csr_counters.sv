@@ -144,6 +144,11 @@ module lbs_csr_counters
     amount[LBS_CNT_EGRESS_LOST]     = count_t'(egress_q.lost_pkts);
     amount[LBS_CNT_PKT_SENT]        = count_t'(egress_q.pkt_sent);
     amount[LBS_CNT_WRITE_REFUSED]   = count_t'(refused_q) + count_t'(sched_q.write_refused);
+    amount[LBS_CNT_TABLE_REFUSED]   = count_t'(sched_q.tbl_refused);
+    amount[LBS_CNT_BVN_SEC]         = count_t'(sched_q.bvn_sec);
+    amount[LBS_CNT_BVN_DED]         = count_t'(sched_q.bvn_ded);
+    amount[LBS_CNT_SIG_PEER]        = count_t'(rx_q.sig_peer);
+    amount[LBS_CNT_SIG_STOP]        = count_t'(sched_q.sig_stop);
   end
 
   // Saturating counters
@@ -179,7 +184,7 @@ module lbs_csr_counters
     cause[LBS_IRQ_ECC_DATA] = pack_q.ded || voq_q.cbuf_ded || tx_q.cbuf_ded_drop || mid_q.ded ||
         (egress_q.ded != '0);
     cause[LBS_IRQ_ECC_CORRECTED] = pack_q.sec || voq_q.cbuf_sec || voq_q.link_sec || voq_q.free_sec ||
-        mid_q.sec || (reasm_q.ctx_sec != '0) || (egress_q.sec != '0);
+        mid_q.sec || (reasm_q.ctx_sec != '0) || (egress_q.sec != '0) || sched_q.bvn_sec;
     cause[LBS_IRQ_CRC] = rx_q.crc_err_s1 || rx_q.crc_err_s2;
     cause[LBS_IRQ_STAMP_EPOCH] = rx_q.stamp_err || rx_q.epoch_err || rx_q.dst_err;
     cause[LBS_IRQ_GAP] = reasm_q.gap;
@@ -188,6 +193,8 @@ module lbs_csr_counters
         pack_q.malformed;
     cause[LBS_IRQ_CONFLICT] = mid_q.conflict;
     cause[LBS_IRQ_WRITE_REFUSED] = refused_q || sched_q.write_refused;
+    cause[LBS_IRQ_TABLE_REFUSED] = sched_q.tbl_refused;
+    cause[LBS_IRQ_BVN_STOP] = sched_q.bvn_ded || sched_q.sig_stop;
   end
 
 `ifndef SYNTHESIS
