@@ -1,6 +1,6 @@
 // lbs_csr against a register model built from the generated register table: reset values,
-// write masks and byte lanes, commands, refusals, table loading, counters with events at random
-// times, interrupts, and register resets with isolation
+// write masks and byte lanes, commands, refusals, table loading and BvN table checks, counters
+// with events at random times, interrupts, and register resets with isolation
 module tb_lbs_csr;
   import lbs_pkg::*;
   import lbs_reg_pkg::*;
@@ -39,6 +39,11 @@ module tb_lbs_csr;
   lbs_tbl_wr_t tbl_wr;
   logic active_table;
   logic active_valid;
+  logic [1:0] bvn_ready;
+  logic [1:0] bvn_checking;
+  lbs_bvn_cause_e bvn_cause[2];
+  logic [LBS_BVN_SIG_W-1:0] bvn_sig[2];
+  logic [LBS_FLEN_W-1:0] bvn_len[2];
   lbs_pack_ev_t pack_ev;
   lbs_voq_ev_t voq_ev;
   lbs_sched_ev_t sched_ev;
@@ -77,6 +82,11 @@ module tb_lbs_csr;
       .tbl_wr      (tbl_wr),
       .active_table(active_table),
       .active_valid(active_valid),
+      .bvn_ready   (bvn_ready),
+      .bvn_checking(bvn_checking),
+      .bvn_cause   (bvn_cause),
+      .bvn_sig     (bvn_sig),
+      .bvn_len     (bvn_len),
       .pack_ev     (pack_ev),
       .voq_ev      (voq_ev),
       .sched_ev    (sched_ev),
@@ -153,6 +163,126 @@ module tb_lbs_csr;
     return vector;
   endfunction
 
+  // -----------------------------------------------------------------------------------------------
+  // Table checks. The selector stand-in answers a clear or a check start 1 to 3 cycles after the
+  // pulse, as the selector does behind the register of the configuration in lbs_top, and a check
+  // takes 4 to 30 cycles more. What software must see is kept apart from it: a write that clears
+  // a table shows the cleared (or started) check from the cycle after its access, and the check's
+  // result shows from the cycle in which the selector gives it.
+  // -----------------------------------------------------------------------------------------------
+
+  typedef struct {
+    bit ready;
+    bit checking;
+    int unsigned cause;
+    bit [31:0] sig;
+  } check_state_t;
+
+  localparam int unsigned SeenHistory = 64;
+
+  check_state_t check_now[2];
+  check_state_t check_hist[SeenHistory][2];
+  check_state_t check_seen[2];
+  int clear_at[2];
+  int result_at[2];
+  bit started[2];
+  check_state_t result[2];
+  logic [LBS_FLEN_W-1:0] result_len[2];
+  int unsigned refuse_percent;
+  int unsigned check_results;
+  int last_access;
+
+  function automatic bit table_mode(int b);
+    return model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)][LBS_TABLE0_CFG_MODE_LSB];
+  endfunction
+
+  function automatic bit table_ready_view(int b);
+    if (table_mode(b)) return check_seen[b].ready;
+    return model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)][LBS_TABLE0_CFG_READY_LSB];
+  endfunction
+
+  function automatic void check_reset();
+    for (int b = 0; b < 2; b++) begin
+      check_now[b] = '{0, 0, 0, '0};
+      clear_at[b]  = -1;
+      result_at[b] = -1;
+      bvn_ready[b] <= 1'b0;
+      bvn_checking[b] <= 1'b0;
+      bvn_cause[b] <= LBS_BVN_OK;
+      bvn_sig[b] <= '0;
+      bvn_len[b] <= '0;
+    end
+  endfunction
+
+  // Which table an accepted write clears, and whether it starts a check, by the spec's rules
+  function automatic int cleared_table(logic [15:0] address);
+    if (address == LBS_REG_TABLE0_CFG || address == LBS_REG_TABLE0_BVN ||
+        address == LBS_REG_TABLE0_EXCL)
+      return 0;
+    if (address == LBS_REG_TABLE1_CFG || address == LBS_REG_TABLE1_BVN ||
+        address == LBS_REG_TABLE1_EXCL)
+      return 1;
+    if (address >= LBS_TABLE0_BASE && address < LBS_TABLE0_BASE + 16'(4 * CFG.max_frame)) return 0;
+    if (address >= LBS_TABLE1_BASE && address < LBS_TABLE1_BASE + 16'(4 * CFG.max_frame)) return 1;
+    return -1;
+  endfunction
+
+  function automatic void check_step(int now, logic access_ok);
+    // Software's view after an accepted write that clears a table
+    if (access_ok && cleared_table(paddr) >= 0) begin
+      int b;
+      word_t merged;
+      b = cleared_table(paddr);
+      merged = '0;
+      if (paddr == LBS_REG_TABLE0_CFG || paddr == LBS_REG_TABLE1_CFG) begin
+        merged = model_rw[int'(paddr)];
+        for (int k = 0; k < 4; k++) if (pstrb[k]) merged[8*k+:8] = pwdata[8*k+:8];
+      end
+      check_now[b] = '{
+          0,
+          merged[LBS_TABLE0_CFG_READY_LSB] && merged[LBS_TABLE0_CFG_MODE_LSB],
+          0,
+          '0
+      };
+    end
+
+    // Selector stand-in: pulses of the cycle that ended
+    for (int b = 0; b < 2; b++) begin
+      if (ctrl.tbl_clear[b]) begin
+        clear_at[b] = now + $urandom_range(2, 0);
+        started[b] = ctrl.tbl_check[b];
+        result_at[b] = ctrl.tbl_check[b] ? clear_at[b] + $urandom_range(30, 4) : -1;
+        result_len[b] = ctrl.tbl[b].bvn_len;
+        if ($urandom_range(99) < refuse_percent) begin
+          result[b] = '{0, 0, $urandom_range(4, 1), '0};
+        end else begin
+          result[b] = '{1, 0, 0, $urandom};
+        end
+      end else if (ctrl.tbl_check[b]) begin
+        $error("check started without a clear");
+        errors++;
+      end
+      if (clear_at[b] == now) begin
+        bvn_ready[b] <= 1'b0;
+        bvn_checking[b] <= started[b];
+        bvn_cause[b] <= LBS_BVN_OK;
+        bvn_sig[b] <= '0;
+        clear_at[b] = -1;
+      end
+      if (result_at[b] == now) begin
+        bvn_ready[b] <= result[b].ready;
+        bvn_checking[b] <= 1'b0;
+        bvn_cause[b] <= lbs_bvn_cause_e'(result[b].cause);
+        bvn_sig[b] <= result[b].sig;
+        bvn_len[b] <= result_len[b];
+        check_now[b] = result[b];
+        result_at[b] = -1;
+        check_results++;
+      end
+    end
+    check_hist[now%SeenHistory] = check_now;
+  endfunction
+
   // Expected read value of a register from the model and the status inputs
   function automatic word_t expected_read(logic [15:0] address, word_t slot_high);
     int index;
@@ -168,6 +298,8 @@ module tb_lbs_csr;
           LBS_BUILD_SECDED_LSB, LBS_BUILD_SECDED_W, CFG.secded
       ) | field(
           LBS_BUILD_PACKING_LSB, LBS_BUILD_PACKING_W, CFG.packing
+      ) | field(
+          LBS_BUILD_BVN_ENTRIES_LSB, LBS_BUILD_BVN_ENTRIES_W, CFG.bvn_entries
       );
       LBS_REG_BUILD_VOQ:
       return field(LBS_BUILD_VOQ_CELLS_LSB, LBS_BUILD_VOQ_CELLS_W, CFG.voq_cells);
@@ -187,10 +319,29 @@ module tb_lbs_csr;
       ) | field(
           LBS_TABLE_STATUS_ACTIVE_VALID_LSB, 1, active_valid
       ) | field(
+          LBS_TABLE_STATUS_MODE_LSB, 1, active_valid && table_mode(active_table)
+      ) | field(
+          LBS_TABLE_STATUS_READY_LSB, 2, {table_ready_view(1), table_ready_view(0)}
+      ) | field(
+          LBS_TABLE_STATUS_CHECKING_LSB,
+          2,
+          {table_mode(
+              1
+          ) && check_seen[1].checking, table_mode(
+              0) && check_seen[0].checking}
+      ) | field(
           LBS_TABLE_STATUS_EPOCH_LSB, LBS_TABLE_STATUS_EPOCH_W, slot_time.epoch
       ) | field(
           LBS_TABLE_STATUS_FRAME_LEN_LSB, LBS_TABLE_STATUS_FRAME_LEN_W, slot_time.frame_len
       );
+      LBS_REG_TABLE_CAUSE:
+      return field(
+          LBS_TABLE_CAUSE_CAUSE0_LSB, 3, table_mode(0) ? check_seen[0].cause : 0
+      ) | field(
+          LBS_TABLE_CAUSE_CAUSE1_LSB, 3, table_mode(1) ? check_seen[1].cause : 0
+      );
+      LBS_REG_TABLE0_SIG: return table_mode(0) && check_seen[0].ready ? check_seen[0].sig : '0;
+      LBS_REG_TABLE1_SIG: return table_mode(1) && check_seen[1].ready ? check_seen[1].sig : '0;
       LBS_REG_IRQ_STATUS: return field(0, LBS_NUM_CAUSES, status_settled);
       LBS_REG_NODE_STATUS:
       return field(
@@ -256,7 +407,7 @@ module tb_lbs_csr;
         amounts[LBS_CNT_MID_DED] + amounts[LBS_CNT_EGRESS_DED] != 0;
     causes[LBS_IRQ_ECC_CORRECTED] = amounts[LBS_CNT_PACK_SEC] + amounts[LBS_CNT_CBUF_SEC] + amounts[LBS_CNT_LINK_SEC] +
         amounts[LBS_CNT_FREE_SEC] + amounts[LBS_CNT_MID_SEC] + amounts[LBS_CNT_CTX_SEC] +
-        amounts[LBS_CNT_EGRESS_SEC] != 0;
+        amounts[LBS_CNT_EGRESS_SEC] + amounts[LBS_CNT_BVN_SEC] != 0;
     causes[LBS_IRQ_CRC] = amounts[LBS_CNT_CRC_ERR_S1] + amounts[LBS_CNT_CRC_ERR_S2] != 0;
     causes[LBS_IRQ_STAMP_EPOCH] = amounts[LBS_CNT_STAMP_ERR] + amounts[LBS_CNT_EPOCH_ERR] +
         amounts[LBS_CNT_DST_ERR] != 0;
@@ -266,6 +417,8 @@ module tb_lbs_csr;
         amounts[LBS_CNT_OVERSIZE] + amounts[LBS_CNT_MALFORMED] != 0;
     causes[LBS_IRQ_CONFLICT] = amounts[LBS_CNT_CONFLICT] != 0;
     causes[LBS_IRQ_WRITE_REFUSED] = amounts[LBS_CNT_WRITE_REFUSED] != 0;
+    causes[LBS_IRQ_TABLE_REFUSED] = amounts[LBS_CNT_TABLE_REFUSED] != 0;
+    causes[LBS_IRQ_BVN_STOP] = amounts[LBS_CNT_BVN_DED] + amounts[LBS_CNT_SIG_STOP] != 0;
     return causes;
   endfunction
 
@@ -345,6 +498,11 @@ module tb_lbs_csr;
     a[LBS_CNT_EGRESS_LOST] = random_bit();
     a[LBS_CNT_PKT_SENT] = random_bit();
     a[LBS_CNT_WRITE_REFUSED] = random_bit();  // from the schedule table
+    a[LBS_CNT_TABLE_REFUSED] = random_bit();
+    a[LBS_CNT_BVN_SEC] = random_bit();
+    a[LBS_CNT_BVN_DED] = random_bit();
+    a[LBS_CNT_SIG_PEER] = random_bit();
+    a[LBS_CNT_SIG_STOP] = random_bit();
 
     pack_ev <= '{
         pkt_accepted: a[LBS_CNT_PKT_ACCEPTED],
@@ -371,7 +529,11 @@ module tb_lbs_csr;
     sched_ev <= '{
         table_miss: a[LBS_CNT_TABLE_MISS],
         epoch_switch: a[LBS_CNT_EPOCH_SWITCH],
-        write_refused: a[LBS_CNT_WRITE_REFUSED]
+        write_refused: a[LBS_CNT_WRITE_REFUSED],
+        tbl_refused: a[LBS_CNT_TABLE_REFUSED],
+        bvn_sec: a[LBS_CNT_BVN_SEC],
+        bvn_ded: a[LBS_CNT_BVN_DED],
+        sig_stop: a[LBS_CNT_SIG_STOP]
     };
     tx_ev <= '{
         data_sent: a[LBS_CNT_DATA_SENT],
@@ -391,7 +553,8 @@ module tb_lbs_csr;
         misalign: a[LBS_CNT_MISALIGN],
         data_s1: a[LBS_CNT_DATA_S1],
         data_s2: a[LBS_CNT_DATA_S2],
-        not_in_service: a[LBS_CNT_NOT_IN_SERVICE]
+        not_in_service: a[LBS_CNT_NOT_IN_SERVICE],
+        sig_peer: a[LBS_CNT_SIG_PEER]
     };
     mid_ev <= '{
         conflict: a[LBS_CNT_CONFLICT],
@@ -441,6 +604,12 @@ module tb_lbs_csr;
     access_refused = psel && penable && pready && pwrite && pslverr && expect_refusal;
     ended = cycle;
     cycle = cycle + 1;
+    if (!preset_n) begin
+      check_reset();
+      check_hist[cycle%SeenHistory] = check_now;
+    end else begin
+      check_step(cycle, access_ok);
+    end
     if (!preset_n) begin
       foreach (settled[i]) settled[i] = 0;
       status_settled = '0;
@@ -510,6 +679,8 @@ module tb_lbs_csr;
       waits++;
     end
     access_cycle = cycle;
+    last_access  = cycle;
+    check_seen   = check_hist[(cycle-1)%SeenHistory];
 
     // Outside isolation and reset an access completes after exactly one wait cycle
     checks++;
@@ -612,10 +783,20 @@ module tb_lbs_csr;
     for (int t = 0; t < 2; t++) begin
       logic [15:0] address;
       address = t ? LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG;
-      if (ctrl.tbl_epoch[t] !== reg_field(
-              address, LBS_TABLE0_CFG_EPOCH_LSB, 4
-          ) || ctrl.tbl_ready[t] !== reg_field(
+      if (ctrl.tbl[t].epoch !== reg_field(
+              address, LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W
+          ) || ctrl.tbl[t].ready !== reg_field(
               address, LBS_TABLE0_CFG_READY_LSB, 1
+          ) || ctrl.tbl[t].mode !== reg_field(
+              address, LBS_TABLE0_CFG_MODE_LSB, 1
+          ) || ctrl.tbl[t].entries !== reg_field(
+              address, LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W
+          ) || ctrl.tbl[t].bvn_len !== reg_field(
+              t ? LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN,
+              LBS_TABLE0_BVN_FRAME_LSB,
+              LBS_TABLE0_BVN_FRAME_W
+          ) || ctrl.tbl[t].excluded !== reg_field(
+              t ? LBS_REG_TABLE1_EXCL : LBS_REG_TABLE0_EXCL, 0, 32
           )) begin
         fail($sformatf("table %0d configuration output differs", t));
       end
@@ -723,6 +904,8 @@ module tb_lbs_csr;
   int pulse_set;
   int pulse_clear;
   int pulse_table;
+  int pulse_tbl_clear[2];
+  int pulse_tbl_check[2];
   lbs_ctrl_t last_ctrl;
   lbs_tbl_wr_t last_tbl_wr;
 
@@ -744,14 +927,20 @@ module tb_lbs_csr;
         pulse_table++;
         last_tbl_wr = tbl_wr;
       end
+      for (int b = 0; b < 2; b++) begin
+        if (ctrl.tbl_clear[b]) pulse_tbl_clear[b]++;
+        if (ctrl.tbl_check[b]) pulse_tbl_check[b]++;
+      end
     end
   end
 
   task automatic clear_pulses();
     pulse_flush = 0;
-    pulse_set   = 0;
+    pulse_set = 0;
     pulse_clear = 0;
     pulse_table = 0;
+    pulse_tbl_clear = '{0, 0};
+    pulse_tbl_check = '{0, 0};
   endtask
 
   task automatic test_commands();
@@ -805,11 +994,13 @@ module tb_lbs_csr;
                 refuse, refuse);
       repeat (2) @(posedge clk);
       if (refuse) begin
-        if (pulse_table != 0) fail("refused table write reached the table");
+        if (pulse_table != 0 || pulse_tbl_clear[0] + pulse_tbl_clear[1] != 0) begin
+          fail("refused table write reached the table");
+        end
       end else if (pulse_table != 1 || last_tbl_wr.table_sel !== table_sel ||
-                   last_tbl_wr.addr !== pos ||
-                   last_tbl_wr.entry.valid !== entry[LBS_TABLE_VALID_LSB] ||
-                   last_tbl_wr.entry.out !== entry[LBS_TABLE_OUT_LSB+:LBS_TABLE_OUT_W]) begin
+                   32'(last_tbl_wr.addr) !== 32'(pos) || last_tbl_wr.word !== entry ||
+                   pulse_tbl_clear[table_sel] != 1 || pulse_tbl_clear[!table_sel] != 0 ||
+                   pulse_tbl_check[0] + pulse_tbl_check[1] != 0) begin
         fail($sformatf(
              "table write %0d/%0d: %0d pulses, %p", table_sel, pos, pulse_table, last_tbl_wr));
       end
@@ -821,6 +1012,212 @@ module tb_lbs_csr;
       write_reg(LBS_TABLE1_BASE + 16'(4 * CFG.max_frame), 1, 4'hf, 1'b1);
     end
     active_valid = 1'b0;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // BvN tables
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic logic [15:0] table_reg(string kind, int b);
+    case (kind)
+      "cfg":   return b ? LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG;
+      "bvn":   return b ? LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN;
+      "excl":  return b ? LBS_REG_TABLE1_EXCL : LBS_REG_TABLE0_EXCL;
+      default: return b ? LBS_REG_TABLE1_SIG : LBS_REG_TABLE0_SIG;
+    endcase
+  endfunction
+
+  function automatic word_t table_cfg(int epoch, bit ready, bit mode, int entries);
+    return field(LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W, epoch) |
+        field(LBS_TABLE0_CFG_READY_LSB, 1, ready) | field(LBS_TABLE0_CFG_MODE_LSB, 1, mode) |
+        field(LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W, entries);
+  endfunction
+
+  // A write of the model's registers, kept in the model when it is accepted
+  task automatic write_model(logic [15:0] address, word_t data, logic [3:0] strobe = 4'hf,
+                             logic refuse = 1'b0);
+    write_reg(address, data, strobe, refuse, refuse);
+    if (!refuse) begin
+      for (int k = 0; k < 4; k++) if (strobe[k]) model_rw[int'(address)][8*k+:8] = data[8*k+:8];
+      model_rw[int'(address)] &= LBS_REG_MASKS[reg_index(address)];
+    end
+  endtask
+
+  task automatic check_tables(string what);
+    check_reg(LBS_REG_TABLE_STATUS, what);
+    check_reg(LBS_REG_TABLE_CAUSE, what);
+    check_reg(LBS_REG_TABLE0_SIG, what);
+    check_reg(LBS_REG_TABLE1_SIG, what);
+  endtask
+
+  // Load and check table b as a BvN table, and wait for the check's result
+  task automatic bvn_load(int b, int epoch, int unsigned length, int unsigned refuse = 0);
+    int unsigned seen_results;
+    refuse_percent = refuse;
+    write_model(table_reg("bvn", b), field(0, LBS_TABLE0_BVN_FRAME_W, length));
+    write_model(table_reg("excl", b), $urandom);
+    write_model(table_reg("cfg", b), table_cfg(epoch, 1, 1, $urandom_range(CFG.bvn_entries, 1)));
+    check_reg(LBS_REG_TABLE_STATUS, "check running");
+    if (!check_seen[b].checking) fail("check not shown as running after READY was written");
+    seen_results = check_results;
+    while (check_results == seen_results) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check_tables("check done");
+  endtask
+
+  task automatic arm(int epoch, int unsigned length, bit refuse);
+    word_t data;
+    data = field(LBS_SWITCH_CFG_LEN_LSB, LBS_SWITCH_CFG_LEN_W, length) |
+        field(LBS_SWITCH_CFG_EPOCH_LSB, LBS_SWITCH_CFG_EPOCH_W, epoch) |
+        field(LBS_SWITCH_CFG_ARMED_LSB, 1, 1);
+    write_reg(LBS_REG_SWITCH_CFG, data, 4'hf, refuse, refuse);
+    if (!refuse) begin
+      model_rw[int'(LBS_REG_SWITCH_CFG)] = data & ~field(LBS_SWITCH_CFG_ARMED_LSB, 1, 1);
+      @(posedge clk);
+      if (!ctrl.switch_armed || ctrl.switch_len !== LBS_FLEN_W'(length) ||
+          ctrl.switch_epoch !== LBS_EPOCH_W'(epoch)) begin
+        fail($sformatf("arm of length %0d not handed to the datapath", length));
+      end
+
+      // The datapath takes the switch and finishes it
+      slot_time.switch_armed = 1'b1;
+      repeat (3) @(posedge clk);
+      slot_time.switch_armed = 1'b0;
+      repeat (3) @(posedge clk);
+      if (ctrl.switch_armed) fail("arm not dropped after the switch");
+    end else if (ctrl.switch_armed) begin
+      fail("refused arm reached the datapath");
+    end
+  endtask
+
+  task automatic test_bvn();
+    int unsigned long_len;
+    int unsigned epoch;
+    init_done = 1'b1;
+    active_valid = 1'b0;
+    slot_time.node_state = LBS_NODE_IN_SERVICE;
+    slot_time.switch_armed = 1'b0;
+    slot_time.frame = $urandom;
+    write_model(LBS_REG_SWITCH_FRAME, slot_time.frame + 3);
+
+    // Pulses of configuration writes: every write clears its table, READY with MODE starts a check
+    for (int n = 0; n < 60; n++) begin
+      int b;
+      string kind;
+      word_t data;
+      logic [3:0] strobe;
+      bit starts;
+      b = $urandom_range(1);
+      kind = n % 3 == 0 ? "cfg" : n % 3 == 1 ? "bvn" : "excl";
+      data = $urandom;
+      strobe = 4'($urandom_range(15));
+      starts = 1'b0;
+      if (kind == "cfg") begin
+        word_t merged;
+        merged = model_rw[int'(table_reg(kind, b))];
+        for (int k = 0; k < 4; k++) if (strobe[k]) merged[8*k+:8] = data[8*k+:8];
+        starts = merged[LBS_TABLE0_CFG_READY_LSB] && merged[LBS_TABLE0_CFG_MODE_LSB];
+      end
+      clear_pulses();
+      write_model(table_reg(kind, b), data, strobe);
+      repeat (2) @(posedge clk);
+      checks++;
+      if (pulse_tbl_clear[b] != 1 || pulse_tbl_clear[1-b] != 0 || pulse_tbl_check[b] != starts ||
+          pulse_tbl_check[1-b] != 0) begin
+        fail($sformatf(
+             "%s write of table %0d: %0d clears, %0d checks, expected 1 and %0d",
+             kind,
+             b,
+             pulse_tbl_clear[b],
+             pulse_tbl_check[b],
+             starts
+             ));
+      end
+      check_ctrl();
+      check_tables("after a configuration write");
+    end
+    repeat (40) @(posedge clk);
+    check_tables("after the configuration writes");
+
+    // Checks that pass and checks that refuse, each followed by a clear of the ready table, which
+    // shows at once while the selector still reports the table ready
+    for (int n = 0; n < 12; n++) begin
+      int b;
+      b = n % 2;
+      bvn_load(b, $urandom_range(15), CFG.nodes * $urandom_range(64, 1), n % 3 == 2 ? 100 : 0);
+      case (n % 4)
+        0: write_model(table_reg("excl", b), $urandom);
+        1:
+        write_reg((b ? LBS_TABLE1_BASE : LBS_TABLE0_BASE) + 16'(4 * $urandom_range(CFG.max_frame - 1
+                  )), $urandom);
+        2: write_model(table_reg("cfg", b), table_cfg($urandom_range(15), 0, 1, 5));
+        default: write_model(table_reg("bvn", b), $urandom);
+      endcase
+      check_tables("right after a clear");
+      repeat (8) @(posedge clk);
+      check_tables("after a clear");
+    end
+
+    // A frame table's READY is its own bit, and its check fields read zero
+    write_model(LBS_REG_TABLE0_CFG, table_cfg(3, 1, 0, 7));
+    check_tables("frame table");
+    repeat (40) @(posedge clk);
+    check_tables("frame table later");
+
+    // The configuration of the active table is locked while it is a BvN table
+    bvn_load(1, 6, 2 * CFG.nodes);
+    active_table = 1'b1;
+    active_valid = 1'b1;
+    check_tables("BvN table active");
+    write_model(LBS_REG_TABLE1_CFG, table_cfg(6, 0, 1, 3), 4'hf, 1'b1);
+    write_model(LBS_REG_TABLE1_BVN, 123, 4'hf, 1'b1);
+    write_model(LBS_REG_TABLE1_EXCL, 123, 4'hf, 1'b1);
+    write_reg(LBS_TABLE1_BASE, 1, 4'hf, 1'b1, 1'b1);
+    write_model(LBS_REG_TABLE0_EXCL, $urandom);
+    check_tables("BvN table active, after refused writes");
+    active_table = 1'b0;
+    write_model(LBS_REG_TABLE0_CFG, table_cfg(2, 1, 0, 0));
+    write_model(LBS_REG_TABLE0_CFG, table_cfg(2, 0, 0, 0));
+    write_reg(LBS_TABLE0_BASE, 1, 4'hf, 1'b1, 1'b1);
+    check_tables("frame table active");
+    active_valid = 1'b0;
+    check_ctrl();
+
+    // Arms of frames longer than the largest frame table
+    long_len = CFG.max_frame + CFG.nodes;
+    epoch = 9;
+    write_model(LBS_REG_TABLE0_CFG, table_cfg(epoch, 0, 0, 0));
+    write_model(LBS_REG_TABLE1_CFG, table_cfg(epoch, 0, 0, 0));
+    repeat (8) @(posedge clk);
+    arm(epoch, long_len, 1);
+    bvn_load(0, epoch, long_len, 100);
+    arm(epoch, long_len, 1);
+    bvn_load(0, epoch, long_len + CFG.nodes);
+    arm(epoch, long_len, 1);
+    bvn_load(1, epoch + 1, long_len);
+    arm(epoch, long_len, 1);
+    arm(epoch + 1, long_len + 1, 1);
+    arm(epoch + 1, 65536 + CFG.nodes, 1);
+    arm(epoch + 1, long_len, 0);
+    arm(epoch, long_len + CFG.nodes, 0);
+    bvn_load(1, epoch, 65536);
+    arm(epoch, 65536, 0);
+
+    // A write that clears the table refuses the arm from the next access on
+    write_model(LBS_REG_TABLE1_EXCL, 1);
+    arm(epoch, 65536, 1);
+    bvn_load(1, epoch, 65536);
+    write_model(LBS_REG_TABLE1_CFG, table_cfg(epoch, 1, 1, 9));
+    arm(epoch, 65536, 1);
+
+    // Frame lengths up to the largest frame need no table
+    write_model(LBS_REG_TABLE0_CFG, 0);
+    write_model(LBS_REG_TABLE1_CFG, 0);
+    arm(epoch, CFG.max_frame, 0);
+    arm(epoch, CFG.nodes, 0);
+    write_model(LBS_REG_SWITCH_FRAME, 0);
+    slot_time.node_state = LBS_NODE_UNLOCKED;
+    refuse_percent = 30;
   endtask
 
   // Switch arm rules
@@ -1050,6 +1447,8 @@ module tb_lbs_csr;
     cycle = 0;
     expect_refusal = 1'b0;
     event_percent = 0;
+    refuse_percent = 30;
+    check_results = 0;
     saturate_leaked = 1'b0;
     slot_high_model = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -1084,11 +1483,17 @@ module tb_lbs_csr;
         test_commands();
         test_tables();
         test_switch();
+        test_bvn();
 
         // The refusals above are counted
         quiet();
         check_counter(LBS_CNT_WRITE_REFUSED);
         if (settled[LBS_CNT_WRITE_REFUSED] == 0) fail("no write was refused");
+      end
+      "bvn": begin
+        test_bvn();
+        test_masks();
+        test_bvn();
       end
       "counters": begin
         test_counters(4000);
@@ -1112,6 +1517,7 @@ module tb_lbs_csr;
         test_commands();
         test_tables();
         test_switch();
+        test_bvn();
         test_counters(2000);
         test_irq();
       end
