@@ -1006,7 +1006,8 @@ module tb_lbs_top;
     case (addr)
       LBS_REG_BUILD:
       return (32'(N) << LBS_BUILD_NODES_LSB) | (32'(C) << LBS_BUILD_CLASSES_LSB) |
-          (32'(CFG.secded) << LBS_BUILD_SECDED_LSB) | (32'(CFG.packing) << LBS_BUILD_PACKING_LSB);
+          (32'(CFG.secded) << LBS_BUILD_SECDED_LSB) | (32'(CFG.packing) << LBS_BUILD_PACKING_LSB) |
+          (32'(CFG.bvn_entries) << LBS_BUILD_BVN_ENTRIES_LSB);
       LBS_REG_BUILD_VOQ: return 32'(CFG.voq_cells);
       LBS_REG_BUILD_FRAME: return 32'(CFG.max_frame);
       LBS_REG_BUILD_EGRESS: return 32'(CFG.egress_chunks);
@@ -1039,9 +1040,22 @@ module tb_lbs_top;
     end
   endtask
 
+  // A frame table's READY bit in TABLE_STATUS is its TABLEn_CFG.READY, which the callers leave out
+  function automatic logic [31:0] with_frame_ready(logic [31:0] expected);
+    for (int t = 0; t < 2; t++) begin
+      logic [31:0] table_cfg;
+      table_cfg = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
+      if (!table_cfg[LBS_TABLE0_CFG_MODE_LSB] && table_cfg[LBS_TABLE0_CFG_READY_LSB]) begin
+        expected[LBS_TABLE_STATUS_READY_LSB+t] = 1'b1;
+      end
+    end
+    return expected;
+  endfunction
+
   task automatic reg_check(logic [15:0] addr, logic [31:0] expected,
                            logic [31:0] mask = 32'hffff_ffff);
     logic [31:0] data;
+    if (addr == LBS_REG_TABLE_STATUS) expected = with_frame_ready(expected);
     reg_read(addr, data);
     if ((data & mask) !== (expected & mask)) begin
       fail("reg_value", $sformatf("%h reads %h, expected %h (mask %h)", addr, data, expected, mask
@@ -1764,9 +1778,50 @@ module tb_lbs_top;
   endtask
 
   // Register map of an idle node
+  // A configuration write that starts the check of a table whose BvN frame is still 0 (its reset
+  // value) is refused, with COUNT when the entry count is out of range and LENGTH otherwise
+  int unsigned table_refusals;
+  logic [31:0] table_causes;
+
+  task automatic judge_check(int t);
+    logic [31:0] table_cfg;
+    logic [31:0] frame_word;
+    logic [31:0] status;
+    logic [31:0] causes;
+    int unsigned entries;
+    int unsigned expected_cause;
+    table_cfg  = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
+    frame_word = shadow[reg_index(t?LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN)];
+    if (!table_cfg[LBS_TABLE0_CFG_READY_LSB] || !table_cfg[LBS_TABLE0_CFG_MODE_LSB]) return;
+    if (frame_word != 0) fail("reg_check_table", "BvN frame not at its reset value");
+    entries = (table_cfg >> LBS_TABLE0_CFG_ENTRIES_LSB) & ((1 << LBS_TABLE0_CFG_ENTRIES_W) - 1);
+    expected_cause = (entries == 0 || entries > CFG.bvn_entries) ? 1 : 2;
+    for (int n = 0; n < 600; n++) begin
+      reg_read(LBS_REG_TABLE_STATUS, status);
+      if (!status[LBS_TABLE_STATUS_CHECKING_LSB+t]) break;
+    end
+    reg_check(LBS_REG_TABLE_STATUS, 32'h0, 32'h3 << LBS_TABLE_STATUS_READY_LSB);
+    reg_read(LBS_REG_TABLE_CAUSE, causes);
+    if (((causes >> (t ? LBS_TABLE_CAUSE_CAUSE1_LSB : LBS_TABLE_CAUSE_CAUSE0_LSB)) & 7) !=
+        expected_cause) begin
+      fail("reg_check_table", $sformatf(
+           "table %0d with %0d entries and frame 0: TABLE_CAUSE %h, expected cause %0d",
+           t,
+           entries,
+           causes,
+           expected_cause
+           ));
+    end
+    reg_check(t ? LBS_REG_TABLE1_SIG : LBS_REG_TABLE0_SIG, 32'h0);
+    table_refusals++;
+    table_causes = 32'h1 << LBS_IRQ_TABLE_REFUSED;
+  endtask
+
   task automatic test_reg_map();
     logic [31:0] data;
     logic [15:0] unmapped[$];
+    table_refusals = 0;
+    table_causes = 32'h0;
     node_id = 0;
     wait_until(20);
     dp_reset_release();
@@ -1798,17 +1853,22 @@ module tb_lbs_top;
         if (round == 0) value = 32'hffff_ffff & ~(addr == LBS_REG_SWITCH_CFG ? 32'h8000_0000 : 0);
         reg_write(addr, value, 0, strb);
         reg_check(addr, shadow[n]);
+        if (addr == LBS_REG_TABLE0_CFG || addr == LBS_REG_TABLE1_CFG) begin
+          judge_check(addr == LBS_REG_TABLE1_CFG);
+        end
       end
       reg_write(addr, reset_of(n));
       reg_check(addr, reset_of(n));
     end
 
     // An arm while the node is not in service is refused and changes nothing
-    reg_write(LBS_REG_SWITCH_CFG, 32'h0003_0010);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8005_0020, 1);
-    reg_check(LBS_REG_SWITCH_CFG, 32'h0003_0010);
+    reg_write(LBS_REG_SWITCH_CFG, (32'd3 << LBS_SWITCH_CFG_EPOCH_LSB) | 32'h10);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'd5 << LBS_SWITCH_CFG_EPOCH_LSB) | 32'h20, 1);
+    reg_check(LBS_REG_SWITCH_CFG, (32'd3 << LBS_SWITCH_CFG_EPOCH_LSB) | 32'h10);
     counter_check(LBS_CNT_WRITE_REFUSED, 1, "refused arm");
-    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_WRITE_REFUSED);
+    counter_check(LBS_CNT_TABLE_REFUSED, table_refusals, "checks of the configuration writes");
+    reg_check(LBS_REG_IRQ_STATUS, table_causes | (32'h1 << LBS_IRQ_WRITE_REFUSED));
+    reg_write(LBS_REG_IRQ_STATUS, table_causes);
     reg_write(LBS_REG_SWITCH_CFG, 32'h0);
 
     // RO and WO registers
@@ -1847,7 +1907,7 @@ module tb_lbs_top;
     unmapped = '{
         16'h0014,
         16'h001c,
-        16'h0044,
+        16'h0048,
         16'h004c,
         16'h0088,
         16'h009c,
@@ -1855,7 +1915,7 @@ module tb_lbs_top;
         16'h00bc,
         16'h00c8,
         16'h00fc,
-        16'h012c,
+        16'h0134,
         16'h0200,
         16'h03fc,
         16'h0800,
@@ -2121,11 +2181,15 @@ module tb_lbs_top;
     reg_write(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     refused = 2;
     reg_write(LBS_REG_SWITCH_FRAME, frame + 1);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 1);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len, 1);
     reg_write(LBS_REG_SWITCH_FRAME, frame + 6);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | (new_len + 2), 1);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | (CFG.max_frame + N), 1);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16), 1);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | (new_len + 2), 1);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | (CFG.max_frame + N),
+              1);
+    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB), 1);
     refused += 4;
     reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     counter_check(LBS_CNT_WRITE_REFUSED, refused, "refused arms");
@@ -2134,13 +2198,16 @@ module tb_lbs_top;
     reg_read(LBS_REG_FRAME, value);
     frame = value + 4;
     reg_write(LBS_REG_SWITCH_FRAME, frame);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     wait_cycles(8);
-    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 1);
+    reg_check(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len, 1);
     refused++;
     do reg_read(LBS_REG_FRAME, value); while (value < frame + 1);
-    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << 16) | new_len);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     reg_check(LBS_REG_TABLE_STATUS,
               (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
               (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
@@ -2158,6 +2225,41 @@ module tb_lbs_top;
     refused++;
     reg_write(LBS_TABLE0_BASE, 32'h0);
     counter_check(LBS_CNT_WRITE_REFUSED, refused, "after the switch");
+
+    // A frame longer than the largest frame table needs a checked BvN table of the switch epoch
+    // and that length. Table 0 becomes a BvN table whose check refuses it for its entry count.
+    reg_read(LBS_REG_FRAME, value);
+    reg_write(LBS_REG_SWITCH_FRAME, value + 6);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'((new_epoch + 5) % 16) << LBS_SWITCH_CFG_EPOCH_LSB) |
+              32'(LBS_BVN_MAX_FRAME),
+              1);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'((new_epoch + 5) % 16) << LBS_SWITCH_CFG_EPOCH_LSB) |
+              32'(LBS_BVN_MAX_FRAME + N),
+              1);
+    refused += 2;
+    reg_write(LBS_REG_TABLE0_BVN, LBS_BVN_MAX_FRAME);
+    reg_write(LBS_REG_TABLE0_EXCL, 32'h0);
+    reg_write(LBS_REG_TABLE0_CFG,
+              (32'h1 << LBS_TABLE0_CFG_READY_LSB) |
+              (32'h1 << LBS_TABLE0_CFG_MODE_LSB) | ((new_epoch + 5) % 16));
+    do reg_read(LBS_REG_TABLE_STATUS, value); while (value[LBS_TABLE_STATUS_CHECKING_LSB]);
+    reg_check(LBS_REG_TABLE_STATUS, 32'h0, 32'h1 << LBS_TABLE_STATUS_READY_LSB);
+    reg_check(LBS_REG_TABLE_CAUSE, 32'd1 << LBS_TABLE_CAUSE_CAUSE0_LSB,
+              32'h7 << LBS_TABLE_CAUSE_CAUSE0_LSB);
+    reg_check(LBS_REG_TABLE0_SIG, 32'h0);
+    counter_check(LBS_CNT_TABLE_REFUSED, 1, "a BvN table without entries");
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED, 32'h1 << LBS_IRQ_TABLE_REFUSED);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'((new_epoch + 5) % 16) << LBS_SWITCH_CFG_EPOCH_LSB) |
+              32'(LBS_BVN_MAX_FRAME),
+              1);
+    refused++;
+    reg_write(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
+    reg_write(LBS_REG_TABLE0_CFG, 32'h0);
+    reg_check(LBS_REG_TABLE_CAUSE, 32'h0);
+    counter_check(LBS_CNT_WRITE_REFUSED, refused, "long frames without a checked BvN table");
     wait_cycles(20 * new_len);
     traffic_on = 0;
     check_service(cold_epoch, expected_old, from, to, frame_len, 0);
@@ -2913,7 +3015,8 @@ module tb_lbs_top;
     reg_read(LBS_REG_FRAME, value);
     frame = longint'(value) + 4;
     reg_write(LBS_REG_SWITCH_FRAME, 32'(frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epoch) << 16) | length);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | length);
     do reg_read(LBS_REG_FRAME, value); while (longint'(value) < frame + 1);
   endtask
 
@@ -2971,10 +3074,12 @@ module tb_lbs_top;
     first_frame = longint'(value) + 4;
     first_slot  = tl_epoch_slot + (first_frame - tl_frame0) * tl_len;
     reg_write(LBS_REG_SWITCH_FRAME, 32'(first_frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(short_epoch) << 16) | N);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(short_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | N);
 
     // An arm in the very next transfer finds the first one waiting
-    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len, 4'hf,
+    apb_access(1, LBS_REG_SWITCH_CFG,
+               32'h8000_0000 | (32'(cold_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | frame_len, 4'hf,
                unused, slverr);
     if (slverr !== 1'b1) fail("arm_pending", "arm right after an accepted arm was not refused");
     refused = 1;
@@ -2985,7 +3090,8 @@ module tb_lbs_top;
     expect_skip = gap * N < L_SLOTS + N - 1 + fab_lambda + M_SLOTS + N;
     reg_write(LBS_REG_SWITCH_FRAME, 32'(soon_frame));
     while (slot_of(cyc()) < first_slot + 1) @(posedge clk);
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(cold_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | frame_len);
     if (slot_of(cyc()) >= first_slot + N)
       fail("tb", "second arm landed after the first short frame");
     counter_check(LBS_CNT_EPOCH_SWITCH, 1, "first switch");
@@ -2993,7 +3099,7 @@ module tb_lbs_top;
     $display("switch to epoch %0d at frame %0d (slot %0d), next armed for frame %0d (slot %0d): %s",
              short_epoch, first_frame, first_slot, soon_frame, soon_slot,
              expect_skip ? "skipped" : "taken");
-    reg_check(LBS_REG_SWITCH_CFG, (32'(cold_epoch) << 16) | frame_len);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(cold_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | frame_len);
     switches = expect_skip ? 1 : 2;
     counter_check(LBS_CNT_SWITCH_SKIPPED, expect_skip, "switch armed close to the last one");
     counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switches taken");
@@ -3011,7 +3117,8 @@ module tb_lbs_top;
       reg_read(LBS_REG_FRAME, value);
       back_frame = longint'(value) + 8;
       reg_write(LBS_REG_SWITCH_FRAME, 32'(back_frame));
-      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(cold_epoch) << 16) | frame_len);
+      reg_write(LBS_REG_SWITCH_CFG,
+                32'h8000_0000 | (32'(cold_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | frame_len);
       do reg_read(LBS_REG_FRAME, value); while (longint'(value) < back_frame + 1);
       switches++;
       counter_check(LBS_CNT_EPOCH_SWITCH, switches, "switch after the skipped one");
@@ -3337,7 +3444,8 @@ module tb_lbs_top;
                   ) - tl_epoch_slot) / tl_len + 1));
         wait_until(refused_end - 3);
         reg_write(LBS_REG_SWITCH_CFG,
-                  32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table], 1);
+                  32'h8000_0000 | (32'(epochs[next_table]) << LBS_SWITCH_CFG_EPOCH_LSB) | lengths[next_table],
+                  1);
         refused++;
         if (apb_done_cycle != refused_end) begin
           fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, refused_end));
@@ -3349,7 +3457,7 @@ module tb_lbs_top;
       reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
       wait_until(access_end - 3);
       reg_write(LBS_REG_SWITCH_CFG,
-                32'h8000_0000 | (32'(epochs[next_table]) << 16) | lengths[next_table]);
+                32'h8000_0000 | (32'(epochs[next_table]) << LBS_SWITCH_CFG_EPOCH_LSB) | lengths[next_table]);
       if (apb_done_cycle != access_end) begin
         fail("tb", $sformatf("arm ended in cycle %0d, not %0d", apb_done_cycle, access_end));
       end
@@ -3486,7 +3594,8 @@ module tb_lbs_top;
       target = longint'(value) + 4;
       target_slot = tl_epoch_slot + (target - tl_frame0) * tl_len;
       reg_write(LBS_REG_SWITCH_FRAME, 32'(target));
-      reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(epochs[next_table]) << 16) | length);
+      reg_write(LBS_REG_SWITCH_CFG,
+                32'h8000_0000 | (32'(epochs[next_table]) << LBS_SWITCH_CFG_EPOCH_LSB) | length);
       access_end = tl_cycle + 2 * (target_slot - 3 - tl_slot) + offset;
       wait_until(access_end - 3);
       apb_access(1, (next_table == 0 ? LBS_TABLE0_BASE : LBS_TABLE1_BASE) + 16'(4 * self_position),
@@ -3581,14 +3690,16 @@ module tb_lbs_top;
     reg_read(LBS_REG_FRAME, value);
     switch_frame = longint'(value) + 5;
     reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
-    apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len, 4'b0111,
+    apb_access(1, LBS_REG_SWITCH_CFG,
+               32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len, 4'b0111,
                unused, slverr);
     if (slverr !== 1'b0) fail("strobe", "SWITCH_CFG write without byte 3 refused");
-    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << 16) | new_len);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     apb_access(1, LBS_REG_SWITCH_CFG, 32'h8000_0000, 4'b1000, unused, slverr);
     if (slverr !== 1'b0) fail("strobe", "arm by byte 3 alone refused");
     wait_cycles(8);
-    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_check(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     do reg_read(LBS_REG_FRAME, value); while (longint'(value) < switch_frame + 1);
     reg_check(LBS_REG_TABLE_STATUS,
               (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
@@ -3660,10 +3771,12 @@ module tb_lbs_top;
     switch_frame = longint'(value) + 6;
     switch_slot  = tl_epoch_slot + (switch_frame - tl_frame0) * tl_len;
     reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame));
-    reg_write(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(new_epoch) << 16) | new_len);
+    reg_write(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(new_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | new_len);
     reg_write(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
-    reg_write(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
-    reg_check(LBS_REG_SWITCH_CFG, 32'h8000_0000 | (32'(other_epoch) << 16) | N);
+    reg_write(LBS_REG_SWITCH_CFG, (32'(other_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | N);
+    reg_check(LBS_REG_SWITCH_CFG,
+              32'h8000_0000 | (32'(other_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | N);
     reg_check(LBS_REG_SWITCH_FRAME, 32'(switch_frame + 3));
 
     // The switch comes at the armed frame with the armed epoch and length
@@ -3673,7 +3786,7 @@ module tb_lbs_top;
               (32'(new_len) << LBS_TABLE_STATUS_FRAME_LEN_LSB) |
               (32'(new_epoch) << LBS_TABLE_STATUS_EPOCH_LSB) |
               (32'h1 << LBS_TABLE_STATUS_ACTIVE_VALID_LSB) | 32'h1);
-    reg_check(LBS_REG_SWITCH_CFG, (32'(other_epoch) << 16) | N);
+    reg_check(LBS_REG_SWITCH_CFG, (32'(other_epoch) << LBS_SWITCH_CFG_EPOCH_LSB) | N);
     if (tl_epoch_slot != switch_slot || tl_len != new_len) begin
       fail("switch_rewrite", $sformatf(
            "status cells give T = %0d from slot %0d, armed for slot %0d",
