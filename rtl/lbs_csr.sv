@@ -38,11 +38,11 @@ module lbs_csr
     output tbl_wr_t                               tbl_wr,
     input  logic                                  active_table,
     input  logic                                  active_valid,
-    input  logic            [                1:0] bvn_ready,
-    input  logic            [                1:0] bvn_checking,
-    input  lbs_bvn_cause_e                        bvn_cause   [            2],
-    input  logic            [  LBS_BVN_SIG_W-1:0] bvn_sig     [            2],
-    input  logic            [     LBS_FLEN_W-1:0] bvn_len     [            2],
+    input  logic            [                1:0] tbl_ready,
+    input  logic            [                1:0] tbl_checking,
+    input  lbs_bvn_cause_e                        tbl_cause   [            2],
+    input  logic            [  LBS_BVN_SIG_W-1:0] tbl_sig     [            2],
+    input  logic            [     LBS_FLEN_W-1:0] tbl_len     [            2],
     input  pack_ev_t                              pack_ev,
     input  voq_ev_t                               voq_ev,
     input  sched_ev_t                             sched_ev,
@@ -263,7 +263,7 @@ module lbs_csr
     long_ok = 1'b0;
     for (int unsigned b = 0; b < 2; b++) begin
       if (bank_ready[b] && (ctrl.tbl[b].mode == LBS_TBL_BVN) &&
-          (word_t'(ctrl.tbl[b].epoch) == arm_epoch) && (word_t'(bvn_len[b]) == arm_len)) begin
+          (word_t'(ctrl.tbl[b].epoch) == arm_epoch) && (word_t'(tbl_len[b]) == arm_len)) begin
         long_ok = 1'b1;
       end
     end
@@ -519,10 +519,10 @@ module lbs_csr
       cause_view[b] = LBS_BVN_OK;
       sig_view[b] = '0;
       if (ctrl.tbl[b].mode == LBS_TBL_BVN) begin
-        bank_ready[b] = bvn_ready[b] && !bank_hold[b];
-        checking_view[b] = bank_hold[b] ? check_started_q[b] : bvn_checking[b];
-        if (!bank_hold[b]) cause_view[b] = bvn_cause[b];
-        if (bank_ready[b]) sig_view[b] = word_t'(bvn_sig[b]);
+        bank_ready[b] = tbl_ready[b] && !bank_hold[b];
+        checking_view[b] = bank_hold[b] ? check_started_q[b] : tbl_checking[b];
+        if (!bank_hold[b]) cause_view[b] = tbl_cause[b];
+        if (bank_ready[b]) sig_view[b] = word_t'(tbl_sig[b]);
       end else begin
         bank_ready[b] = ctrl.tbl[b].ready;
       end

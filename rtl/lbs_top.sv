@@ -129,11 +129,11 @@ module lbs_top
   lbs_match_t match;
   logic active_table;
   logic active_valid;
-  logic [1:0] bvn_ready;
-  logic [1:0] bvn_checking;
-  lbs_bvn_cause_e bvn_cause[2];
-  logic [LBS_BVN_SIG_W-1:0] bvn_sig[2];
-  logic [LBS_FLEN_W-1:0] bvn_len[2];
+  logic [1:0] tbl_ready;
+  logic [1:0] tbl_checking;
+  lbs_bvn_cause_e tbl_cause[2];
+  logic [LBS_BVN_SIG_W-1:0] tbl_sig[2];
+  logic [LBS_FLEN_W-1:0] tbl_len[2];
 
   logic deq_valid;
   lbs_deq_req_t deq;
@@ -474,11 +474,11 @@ module lbs_top
       .tbl_wr      (tbl_wr),
       .active_table(active_table),
       .active_valid(active_valid),
-      .bvn_ready   (bvn_ready),
-      .bvn_checking(bvn_checking),
-      .bvn_cause   (bvn_cause),
-      .bvn_sig     (bvn_sig),
-      .bvn_len     (bvn_len),
+      .tbl_ready   (tbl_ready),
+      .tbl_checking(tbl_checking),
+      .tbl_cause   (tbl_cause),
+      .tbl_sig     (tbl_sig),
+      .tbl_len     (tbl_len),
       .pack_ev     (dp_iso ? '0 : pack_ev),
       .voq_ev      (dp_iso ? '0 : voq_ev),
       .sched_ev    (dp_iso ? '0 : sched_ev),

@@ -39,11 +39,11 @@ module tb_lbs_csr;
   lbs_tbl_wr_t tbl_wr;
   logic active_table;
   logic active_valid;
-  logic [1:0] bvn_ready;
-  logic [1:0] bvn_checking;
-  lbs_bvn_cause_e bvn_cause[2];
-  logic [LBS_BVN_SIG_W-1:0] bvn_sig[2];
-  logic [LBS_FLEN_W-1:0] bvn_len[2];
+  logic [1:0] tbl_ready;
+  logic [1:0] tbl_checking;
+  lbs_bvn_cause_e tbl_cause[2];
+  logic [LBS_BVN_SIG_W-1:0] tbl_sig[2];
+  logic [LBS_FLEN_W-1:0] tbl_len[2];
   lbs_pack_ev_t pack_ev;
   lbs_voq_ev_t voq_ev;
   lbs_sched_ev_t sched_ev;
@@ -82,11 +82,11 @@ module tb_lbs_csr;
       .tbl_wr      (tbl_wr),
       .active_table(active_table),
       .active_valid(active_valid),
-      .bvn_ready   (bvn_ready),
-      .bvn_checking(bvn_checking),
-      .bvn_cause   (bvn_cause),
-      .bvn_sig     (bvn_sig),
-      .bvn_len     (bvn_len),
+      .tbl_ready   (tbl_ready),
+      .tbl_checking(tbl_checking),
+      .tbl_cause   (tbl_cause),
+      .tbl_sig     (tbl_sig),
+      .tbl_len     (tbl_len),
       .pack_ev     (pack_ev),
       .voq_ev      (voq_ev),
       .sched_ev    (sched_ev),
@@ -206,11 +206,11 @@ module tb_lbs_csr;
       check_now[b] = '{0, 0, 0, '0};
       clear_at[b]  = -1;
       result_at[b] = -1;
-      bvn_ready[b] <= 1'b0;
-      bvn_checking[b] <= 1'b0;
-      bvn_cause[b] <= LBS_BVN_OK;
-      bvn_sig[b] <= '0;
-      bvn_len[b] <= '0;
+      tbl_ready[b] <= 1'b0;
+      tbl_checking[b] <= 1'b0;
+      tbl_cause[b] <= LBS_BVN_OK;
+      tbl_sig[b] <= '0;
+      tbl_len[b] <= '0;
     end
   endfunction
 
@@ -263,18 +263,18 @@ module tb_lbs_csr;
         errors++;
       end
       if (clear_at[b] == now) begin
-        bvn_ready[b] <= 1'b0;
-        bvn_checking[b] <= started[b];
-        bvn_cause[b] <= LBS_BVN_OK;
-        bvn_sig[b] <= '0;
+        tbl_ready[b] <= 1'b0;
+        tbl_checking[b] <= started[b];
+        tbl_cause[b] <= LBS_BVN_OK;
+        tbl_sig[b] <= '0;
         clear_at[b] = -1;
       end
       if (result_at[b] == now) begin
-        bvn_ready[b] <= result[b].ready;
-        bvn_checking[b] <= 1'b0;
-        bvn_cause[b] <= lbs_bvn_cause_e'(result[b].cause);
-        bvn_sig[b] <= result[b].sig;
-        bvn_len[b] <= result_len[b];
+        tbl_ready[b] <= result[b].ready;
+        tbl_checking[b] <= 1'b0;
+        tbl_cause[b] <= lbs_bvn_cause_e'(result[b].cause);
+        tbl_sig[b] <= result[b].sig;
+        tbl_len[b] <= result_len[b];
         check_now[b] = result[b];
         result_at[b] = -1;
         check_results++;
