@@ -28,7 +28,8 @@ CAUSES = [
     ("CONFLICT", "Intermediate conflict"),
     ("WRITE_REFUSED", "Register write refused"),
     ("TABLE_REFUSED", "A BvN table check refused its table"),
-    ("BVN_STOP", "The input stage stopped for a BvN signature or table error"),
+    ("BVN_STOP", "Uncorrectable schedule-table error, or the input stage stopped for a BvN "
+     "signature"),
 ]
 CAUSE_COUNT = len(CAUSES)
 
@@ -252,9 +253,10 @@ COUNTERS = [
     ("PKT_SENT", "egress_ev.pkt_sent", "Packets sent on the egress port"),
     ("WRITE_REFUSED", "csr and sched_ev.write_refused", "Register writes refused"),
     ("TABLE_REFUSED", "sched_ev.tbl_refused", "BvN tables refused by their check"),
-    ("BVN_SEC", "sched_ev.bvn_sec", "Corrected errors in BvN table entries read by the selector"),
-    ("BVN_DED", "sched_ev.bvn_ded",
-     "Input-stage stops for an uncorrectable error in a BvN table entry"),
+    ("TABLE_SEC", "sched_ev.bvn_sec", "Corrected errors in schedule table words"),
+    ("TABLE_DED", "sched_ev.bvn_ded",
+     "Frame-table words lost to an uncorrectable error, and input-stage stops for an "
+     "uncorrectable error in a BvN table"),
     ("SIG_PEER", "rx_ev.sig_peer", "Status cells whose BvN signature differs from this node's"),
     ("SIG_STOP", "sched_ev.sig_stop", "Input-stage stops for a signature that differs from most peers"),
 ]

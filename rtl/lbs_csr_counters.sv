@@ -145,8 +145,8 @@ module lbs_csr_counters
     amount[LBS_CNT_PKT_SENT]        = count_t'(egress_q.pkt_sent);
     amount[LBS_CNT_WRITE_REFUSED]   = count_t'(refused_q) + count_t'(sched_q.write_refused);
     amount[LBS_CNT_TABLE_REFUSED]   = count_t'(sched_q.tbl_refused);
-    amount[LBS_CNT_BVN_SEC]         = count_t'(sched_q.bvn_sec);
-    amount[LBS_CNT_BVN_DED]         = count_t'(sched_q.bvn_ded);
+    amount[LBS_CNT_TABLE_SEC]       = count_t'(sched_q.bvn_sec);
+    amount[LBS_CNT_TABLE_DED]       = count_t'(sched_q.bvn_ded);
     amount[LBS_CNT_SIG_PEER]        = count_t'(rx_q.sig_peer);
     amount[LBS_CNT_SIG_STOP]        = count_t'(sched_q.sig_stop);
   end

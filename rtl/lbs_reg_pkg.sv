@@ -616,8 +616,8 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_CNT_PKT_SENT = 60;
   localparam int unsigned LBS_CNT_WRITE_REFUSED = 61;
   localparam int unsigned LBS_CNT_TABLE_REFUSED = 62;
-  localparam int unsigned LBS_CNT_BVN_SEC = 63;
-  localparam int unsigned LBS_CNT_BVN_DED = 64;
+  localparam int unsigned LBS_CNT_TABLE_SEC = 63;
+  localparam int unsigned LBS_CNT_TABLE_DED = 64;
   localparam int unsigned LBS_CNT_SIG_PEER = 65;
   localparam int unsigned LBS_CNT_SIG_STOP = 66;
 

@@ -407,7 +407,7 @@ module tb_lbs_csr;
         amounts[LBS_CNT_MID_DED] + amounts[LBS_CNT_EGRESS_DED] != 0;
     causes[LBS_IRQ_ECC_CORRECTED] = amounts[LBS_CNT_PACK_SEC] + amounts[LBS_CNT_CBUF_SEC] + amounts[LBS_CNT_LINK_SEC] +
         amounts[LBS_CNT_FREE_SEC] + amounts[LBS_CNT_MID_SEC] + amounts[LBS_CNT_CTX_SEC] +
-        amounts[LBS_CNT_EGRESS_SEC] + amounts[LBS_CNT_BVN_SEC] != 0;
+        amounts[LBS_CNT_EGRESS_SEC] + amounts[LBS_CNT_TABLE_SEC] != 0;
     causes[LBS_IRQ_CRC] = amounts[LBS_CNT_CRC_ERR_S1] + amounts[LBS_CNT_CRC_ERR_S2] != 0;
     causes[LBS_IRQ_STAMP_EPOCH] = amounts[LBS_CNT_STAMP_ERR] + amounts[LBS_CNT_EPOCH_ERR] +
         amounts[LBS_CNT_DST_ERR] != 0;
@@ -418,7 +418,7 @@ module tb_lbs_csr;
     causes[LBS_IRQ_CONFLICT] = amounts[LBS_CNT_CONFLICT] != 0;
     causes[LBS_IRQ_WRITE_REFUSED] = amounts[LBS_CNT_WRITE_REFUSED] != 0;
     causes[LBS_IRQ_TABLE_REFUSED] = amounts[LBS_CNT_TABLE_REFUSED] != 0;
-    causes[LBS_IRQ_BVN_STOP] = amounts[LBS_CNT_BVN_DED] + amounts[LBS_CNT_SIG_STOP] != 0;
+    causes[LBS_IRQ_BVN_STOP] = amounts[LBS_CNT_TABLE_DED] + amounts[LBS_CNT_SIG_STOP] != 0;
     return causes;
   endfunction
 
@@ -499,8 +499,8 @@ module tb_lbs_csr;
     a[LBS_CNT_PKT_SENT] = random_bit();
     a[LBS_CNT_WRITE_REFUSED] = random_bit();  // from the schedule table
     a[LBS_CNT_TABLE_REFUSED] = random_bit();
-    a[LBS_CNT_BVN_SEC] = random_bit();
-    a[LBS_CNT_BVN_DED] = random_bit();
+    a[LBS_CNT_TABLE_SEC] = random_bit();
+    a[LBS_CNT_TABLE_DED] = random_bit();
     a[LBS_CNT_SIG_PEER] = random_bit();
     a[LBS_CNT_SIG_STOP] = random_bit();
 
@@ -531,8 +531,8 @@ module tb_lbs_csr;
         epoch_switch: a[LBS_CNT_EPOCH_SWITCH],
         write_refused: a[LBS_CNT_WRITE_REFUSED],
         tbl_refused: a[LBS_CNT_TABLE_REFUSED],
-        bvn_sec: a[LBS_CNT_BVN_SEC],
-        bvn_ded: a[LBS_CNT_BVN_DED],
+        bvn_sec: a[LBS_CNT_TABLE_SEC],
+        bvn_ded: a[LBS_CNT_TABLE_DED],
         sig_stop: a[LBS_CNT_SIG_STOP]
     };
     tx_ev <= '{
