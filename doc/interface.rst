@@ -8,7 +8,8 @@ which one is fixed. The architecture page explains the design and the reasons be
 
 The block is built from one configuration struct (``lbs_cfg_t``). In the tables below *N* is the
 number of nodes (a power of two from 4 to 32), *C* the number of classes (1 or 8) and *T* the frame
-length in slots. Sizes are given for the default build, and the reduced builds scale them.
+length in slots. In BvN mode (see `BvN schedules`_) the frame is the BvN frame of *T*\ :sub:`b`
+slots. Sizes are given for the default build, and the reduced builds scale them.
 
 Ports
 -----
@@ -32,12 +33,12 @@ follows APB4.
      - in
      - 1
      - Datapath reset, active low. It resets every unit except the register file and the schedule
-       tables.
+       tables, whose ready state and BvN check results it keeps.
    * - ``preset_n``
      - in
      - 1
-     - Register reset, active low. It resets the register file, the counters and the ready state of
-       the schedule tables.
+     - Register reset, active low. It resets the register file, the counters, the ready state of
+       the schedule tables and the results and signatures of BvN table checks.
    * - ``s_axis_tdata``
      - in
      - 1024
@@ -223,7 +224,7 @@ word. The intermediate forwards a first-stage cell unchanged, so the CRC is chec
 Status-cell payload
 ~~~~~~~~~~~~~~~~~~~
 
-A status cell carries its sender's view of the fabric in the low 273 bits of its payload. Payload
+A status cell carries its sender's view of the fabric in the low 324 bits of its payload. Payload
 bit *p* is bit 128 + *p* of the cell, and the rest of the payload is zero.
 
 .. list-table::
@@ -239,51 +240,58 @@ bit *p* is bit 128 + *p* of the cell, and the rest of the payload is zero.
    * - 79:48
      - frame
      - Frame number of that slot.
-   * - 89:80
+   * - 95:80
      - pos
      - Position of that slot within its frame.
-   * - 100:90
+   * - 112:96
      - frame_len
-     - Frame length *T* in force.
-   * - 104:101
+     - Frame length *T* (or *T*\ :sub:`b`) in force.
+   * - 116:113
      - epoch
      - Epoch in force.
-   * - 105
+   * - 117
      - switch_armed
      - A switch is pending.
-   * - 137:106
+   * - 149:118
      - switch_frame
      - Frame at which the pending switch takes effect.
-   * - 141:138
+   * - 153:150
      - switch_epoch
      - Epoch of the pending switch.
-   * - 152:142
+   * - 170:154
      - switch_len
      - Frame length of the pending switch.
-   * - 156:153
+   * - 174:171
      - prev_epoch
      - Epoch in force before the last switch.
-   * - 204:157
+   * - 222:175
      - epoch_slot
      - First slot of the epoch in force.
-   * - 206:205
+   * - 224:223
      - node_state
      - 0 unlocked, 1 syncing, 2 in service.
-   * - 207
+   * - 225
      - reset_flag
      - The sender's datapath was reset and it has not been in service since.
-   * - 208
+   * - 226
      - rejoin_valid
      - The sender is returning to service and ``rejoin_frame`` is meaningful.
-   * - 240:209
+   * - 258:227
      - rejoin_frame
      - Frame at which every node brings the sender up.
-   * - 272:241
+   * - 290:259
      - fence_vec
      - Bit *p* is 1 when the sender holds peer *p* down.
+   * - 322:291
+     - bvn_sig
+     - Signature of the sender's BvN table in force, meaningful when ``bvn_valid`` is 1.
+   * - 323
+     - bvn_valid
+     - The sender's table in force for this cell's slot is a ready BvN table (see `Signature
+       exchange`_).
 
 While the sender is syncing only ``node_state``, ``reset_flag`` and ``fence_vec`` are meaningful,
-and the other fields are zero.
+and the other fields, ``bvn_valid`` included, are zero.
 
 Slots, rounds, frames and the matching
 --------------------------------------
@@ -302,7 +310,8 @@ wrap, and every comparison between them is modular: *a* is at or after *b* when 
 2\ :sup:`48` (or 2\ :sup:`32`) is less than half the range.
 
 A round is *N* consecutive slots starting at a multiple of *N*. A frame is *T* slots, where *T* is a
-multiple of *N* from *N* to the build's maximum (1,024 at full size), so a frame is a whole number
+multiple of *N* from *N* to the build's largest frame table (1,024 at full size) for a frame table,
+and *T*\ :sub:`b`, a multiple of *N* up to 65,536, for a BvN table. A frame is thus a whole number
 of rounds. Frame 0 starts at slot 0 and every later frame starts where the previous one ends. The
 frame position of a slot is its offset from the start of its frame.
 
@@ -351,9 +360,10 @@ The interleaved matching
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The schedule table row of node *i* gives, for each frame position, either no entry or one output
-*k*. For every match slot *t* the input stage reads the entry at the frame position of *t* and,
-unless it is masked (see `Class selection`_), serves one eligible cell of a queue for *k*. All cells
-of match slot *t* go through intermediate j(*t*) = (−*t*) mod *N*.
+*k*. With a BvN table the selector picks that entry for each position (see `Selector`_). For every
+match slot *t* the input stage reads the entry at the frame position of *t* and, unless it is masked
+(see `Class selection`_), serves one eligible cell of a queue for *k*. All cells of match slot *t*
+go through intermediate j(*t*) = (−*t*) mod *N*.
 
 1. Input *i* launches the cell of match slot *t* in the one slot *s*\ :sub:`1` in [*t* + L, *t* + L
    + N − 1] with *s*\ :sub:`1` ≡ −*t* − *i* (mod *N*), in the even cycle.
@@ -376,9 +386,12 @@ From these rules follow the properties the tests check on every data cell:
   that the pair's queue starts empty under one schedule. After an epoch switch, and while the input
   matches nothing (a missing table or a relock), the bound applies to the pair again once its
   queue has emptied, because cells queued over the change are matched under the new schedule and
-  later cells wait behind them.
+  later cells wait behind them. With a BvN table the bound is B\ :sub:`ik` + 2N − 1 slots plus
+  the same allowance, where B\ :sub:`ik` is the pair's service-lag bound (see `Selector
+  properties`_).
 - A flow that stays backlogged is served exactly as many cells per frame as its row has entries for
-  its output, in every frame after the first, while nothing is masked.
+  its output, in every frame after the first, while nothing is masked. With a BvN table that is
+  the sum of the weights of the entries that give it its output.
 
 Worked example
 ~~~~~~~~~~~~~~
@@ -562,6 +575,8 @@ For match slot *t* the entry of the table in use gives an output *k*. The entry 
 nothing is served, when any of these holds:
 
 - the entry is not valid, or no table is in use for the frame of *t*;
+- with a BvN table, the intermediate j(*t*) is excluded, or the input stage is stopped for the
+  epoch (see `Signature exchange`_ and `Errors in BvN tables`_);
 - the input role is disabled (the node has not reached its rejoin frame, see `Node states`_);
 - output *k* or intermediate j(*t*) is not up at this node (this node and its own role are always
   up);
@@ -939,10 +954,13 @@ ignored in ``FENCE_SET`` and ``FENCE_CLEAR``. It reads 1 in ``PEER_UP`` and 0 in
      - ``FENCE_CLEAR`` bit *p*. The heard flag is cleared.
 
 A joining peer whose heard flag is clear is never timed out. Once it has sent one good cell the
-timeout applies as for an up peer. If the last good cell from *p* came in receive slot *g*, *p* is
-declared down by the end of receive slot *g* + 2N + 1, and from then on ``fab_tx_valid`` is low in
-every cycle toward *p*. This is within 2N + 2 slots of the last good cell. Each declaration is
-counted in ``CNT_PEER_DOWN`` and each move to up in ``CNT_PEER_UP``.
+timeout applies as for an up peer, in both table modes. When a joining peer is declared down, its
+pending move to up at its rejoin frame is cancelled, so a peer that relocks and falls silent again
+before its rejoin frame is down within 2N + 2 slots of its last good cell. If the last good cell
+from *p* came in receive slot *g*, *p* is declared down by the end of receive slot *g* + 2N + 1, and
+from then on ``fab_tx_valid`` is low in every cycle toward *p*. This is within 2N + 2 slots of the
+last good cell. Each declaration is counted in ``CNT_PEER_DOWN`` and each move to up in
+``CNT_PEER_UP``.
 
 While the node itself is not in service the peer states do not change and no timeout runs. When it
 leaves service every up peer becomes joining with its heard flag kept, and when it enters service
@@ -1194,25 +1212,33 @@ Epochs
 Each schedule table (``TABLE0`` and ``TABLE1``) has an epoch number and a ready bit in
 ``TABLE0_CFG`` and ``TABLE1_CFG``. At the first slot of every frame (transmit count) the input stage
 picks the table for that frame. It is the ready table whose epoch equals the epoch in force, or
-table 0 if both qualify. If neither does, the input stage matches nothing for the whole frame,
-counts one in ``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once
-per frame and only while the node is in service. The picked table is the active table, shown in
-``TABLE_STATUS``. Its window cannot be written (see `Concurrent requests`_). The pick is made 3
-slots before the frame starts, so clearing a ready bit or changing an epoch applies from the next
-pick.
+table 0 if both qualify. A frame table is ready while its ``READY`` bit is set, and a BvN table
+once its check has accepted it (see `Table check`_). A picked BvN table is used only if its
+*T*\ :sub:`b` equals the frame length in force. If no table qualifies, or the picked BvN table's
+length differs, the input stage matches nothing for the whole frame, counts one in
+``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once per frame and
+only while the node is in service. The picked table is the active table, shown in
+``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active table. Its window
+cannot be written, and neither can the configuration of an active BvN table (see `Concurrent
+requests`_). The pick is made 3 slots before the frame starts, so clearing a ready bit or changing
+an epoch applies from the next pick.
 
-Neither reset initializes the table words, and a register reset clears only the ready bits. A
-word that has not been written since power-on is undefined, and so is the match that the input
-stage makes at its frame position. Software therefore writes every position below the
-frame length before it sets the ready bit. The windows read 0 through the register port whatever
-they hold, so a read never shows an undefined word.
+Neither reset initializes the table words. A register reset clears the ready bits and the results
+of BvN table checks, and a datapath reset keeps both. A word that has not been written since
+power-on is undefined, and so is the match that the input stage makes at its frame position.
+Software therefore writes every position below the frame length, or the first *H* words of a BvN
+table, before it sets the ready bit. A BvN check that reads a word never written gives an undefined
+result. The windows read 0 through the register port whatever they hold, so a read never shows an
+undefined word.
 
 A switch is programmed by writing ``SWITCH_FRAME`` and then ``SWITCH_CFG`` with the new epoch, the
 new frame length and ``ARMED`` set. The arm is refused, and nothing changes, if the node is not in
 service, a switch is already pending, the frame length is not a multiple of *N* in [*N*, maximum],
-or ``SWITCH_FRAME`` is less than two frames after the current frame. ``SWITCH_CFG.ARMED`` reads back
-the pending switch as the datapath holds it, and a node syncing after a reset or loss of lock takes
-its pending switch from the status cell it learns from.
+or ``SWITCH_FRAME`` is less than two frames after the current frame. The maximum is the largest
+frame table, or 65,536 for a length that a checked BvN table of the new epoch has (see `Long frames
+and switches`_). ``SWITCH_CFG.ARMED`` reads back the pending switch as the datapath holds it, and a
+node syncing after a reset or loss of lock takes its pending switch from the status cell it learns
+from.
 
 At the first slot of the switch frame every node in service makes the previous epoch the current
 epoch, takes the new epoch and frame length, records that slot as the first slot of the epoch and
@@ -1225,6 +1251,387 @@ flight, which the epoch check relies on.
 
 Every frame is matched wholly under one epoch, and a cell matched before a switch finishes its path
 under its own epoch, because its intermediate depends only on its match slot.
+
+BvN schedules
+-------------
+
+A schedule table bank holds either a frame table, as described so far, or a Birkhoff–von Neumann
+(BvN) table. A BvN table is a list of *H* weighted permutations. Every node holds the same weights
+and its own row of every permutation, that is, the output it sends to in that permutation. For
+every frame position a selector picks one entry, so that entry *h* is used exactly
+*w*\ :sub:`h` times per BvN frame, and the input stage serves the entry's output as it would serve
+a frame-table entry. A BvN frame has *T*\ :sub:`b` slots, up to 65,536, so rates are set in steps
+of 1/65,536 of the link while the table holds at most ``BUILD.BVN_ENTRIES`` entries (1,024 at full
+size and in the layout build, 128 at *N* = 8, 64 at *N* = 4). The two banks are configured
+separately, so one can hold a frame table while the other holds a BvN table. Every other part of
+the fabric works as in frame mode: each entry is a permutation, so conflict freedom, j(*t*), D(*k*),
+launch, the intermediate store and the output stage are unchanged.
+
+BvN tables
+~~~~~~~~~~
+
+Each bank *n* is set up by three registers. The fields that a frame table ignores are stored and
+read back all the same.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 30 40
+
+   * - Register
+     - Field
+     - Frame table (``MODE`` = 0)
+     - BvN table (``MODE`` = 1)
+   * - ``TABLEn_CFG``
+     - ``EPOCH``
+     - epoch of the table
+     - epoch of the table
+   * - ``TABLEn_CFG``
+     - ``READY``
+     - the table may be picked
+     - written 1, starts the check (below)
+   * - ``TABLEn_CFG``
+     - ``ENTRIES``
+     - ignored
+     - *H*, from 1 to ``BUILD.BVN_ENTRIES``
+   * - ``TABLEn_BVN``
+     - ``FRAME``
+     - ignored
+     - *T*\ :sub:`b` in slots, a multiple of *N* up to 65,536
+   * - ``TABLEn_EXCL``
+     - ``NODES``
+     - ignored
+     - excluded intermediates *X*, bit *j* for node *j* (bits at *N* and above are ignored)
+
+The window of a bank holds as many words as the largest frame table in both modes, one word per
+address, 4 bytes apart. The whole 32-bit word written is stored, with SECDED check bits in builds
+that have SECDED, and it is read as a frame word or a BvN word according to the mode of the bank
+when it is used. A BvN table uses words 0 to *H* − 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - BvN word
+   * - 15:0
+     - ``WCODE``
+     - Weight minus one, so *w*\ :sub:`h` = ``WCODE`` + 1 runs from 1 to 65,536.
+   * - 20:16
+     - ``OUT``
+     - Output of this node in the permutation.
+   * - 21
+     - ``VALID``
+     - 1 when the permutation has an output at this node. An entry with ``VALID`` = 0 is used like
+       any other but gives this node no match.
+   * - 31:22
+     - ``ID``
+     - Number of the permutation, the same at every node. It only enters the signature.
+
+A frame word keeps its release 1.0 format, ``OUT`` in bits 4:0 and ``VALID`` in bit 8, and its other
+bits are ignored.
+
+Let *W* = Σ *w*\ :sub:`h` and let *d* be the number of excluded nodes below *N*. The table must
+satisfy *W* · *N* = *T*\ :sub:`b` · (*N* − *d*), so every frame has exactly *W* usable slots (see
+`Excluded intermediates`_). Software fills unused capacity with entries whose ``VALID`` is 0 at
+every node. The entries are ordered by stratum, where stratum(*w*) = min(⌊log\ :sub:`2` *w*\ ⌋, 15),
+and the stratum never increases from one entry to the next. Heaviest first is one such order.
+Within a stratum any order is allowed, but every node must load the same order, because the order
+decides the sequence.
+
+Table check
+~~~~~~~~~~~
+
+A frame bank is ready while its ``READY`` bit is set, as in release 1.0. A BvN bank becomes ready
+only through its check. A write of ``TABLEn_CFG`` that leaves ``READY`` and ``MODE`` both set (byte
+strobes applied) starts the check of bank *n*. Every accepted write to the bank's window or to
+``TABLEn_CFG``, ``TABLEn_BVN`` or ``TABLEn_EXCL`` clears the check's result, so the bank is not
+ready until ``READY`` is written 1 again. A write that starts a check therefore also ends any
+earlier one.
+
+The check reads entries 0 to *H* − 1 once each, one per cycle at most. It takes at most *H* + 64
+cycles plus the cycles in which the table RAM serves frame lookups of the other bank. It then either
+accepts the table or refuses it with the first cause of this list that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Cause
+     - Condition
+   * - 0
+     - NONE
+     - The table is accepted.
+   * - 1
+     - COUNT
+     - *H* = 0, or *H* is above ``BUILD.BVN_ENTRIES``.
+   * - 2
+     - LENGTH
+     - *T*\ :sub:`b` = 0, *T*\ :sub:`b` above 65,536, *T*\ :sub:`b` not a multiple of *N*,
+       *d* = *N*, or *W* · *N* ≠ *T*\ :sub:`b` · (*N* − *d*).
+   * - 3
+     - ORDER
+     - stratum(*w*\ :sub:`h+1`) > stratum(*w*\ :sub:`h`) for some *h*.
+   * - 4
+     - ECC
+     - An uncorrectable error in an entry that the check read.
+
+A refused table is counted in ``CNT_TABLE_REFUSED`` and raises ``TABLE_REFUSED``. The registers show
+the check as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Bank *n*
+     - ``TABLE_STATUS.READY`` bit *n*
+     - ``TABLE_STATUS.CHECKING`` bit *n*
+     - ``TABLE_CAUSE.CAUSEn``, ``TABLEn_SIG``
+   * - Frame table
+     - ``TABLEn_CFG.READY``
+     - 0
+     - 0, 0
+   * - BvN table, check running
+     - 0
+     - 1
+     - 0, 0
+   * - BvN table, accepted
+     - 1
+     - 0
+     - 0, signature
+   * - BvN table, refused
+     - 0
+     - 0
+     - cause, 0
+   * - BvN table, cleared and not checked
+     - 0
+     - 0
+     - 0, 0
+
+The cleared and running rows hold from the cycle after the access of the write that brings them
+about. A check shows as running for at least 4 cycles, and its result shows within *H* + 70 cycles
+of that access, plus the cycles lost to frame lookups. A ready BvN bank keeps its result and signature until it is written or
+checked again. The plan that the check makes for the selector goes with the result, so a table that
+is written, cleared or checked again never starts a frame from state of an earlier table.
+
+A refused or unchecked BvN bank is not ready, so a frame that would use it is a frame without a
+table (see `Epochs`_).
+
+Signature
+~~~~~~~~~
+
+The check computes a 32-bit signature of the table. It is a CRC-32 with the polynomial, initial
+value, bit order and final XOR of the cell CRC (CRC-32/BZIP2) over this byte stream:
+
+1. for *h* = 0 to *H* − 1, the 32-bit word {6'b0, ``ID``, ``WCODE``} of entry *h*, least
+   significant byte first;
+2. the excluded mask *X*, its bits below *N* zero-extended to 32 bits, least significant byte first;
+3. *T*\ :sub:`b`, zero-extended to 32 bits, least significant byte first.
+
+``OUT`` and ``VALID`` are left out, because they differ from node to node. For example, a table at
+*N* = 4 with no node excluded, entries of ``ID`` 0 to 3 and weights 3, 2, 2 and 1, and *T*\ :sub:`b`
+= 8 gives the stream ``02 00 00 00 01 00 01 00 01 00 02 00 00 00 03 00 00 00 00 00 08 00 00 00`` and
+the signature 0xC0ABA6AE.
+
+Selector
+~~~~~~~~
+
+The selector picks the entry of every frame position of a BvN frame. It keeps a little state per
+stratum and none per entry, and it starts afresh at position 0 of every BvN frame, so the pick at
+position *p* depends on the table, *X* and *p* alone.
+
+Stratum *s* (0 to 15) holds the entries with stratum(*w*\ :sub:`h`) = *s*. The order rule makes them
+a contiguous range of the table, from start\ :sub:`s` to start\ :sub:`s` + *n*\ :sub:`s` − 1, where
+*n*\ :sub:`s` may be 0. Let *U*\ :sub:`s` be the sum of their weights, so Σ *U*\ :sub:`s` = *W*. At
+position 0 of every BvN frame, for every stratum *s*, the signed credit *c*\ :sub:`s`, the pointer
+ptr\ :sub:`s`, the round *r*\ :sub:`s` and the second-use flag *q*\ :sub:`s` are 0. Frames start at
+multiples of *N*, so the match slot of position *p* has intermediate *j* = (−*p*) mod *N*. For *p* = 0,
+1, ..., *T*\ :sub:`b` − 1 in order:
+
+1. If *X*\ [*j*] = 1, the slot matches nothing and nothing changes.
+2. Otherwise every credit grows, *c*\ :sub:`s` += *U*\ :sub:`s`.
+3. The stratum *s*\ * with the largest credit is picked. Among equal credits the larger *s* wins.
+4. Its credit drops, *c*\ :sub:`s*` −= *W*.
+5. The slot uses entry *h* = start\ :sub:`s*` + ptr\ :sub:`s*`. Its match is the entry's ``OUT``
+   when ``VALID`` is 1 and nothing otherwise, and it is masked like a frame entry (see `Class
+   selection`_).
+6. Stratum *s* = *s*\ * moves on. Let *e* = *w*\ :sub:`h` − 2\ :sup:`s`, so that 0 ≤ *e* ≤
+   2\ :sup:`s`. If *q*\ :sub:`s` = 1, it becomes 0 and the pointer advances. Otherwise let *x* = 1
+   when ((*r*\ :sub:`s` · *e*) mod 2\ :sup:`s`) + *e* ≥ 2\ :sup:`s`. If *x* = 1, *q*\ :sub:`s`
+   becomes 1 and the next use of stratum *s* is entry *h* again. If *x* = 0, the pointer advances.
+7. When the pointer advances, ptr\ :sub:`s` += 1, and when it reaches *n*\ :sub:`s` it returns to 0
+   and *r*\ :sub:`s` becomes (*r*\ :sub:`s` + 1) mod 2\ :sup:`s`.
+
+Take the table of the signature example, whose entries 0, 1 and 2 form stratum 1 (*U*\ :sub:`1` =
+7) and entry 3 stratum 0 (*U*\ :sub:`0` = 1), with *W* = 8 and *T*\ :sub:`b` = 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *p*
+     - *j*
+     - *c*\ :sub:`0`, *c*\ :sub:`1` after step 2
+     - *s*\ *
+     - Entry
+     - Note
+   * - 0
+     - 0
+     - 1, 7
+     - 1
+     - 0
+     - round 0 of stratum 1, *x* = 0
+   * - 1
+     - 3
+     - 2, 6
+     - 1
+     - 1
+     -
+   * - 2
+     - 2
+     - 3, 5
+     - 1
+     - 2
+     - stratum 1 enters round 1
+   * - 3
+     - 1
+     - 4, 4
+     - 1
+     - 0
+     - tie won by stratum 1; *x* = 1 for entry 0 in round 1
+   * - 4
+     - 0
+     - 5, 3
+     - 0
+     - 3
+     -
+   * - 5
+     - 3
+     - −2, 10
+     - 1
+     - 0
+     - second use of entry 0
+   * - 6
+     - 2
+     - −1, 9
+     - 1
+     - 1
+     -
+   * - 7
+     - 1
+     - 0, 8
+     - 1
+     - 2
+     - every credit ends at 0
+
+Entry 0 is used 3 times, entries 1 and 2 twice and entry 3 once. If node 3 is excluded instead, with
+weights 2, 2, 1 and 1 (so *W* = 6, *d* = 1 and *T*\ :sub:`b` = 8), positions 1 and 5 match nothing
+and the other positions use entries 0, 2, 1, 0, 3 and 1 in order.
+
+Selector properties
+~~~~~~~~~~~~~~~~~~~
+
+These follow from the steps above, and the reference model checks them:
+
+- Entry *h* is used exactly *w*\ :sub:`h` times per BvN frame and stratum *s* exactly *U*\ :sub:`s`
+  times. Every credit is 0 at the end of the frame and always stays within −2\ *W* < *c*\ :sub:`s`
+  < 2\ *W*.
+- Stratum *s* visits each of its entries once per round for 2\ :sup:`s` rounds. Entry *h* gets a
+  second use, the next use of its stratum, in exactly *e* of those rounds, namely in round *r* when
+  ⌊(*r* + 1) · *e* / 2\ :sup:`s`\ ⌋ > ⌊\ *r* · *e* / 2\ :sup:`s`\ ⌋.
+- The pick at position *p* depends on the table, *X* and *p* only. Every node with the same weights,
+  order and *X* picks the same entry in every slot, whatever happened before the frame started.
+
+The *j*-th use of entry *h* (*j* = 0 to *w*\ :sub:`h` − 1) has the ideal position *j* ·
+*T*\ :sub:`b` / *w*\ :sub:`h`, and we measure its lag as the distance between its position and that
+ideal, in periods of *T*\ :sub:`b` / *w*\ :sub:`h` slots. The design target is a lag of at most 4
+periods for every use. It is a design expectation, not a proven bound. A prototype of the selector
+stayed within 2.4 periods on random tables at *T*\ :sub:`b` = 65,536 and within 2.0 on the uniform
+table at *N* = 32 and load 0.9.
+
+Delay bound. Let pair (*i*, *k*) be served by *m* entries whose ``OUT`` at node *i* is *k* with
+``VALID`` set, and let ψ\ :sub:`ik` be the sum of their weights. Each such entry is used at least
+τ · *w*\ :sub:`h` / *T*\ :sub:`b` − 9 times in any τ consecutive slots under one table, because its
+first use in the window can come 4 periods late, its last 4 periods early and one more is lost to
+rounding. A pair whose arrivals are shaped to ψ\ :sub:`ik` / *T*\ :sub:`b` cells per slot with a
+burst of one cell therefore waits at most
+
+    B\ :sub:`ik` = ⌈(9\ *m* + 1) · *T*\ :sub:`b` / ψ\ :sub:`ik`\ ⌉ slots
+
+for its use, and from append to acceptance a cell takes at most B\ :sub:`ik` + 2N − 1 slots plus E +
+L + 2λ + M + R − 1 (12 slots at λ = 1). This is the frame-mode bound with B\ :sub:`ik` in place of *T*,
+under the same conditions (one class, and a queue that starts empty under one table). For a pair
+served by one entry B\ :sub:`ik` is 10 periods. A lag of 4 periods alone gives no less, since two
+consecutive uses of an entry can then lie 9 periods apart.
+
+Excluded intermediates
+~~~~~~~~~~~~~~~~~~~~~~
+
+A degraded schedule must leave a dead node out as intermediate. A BvN table has no positions, so it
+carries the mask *X* instead, the same at every node. In a slot whose intermediate is excluded the
+selector gives no match and does not advance (step 1), so every entry keeps its *w*\ :sub:`h` uses and
+the frame grows to *T*\ :sub:`b` = *W* · *N* / (*N* − *d*). For example, at *N* = 32 with node 7
+excluded, a table of *W* = 3,100 uses has *T*\ :sub:`b` = 3,200 slots, and one match slot in every
+32, the one whose intermediate is node 7, matches nothing at any node.
+
+Long frames and switches
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frame positions are 16 bits and frame lengths 17 bits wherever they appear: ``SWITCH_CFG.LEN``,
+``COLD_FRAME.LEN``, ``TABLE_STATUS.FRAME_LEN``, ``POS_EPOCH.POS`` and the status cells. The length
+of a frame that uses a frame table is still a multiple of *N* from *N* to the largest frame table. A
+BvN frame is *T*\ :sub:`b` slots.
+
+The table of a frame is picked by epoch as in frame mode (see `Epochs`_). A picked BvN bank is used
+only if its *T*\ :sub:`b` equals the frame length in force. Otherwise the frame is a frame without a
+table: it matches nothing, counts once in ``CNT_TABLE_MISS`` and raises ``TABLE_MISS``. An epoch
+switch may go from either mode to either mode, always at a frame boundary.
+
+An arm with ``LEN`` up to the largest frame table is judged as in release 1.0. An arm with a longer
+``LEN``, a multiple of *N* up to 65,536, is accepted only if, in the wait cycle of its access, a bank
+has ``MODE`` = 1, its ``READY`` bit set in ``TABLE_STATUS``, the ``EPOCH`` of the arm and
+``TABLEn_BVN.FRAME`` equal to ``LEN``. Otherwise it is refused with ``PSLVERR`` and counted in
+``CNT_WRITE_REFUSED``, like any refused arm, and nothing changes. The bank is looked at only at the
+arm, so a bank that is cleared after the arm gives frames without a table once the switch happens.
+
+.. note::
+
+   Provisional. In BvN mode a node that relearns its timing rejoins its input role at the next frame
+   boundary, which can be up to 65,536 slots (0.31 ms) away. This is the rule as the design states
+   it. The rejoin frame F under `Node states`_ is counted in frames, so at long frames the two
+   differ, and this note is replaced by the exact rule once the slot timer's is settled.
+
+Signature exchange
+~~~~~~~~~~~~~~~~~~
+
+Every status cell carries ``bvn_valid`` and ``bvn_sig`` (see `Status-cell payload`_). ``bvn_valid``
+is 1 when the sender's table in force for the cell's transmit slot is a ready BvN bank, and
+``bvn_sig`` is then that bank's signature. With ``bvn_valid`` = 0, ``bvn_sig`` has no meaning.
+
+A node compares the signature of a good status cell with its own when the cell comes from an up
+peer, its ``epoch`` equals the node's epoch in force, and both the cell and the node have a ready
+BvN table in force. For each peer it keeps a seen flag and a differs flag, and it clears both at
+every epoch switch. A compared cell sets the peer's seen flag. A cell whose signature differs sets
+the differs flag and is counted in ``CNT_SIG_PEER`` each time, and a matching cell clears it. When
+the peers with differs set are more than half of the up peers with seen set, and at least one, the
+node's input stage stops for the rest of the epoch. It then matches nothing, ``CNT_SIG_STOP`` counts
+one and ``BVN_STOP`` is raised. The intermediate and output roles go on.
+
+For example, in a fabric of eight nodes where node 7 loaded a weight one lower than the others,
+every other node counts node 7 in ``CNT_SIG_PEER`` at each of its status cells and keeps running,
+because one peer out of seven is not a majority. Node 7 finds that all seven peers differ and stops
+its input stage at once.
+
+Errors in BvN tables
+~~~~~~~~~~~~~~~~~~~~
+
+The table RAM carries SECDED in builds that have it. A single-bit error in a word read for a lookup,
+a check or the selector is corrected and counted in ``CNT_TABLE_SEC``. An uncorrectable error in an
+entry read by the check refuses the table with cause ECC. An uncorrectable error in an entry that
+the selector fetches during a BvN frame, after the check, stops the input stage for the rest of the
+epoch, as a differing signature does, counted once in ``CNT_TABLE_DED`` and raising ``BVN_STOP``. An
+uncorrectable error in a frame word makes its position match nothing and is counted in
+``CNT_TABLE_DED`` too. A stopped input stage starts again with the next epoch.
 
 Errors
 ------
@@ -1356,11 +1763,41 @@ as a sequence gap at their output, which is where their packets are counted.
      - stop transmitting, relock, sync, rejoin
      - ``CNT_LOCK_LOST``, ``CNT_MISALIGN``
      - ``LOCK_LOST``
-   * - Missing table
+   * - Missing table, or a BvN table whose length differs from the frame's
      - lbs_sched_tbl
      - match nothing for the frame
      - ``CNT_TABLE_MISS``
      - ``TABLE_MISS``
+   * - BvN table refused by its check
+     - lbs_bvn_sel
+     - leave the table not ready, show the cause
+     - ``CNT_TABLE_REFUSED``
+     - ``TABLE_REFUSED``
+   * - SECDED single-bit error in a table word
+     - lbs_sched_tbl
+     - correct and go on
+     - ``CNT_TABLE_SEC``
+     - ``ECC_CORRECTED``
+   * - SECDED double-bit error in a frame word
+     - lbs_sched_tbl
+     - match nothing at its position
+     - ``CNT_TABLE_DED``
+     - ``BVN_STOP``
+   * - SECDED double-bit error in a BvN entry fetched by the selector
+     - lbs_sched_tbl, lbs_bvn_sel
+     - stop the input stage for the rest of the epoch
+     - ``CNT_TABLE_DED``
+     - ``BVN_STOP``
+   * - BvN signature that differs from a peer's
+     - lbs_fab_rx
+     - count against the peer
+     - ``CNT_SIG_PEER``
+     - none
+   * - BvN signature that differs from most peers
+     - lbs_fab_rx, lbs_sched_tbl
+     - stop the input stage for the rest of the epoch
+     - ``CNT_SIG_STOP``
+     - ``BVN_STOP``
    * - Egress overflow
      - lbs_egress
      - drop the whole packet
@@ -1385,7 +1822,9 @@ as a sequence gap at their output, which is where their packets are counted.
 Recovery follows from the rules above. A gap heals at the next packet start. A dead peer stays
 fenced until software clears it, normally after loading a degraded schedule, and it then rejoins
 through the joining state. A node that lost alignment rejoins by itself at its announced rejoin
-frame. When the build leaves SECDED out, its counters read zero. After a fatal error in a
+frame. An input stage stopped by a BvN table error or a differing signature starts again at the
+next epoch switch, normally after software has reloaded the table. When the build leaves SECDED
+out, its counters read zero. After a fatal error in a
 reassembly context the lost-packet counts are no longer exact. Chunks leaked in the egress buffer
 are unusable until the next datapath reset, but there every lost packet is counted.
 
@@ -1456,7 +1895,9 @@ and its even cycle, and its odd cycle carries nothing. When it is even, the last
 that ends in cycle *c* + 2.
 
 Datapath reset alone (``rst_n``). The configuration, the schedule tables, the counters and the
-interrupt state are kept. Every packet and cell in the node's buffers is lost without being counted.
+interrupt state are kept, and so are the ready state, check results, plans and signatures of the BvN
+tables. The selector starts every BvN frame from the table's plan, so nothing of a frame cut by
+the reset is used again. Every packet and cell in the node's buffers is lost without being counted.
 The node becomes unlocked, its flows restart at sequence number 0, every peer is joining with its
 heard flag clear, and every reassembly context has no baseline. After initialization the node stays
 quiet for 2N + λ + 4 slots, then locks and syncs with ``reset_flag`` set in its status cells, and
@@ -1468,7 +1909,9 @@ Register reset alone (``preset_n``). Every register returns to its reset value w
 runs, and the datapath sees this as one configuration change at the edge where isolation lifts.
 Until then it keeps the old values, and events of the datapath during the reset are not counted.
 Because ``CTRL.ENABLE`` resets to 0 the node becomes unlocked and stops transmitting, and its peers
-fence it after 2N slots. Both tables become not ready, the counters read zero and ``irq`` is low.
+fence it after 2N slots. Both tables become not ready and both are frame tables again, because
+``TABLEn_CFG`` resets to 0, and the BvN check results, plans and signatures are cleared. A BvN table
+must then be configured and checked afresh. The counters read zero and ``irq`` is low.
 Packets in the buffers are kept, ingress goes on under the default thresholds and egress keeps
 draining. Software then programs the node again, sets ``CTRL.ENABLE`` and clears the node's fence at
 its peers, and the node rejoins like after a long loss of lock.
@@ -1490,6 +1933,15 @@ Concurrent requests
        same cycle.
    * - APB write to the active table's window
      - Refused with ``PSLVERR``, the table is unchanged and ``CNT_WRITE_REFUSED`` counts it.
+   * - APB write of ``TABLEn_CFG``, ``TABLEn_BVN`` or ``TABLEn_EXCL`` while table *n* is the active
+       table and ``TABLE_STATUS.MODE`` is 1
+     - Refused with ``PSLVERR``, nothing changes and ``CNT_WRITE_REFUSED`` counts it. The same
+       write to an active frame table is accepted and applies from the next pick.
+   * - APB write to a BvN table, or of its configuration, while its check runs
+     - The write takes effect and the check ends without a result. The table stays not ready
+       until ``READY`` is written 1 again.
+   * - Arm of a long frame in the cycle after a write that clears the matching BvN table
+     - The arm is refused, because ``READY`` reads 0 from the cycle after that write's access.
    * - APB write to a table that the input stage picks between the wait cycle of the write and
        the cycle after its access
      - The write completes without ``PSLVERR`` but the entry is not written, and
@@ -1705,6 +2157,8 @@ counter's event alone.
      - ``CNT_OVERFLOW_DROP``
    * - ``TAIL_DROP``
      - ``CNT_DROP_THRESH``, ``CNT_DROP_RESERVE``, ``CNT_OVERSIZE``, ``CNT_MALFORMED``
+   * - ``BVN_STOP``
+     - ``CNT_TABLE_DED``, ``CNT_SIG_STOP``
 
 The register map follows.
 
