@@ -1664,6 +1664,137 @@ module tb_lbs_top;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // BvN table checks through the registers
+  // ---------------------------------------------------------------------------------------------
+
+  // CRC-32/BZIP2 of a byte stream, written from the signature's definition
+  function automatic logic [31:0] crc_bzip2(byte unsigned stream[$]);
+    logic [31:0] crc;
+    crc = 32'hffff_ffff;
+    foreach (stream[n]) begin
+      crc ^= {stream[n], 24'h0};
+      for (int b = 0; b < 8; b++) crc = crc[31] ? ((crc << 1) ^ 32'h04c1_1db7) : (crc << 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void push_word(ref byte unsigned stream[$], input logic [31:0] word);
+    for (int b = 0; b < 4; b++) stream.push_back(word[8*b+:8]);
+  endfunction
+
+  int unsigned bvn_refusals;
+
+  // Load bank t with the given weights, check it, and compare the outcome with the cause and the
+  // signature that the specification gives
+  task automatic bvn_case(string what, int t, int unsigned weights[$], logic [31:0] excluded,
+                          int unsigned frame, int entries, int unsigned expected_cause,
+                          bit keep = 0);
+    byte unsigned stream[$];
+    logic [31:0] status;
+    logic [31:0] causes;
+    logic [31:0] expected_sig;
+    logic [31:0] sig;
+    logic [15:0] base;
+    int unsigned polls;
+    base = t ? LBS_TABLE1_BASE : LBS_TABLE0_BASE;
+    foreach (weights[h]) begin
+      logic [31:0] word;
+      logic [ 9:0] id;
+      id = 10'(rng.below(1024));
+      word = (32'(id) << LBS_TABLE_BVN_ID_LSB) | (32'(rng.below(2)) << LBS_TABLE_BVN_VALID_LSB) |
+          (32'(rng.below(N)) << LBS_TABLE_BVN_OUT_LSB) | 32'(weights[h] - 1);
+      reg_write(base + 16'(4 * h), word);
+      push_word(stream, {6'b0, id, 16'(weights[h] - 1)});
+    end
+    push_word(stream, excluded & ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)));
+    push_word(stream, frame);
+    expected_sig = crc_bzip2(stream);
+
+    reg_write(t ? LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN, frame);
+    reg_write(t ? LBS_REG_TABLE1_EXCL : LBS_REG_TABLE0_EXCL, excluded);
+    reg_write(t ? LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG,
+              (32'(entries < 0 ? weights.size() : entries) << LBS_TABLE0_CFG_ENTRIES_LSB) |
+              (32'h1 << LBS_TABLE0_CFG_MODE_LSB) | (32'h1 << LBS_TABLE0_CFG_READY_LSB) | 32'(t + 1));
+
+    // The check shows as running from the cycle after the write, and ends within H + 70 cycles
+    reg_read(LBS_REG_TABLE_STATUS, status);
+    if (!status[LBS_TABLE_STATUS_CHECKING_LSB+t] || status[LBS_TABLE_STATUS_READY_LSB+t]) begin
+      fail("bvn_check", $sformatf("%s: TABLE_STATUS %h right after READY was written", what, status
+           ));
+    end
+    polls = 0;
+    while (status[LBS_TABLE_STATUS_CHECKING_LSB+t] && polls < 2000) begin
+      reg_read(LBS_REG_TABLE_STATUS, status);
+      polls++;
+    end
+    reg_read(LBS_REG_TABLE_CAUSE, causes);
+    reg_read(t ? LBS_REG_TABLE1_SIG : LBS_REG_TABLE0_SIG, sig);
+    if (status[LBS_TABLE_STATUS_CHECKING_LSB+t] ||
+        status[LBS_TABLE_STATUS_READY_LSB+t] != (expected_cause == 0) ||
+        ((causes >> (t ? LBS_TABLE_CAUSE_CAUSE1_LSB : LBS_TABLE_CAUSE_CAUSE0_LSB)) & 7) !=
+        expected_cause || sig != (expected_cause == 0 ? expected_sig : 32'h0)) begin
+      fail("bvn_check", $sformatf(
+           "%s: TABLE_STATUS %h TABLE_CAUSE %h signature %h, expected cause %0d signature %h",
+           what,
+           status,
+           causes,
+           sig,
+           expected_cause,
+           expected_cause == 0 ? expected_sig : 32'h0
+           ));
+    end
+    if (expected_cause != 0) bvn_refusals++;
+    counter_check(LBS_CNT_TABLE_REFUSED, bvn_refusals, what);
+
+    // A window write clears an accepted table at once
+    if (expected_cause == 0 && !keep) begin
+      reg_write(base, 32'h0);
+      reg_check(LBS_REG_TABLE_STATUS, 32'h0, 32'h1 << (LBS_TABLE_STATUS_READY_LSB + t));
+      reg_check(t ? LBS_REG_TABLE1_SIG : LBS_REG_TABLE0_SIG, 32'h0);
+    end
+  endtask
+
+  task automatic test_bvn_regs();
+    int unsigned q;
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    bvn_refusals = 0;
+    q = N / 2;
+
+    bvn_case("three strata", 0, '{3 * q, 2 * q, q}, 32'h0, 3 * N, -1, 0);
+    bvn_case("one excluded", 1, '{N - 1, N - 1}, 32'h1 << (N - 1), 2 * N, -1, 0);
+    bvn_case("one entry of 65,536", 0, '{65536}, 32'h0, 65536, -1, 0);
+    bvn_case("excluded bits past N", 1, '{N, N}, ~((N == 32) ? 32'h0 : ((32'h1 << N) - 1)), 2 * N,
+             -1, 0);
+    bvn_case("rising stratum", 1, '{1, 2 * N - 1}, 32'h0, 2 * N, -1, 3);
+    bvn_case("sum off", 0, '{N, N}, 32'h0, 3 * N, -1, 2);
+    bvn_case("frame not a multiple of N", 1, '{N, N}, 32'h0, 2 * N + 1, -1, 2);
+    bvn_case("every node excluded", 0, '{N, N}, 32'hffff_ffff, 2 * N, -1, 2);
+    bvn_case("frame past 65,536", 1, '{N}, 32'h0, 65536 + N, -1, 2);
+    bvn_case("frame 0", 0, '{N}, 32'h0, 0, -1, 2);
+    bvn_case("no entries", 1, '{N}, 32'h0, N, 0, 1);
+    bvn_case("too many entries", 0, '{N}, 32'h0, N, CFG.bvn_entries + 1, 1);
+    bvn_case("count before order", 1, '{1, 2 * N - 1}, 32'h0, 0, 0, 1);
+    bvn_case("length before order", 0, '{1, 2 * N - 1}, 32'h0, 3 * N, -1, 2);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED);
+
+    // A register reset clears the results and the configuration
+    bvn_case("before a register reset", 1, '{3 * q, 2 * q, q}, 32'h0, 3 * N, -1, 0, 1);
+    reg_check(LBS_REG_TABLE_STATUS, 32'h2 << LBS_TABLE_STATUS_READY_LSB,
+              32'h3 << LBS_TABLE_STATUS_READY_LSB);
+    reg_reset_assert();
+    wait_cycles(12);
+    reg_reset_release();
+    wait_cycles(12);
+    shadow_reset();
+    check_idle_map("after a register reset");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------------------------
 
@@ -1781,7 +1912,6 @@ module tb_lbs_top;
   // A configuration write that starts the check of a table whose BvN frame is still 0 (its reset
   // value) is refused, with COUNT when the entry count is out of range and LENGTH otherwise
   int unsigned table_refusals;
-  logic [31:0] table_causes;
 
   task automatic judge_check(int t);
     logic [31:0] table_cfg;
@@ -1814,14 +1944,16 @@ module tb_lbs_top;
     end
     reg_check(t ? LBS_REG_TABLE1_SIG : LBS_REG_TABLE0_SIG, 32'h0);
     table_refusals++;
-    table_causes = 32'h1 << LBS_IRQ_TABLE_REFUSED;
+
+    // Cleared at once, so that the random enables of the interrupt register raise no irq
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED, 32'h1 << LBS_IRQ_TABLE_REFUSED);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED);
   endtask
 
   task automatic test_reg_map();
     logic [31:0] data;
     logic [15:0] unmapped[$];
     table_refusals = 0;
-    table_causes = 32'h0;
     node_id = 0;
     wait_until(20);
     dp_reset_release();
@@ -1838,6 +1970,13 @@ module tb_lbs_top;
     end
     reg_check(LBS_TABLE0_BASE + 16'(4 * (CFG.max_frame - 1)), 32'h0);
     reg_check(LBS_TABLE1_BASE + 16'(4 * (CFG.max_frame - 1)), 32'h0);
+
+    // The words that a check of a BvN table can read are written first, because a check of words
+    // never written has no defined outcome
+    for (int p = 0; p < CFG.bvn_entries; p++) begin
+      reg_write(LBS_TABLE0_BASE + 16'(4 * p), 32'h0);
+      reg_write(LBS_TABLE1_BASE + 16'(4 * p), 32'h0);
+    end
 
     // RW fields and byte strobes
     for (int n = 0; n < LBS_NUM_REGS; n++) begin
@@ -1867,8 +2006,7 @@ module tb_lbs_top;
     reg_check(LBS_REG_SWITCH_CFG, (32'd3 << LBS_SWITCH_CFG_EPOCH_LSB) | 32'h10);
     counter_check(LBS_CNT_WRITE_REFUSED, 1, "refused arm");
     counter_check(LBS_CNT_TABLE_REFUSED, table_refusals, "checks of the configuration writes");
-    reg_check(LBS_REG_IRQ_STATUS, table_causes | (32'h1 << LBS_IRQ_WRITE_REFUSED));
-    reg_write(LBS_REG_IRQ_STATUS, table_causes);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_WRITE_REFUSED);
     reg_write(LBS_REG_SWITCH_CFG, 32'h0);
 
     // RO and WO registers
@@ -3921,6 +4059,7 @@ module tb_lbs_top;
       "reg_map": test_reg_map();
       "reg_commands": test_reg_commands();
       "tables": test_tables();
+      "bvn_regs": test_bvn_regs();
       "straddle": test_straddle();
       "dp_alone": test_dp_alone();
       "reg_alone": test_reg_alone();
