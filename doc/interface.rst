@@ -1350,8 +1350,10 @@ ready until ``READY`` is written 1 again. A write that starts a check therefore 
 earlier one.
 
 The check reads entries 0 to *H* − 1 once each, one per cycle at most. It takes at most *H* + 64
-cycles plus the cycles in which the table RAM serves frame lookups of the other bank. It then either
-accepts the table or refuses it with the first cause of this list that applies:
+cycles plus the cycles in which the table RAM serves frame lookups of the other bank. The two banks
+share one check engine, so a check started while the other bank's check runs or waits can wait for
+it as well, up to *H*\ ′ + 64 cycles more, where *H*\ ′ is the other table's entry count. The check
+then either accepts the table or refuses it with the first cause of this list that applies:
 
 .. list-table::
    :header-rows: 1
@@ -1411,7 +1413,7 @@ the check as follows:
 
 The cleared and running rows hold from the cycle after the access of the write that brings them
 about. A check shows as running for at least 4 cycles, and its result shows within *H* + 70 cycles
-of that access, plus the cycles lost to frame lookups. A ready BvN bank keeps its result and signature until it is written or
+of that access, plus the cycles lost to frame lookups and to a check of the other bank. A ready BvN bank keeps its result and signature until it is written or
 checked again. The plan that the check makes for the selector goes with the result, so a table that
 is written, cleared or checked again never starts a frame from state of an earlier table.
 
@@ -1769,7 +1771,7 @@ as a sequence gap at their output, which is where their packets are counted.
      - ``CNT_TABLE_MISS``
      - ``TABLE_MISS``
    * - BvN table refused by its check
-     - lbs_bvn_sel
+     - lbs_bvn_check
      - leave the table not ready, show the cause
      - ``CNT_TABLE_REFUSED``
      - ``TABLE_REFUSED``
