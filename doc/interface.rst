@@ -1533,7 +1533,7 @@ and the other positions use entries 0, 2, 1, 0, 3 and 1 in order.
 Selector properties
 ~~~~~~~~~~~~~~~~~~~
 
-These follow from the steps above, and the reference model checks them:
+These facts follow from the steps above:
 
 - Entry *h* is used exactly *w*\ :sub:`h` times per BvN frame and stratum *s* exactly *U*\ :sub:`s`
   times. Every credit is 0 at the end of the frame and always stays within −2\ *W* < *c*\ :sub:`s`
