@@ -1756,6 +1756,7 @@ module tb_lbs_top;
 
   task automatic test_bvn_regs();
     int unsigned q;
+    logic [31:0] signature;
     wait_until(20);
     dp_reset_release();
     reg_reset_release();
@@ -1782,10 +1783,22 @@ module tb_lbs_top;
     bvn_case("length before order", 0, '{1, 2 * N - 1}, 32'h0, 3 * N, -1, 2);
     reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED);
 
+    // A datapath reset keeps the result and the signature of a checked table
+    bvn_case("before a datapath reset", 0, '{3 * q, 2 * q, q}, 32'h0, 3 * N, -1, 0, 1);
+    reg_read(LBS_REG_TABLE0_SIG, signature);
+    dp_reset_assert();
+    wait_cycles(40);
+    dp_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    reg_check(LBS_REG_TABLE_STATUS, 32'h1 << LBS_TABLE_STATUS_READY_LSB,
+              32'h3 << LBS_TABLE_STATUS_READY_LSB);
+    reg_check(LBS_REG_TABLE_CAUSE, 32'h0);
+    reg_check(LBS_REG_TABLE0_SIG, signature);
+
     // A register reset clears the results and the configuration
     bvn_case("before a register reset", 1, '{3 * q, 2 * q, q}, 32'h0, 3 * N, -1, 0, 1);
     reg_check(LBS_REG_TABLE_STATUS, 32'h2 << LBS_TABLE_STATUS_READY_LSB,
-              32'h3 << LBS_TABLE_STATUS_READY_LSB);
+              32'h2 << LBS_TABLE_STATUS_READY_LSB);
     reg_reset_assert();
     wait_cycles(12);
     reg_reset_release();
