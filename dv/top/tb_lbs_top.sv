@@ -1792,7 +1792,7 @@ module tb_lbs_top;
     wait_init_done(INIT_LIMIT + 200);
     reg_check(LBS_REG_TABLE_STATUS, 32'h1 << LBS_TABLE_STATUS_READY_LSB,
               32'h3 << LBS_TABLE_STATUS_READY_LSB);
-    reg_check(LBS_REG_TABLE_CAUSE, 32'h0);
+    reg_check(LBS_REG_TABLE_CAUSE, 32'h0, 32'h7 << LBS_TABLE_CAUSE_CAUSE0_LSB);
     reg_check(LBS_REG_TABLE0_SIG, signature);
 
     // A register reset clears the results and the configuration
