@@ -114,12 +114,13 @@ module lbs_bvn_check
   logic finish_now;
 
   // A check needs software's READY with BvN mode. The start pulse may come a cycle before the
-  // configuration shows them, so a bank is dropped only outside its start cycle.
+  // configuration shows them, so a bank is dropped only outside its start cycle. A write to the
+  // bank also drops its check, and software must write READY again to start a new one.
   for (genvar b = 0; b < 2; b++) begin : gen_request
     assign bvn_ready[b] = tbl_cfg[b].ready && tbl_cfg[b].mode == LBS_TBL_BVN;
-    assign drop[b] = !check_start[b] && !bvn_ready[b];
+    assign drop[b] = !check_start[b] && (!bvn_ready[b] || bank_clear[b]);
     assign active[b] = state_q != ST_IDLE && bank_q == 1'(b);
-    assign restart[b] = !drop[b] && (check_start[b] || (bank_clear[b] && bank_checking[b]));
+    assign restart[b] = !drop[b] && check_start[b];
     assign clear[b] = check_start[b] || bank_clear[b] || drop[b];
     assign eligible[b] = pending_q[b] && !restart[b] && !drop[b];
   end
@@ -455,10 +456,11 @@ module lbs_bvn_check
   plan_t found;
 
   always_comb begin
+    // An uncorrectable word makes the sum and order meaningless, so it ranks above them
     if (count_bad_q) result = LBS_BVN_COUNT;
+    else if (ecc_bad_q) result = LBS_BVN_ECC;
     else if (length_bad) result = LBS_BVN_LENGTH;
     else if (order_bad_q) result = LBS_BVN_ORDER;
-    else if (ecc_bad_q) result = LBS_BVN_ECC;
     else result = LBS_BVN_OK;
   end
 

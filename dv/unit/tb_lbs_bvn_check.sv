@@ -184,9 +184,9 @@ module tb_lbs_bvn_check;
     tb = longint'(c.bvn_len);
     length_bad = tb == 0 || tb > 65536 || tb % N != 0 || d == N || wsum * N != tb * (N - d);
 
-    if (length_bad) r.cause = LBS_BVN_LENGTH;
+    if (ecc_bad) r.cause = LBS_BVN_ECC;
+    else if (length_bad) r.cause = LBS_BVN_LENGTH;
     else if (order_bad) r.cause = LBS_BVN_ORDER;
-    else if (ecc_bad) r.cause = LBS_BVN_ECC;
     if (r.cause != LBS_BVN_OK) return r;
 
     crc = 32'hffff_ffff;
@@ -298,7 +298,7 @@ module tb_lbs_bvn_check;
         end
 
         // A restart counts from its own pulse
-        if (bank_checking[b] && (check_start[b] || bank_clear[b])) begin
+        if (bank_checking[b] && check_start[b]) begin
           started_at[b] = cycle + 1;
           denied_at[b]  = denied;
         end
@@ -687,7 +687,7 @@ module tb_lbs_bvn_check;
     int h;
 
     for (int t = 0; t < 6; t++) begin
-      // A window write restarts the check, which then reads the new word
+      // A window write ends the check without a result, and a new READY checks the new word
       random_table(0, $urandom_range(2), MAX_ENTRIES / 8, frame);
       done_before = done_count[0];
       start_check(0);
@@ -699,9 +699,14 @@ module tb_lbs_bvn_check;
         bank_clear[0] = 1'b1;
         restarts++;
         step();
-        if (bank_ready[0] || !bank_checking[0]) fail("bank not back under check after a write");
+        if (bank_ready[0] || bank_checking[0]) fail("a write left the check running");
+        step(int'(tbl_cfg[0].entries) + 80);
+        if (done_count[0] != done_before || bank_ready[0]) fail("an ended check gave a result");
+        check_bank(0);
+        done_before = done_count[0] - 1;
+      end else begin
+        wait_done(0, done_before + 1);
       end
-      wait_done(0, done_before + 1);
       step(3);
       if (done_count[0] != done_before + 1) fail("more than one result for one check");
     end
