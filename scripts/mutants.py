@@ -25,7 +25,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 TABLE_NOTE = ("# Deliberate one-line RTL faults for mutation testing. Each is applied to a copy "
               "of rtl/ under build/mutants/, never to rtl/ itself.")
 UNITS = ["pack", "voq", "sched_tbl", "slot_sel", "fab_tx", "fab_rx", "mid", "slot_timer",
-         "reasm", "egress", "csr"]
+         "reasm", "egress", "csr", "bvn_sel", "bvn_check"]
 MAX_WAIVED = 2
 PROOF_CONFIGS = ("N4", "N4_MIN")
 
@@ -151,6 +151,20 @@ def choose_test(row, tests, files):
     return min(scored)[2] if scored else ""
 
 
+def changed_lines(revision):
+    """Lines of rtl/ added or changed since a revision, by file; new files count whole."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    changed, path = {}, None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif path and (hunk := re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)):
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
 def draw(args):
     out = Path(args.out)
     rows = read_table(out) if out.exists() else []
@@ -159,6 +173,9 @@ def draw(args):
         return 1
     taken = {(row["file"], row["old"].strip()) for row in rows}
     pool = [c for c in candidates() if (c["file"], c["old"].strip()) not in taken]
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+        pool = [c for c in pool if c["line"] in changed.get(c["file"], ())]
     keys = {f"{c['file']}:{c['line']}": c for c in pool}
     order = [keys[key] for key in shuffled(sorted(keys), args.seed)]
     units = shuffled(sorted({c["unit"] for c in pool}), args.seed)
@@ -392,6 +409,8 @@ def main():
     drawing.add_argument("--control", type=int, default=15)
     drawing.add_argument("--data", type=int, default=15)
     drawing.add_argument("--add", action="store_true", help="append rows to an existing table")
+    drawing.add_argument("--changed-since", metavar="REVISION",
+                         help="draw only from rtl/ lines added or changed since this revision")
     running = commands.add_parser("run", help="run every selected mutant against its test")
     running.add_argument("--table", default=str(TABLE))
     running.add_argument("--runner", required=True, help="test runner command")
