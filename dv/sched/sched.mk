@@ -24,5 +24,40 @@ schedules:
 	$(foreach set,$(SCHED_SETS),$(SCHED_GEN) $(call sched_args,$(set)) --load 0.9 --seed 1 --out $(SCHED_OUT) >/dev/null &&) true
 	$(SCHED_CHECK) --planted $(SCHED_OUT)/sched_*.hex
 
-schedules-check:
+schedules-check: bvn-check
 	$(SCHED_CHECK) --planted $(SCHED_OUT)/sched_*.hex
+
+# BvN tables, the selector's sequences and, where a top-level test reads them, the expanded
+# schedules. A set is nodes:T_b:source:excluded nodes:seed:schedule, where the source is a rate
+# pattern or table-<shape> for a table made for the selector alone.
+BVN_GEN := python3 dv/sched/lbs_bvn.py
+BVN_CHECK := python3 dv/sched/check_bvn.py
+
+BVN_SETS := \
+	4:256:uniform:-:-:sched 4:256:diagonal:-:-:sched \
+	4:256:uniform:2:-:sched 4:256:diagonal:2:-:sched \
+	8:512:uniform:-:-:sched 8:512:diagonal:-:-:sched \
+	8:512:uniform:5:-:sched 8:512:diagonal:5:-:sched \
+	32:2048:uniform:-:-:sched 32:2048:diagonal:-:-:sched \
+	32:65536:uniform:-:-:- 32:65536:diagonal:-:-:- 32:65536:random:-:1:- \
+	32:65536:table-skewed:-:1:- 32:65536:table-full:-:1:- 32:65536:table-h1024:-:1:- \
+	32:65536:table-random:-:1:- 32:65536:table-random:-:2:- 32:65536:table-random:-:3:- \
+	32:4096:uniform:5:-:- 32:2048:table-random:3,17,30:4:-
+
+bvn_word = $(word $(2),$(subst :, ,$(1)))
+bvn_source = $(if $(filter table-%,$(1)),--table $(patsubst table-%,%,$(1)),--pattern $(1))
+bvn_args = --nodes $(call bvn_word,$(1),1) --frame $(call bvn_word,$(1),2) \
+	$(call bvn_source,$(call bvn_word,$(1),3)) \
+	$(if $(filter -,$(call bvn_word,$(1),4)),,--exclude $(call bvn_word,$(1),4)) \
+	$(if $(filter -,$(call bvn_word,$(1),5)),,--seed $(call bvn_word,$(1),5)) \
+	$(if $(filter sched,$(call bvn_word,$(1),6)),--schedule)
+
+.PHONY: bvn-tables bvn-check
+
+bvn-tables:
+	rm -f $(SCHED_OUT)/tbl_*bvn* $(SCHED_OUT)/seq_*bvn* $(SCHED_OUT)/sched_*bvn* $(SCHED_OUT)/psi_*bvn*
+	$(foreach set,$(BVN_SETS),$(BVN_GEN) $(call bvn_args,$(set)) --out $(SCHED_OUT) &&) true
+	$(BVN_CHECK) --self-test $(SCHED_OUT)/tbl_*bvn*.hex
+
+bvn-check:
+	$(BVN_CHECK) --self-test $(SCHED_OUT)/tbl_*bvn*.hex
