@@ -15,6 +15,7 @@ module tb_lbs_bvn_sel;
   localparam int PLAN_WORDS = SUMMARY_WORDS + LBS_BVN_STRATA * STRATUM_WORDS;
   localparam int EXPECT_WORDS = PLAN_WORDS + LBS_BVN_MAX_FRAME;
   localparam int EXCLUDED_CODE = 'h400;
+  localparam logic [31:0] UNREAD = 32'hffff_ffff;
   localparam int LAG_TARGET = 4;
   localparam int CHECK_SLACK = 64;
 
@@ -77,7 +78,7 @@ module tb_lbs_bvn_sel;
   // ---------------------------------------------------------------------------------------------
 
   logic [31:0] ram[2*BANK_WORDS];
-  logic read_stage_valid[2];
+  logic read_stage_valid[2] = '{1'b0, 1'b0};
   logic [LBS_TBL_ADDR_W:0] read_stage_addr[2];
   logic [1:0] read_stage_fault[2];  // {ded, sec}
   int reads_of_bank[2];
@@ -176,7 +177,7 @@ module tb_lbs_bvn_sel;
     string prefix;
     logic [31:0] expect_words[EXPECT_WORDS];
     logic [31:0] table_words[LBS_MAX_NODES*BANK_WORDS];
-    foreach (expect_words[i]) expect_words[i] = 'x;
+    foreach (expect_words[i]) expect_words[i] = UNREAD;
     $readmemh(case_file({"seq_", stem, ".hex"}), expect_words);
     prefix = $sformatf("n%0d_", N);
     if (stem.substr(0, prefix.len() - 1) != prefix) begin
@@ -191,11 +192,9 @@ module tb_lbs_bvn_sel;
     loaded.node = expect_words[5];
     loaded.lag_milli = expect_words[6];
     foreach (loaded.plan_words[i]) loaded.plan_words[i] = expect_words[i];
-    if (loaded.frame < N || loaded.frame > LBS_BVN_MAX_FRAME || $isunknown(
-            expect_words[PLAN_WORDS+loaded.frame-1]
-        ) || !$isunknown(
-            expect_words[PLAN_WORDS+loaded.frame]
-        )) begin
+    if (loaded.frame < N || loaded.frame > LBS_BVN_MAX_FRAME ||
+        expect_words[PLAN_WORDS+loaded.frame-1] == UNREAD ||
+        (loaded.frame < LBS_BVN_MAX_FRAME && expect_words[PLAN_WORDS+loaded.frame] != UNREAD)) begin
       $fatal(1, "%s: sequence length does not match T_b = %0d", stem, loaded.frame);
     end
     loaded.entry_at = new[loaded.frame];
@@ -218,7 +217,7 @@ module tb_lbs_bvn_sel;
   table_t other_table;
 
   // Steps in flight and the lags of the running frame
-  typedef struct {
+  typedef struct packed {
     bit restart;
     int pos;
     bit excluded;
@@ -239,6 +238,7 @@ module tb_lbs_bvn_sel;
   int picks_checked;
   int err_picks;
   int case_log;
+  bit measure_lag = 1'b1;
 
   function automatic void fail(string msg);
     errors++;
@@ -261,13 +261,22 @@ module tb_lbs_bvn_sel;
     cycle <= cycle + 1;
     if (ev.sec) sec_events++;
     if (ev.ded) ded_events++;
-    if (step_valid) in_flight.push_back('{step.restart, int'(step.pos), step.excluded, cycle});
+    if (!rst_n) in_flight.delete();
+    if (step_valid && rst_n) begin
+      step_rec_t rec;
+      rec.restart = step.restart;
+      rec.pos = int'(step.pos);
+      rec.excluded = step.excluded;
+      rec.issued = cycle;
+      in_flight.push_back(rec);
+    end
 
-    if (pick_valid) begin
+    if (pick_valid && rst_n) begin
       if (in_flight.size() == 0) begin
         fail($sformatf("cycle %0d: pick without a step", cycle));
       end else begin
-        step_rec_t rec = in_flight.pop_front();
+        step_rec_t rec;
+        rec = in_flight.pop_front();
         if (cycle - rec.issued != LBS_BVN_SEL_LAT) begin
           fail($sformatf("cycle %0d: pick %0d cycles after its step", cycle, cycle - rec.issued));
         end
@@ -357,7 +366,7 @@ module tb_lbs_bvn_sel;
     j = frame_uses[h];
     num = longint'(pos) * weight - longint'(j) * run_table.frame;
     if (num < 0) num = -num;
-    if (num > lag_worst_num) begin
+    if (measure_lag && num > lag_worst_num) begin
       lag_worst_num   = num;
       lag_worst_entry = h;
       lag_worst_use   = j;
@@ -613,6 +622,15 @@ module tb_lbs_bvn_sel;
     ded_events = 0;
   endtask
 
+  task automatic swap_banks();
+    table_t keep = run_table;
+    run_table = other_table;
+    other_table = keep;
+    run_bank = 1 - run_bank;
+    frame_uses = new[run_table.entries];
+    observed_now = new[run_table.frame];
+  endtask
+
   // The other bank is loaded, configured and checked while the run goes on
   bit other_active;
   task automatic fork_other_check();
@@ -717,6 +735,30 @@ module tb_lbs_bvn_sel;
     $display("%s: frame 2 stopped at position %0d", run_table.name, interrupt_at);
     run_frame(run_table.frame, -1);
     end_frame("frame 3");
+
+    // A datapath reset in mid-frame keeps the plans, and the run starts again at position 0
+    interrupt_at = $urandom_range(run_table.frame - 1, 1);
+    run_frame(interrupt_at, -1);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    $display("%s: datapath reset after position %0d", run_table.name, interrupt_at);
+    if (!bank_ready[run_bank])
+      fail($sformatf("bank %0d not ready after a datapath reset", run_bank));
+    check_plan(run_bank, run_table);
+    run_frame(run_table.frame, -1);
+    end_frame("frame 5");
+
+    // A frame of the other bank, then back to this one
+    swap_banks();
+    measure_lag = 1'b0;
+    run_frame(run_table.frame, -1);
+    end_frame("frame 6");
+    swap_banks();
+    measure_lag = 1'b1;
+    run_frame(run_table.frame, -1);
+    end_frame("frame 7");
 
     if (sec_events != 0 || ded_events != 0) begin
       fail($sformatf(

@@ -194,3 +194,8 @@ cover points in the open simulator over the models listed in `dv/coverage_models
 unit, `make eq` checks each routed unit against its RTL and `make gate` runs the power-on and register
 tests on the synthesized layout build. `make model` runs the protocol models, `make schedules` regenerates
 the frame schedules and `make regs` regenerates the register package, header and table.
+`make bvn-tables` regenerates the BvN tables from their decomposition, with the selector model's
+entry sequences and the expanded schedules of the top-level tests, and `make bvn-check` checks the
+committed ones against their generator, exact ψ, the entry limit and the lag target, together with
+the decomposition's own cases (the design review's B5, random matrices at N = 32 and planted
+faults).
