@@ -188,7 +188,8 @@ def check_set(table_path, limit_override=None):
     command = command_of(first)
     nodes = int(option(command, "--nodes"))
     frame = int(option(command, "--frame"))
-    limit = limit_override or int(option(command, "--entries", lbs_bvn.DEFAULT_ENTRIES))
+    limit = limit_override or int(option(command, "--entries",
+                                         lbs_bvn.BUILD_ENTRIES.get(nodes, lbs_bvn.DEFAULT_ENTRIES)))
     mask = sum(1 << int(j) for j in option(command, "--exclude", "").split(",") if j)
     _, rows = decode_table(table_path, nodes)
     folder = os.path.dirname(table_path)
