@@ -101,19 +101,22 @@ module tb_lbs_bvn_sel;
   int sec_events = 0;
   int ded_events = 0;
   int run_bank;
+  int fault_bank;
 
   assign tbl_rd_gnt = 1'b1;
   assign tbl_rd_valid = read_stage_valid[1];
   assign tbl_rd_sec = read_stage_valid[1] && read_stage_fault[1][0];
   assign tbl_rd_ded = read_stage_valid[1] && read_stage_fault[1][1];
-  assign tbl_rd_data = read_stage_fault[1][1] ? ram[read_stage_addr[1]] ^ 32'h0001_0001 :
+  // A double error flips VALID and an ID bit but leaves the weight, so that a check refuses the
+  // table for the error alone and not for its length or order as well
+  assign tbl_rd_data = read_stage_fault[1][1] ? ram[read_stage_addr[1]] ^ 32'h0060_0000 :
       ram[read_stage_addr[1]];
 
   always @(posedge clk) begin
     logic [1:0] fault;
     fault = 2'b00;
     if (tbl_rd_req && fault_armed && !fault_done && last_step_pos >= fault_pos &&
-        tbl_rd_addr[LBS_TBL_ADDR_W] == run_bank[0]) begin
+        tbl_rd_addr[LBS_TBL_ADDR_W] == fault_bank[0]) begin
       fault = fault_kind == FAULT_DED ? 2'b10 : 2'b01;
       fault_done = 1'b1;
       fault_entry = int'(tbl_rd_addr[LBS_TBL_ADDR_W-1:0]);
@@ -307,7 +310,7 @@ module tb_lbs_bvn_sel;
     if (err_held && !got.err)
       fail($sformatf("position %0d: err dropped before a restart", rec.pos));
     if (got.err) begin
-      if (!(fault_kind == FAULT_DED && fault_done)) begin
+      if (!(fault_kind == FAULT_DED && fault_done && fault_bank == run_bank)) begin
         fail($sformatf("%s position %0d: err set", run_table.name, rec.pos));
       end
       err_held = 1'b1;
@@ -406,8 +409,7 @@ module tb_lbs_bvn_sel;
     foreach (t.words[h]) ram[bank*BANK_WORDS+h] = t.words[h];
   endtask
 
-  // Configuration write, then READY written 1: clear, then the check start
-  task automatic start_check(int bank, table_t t);
+  function automatic lbs_tbl_cfg_t config_of(int bank, table_t t);
     lbs_tbl_cfg_t cfg;
     cfg = '0;
     cfg.ready = 1'b1;
@@ -416,6 +418,15 @@ module tb_lbs_bvn_sel;
     cfg.entries = LBS_BVN_CNT_W'(t.entries);
     cfg.bvn_len = LBS_FLEN_W'(t.frame);
     cfg.excluded = t.mask;
+    return cfg;
+  endfunction
+
+  // Configuration write, then READY written 1: clear, then the check start
+  task automatic start_check(int bank, table_t t);
+    start_check_cfg(bank, config_of(bank, t));
+  endtask
+
+  task automatic start_check_cfg(int bank, lbs_tbl_cfg_t cfg);
     tbl_cfg[bank] <= cfg;
     bank_clear[bank] <= 1'b1;
     @(posedge clk);
@@ -426,6 +437,70 @@ module tb_lbs_bvn_sel;
     check_start[bank] <= 1'b1;
     @(posedge clk);
     check_start[bank] <= 1'b0;
+  endtask
+
+  // A check that must end refused with the given cause
+  task automatic refused_check(int bank, table_t t, string fault);
+    lbs_tbl_cfg_t cfg = config_of(bank, t);
+    lbs_bvn_cause_e want;
+    int waited = 0;
+    bit refused_seen = 1'b0;
+    int heavy = -1;
+    case (fault)
+      "count": begin
+        cfg.entries = '0;
+        want = LBS_BVN_COUNT;
+      end
+      "length": begin
+        cfg.bvn_len = LBS_FLEN_W'(t.frame < LBS_BVN_MAX_FRAME ? t.frame + N : t.frame - N);
+        want = LBS_BVN_LENGTH;
+      end
+      "order": begin
+        for (int h = 1; h < t.entries && heavy < 0; h++) begin
+          if ($clog2(int'(t.words[h][15:0]) + 2) < $clog2(int'(t.words[0][15:0]) + 2)) heavy = h;
+        end
+        if (heavy < 0) $fatal(1, "%s has one stratum, so no order fault", t.name);
+        ram[bank*BANK_WORDS] = t.words[heavy];
+        ram[bank*BANK_WORDS+heavy] = t.words[0];
+        want = LBS_BVN_ORDER;
+      end
+      "ecc": begin
+        fault_kind = FAULT_DED;
+        fault_bank = bank;
+        fault_pos = -1;
+        fault_done = 1'b0;
+        fault_armed = 1'b1;
+        want = LBS_BVN_ECC;
+      end
+      default: $fatal(1, "+other_fault=%s: count, length, order or ecc", fault);
+    endcase
+    start_check_cfg(bank, cfg);
+    while (waited <= 2 * t.entries + CHECK_SLACK) begin
+      @(posedge clk);
+      waited++;
+      if (ev.refused) refused_seen = 1'b1;
+      if (!bank_checking[bank] && refused_seen) break;
+    end
+    if (bank_ready[bank] || cause[bank] != want || !refused_seen) begin
+      fail($sformatf(
+           "bank %0d with the %s fault: ready %0d, cause %0d, refused event %0d, want cause %0d",
+           bank,
+           fault,
+           bank_ready[bank],
+           cause[bank],
+           refused_seen,
+           want
+           ));
+    end else begin
+      $display(
+          "bank %0d (%s): refused with cause %0d for the %s fault, %0d cycles after the check start",
+          bank, t.name, cause[bank], fault, waited);
+    end
+    if (fault == "order") load_bank(bank, t);
+    fault_armed = 1'b0;
+    fault_kind  = FAULT_NONE;
+    sec_events  = 0;
+    ded_events  = 0;
   endtask
 
   // Ready within H + 64 cycles plus the cycles that the selector's fetches of the running bank
@@ -633,12 +708,14 @@ module tb_lbs_bvn_sel;
 
   // The other bank is loaded, configured and checked while the run goes on
   bit other_active;
+  string other_fault = "";
   task automatic fork_other_check();
     int other = 1 - run_bank;
     other_active = 1'b1;
     load_bank(other, other_table);
     fork
       begin
+        if (other_fault != "") refused_check(other, other_table, other_fault);
         start_check(other, other_table);
         finish_check(other, other_table);
         check_reads(other, other_table);
@@ -663,10 +740,12 @@ module tb_lbs_bvn_sel;
       other_stem = "n32_t2048_bvn_table_random_s4_x3_17_30";
     if (!$value$plusargs("bank=%d", run_bank)) run_bank = 0;
     if (!$value$plusargs("spacing=%d", spacing_max)) spacing_max = 2;
+    void'($value$plusargs("other_fault=%s", other_fault));
     if ($value$plusargs("fault=%s", fault_name)) begin
       fault_kind = fault_name == "ded" ? FAULT_DED : fault_name == "sec" ? FAULT_SEC : FAULT_NONE;
       if (fault_kind == FAULT_NONE) $fatal(1, "+fault=%s: sec or ded", fault_name);
       if (!$value$plusargs("fault_pos=%d", fault_pos)) fault_pos = 1000;
+      fault_bank = run_bank;
     end
     case_log = $fopen("mismatches.txt", "w");
 
