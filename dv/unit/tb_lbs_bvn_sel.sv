@@ -319,7 +319,7 @@ module tb_lbs_bvn_sel;
     end
     if (err_deadline >= 0 && rec.pos >= err_deadline) begin
       fail($sformatf(
-           "position %0d: no err at the use of entry %0d, read with a double error",
+           "position %0d: no err at the use of entry %0d after its double error",
            rec.pos,
            fault_entry
            ));
@@ -337,19 +337,20 @@ module tb_lbs_bvn_sel;
     picks_checked++;
     if (!got.used || int'(got.entry) != want || got.valid != word[21] ||
         (word[21] && got.out != word[20:16])) begin
-      fail($sformatf(
-           "%s position %0d: model entry %0d (valid %0d out %0d), observed %s",
-           run_table.name,
-           rec.pos,
-           want,
-           word[21],
-           word[20:16],
-           describe(
-               got
-           )
-           ));
-      $fdisplay(case_log, "%s position %0d: model entry %0d (valid %0d out %0d), observed %s",
-                run_table.name, rec.pos, want, word[21], word[20:16], describe(got));
+      string line;
+      line = $sformatf(
+          "%s position %0d: model entry %0d (valid %0d out %0d), observed %s",
+          run_table.name,
+          rec.pos,
+          want,
+          word[21],
+          word[20:16],
+          describe(
+              got
+          )
+      );
+      fail(line);
+      $fdisplay(case_log, "%s", line);
     end
     count_use(rec.pos, int'(got.entry));
   endfunction
