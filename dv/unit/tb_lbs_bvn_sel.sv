@@ -821,12 +821,14 @@ module tb_lbs_bvn_sel;
     run_frame(interrupt_at, -1);
     rst_n <= 1'b0;
     wait_cycles(3);
-    rst_n <= 1'b1;
-    wait_cycles(2);
     $display("%s: datapath reset after position %0d", run_table.name, interrupt_at);
-    if (!bank_ready[run_bank])
-      fail($sformatf("bank %0d not ready after a datapath reset", run_bank));
+    if (!bank_ready[run_bank]) begin
+      fail($sformatf("bank %0d not ready in a datapath reset", run_bank));
+    end
     check_plan(run_bank, run_table);
+
+    // The restart step comes in the first cycle after the reset
+    rst_n <= 1'b1;
     run_frame(run_table.frame, -1);
     end_frame("frame 5");
 
@@ -839,6 +841,32 @@ module tb_lbs_bvn_sel;
     measure_lag = 1'b1;
     run_frame(run_table.frame, -1);
     end_frame("frame 7");
+
+    // A register reset in mid-frame clears both plans. The bank is configured again in the first
+    // cycle after it, checked, and run from position 0.
+    interrupt_at = $urandom_range(run_table.frame - 1, 1);
+    run_frame(interrupt_at, -1);
+    preset_n <= 1'b0;
+    foreach (tbl_cfg[b]) tbl_cfg[b] <= '0;
+    wait_cycles(3);
+    $display("%s: register reset after position %0d", run_table.name, interrupt_at);
+    for (int b = 0; b < 2; b++) begin
+      if (bank_ready[b] || bank_checking[b] || plan[b].ok) begin
+        fail($sformatf(
+             "bank %0d: ready %0d, checking %0d, plan ok %0d in a register reset",
+             b,
+             bank_ready[b],
+             bank_checking[b],
+             plan[b].ok
+             ));
+      end
+    end
+    preset_n <= 1'b1;
+    start_check(run_bank, run_table);
+    finish_check(run_bank, run_table);
+    if (bank_ready[1-run_bank]) fail("the other bank is ready after a register reset");
+    run_frame(run_table.frame, -1);
+    end_frame("frame 9");
 
     if (sec_events != 0 || ded_events != 0) begin
       fail($sformatf(
