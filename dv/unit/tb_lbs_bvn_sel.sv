@@ -262,8 +262,8 @@ module tb_lbs_bvn_sel;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (ev.sec) sec_events++;
-    if (ev.ded) ded_events++;
+    if (ev.sec && rst_n && preset_n) sec_events++;
+    if (ev.ded && rst_n && preset_n) ded_events++;
     if (!rst_n) in_flight.delete();
     if (step_valid && rst_n) begin
       step_rec_t rec;
