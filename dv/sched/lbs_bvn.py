@@ -15,10 +15,10 @@ MAX_WEIGHT = 65536
 STRATA = 16
 PRIME = 4
 DEFAULT_ENTRIES = 1024
+EXCLUDED_WORD = 0x400
 
 # Entry limit of the smallest build at each N
 BUILD_ENTRIES = {4: 64, 8: 128}
-EXCLUDED_WORD = 0x400
 
 
 class BvnError(Exception):
