@@ -316,7 +316,7 @@ selector's own fetches carry on. Those rounds are given modulo 2^s, as the selec
 After the last entry the check feeds the excluded mask and T_b into the signature and tests the
 length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
 W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
-LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
+ECC, LENGTH, ORDER and registered, and in the next cycle the bank becomes ready with its plan, or
 stays not ready with the cause shown and a refused event. A check with every read granted finishes
 within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused
 for its count without any read.
@@ -327,8 +327,8 @@ take up to that check's H + 16 cycles longer, and software sees CHECKING set for
 
 A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
 plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
-starts again from entry 0, because the write may have changed a word that was already read. A check
-uses H, T_b and the excluded mask as they were at its start, which is safe because every change of
-them comes with a clear. If software's READY bit falls or the mode leaves BvN, the check is dropped
-without a result. The check, its plans and the ready state are in the register reset domain, so they
+is dropped without a result, because the write may have changed a word that was already read, and
+software starts a new one by writing READY = 1 again. A check uses H, T_b and the excluded mask as
+they were at its start, which is safe because every change of them comes with a clear. If
+software's READY bit falls or the mode leaves BvN, the check is dropped in the same way. The check, its plans and the ready state are in the register reset domain, so they
 survive a datapath reset.
