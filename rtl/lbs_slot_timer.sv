@@ -122,6 +122,8 @@ module lbs_slot_timer
   logic            [  LBS_SLOT_W/2:0] diff_half_q;
   logic            [LBS_SLOT_W/2-1:0] diff_upper;
   logic            [     LBS_AGE_W:0] span_sum;
+  logic            [  LBS_FLEN_W-1:0] frame_rest_q;
+  logic                               rest_big;
   logic                               input_enable_q;
   logic                               input_enable_next;
   logic                               reset_flag_q;
@@ -163,6 +165,11 @@ module lbs_slot_timer
       low[LBS_AGE_W] ? slot[LBS_SLOT_W-1:LBS_AGE_W] - 1'b1 : slot[LBS_SLOT_W-1:LBS_AGE_W],
       low[LBS_AGE_W-1:0]
     };
+  endfunction
+
+  // Spans saturate, so a frame length only needs its low bits and a flag for the rest
+  function automatic logic [LBS_SPAN_W-1:0] span_of(logic [LBS_FLEN_W-1:0] len);
+    return (len[LBS_FLEN_W-1:LBS_SPAN_W] != '0) ? '1 : len[LBS_SPAN_W-1:0];
   endfunction
 
   // Marker phase. The marker is registered at the port, so sos_q shows the previous cycle. A
@@ -262,7 +269,7 @@ module lbs_slot_timer
     cold.frame_len = ctrl.cold_frame_len;
     cold.epoch = ctrl.cold_epoch;
     cold.prev_epoch = ctrl.cold_epoch;
-    cold.epoch_span = LBS_SPAN_W'(ctrl.cold_frame_len);
+    cold.epoch_span = span_of(ctrl.cold_frame_len);
     cold.frame_start = 1'b1;
 
     learned = '0;
@@ -283,6 +290,7 @@ module lbs_slot_timer
     heard_status = rx_good_valid && rx_good.is_status &&
         (rx_good.status.node_state == LBS_NODE_IN_SERVICE);
     status_usable = heard_status && (rx_good.status.frame_len >= LBS_FLEN_W'(N)) &&
+        (rx_good.status.frame_len <= LBS_FLEN_W'(LBS_BVN_MAX_FRAME)) &&
         (LBS_FLEN_W'(rx_good.status.pos) < rx_good.status.frame_len);
 
     // Receive slot of this cycle, modulo N, from the source of a cell two cycles old
@@ -328,8 +336,8 @@ module lbs_slot_timer
     rejoin_valid_next = rejoin_valid_q;
     rejoin_frame_next = rejoin_frame_q;
     in_service_event = 1'b0;
-    span_sum          = (LBS_AGE_W + 1)'(diff_low_q) +
-        (LBS_AGE_W + 1)'(shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos));
+    rest_big = frame_rest_q[LBS_FLEN_W-1:LBS_AGE_W] != '0;
+    span_sum = (LBS_AGE_W + 1)'(diff_low_q) + (LBS_AGE_W + 1)'(frame_rest_q[LBS_AGE_W-1:0]);
 
     unique case (state_q)
       LBS_NODE_UNLOCKED: begin
@@ -363,7 +371,8 @@ module lbs_slot_timer
           deficit_next = deficit_sum;
           if (prime_q == PRIME_W'(1)) begin
             shadow_next.epoch_age = diff_big_q ? '1 : diff_low_q;
-            shadow_next.epoch_span = (diff_big_q || (span_sum[LBS_AGE_W:LBS_SPAN_W] != '0)) ?
+            shadow_next.epoch_span = (diff_big_q || rest_big ||
+                                      (span_sum[LBS_AGE_W:LBS_SPAN_W] != '0)) ?
                 '1 : span_sum[LBS_SPAN_W-1:0];
           end
         end else if (finishing_q) begin
@@ -479,6 +488,7 @@ module lbs_slot_timer
       epoch_fix_q     <= 1'b0;
       prime_q         <= '0;
       diff_half_q     <= '0;
+      frame_rest_q    <= '0;
       diff_low_q      <= '0;
       diff_big_q      <= 1'b0;
       entering_q      <= 1'b0;
@@ -515,6 +525,7 @@ module lbs_slot_timer
       epoch_fix_q <= epoch_fix_next;
       prime_q <= prime_next;
       diff_half_q <= diff_half;
+      frame_rest_q <= shadow_q.frame_len - LBS_FLEN_W'(shadow_q.pos);
       diff_low_q <= diff_half_q[LBS_AGE_W-1:0];
       diff_big_q <= (diff_upper != '0) || (diff_half_q[LBS_SLOT_W/2-1:LBS_AGE_W] != '0);
       entering_q <= entering_next;
@@ -560,6 +571,26 @@ module lbs_slot_timer
       (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.frame_len >= LBS_FLEN_W'(N)));
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == LBS_NODE_IN_SERVICE) |-> (LBS_FLEN_W'(cur_q.pos) < cur_q.frame_len));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.frame_len <= LBS_FLEN_W'(LBS_BVN_MAX_FRAME)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.frame_start == (cur_q.pos == '0)));
+
+  // Age and span of the epoch in force match the full slot counts, saturated
+  logic [LBS_SLOT_W-1:0] age_check;
+  logic [LBS_SLOT_W-1:0] span_check;
+
+  always_comb begin
+    age_check  = cur_q.slot - cur_q.epoch_slot;
+    span_check = age_check - LBS_SLOT_W'(cur_q.pos) + LBS_SLOT_W'(cur_q.frame_len);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.epoch_age == ((age_check >> LBS_AGE_W) != '0 ?
+      '1 : LBS_AGE_W'(age_check))));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) |-> (cur_q.epoch_span == ((span_check >> LBS_SPAN_W) != '0 ?
+      '1 : LBS_SPAN_W'(span_check))));
   // Slot count advances by one per slot in service
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == LBS_NODE_IN_SERVICE) && cur_q.odd && (state_next == LBS_NODE_IN_SERVICE)

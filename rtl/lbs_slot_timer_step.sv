@@ -33,24 +33,37 @@ module lbs_slot_timer_step
     };
   endfunction
 
-  logic [LBS_FLEN_W:0] pos_sum;
-  logic                wraps;
-  logic                switching;
-  logic [ LBS_AGE_W:0] age_sum;
-  logic [LBS_SPAN_W:0] span_sum;
+  // Spans saturate, so a frame length only needs its low bits and a flag for the rest
+  function automatic logic [LBS_SPAN_W-1:0] span_of(logic [LBS_FLEN_W-1:0] len);
+    return (len[LBS_FLEN_W-1:LBS_SPAN_W] != '0) ? SPAN_MAX : len[LBS_SPAN_W-1:0];
+  endfunction
+
+  logic [ LBS_POS_W-1:0] pos_sum;
+  // The wrap is the sign, and a wrapped position fits its low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LBS_FLEN_W+1:0] pos_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  wraps;
+  logic                  switching;
+  logic [   LBS_AGE_W:0] age_sum;
+  logic [  LBS_SPAN_W:0] span_sum;
 
   always_comb begin
-    pos_sum = (LBS_FLEN_W + 1)'(cur.pos) + (LBS_FLEN_W + 1)'(step);
-    wraps = pos_sum >= (LBS_FLEN_W + 1)'(cur.frame_len);
+    // The wrap and the wrapped position come from one three-input add beside the plain sum, so
+    // the 17-bit frame length costs one carry chain and not a compare followed by a subtract
+    pos_sum = cur.pos + LBS_POS_W'(step);
+    pos_over = (LBS_FLEN_W + 2)'(cur.pos) + (LBS_FLEN_W + 2)'(step) -
+        (LBS_FLEN_W + 2)'(cur.frame_len);
+    wraps = !pos_over[LBS_FLEN_W+1];
     switching = wraps && cur.switch_armed && (cur.frame + 1'b1 == cur.switch_frame);
     skipped = switching && !switch_allow;
     age_sum = (LBS_AGE_W + 1)'(cur.epoch_age) + (LBS_AGE_W + 1)'(step);
-    span_sum = (LBS_SPAN_W + 1)'(cur.epoch_span) + (LBS_SPAN_W + 1)'(cur.frame_len);
+    span_sum = (LBS_SPAN_W + 1)'(cur.epoch_span) + (LBS_SPAN_W + 1)'(span_of(cur.frame_len));
 
     next = cur;
     next.slot = advance(cur.slot, step);
     next.rx_slot = advance(cur.rx_slot, step);
-    next.pos = wraps ? LBS_POS_W'(pos_sum - (LBS_FLEN_W + 1)'(cur.frame_len)) : LBS_POS_W'(pos_sum);
+    next.pos = wraps ? LBS_POS_W'(pos_over) : pos_sum;
     next.frame = wraps ? cur.frame + 1'b1 : cur.frame;
     next.epoch_age = age_sum[LBS_AGE_W] ? AGE_MAX : age_sum[LBS_AGE_W-1:0];
     if (wraps) next.epoch_span = span_sum[LBS_SPAN_W] ? SPAN_MAX : span_sum[LBS_SPAN_W-1:0];
@@ -67,7 +80,7 @@ module lbs_slot_timer_step
       else if (!DEFER_EPOCH_SLOT)
         next.epoch_slot = advance(cur.slot, STEP_W'(cur.frame_len - LBS_FLEN_W'(cur.pos)));
       next.epoch_age    = LBS_AGE_W'(next.pos);
-      next.epoch_span   = LBS_SPAN_W'(cur.switch_len);
+      next.epoch_span   = span_of(cur.switch_len);
       next.switch_armed = 1'b0;
     end
 
