@@ -12,6 +12,7 @@ rtl/lbs_egress_banks.sv
 rtl/lbs_egress_events.sv
 rtl/lbs_fab_rx.sv
 rtl/lbs_fab_rx_peer.sv
+rtl/lbs_fab_rx_sig.sv
 rtl/lbs_fab_tx.sv
 rtl/lbs_fab_tx_seq.sv
 rtl/lbs_mid.sv

@@ -15,13 +15,15 @@ module lbs_fab_rx
     parameter type out_cell_t = lbs_out_cell_t,
     parameter type rx_good_t = lbs_rx_good_t,
     parameter type purge_t = lbs_purge_t,
+    parameter type bvn_sig_t = lbs_bvn_sig_t,
     parameter type ev_t = lbs_rx_ev_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input ctrl_t ctrl,
-    input time_t slot_time,
+    input ctrl_t    ctrl,
+    input time_t    slot_time,
+    input bvn_sig_t bvn_sig,
 
     input logic [LBS_CELL_W-1:0] fab_rx_data,
     input logic                  fab_rx_valid,
@@ -39,6 +41,7 @@ module lbs_fab_rx
     output purge_t purge,
 
     output logic misalign,
+    output logic sig_stop,
 
     output lbs_peer_state_e                     peer_state[LBS_MAX_NODES],
     output logic            [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES],
@@ -277,6 +280,10 @@ module lbs_fab_rx
   lbs_desc_t                             desc;
   logic                                  peer_down;
   logic                                  peer_up;
+  logic                                  good_bvn_q;
+  logic            [    LBS_EPOCH_W-1:0] good_epoch_q;
+  logic                                  good_same_q;
+  logic                                  sig_peer;
 
   always_comb begin
     desc             = '0;
@@ -322,6 +329,9 @@ module lbs_fab_rx
       pair_bits_q         <= '0;
       vector_valid_q      <= 1'b0;
       vector_q            <= '0;
+      good_bvn_q          <= 1'b0;
+      good_epoch_q        <= '0;
+      good_same_q         <= 1'b0;
     end else begin
       mid_wr_valid <= in_service && good_full && is_s1;
       out_valid <= in_service && good_full && is_s2;
@@ -340,6 +350,7 @@ module lbs_fab_rx
       ev.misalign <= misalign_now;
       ev.peer_down <= peer_down;
       ev.peer_up <= peer_up;
+      ev.sig_peer <= sig_peer;
 
       good_q <= in_service && good_full;
       good_id_q <= sender;
@@ -354,6 +365,9 @@ module lbs_fab_rx
       pair_bits_q <= hdr.fence_bits;
       vector_valid_q <= in_service && good_full && is_status && status_in_service;
       vector_q <= status.fence_vec;
+      good_bvn_q <= is_status && status_in_service && status.bvn_valid;
+      good_epoch_q <= status.epoch;
+      good_same_q <= status.bvn_sig == bvn_sig.sig;
     end
   end
 
@@ -416,6 +430,27 @@ module lbs_fab_rx
       .purge            (purge),
       .peer_down        (peer_down),
       .peer_up          (peer_up)
+  );
+
+  // BvN signatures of the peers
+  lbs_fab_rx_sig #(
+      .CFG      (CFG),
+      .ctrl_t   (ctrl_t),
+      .time_t   (time_t),
+      .bvn_sig_t(bvn_sig_t)
+  ) u_sig (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl      (ctrl),
+      .slot_time (slot_time),
+      .bvn_sig   (bvn_sig),
+      .peer_state(peer_state),
+      .good_valid(good_q && good_status_q && good_bvn_q),
+      .good_id   (good_id_q),
+      .good_epoch(good_epoch_q),
+      .good_same (good_same_q),
+      .sig_stop  (sig_stop),
+      .sig_peer  (sig_peer)
   );
 
 `ifndef SYNTHESIS

@@ -302,6 +302,14 @@ module lbs_fab_rx_peer
         (state_q[p] == LBS_PEER_UP) && !in_service |-> $past(
         in_service
     ));
+    // The timeout runs only for a peer heard from, joining or up, and fires at its bound
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[p] <= TIMEOUT);
+    assert property (@(posedge clk) disable iff (!rst_n) !heard_q[p] |-> (count_q[p] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n) (state_q[p] == LBS_PEER_UP) |-> heard_q[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_service && !self[p] && (state_q[p] != LBS_PEER_DOWN) && (count_q[p] == TIMEOUT) &&
+        !check_even && !conn_fail && !(alive_valid && (alive_id == NODE_BITS'(p)))
+        |=> (state_q[p] == LBS_PEER_DOWN) && (wait_q[p] == '0));
   end
   assert property (@(posedge clk) disable iff (!rst_n) (down_pend_q <= EVENT_W'(2 * N)));
   assert property (@(posedge clk) disable iff (!rst_n) (up_pend_q <= EVENT_W'(2 * N)));

@@ -16,6 +16,7 @@ module lbs_fab_tx
     parameter type cbuf_req_t = lbs_cbuf_req_t,
     parameter type cbuf_rsp_t = lbs_cbuf_rsp_t,
     parameter type mid_rd_t = lbs_mid_rd_t,
+    parameter type bvn_sig_t = lbs_bvn_sig_t,
     parameter type ev_t = lbs_tx_ev_t
 ) (
     input logic clk,
@@ -27,6 +28,9 @@ module lbs_fab_tx
     /* verilator lint_on UNUSEDSIGNAL */
     input time_t           slot_time,
     input lbs_peer_state_e peer_state[LBS_MAX_NODES],
+
+    // Signature of the BvN table in force, for status cells
+    input bvn_sig_t bvn_sig,
 
     input logic    launch_valid,
     input launch_t launch,
@@ -352,6 +356,8 @@ module lbs_fab_tx
       status.pos          = ahead.pos;
       status.frame        = ahead.frame;
       status.slot         = ahead.slot;
+      status.bvn_valid    = bvn_sig.valid && (bvn_sig.epoch == ahead.epoch);
+      status.bvn_sig      = bvn_sig.sig;
     end
 
     status_hdr = '0;
@@ -599,6 +605,11 @@ module lbs_fab_tx
       out_valid |-> slot_time.tx_enable && !slot_time.tx_hold && !peer_down[out_peer]);
   assert property (@(posedge clk) disable iff (!rst_n) send_sync |-> (sync_q.peer == out_peer));
   assert property (@(posedge clk) disable iff (!rst_n) drop_pend_q <= 2'd2);
+  // A status cell names a BvN signature only for the epoch of its own slot, and only in service
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status.bvn_valid |-> in_service && bvn_sig.valid && (status.epoch == bvn_sig.epoch));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_service |-> (status.bvn_valid == 1'b0) && (status.bvn_sig == '0));
 `endif
 
 endmodule
