@@ -69,6 +69,7 @@ module tb_lbs_fab;
   logic                                                  rst_n           [N];
   lbs_ctrl_t                                             ctrl            [N];
   string                                                 test;
+  int                                                    cold_len;
   longint                                                gc;
   int                                                    errors;
 
@@ -121,6 +122,13 @@ module tb_lbs_fab;
   logic                                                  flush_skip_ready[N];
   logic                                                  trunc_skip_ready[N];
   bit                                                    hold_launch     [N];
+  lbs_bvn_sig_t                                          bvn_sig         [N];
+  logic                                                  sig_stop        [N];
+
+  // Signature of each node's BvN table for each epoch, as the schedule table would report it. It
+  // is set in the negative-edge process from the node's epoch of that cycle.
+  bit                                                    bvn_on          [N];
+  logic            [               31:0]                 sig_table       [N] [           16];
 
   for (genvar n = 0; n < N; n++) begin : g_node
     lbs_slot_timer #(
@@ -166,6 +174,7 @@ module tb_lbs_fab;
         .ctrl            (ctrl[n]),
         .slot_time       (tm[n]),
         .peer_state      (peer_state[n]),
+        .bvn_sig         (bvn_sig[n]),
         .launch_valid    (launch_valid[n]),
         .launch          (launch[n]),
         .cbuf_req_valid  (cbuf_req_valid[n]),
@@ -198,6 +207,7 @@ module tb_lbs_fab;
         .rst_n        (rst_n[n]),
         .ctrl         (ctrl[n]),
         .slot_time    (tm[n]),
+        .bvn_sig      (bvn_sig[n]),
         .fab_rx_data  (rx_data[n]),
         .fab_rx_valid (rx_valid[n]),
         .mid_wr_valid (mid_wr_valid[n]),
@@ -209,6 +219,7 @@ module tb_lbs_fab;
         .purge_valid  (purge_valid[n]),
         .purge        (purge[n]),
         .misalign     (misalign[n]),
+        .sig_stop     (sig_stop[n]),
         .peer_state   (peer_state[n]),
         .fence_view   (fence_view[n]),
         .fence_vec    (fence_vec[n]),
@@ -665,13 +676,113 @@ module tb_lbs_fab;
   lbs_node_state_e                     prev_node_state[N];
   bit                                  debug;
   longint                              slip_changed   [N];
-  bit                                  slip_prev      [N];
+  longint                              epoch_changed  [N];
+  logic            [  LBS_EPOCH_W-1:0] prev_epoch_of  [N];
+
+  // Signature reference: candidates from the receive port, judged two cycles later against the
+  // receiver's epoch, own signature and peer states of that cycle
+  typedef struct {
+    bit        valid;
+    int        src;
+    int        epoch;
+    bit [31:0] sig;
+  } sig_cand_t;
+  sig_cand_t                      sig_pipe      [N] [2];
+  bit                             ref_differs   [N] [N];
+  bit                             ref_stop      [N];
+  longint                         ref_stop_at   [N];
+  longint                         ref_clear_at  [N];
+  int                             ref_sig_peer  [N];
+  int                             ref_sig_pend  [N];
+  int                             cnt_sig_peer  [N];
+  bit                             stop_wrong    [N];
+  logic         [LBS_EPOCH_W-1:0] ref_epoch     [N];
+  logic         [ LBS_SLOT_W-1:0] ref_epoch_slot[N];
+  lbs_bvn_sig_t                   ref_own_sig   [N];
+  bit                             slip_prev     [N];
+
+  task automatic sig_reference(int n);
+    sig_cand_t cand;
+    lbs_hdr_t rh;
+    lbs_status_t rst;
+    bit restart;
+    bit good;
+    int up;
+    int differ;
+    // A difference is counted in the cycle after the compare, as the event register does
+    ref_sig_peer[n] += ref_sig_pend[n];
+    ref_sig_pend[n] = 0;
+    cand = sig_pipe[n][1];
+    sig_pipe[n][1] = sig_pipe[n][0];
+    sig_pipe[n][0].valid = 1'b0;
+
+    // A good status cell of a node in service that names a signature
+    if (rx_valid[n] && (tm[n].node_state == LBS_NODE_IN_SERVICE)) begin
+      rh   = rx_data[n][LBS_HDR_W-1:0];
+      rst  = rx_data[n][LBS_HDR_W+:$bits(lbs_status_t)];
+      good = (rh.crc == ref_crc(rx_data[n])) && !rh.is_data && (rh.dst == n);
+      good = good && (rh.src == mod_n(longint'(n) - longint'(tm[n].rx_slot)));
+      good = good && (rst.node_state == LBS_NODE_IN_SERVICE) && (rh.mslot == tm[n].rx_slot[11:0]);
+      if (good && rst.bvn_valid) begin
+        sig_pipe[n][0].valid = 1'b1;
+        sig_pipe[n][0].src   = int'(rh.src);
+        sig_pipe[n][0].epoch = int'(rst.epoch);
+        sig_pipe[n][0].sig   = rst.bvn_sig;
+      end
+    end
+
+    // Flags start over at an epoch switch, a timing reload, out of service and a new signature
+    restart = (tm[n].node_state != LBS_NODE_IN_SERVICE) || (tm[n].epoch != ref_epoch[n]) ||
+        (tm[n].epoch_slot != ref_epoch_slot[n]) || (bvn_sig[n] != ref_own_sig[n]);
+    ref_epoch[n] = tm[n].epoch;
+    ref_epoch_slot[n] = tm[n].epoch_slot;
+    ref_own_sig[n] = bvn_sig[n];
+    if (restart) begin
+      for (int q = 0; q < N; q++) ref_differs[n][q] = 1'b0;
+      if (ref_stop[n]) ref_clear_at[n] = gc;
+      ref_stop[n] = 1'b0;
+      return;
+    end
+    if (cand.valid && bvn_on[n] && (cand.epoch == tm[n].epoch) && (cand.src != n) &&
+        (peer_state[n][cand.src] == LBS_PEER_UP)) begin
+      ref_differs[n][cand.src] = cand.sig != sig_table[n][tm[n].epoch];
+      if (ref_differs[n][cand.src]) ref_sig_pend[n] = 1;
+    end
+
+    // Stop while the up peers that differ are more than half of the up peers
+    up = 0;
+    differ = 0;
+    for (int q = 0; q < N; q++) begin
+      if ((q == n) || (peer_state[n][q] != LBS_PEER_UP)) continue;
+      up++;
+      differ += ref_differs[n][q];
+    end
+    if ((2 * differ > up) && !ref_stop[n]) begin
+      ref_stop[n]    = 1'b1;
+      ref_stop_at[n] = gc;
+    end
+  endtask
 
   task automatic monitor(int n);
     lbs_hdr_t h;
     lbs_status_t st;
     longint s;
     int p;
+
+    sig_reference(n);
+    cnt_sig_peer[n] += rx_ev[n].sig_peer;
+    // The stop follows the reference within a few cycles either way
+    if ((sig_stop[n] && !ref_stop[n] && (gc - ref_clear_at[n] > 4)) ||
+        (!sig_stop[n] && ref_stop[n] && (gc - ref_stop_at[n] > 4))) begin
+      if (!stop_wrong[n]) begin
+        $error("node %0d: signature stop %0b in cycle %0d, reference %0b", n, sig_stop[n], gc,
+               ref_stop[n]);
+        errors++;
+      end
+      stop_wrong[n] = 1'b1;
+    end
+    if (tm[n].epoch != prev_epoch_of[n]) epoch_changed[n] = gc;
+    prev_epoch_of[n] = tm[n].epoch;
 
     // Event counts
     cnt_crc_s1[n] += rx_ev[n].crc_err_s1;
@@ -737,9 +848,17 @@ module tb_lbs_fab;
         end
         if (st.node_state == LBS_NODE_IN_SERVICE) begin
           if ((st.slot != tm[n].slot) || (h.mslot != tm[n].slot[11:0]) ||
-              (st.frame != tm[n].frame) || (st.pos != tm[n].pos) || (st.epoch != tm[n].epoch)) begin
+              (st.frame != tm[n].frame) || (st.pos != tm[n].pos) || (st.epoch != tm[n].epoch) ||
+              (st.frame_len != tm[n].frame_len)) begin
             $error("node %0d: status timing slot %0d frame %0d pos %0d, node at %0d/%0d/%0d", n,
                    st.slot, st.frame, st.pos, tm[n].slot, tm[n].frame, tm[n].pos);
+            errors++;
+          end
+          // The signature of the table in force for the cell's own epoch, and none without one
+          if (st.bvn_valid ? (!bvn_on[n] || (st.bvn_sig != sig_table[n][st.epoch])) :
+                             (bvn_on[n] && (gc - epoch_changed[n] > 8))) begin
+            $error("node %0d: status signature valid %0b %h in epoch %0d, table %0b %h", n,
+                   st.bvn_valid, st.bvn_sig, st.epoch, bvn_on[n], sig_table[n][st.epoch]);
             errors++;
           end
           if (st.rejoin_valid) begin
@@ -766,6 +885,9 @@ module tb_lbs_fab;
             end
             first_status[n] = 1'b0;
           end
+        end else if (st.bvn_valid || (st.bvn_sig != '0)) begin
+          $error("node %0d: signature in a status cell of state %0d", n, st.node_state);
+          errors++;
         end
         if ((tm[n].node_state == LBS_NODE_IN_SERVICE) &&
             (h.fence_pair != 4'((s >> NB) % (N / 2)))) begin
@@ -965,6 +1087,9 @@ module tb_lbs_fab;
 
   always @(negedge clk) begin
     for (int n = 0; n < N; n++) begin
+      bvn_sig[n].valid = bvn_on[n];
+      bvn_sig[n].epoch = tm[n].epoch;
+      bvn_sig[n].sig   = sig_table[n][tm[n].epoch];
       if (rst_n[n]) begin
         monitor(n);
         drive_side(n);
@@ -1043,7 +1168,7 @@ module tb_lbs_fab;
       ctrl[n].enable = 1'b1;
       ctrl[n].node_id = LBS_NODE_W'(n);
       ctrl[n].lambda = LBS_LAMBDA_W'(LAMBDA);
-      ctrl[n].cold_frame_len = LBS_FLEN_W'(FRAME);
+      ctrl[n].cold_frame_len = LBS_FLEN_W'(cold_len);
       ctrl[n].cold_epoch = 4'd1;
       ctrl[n].master_start = (n == 0);
       tx_delay[n] = 1;
@@ -1061,7 +1186,19 @@ module tb_lbs_fab;
       next_ptr[n] = 0;
       rejoin_seen[n] = 1'b0;
       first_status[n] = 1'b0;
+      epoch_changed[n] = 0;
+      prev_epoch_of[n] = '0;
+      ref_stop[n] = 1'b0;
+      ref_stop_at[n] = -100;
+      ref_clear_at[n] = -100;
+      ref_epoch[n] = '0;
+      ref_epoch_slot[n] = '0;
+      ref_own_sig[n] = '0;
+      stop_wrong[n] = 1'b0;
+      sig_pipe[n][0].valid = 1'b0;
+      sig_pipe[n][1].valid = 1'b0;
       for (int q = 0; q < N; q++) begin
+        ref_differs[n][q] = 1'b0;
         last_alive[n][q] = -1;
         down_rx_slot[n][q] = -1;
         up_frame[n][q] = -1;
@@ -1089,6 +1226,8 @@ module tb_lbs_fab;
       cnt_fenced[n] = 0;
       cnt_ded[n] = 0;
       cnt_in_service[n] = 0;
+      cnt_sig_peer[n] = 0;
+      ref_sig_peer[n] = 0;
       max_tx_gap[n] = 0;
       first_misalign[n] = -1;
       first_sync_tx[n] = -1;
@@ -1642,13 +1781,27 @@ module tb_lbs_fab;
     end
   endtask
 
-  // Timing loaded from one status cell past slot 2^16, frame length 320, switch pending
+  // Timing loaded from one status cell past slot 2^16, frame length 320, switch pending. With
+  // +long the frame is 65,536 slots, the cell's position is far above 1,024, and the pending
+  // switch goes to frames of 64 slots.
   task automatic test_learn();
     longint base;
     longint cell_slot;
     longint gc0;
     longint sw_frame;
+    longint len0;
+    longint len1;
+    longint start0;
+    longint aim;
+    longint follow;
+    bit long_frames;
+    bit near_switch;
     lbs_status_t st;
+    long_frames = $test$plusargs("long");
+    near_switch = $test$plusargs("near_switch");
+    len0 = long_frames ? 65_536 : 320;
+    len1 = long_frames ? 64 : 640;
+    start0 = long_frames ? 2 * 65_536 : 64_000;
     learn_rst_n = 1'b0;
     learn_ctrl = '0;
     learn_ctrl.enable = 1'b1;
@@ -1679,27 +1832,32 @@ module tb_lbs_fab;
       @(negedge clk);
       learn_good_valid = 1'b0;
     end
-    // Status cell of slot 70,000 + x from a node in service; frame length 320 since slot 0
+    // Status cell from a node in service, frames of len0 since slot 0: slot 70,000 + x, or
+    // position 40,000 + x of frame 3 with long frames
     @(negedge clk);
     wait (!learn_time.odd);
     cell_slot = longint'(learn_time.rx_slot) - 1;
-    base = 70_000 - (70_000 % N) + longint'(mod_n(cell_slot));
+    aim = long_frames ? 3 * 65_536 + 40_000 : 70_000;
+    base = aim - (aim % N) + longint'(mod_n(cell_slot));
     // Near the end of the frame before the switch, so that the catch-up itself switches
-    if ($test$plusargs("near_switch")) base = 70_079 - longint'(mod_n(70_079 - cell_slot));
+    if (near_switch) begin
+      aim  = (long_frames ? 4 * 65_536 : 219 * 320) - 1;
+      base = aim - longint'(mod_n(aim - cell_slot));
+    end
     st = '0;
     st.node_state = LBS_NODE_IN_SERVICE;
     st.slot = LBS_SLOT_W'(base);
-    st.frame = LBS_FRAME_W'(base / 320);
-    st.pos = LBS_POS_W'(base % 320);
-    st.frame_len = 11'd320;
+    st.frame = LBS_FRAME_W'(base / len0);
+    st.pos = LBS_POS_W'(base % len0);
+    st.frame_len = LBS_FLEN_W'(len0);
     st.epoch = 4'd3;
     st.prev_epoch = 4'd2;
-    st.epoch_slot = LBS_SLOT_W'(64_000);
-    sw_frame = base / 320 + ($test$plusargs("near_switch") ? 1 : 2);
+    st.epoch_slot = LBS_SLOT_W'(start0);
+    sw_frame = base / len0 + ((near_switch || long_frames) ? 1 : 2);
     st.switch_armed = 1'b1;
     st.switch_frame = LBS_FRAME_W'(sw_frame);
     st.switch_epoch = 4'd4;
-    st.switch_len = 11'd640;
+    st.switch_len = LBS_FLEN_W'(len1);
     learn_good_valid = 1'b1;
     learn_good.is_status = 1'b1;
     learn_good.src = LBS_NODE_W'(mod_n(1 - cell_slot));
@@ -1707,10 +1865,11 @@ module tb_lbs_fab;
     gc0 = gc;
     @(negedge clk);
     learn_good_valid = 1'b0;
-    // Follow the learned time for three frames, across the switch
+    // Follow the learned time across the switch and three frames after it
     wait_cycles(40);
     expect_eq("in service", learn_time.node_state, LBS_NODE_IN_SERVICE);
-    for (int c = 0; c < 2 * 3 * 640; c++) begin
+    follow = 2 * (sw_frame * len0 - base + 3 * len1);
+    for (longint c = 0; c < follow; c++) begin
       longint tx;
       longint f;
       longint ps;
@@ -1720,22 +1879,22 @@ module tb_lbs_fab;
       @(negedge clk);
       // Transmit slot = receive slot of the cell + lambda, then one slot per two cycles
       tx = base + 1 + LAMBDA + (gc - gc0) / 2;
-      if (tx < sw_frame * 320) begin
-        f = tx / 320;
-        ps = tx % 320;
-        len = 320;
+      if (tx < sw_frame * len0) begin
+        f = tx / len0;
+        ps = tx % len0;
+        len = len0;
         ep = 3;
-        start = 64_000;
+        start = start0;
       end else begin
-        f = sw_frame + (tx - sw_frame * 320) / 640;
-        ps = (tx - sw_frame * 320) % 640;
-        len = 640;
+        f = sw_frame + (tx - sw_frame * len0) / len1;
+        ps = (tx - sw_frame * len0) % len1;
+        len = len1;
         ep = 4;
-        start = sw_frame * 320;
+        start = sw_frame * len0;
       end
       if ((longint'(learn_time.slot) != tx) || (longint'(learn_time.frame) != f) ||
           (longint'(learn_time.pos) != ps) || (longint'(learn_time.frame_len) != len) ||
-          (learn_time.epoch != ep)) begin
+          (learn_time.epoch != ep) || (learn_time.frame_start != (ps == 0))) begin
         $error("learned time %0d/%0d/%0d len %0d epoch %0d, expected %0d/%0d/%0d len %0d epoch %0d",
                learn_time.slot, learn_time.frame, learn_time.pos, learn_time.frame_len,
                learn_time.epoch, tx, f, ps, len, ep);
@@ -1753,6 +1912,283 @@ module tb_lbs_fab;
         break;
       end
     end
+  endtask
+
+  // Frames of 64, 65,536 and 64 slots through two switches, with the time base of every node
+  // checked in every cycle against frames laid out from the switch plan
+  task automatic test_long_switch();
+    localparam int LONG = 65_536;
+    longint seg_start[3];
+    longint seg_frame[3];
+    longint seg_len[3];
+    int seg_epoch[3];
+    longint epoch0_slot;
+    bit rearmed;
+    bit done;
+    int bad;
+    cold_len = 64;
+    start_fabric();
+    load_pct = 40;
+    traffic  = 1'b1;
+    wait_cycles(2 * 64);
+    @(negedge clk);
+
+    // The cold start put epoch 1 at slot 0, in frames of 64
+    epoch0_slot  = 0;
+    seg_len[0]   = 64;
+    seg_epoch[0] = 1;
+    seg_frame[0] = longint'(tm[0].frame);
+    seg_start[0] = longint'(tm[0].slot) - longint'(tm[0].pos);
+    seg_frame[1] = seg_frame[0] + 2;
+    seg_start[1] = seg_start[0] + 2 * 64;
+    seg_len[1]   = LONG;
+    seg_epoch[1] = 2;
+    seg_frame[2] = seg_frame[1] + 1;
+    seg_start[2] = seg_start[1] + LONG;
+    seg_len[2]   = 64;
+    seg_epoch[2] = 3;
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_armed = 1'b1;
+      ctrl[n].switch_frame = LBS_FRAME_W'(seg_frame[1]);
+      ctrl[n].switch_epoch = 4'd2;
+      ctrl[n].switch_len   = LBS_FLEN_W'(LONG);
+    end
+
+    rearmed = 1'b0;
+    done = 1'b0;
+    bad = 0;
+    while (!done) begin
+      @(negedge clk);
+      // The switch back is armed once the long frame has begun
+      if (!rearmed && (longint'(tm[0].frame) == seg_frame[1]) && (tm[0].pos == 16'd10)) begin
+        for (int n = 0; n < N; n++) begin
+          ctrl[n].switch_frame = LBS_FRAME_W'(seg_frame[2]);
+          ctrl[n].switch_epoch = 4'd3;
+          ctrl[n].switch_len   = LBS_FLEN_W'(64);
+        end
+        rearmed = 1'b1;
+      end
+      for (int n = 0; n < N; n++) begin
+        longint slot;
+        longint frame;
+        longint pos;
+        longint first;
+        longint age;
+        longint span;
+        int k;
+        slot = longint'(tm[n].slot);
+        k = (slot >= seg_start[2]) ? 2 : (slot >= seg_start[1]) ? 1 : 0;
+        frame = seg_frame[k] + (slot - seg_start[k]) / seg_len[k];
+        pos = (slot - seg_start[k]) % seg_len[k];
+        first = (k == 0) ? epoch0_slot : seg_start[k];
+        age = slot - first;
+        span = slot - pos + seg_len[k] - first;
+        if ((longint'(tm[n].frame) != frame) || (longint'(tm[n].pos) != pos) ||
+            (longint'(tm[n].frame_len) != seg_len[k]) || (tm[n].epoch != seg_epoch[k]) ||
+            (longint'(tm[n].epoch_slot) != first) || (tm[n].frame_start != (pos == 0)) ||
+            (longint'(tm[n].epoch_age) != ((age > 16_383) ? 16_383 : age)) ||
+            (longint'(tm[n].epoch_span) != ((span > 4_095) ? 4_095 : span)) ||
+            (tm[n].node_state != LBS_NODE_IN_SERVICE)) begin
+          if (bad < 5)
+            $error(
+                "node %0d slot %0d: frame %0d pos %0d len %0d epoch %0d start %0d age %0d span %0d, expected %0d %0d %0d %0d %0d %0d %0d",
+                n,
+                slot,
+                tm[n].frame,
+                tm[n].pos,
+                tm[n].frame_len,
+                tm[n].epoch,
+                tm[n].epoch_slot,
+                tm[n].epoch_age,
+                tm[n].epoch_span,
+                frame,
+                pos,
+                seg_len[k],
+                seg_epoch[k],
+                first,
+                (age > 16_383) ? 16_383 : age,
+                (span > 4_095) ? 4_095 : span
+            );
+          bad++;
+          errors++;
+        end
+      end
+      done = longint'(tm[0].frame) >= seg_frame[2] + 3;
+    end
+    expect_eq("switch back armed", rearmed, 1);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_no_errors_counted(-1);
+    for (int n = 0; n < N; n++) begin
+      expect_eq($sformatf("node %0d peers down", n), cnt_down[n], 0);
+      expect_eq($sformatf("node %0d previous epoch", n), tm[n].prev_epoch, 2);
+    end
+    check_conservation(1'b1);
+  endtask
+
+  // A peer that relocks and enters service, announced to come up at its rejoin frame, falls
+  // silent before that frame: every peer holds it down 2N + 1 receive slots after its last good
+  // cell, sends it nothing after, and never brings it up at the announced frame
+  task automatic test_joining_timeout();
+    int victim;
+    bit pending;
+    longint announced;
+    longint t0;
+    int downs0[N];
+    int ups0[N];
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(200);
+    for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    @(negedge clk);
+    wait (!tm[victim].odd);
+    slip[victim] = 1'b1;
+    wait_out_of_service(victim, 4 * N + 20);
+    t0 = gc;
+
+    // In service again, and every peer has heard its rejoin frame and holds it joining
+    pending = 1'b1;
+    while (pending) begin
+      @(negedge clk);
+      pending = !rejoin_seen[victim] || (tm_raw[victim].node_state != LBS_NODE_IN_SERVICE);
+      for (int o = 0; o < N; o++)
+      if ((o != victim) && (peer_state[o][victim] != LBS_PEER_JOINING)) pending = 1'b1;
+      if (gc - t0 > 8000) begin
+        $error("relocked node never announced its rejoin");
+        errors++;
+        return;
+      end
+    end
+    wait_cycles(2 * N);
+    announced = rejoin_of[victim];
+    if (longint'(tm[0].frame) + 2 > announced) begin
+      $error("rejoin frame %0d too close to frame %0d for the test", announced, tm[0].frame);
+      errors++;
+    end
+    for (int o = 0; o < N; o++) begin
+      downs0[o] = cnt_down[o];
+      ups0[o]   = cnt_up[o];
+    end
+    cut_tx[victim] = 1'b1;
+
+    // Past the announced frame
+    while (longint'(tm[0].frame) <= announced + 1) @(negedge clk);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    for (int o = 0; o < N; o++) begin
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d sees %0d", o, victim), peer_state[o][victim], LBS_PEER_DOWN);
+      expect_eq($sformatf("node %0d down slot after last good", o),
+                down_rx_slot[o][victim] - last_alive[o][victim], 2 * N + 1);
+      expect_eq($sformatf("node %0d downs counted", o), cnt_down[o] - downs0[o], 1);
+      expect_eq($sformatf("node %0d ups counted", o), cnt_up[o] - ups0[o], 0);
+      expect_eq($sformatf("node %0d fence_vec", o), fence_vec[o][victim], 1);
+    end
+    check_conservation(1'b0);
+  endtask
+
+  // A joining peer that has sent no good cell is never timed out, however long it stays silent.
+  // Its first good cell starts the timeout, which fires 2N + 1 receive slots after its last one.
+  task automatic test_joining_silent();
+    int at;
+    int victim;
+    longint first_good;
+    at = 0;
+    victim = 2;
+    start_fabric();
+    cut_tx[victim] = 1'b1;
+    pulse_ctrl(at, 1'b1, victim);
+    wait_cycles(2 * (2 * N + 4));
+    pulse_ctrl(at, 1'b0, victim);
+    reset_counts();
+    expect_eq("joining after the fence clear", peer_state[at][victim], LBS_PEER_JOINING);
+    for (int c = 0; c < 2 * 10 * 2 * N; c++) begin
+      @(negedge clk);
+      if (peer_state[at][victim] != LBS_PEER_JOINING) begin
+        $error("silent joining peer left joining in cycle %0d", gc);
+        errors++;
+        break;
+      end
+    end
+    expect_eq("downs of a silent joining peer", cnt_down[at], 0);
+
+    // The peer talks to us again until its first good cell arrives, then falls silent
+    pulse_ctrl(victim, 1'b0, at);
+    first_good = last_alive[at][victim];
+    cut_tx[victim] = 1'b0;
+    while (last_alive[at][victim] == first_good) @(negedge clk);
+    cut_tx[victim] = 1'b1;
+    while (peer_state[at][victim] != LBS_PEER_DOWN) begin
+      @(negedge clk);
+      if (longint'(tm[at].rx_slot) - last_alive[at][victim] > 2 * N + 4) begin
+        $error("joining peer not timed out after its good cell");
+        errors++;
+        return;
+      end
+    end
+    wait_cycles(8);
+    expect_eq("down slot after last good", down_rx_slot[at][victim] - last_alive[at][victim],
+              2 * N + 1);
+    expect_eq("downs counted", cnt_down[at], 1);
+  endtask
+
+  // Signatures of the BvN table in force: node 1 has its own (or with +split the upper three
+  // nodes share one), so it differs from most peers and stops, while the others count the one
+  // peer that differs. An epoch switch to matching signatures clears the stops.
+  task automatic test_sig();
+    int group;
+    longint f;
+    group = $test$plusargs("split") ? 3 : 1;
+    for (int n = 0; n < N; n++) begin
+      bvn_on[n] = 1'b1;
+      sig_table[n][1] = 32'h5eed_0001;
+      sig_table[n][2] = 32'h5eed_0002;
+    end
+    if (group == 1) sig_table[1][1] = 32'h5eed_0f01;
+    else for (int n = N - group; n < N; n++) sig_table[n][1] = 32'h5eed_0f01;
+    start_fabric();
+    load_pct = 40;
+    traffic  = 1'b1;
+    wait_cycles(2 * 4 * N * 4);
+    for (int n = 0; n < N; n++) begin
+      bit odd_one;
+      int expected_differ;
+      odd_one = (group == 1) ? (n == 1) : (n >= N - group);
+      expected_differ = odd_one ? (N - group) : group;
+      expect_eq($sformatf("node %0d stops", n), sig_stop[n], ref_stop[n]);
+      // The reference agrees with the plain majority of the whole fabric
+      expect_eq($sformatf("node %0d majority", n), ref_stop[n], 2 * expected_differ > N - 1);
+      expect_eq($sformatf("node %0d signature differences", n), cnt_sig_peer[n], ref_sig_peer[n]);
+      $display("node %0d: %0d peers differ, %0d differences counted, stop %0b", n, expected_differ,
+               cnt_sig_peer[n], sig_stop[n]);
+      if (expected_differ != 0 && ref_sig_peer[n] == 0) begin
+        $error("node %0d counted no difference", n);
+        errors++;
+      end
+    end
+
+    // Switch to epoch 2, where every node has the same table
+    @(negedge clk);
+    f = longint'(tm[0].frame) + 3;
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_armed = 1'b1;
+      ctrl[n].switch_frame = LBS_FRAME_W'(f);
+      ctrl[n].switch_epoch = 4'd2;
+      ctrl[n].switch_len   = LBS_FLEN_W'(FRAME);
+    end
+    while (longint'(tm[0].frame) < f + 2) @(negedge clk);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    for (int n = 0; n < N; n++) begin
+      expect_eq($sformatf("node %0d stops in epoch 2", n), sig_stop[n], 0);
+      expect_eq($sformatf("node %0d reference stops in epoch 2", n), ref_stop[n], 0);
+      expect_eq($sformatf("node %0d signature differences", n), cnt_sig_peer[n], ref_sig_peer[n]);
+    end
+    expect_no_errors_counted(-1);
+    for (int n = 0; n < N; n++) expect_eq($sformatf("node %0d downs", n), cnt_down[n], 0);
+    check_conservation(1'b1);
   endtask
 
   // Sequence skips from a VOQ flush and a truncation, sent next to launches of the same flow
@@ -1829,6 +2265,7 @@ module tb_lbs_fab;
     end
     errors = 0;
     gc = 0;
+    cold_len = FRAME;
     launched_total = 0;
     sent_total = 0;
     delivered_total = 0;
@@ -1863,6 +2300,9 @@ module tb_lbs_fab;
       stamp_bad_src[n] = 1'b0;
       slip[n] = 1'b0;
       ctrl[n] = '0;
+      bvn_on[n] = 1'b0;
+      for (int e = 0; e < 16; e++) sig_table[n][e] = '0;
+      bvn_sig[n] = '0;
       for (int k = 1; k < 4; k++) begin
         tx_hist_data[n][k]  = '0;
         tx_hist_valid[n][k] = 1'b0;
@@ -1895,6 +2335,10 @@ module tb_lbs_fab;
       "switch": test_switch();
       "ded": test_ded();
       "oneway": test_oneway();
+      "long_switch": test_long_switch();
+      "joining_timeout": test_joining_timeout();
+      "joining_silent": test_joining_silent();
+      "sig": test_sig();
       "bad_stamp": test_bad_stamp();
       default: begin
         $error("unknown test %s", test);
