@@ -188,6 +188,41 @@ timer. It therefore applies the timer's rule for changed switch fields to the co
 itself and steps from the fields that the timer is about to take. With frames of eight slots or more
 the arm is in the timer several slots before the look-ahead needs it.
 
+Long frames
+-----------
+
+In BvN mode a frame is the BvN frame, up to 65,536 slots long, so the time base and the status
+cells carry positions of 16 bits and frame lengths of 17 bits. Frame tables still run from *N* to
+the build's largest frame. A switch changes the length at a frame boundary, from any length to any
+other. The age and span of the epoch in force, which the switch rule and the epoch check read, stay
+short counts that saturate, and a frame longer than their range simply saturates them.
+
+The time base steps once a cycle, so we find the wrap of the position with one three-input add
+(position plus step less frame length) beside the plain sum. The 17-bit length then costs one carry
+chain per cycle instead of a compare followed by a subtract.
+
+A node that relearns its timing still announces its rejoin frame in frames, 3 + ⌈(λ + 16) / N⌉
+frames after the frame in which it enters service. At N = 32 and λ = 1 that is four frames, which
+with BvN frames of 65,536 slots can keep its input role waiting for up to 262,144 slots (about
+1.2 ms). Its intermediate and output roles work from its entry to service on.
+
+BvN signatures
+--------------
+
+Every node must run the same BvN sequence, and a node whose table differs from the others' would
+cause conflicts everywhere without pointing to itself. Each in-service status cell therefore
+carries the signature of the sender's BvN table in force, with a valid bit that is set only when
+that table belongs to the epoch of the cell's own slot.
+
+The receiver compares the signature of every good in-service status cell from an up peer of its
+own epoch with its own, when both name one, and keeps one differs flag per peer that follows the
+last compare. Each difference is counted against that peer. When the up peers that differ are more
+than half of all up peers, the node stops its own input stage until the next epoch switch, and the
+schedule table counts this once and raises the interrupt. We count a peer that has not been heard
+yet as agreeing, so that a healthy node whose first compare of the epoch happens to be with the odd
+node does not stop. The flags start over at every epoch switch, at a reload of the node's timing,
+when the node leaves service and when its own signature changes.
+
 Errors and recovery
 -------------------
 
@@ -203,6 +238,12 @@ it, the schedule entries that use it as output or intermediate are masked, and i
 in the VOQs until software loads a degraded schedule. Each header also carries two entries of the
 sender's fence vector, so that a link failing in one direction is noticed by nodes that cannot see
 it themselves.
+
+A joining peer is timed out like an up peer as soon as it has sent one good cell. The flag that
+arms the timeout is cleared only by a datapath reset and by a fence clear, so a peer that relocks,
+announces its rejoin frame and then falls silent is down within 2N + 2 slots of its last good cell, well
+before that frame, and its move to up is dropped. Nothing is sent toward it from then on. A
+joining peer that has sent no good cell since the reset or the fence clear is never timed out.
 
 A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
 missing marker it learns the slot phase from the next good cell (a status cell until its own last

@@ -202,6 +202,7 @@ module lbs_order_formal
       .ctrl            (node_ctrl(src_node)),
       .slot_time       (slot_time),
       .peer_state      (peer_state),
+      .bvn_sig         ('0),
       .launch_valid    (launch_valid),
       .launch          (launch),
       .cbuf_req_valid  (src_req_valid),
