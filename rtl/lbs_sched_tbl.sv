@@ -1,9 +1,9 @@
-// This node's row of the frame schedule, double-buffered, with the epoch switch and the peer
-// masks. A lookup runs three slots ahead of its match slot: the time of match slot t is stepped
-// forward from slot t-3 in that slot's even cycle and used in its odd cycle, the table is read in
-// slot t-2 and the masked match is presented in the even cycle of slot t-1. A table is picked at
-// each frame start by its epoch number, so a node that relearns its timing after a switch still
-// finds the right table.
+// This node's row of the schedule, double-buffered, with the epoch switch and the peer masks.
+// A lookup runs three slots ahead of its match slot: the time of match slot t is stepped forward in
+// the even cycle of slot t-3 and the lookup is made in its odd cycle, as a RAM read for a frame
+// bank or as a step to the BvN selector for a BvN bank. Both answer two cycles later, and the
+// masked match is presented in the even cycle of slot t-1. A bank is picked at each frame start by
+// its epoch number, so a node that relearns its timing after a switch still finds the right table.
 module lbs_sched_tbl
   import lbs_pkg::*;
 #(
@@ -12,6 +12,11 @@ module lbs_sched_tbl
     parameter type ctrl_t = lbs_ctrl_t,
     parameter type tbl_wr_t = lbs_tbl_wr_t,
     parameter type match_t = lbs_match_t,
+    parameter type plan_t = lbs_bvn_plan_t,
+    parameter type step_t = lbs_bvn_step_t,
+    parameter type pick_t = lbs_bvn_pick_t,
+    parameter type sig_t = lbs_bvn_sig_t,
+    parameter type bvn_ev_t = lbs_bvn_ev_t,
     parameter type ev_t = lbs_sched_ev_t
 ) (
     input logic clk,
@@ -32,19 +37,61 @@ module lbs_sched_tbl
     input logic    tbl_wr_valid,
     input tbl_wr_t tbl_wr,
 
+    // BvN selector: bank state and plans
+    input logic           [1:0] bank_ready,
+    input logic           [1:0] bank_checking,
+    input lbs_bvn_cause_e       bank_cause   [2],
+    // Only T_b, the excluded set and the signature of a plan are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input plan_t                plan         [2],
+    // Only the refused and stop pulses are used; read errors are counted at the read port.
+    input bvn_ev_t              bvn_ev,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // BvN selector: steps and picks
+    output logic  step_valid,
+    output step_t step,
+    input  logic  pick_valid,
+    // The entry number of a pick is for the testbenches' comparison with the model.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pick_t pick,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // BvN selector: table read port
+    input  logic                      tbl_rd_req,
+    input  logic [  LBS_TBL_ADDR_W:0] tbl_rd_addr,
+    output logic                      tbl_rd_gnt,
+    output logic                      tbl_rd_valid,
+    output logic [LBS_TBL_WORD_W-1:0] tbl_rd_data,
+    output logic                      tbl_rd_sec,
+    output logic                      tbl_rd_ded,
+
+    // Peers' signatures differ from this node's
+    input logic sig_stop,
+
     output logic   match_valid,
     output match_t match,
 
     output logic active_table,
     output logic active_valid,
-    output ev_t  ev
+
+    // Table status for the registers
+    output logic           [              1:0] tbl_ready,
+    output logic           [              1:0] tbl_checking,
+    output lbs_bvn_cause_e                     tbl_cause   [2],
+    output logic           [LBS_BVN_SIG_W-1:0] tbl_sig     [2],
+    output logic           [   LBS_FLEN_W-1:0] tbl_len     [2],
+
+    // Signature of the table in force for the current slot's frame
+    output sig_t bvn_sig,
+
+    output ev_t ev
 );
 
   localparam int unsigned N = CFG.nodes;
   localparam int unsigned NODE_BITS = node_bits(CFG);
   localparam int unsigned DEPTH = CFG.max_frame;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned ENTRY_W = $bits(lbs_tbl_entry_t);
   localparam int unsigned STEP_W = NODE_BITS + 1;
   localparam int unsigned LOOKAHEAD = 3;
 
@@ -130,115 +177,206 @@ module lbs_sched_tbl
     lookup_fire = slot_time.odd && slot_time.locked;
   end
 
-  // Table choice by epoch at every frame start, table 0 when both qualify
-  logic       sel_valid;
-  logic       sel_table;
-  logic [1:0] epoch_hit;
-  logic       pick_valid;
-  logic       pick_table;
+  // Bank mode and effective ready: the software bit for a frame bank, and for a BvN bank also
+  // the selector's check
+  logic [1:0] bank_bvn;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      epoch_hit[b] = ctrl.tbl_ready[b] && (ctrl.tbl_epoch[b] == ahead.epoch);
+      bank_bvn[b]     = ctrl.tbl[b].mode == LBS_TBL_BVN;
+      tbl_ready[b]    = ctrl.tbl[b].ready && (!bank_bvn[b] || bank_ready[b]);
+      tbl_checking[b] = bank_checking[b];
+      tbl_cause[b]    = bank_cause[b];
+      tbl_sig[b]      = plan[b].sig;
+      tbl_len[b]      = plan[b].tb;
     end
-    pick_valid = |epoch_hit;
-    pick_table = !epoch_hit[0];
+  end
+
+  // Bank choice by epoch at every frame start, bank 0 when both qualify. A BvN bank whose T_b is
+  // not the frame length in force leaves the frame without a table.
+  logic       sel_valid;
+  logic       sel_table;
+  logic       sel_bvn;
+  logic [1:0] epoch_hit;
+  logic       start_valid;
+  logic       start_table;
+  logic       start_bvn;
+  logic       start_ok;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      epoch_hit[b] = tbl_ready[b] && (ctrl.tbl[b].epoch == ahead.epoch);
+    end
+    start_valid = |epoch_hit;
+    start_table = !epoch_hit[0];
+    start_bvn   = bank_bvn[start_table];
+    start_ok    = start_valid && (!start_bvn || (plan[start_table].tb == ahead.frame_len));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid <= 1'b0;
       sel_table <= 1'b0;
+      sel_bvn   <= 1'b0;
     end else if (lookup_fire && ahead.frame_start) begin
-      sel_valid <= pick_valid;
-      if (pick_valid) sel_table <= pick_table;
+      sel_valid <= start_ok;
+      if (start_ok) begin
+        sel_table <= start_table;
+        sel_bvn   <= start_bvn;
+      end
     end
   end
 
   assign active_table = sel_table;
   assign active_valid = sel_valid;
 
+  // Input stage stops, each kept with the first slot of the epoch it stops, so the next epoch
+  // starts clean
+  logic                  ded_stop_q;
+  logic [LBS_SLOT_W-1:0] ded_stop_slot_q;
+  logic                  sig_stop_q;
+  logic [LBS_SLOT_W-1:0] sig_stop_slot_q;
+  logic                  stopped;
+
+  assign stopped = (ded_stop_q && (ded_stop_slot_q == ahead.epoch_slot)) ||
+      (sig_stop_q && (sig_stop_slot_q == ahead.epoch_slot));
+
+  // Lookup: a frame bank's word is read from the RAM, a BvN bank's entry comes from the selector.
+  // The frame read claims the port from the pick and the mode alone, which keeps the role and
+  // stop checks off the RAM address path.
+  logic                 use_valid;
+  logic                 use_table;
+  logic                 use_bvn;
+  logic [NODE_BITS-1:0] ahead_mid;
+  logic                 frame_read;
+  logic [     ADDR_W:0] frame_addr;
+
+  always_comb begin
+    use_valid = ahead.frame_start ? start_ok : sel_valid;
+    use_table = ahead.frame_start ? start_table : sel_table;
+    use_bvn = ahead.frame_start ? start_bvn : sel_bvn;
+    ahead_mid = NODE_BITS'(-ahead.slot[NODE_BITS-1:0]);
+
+    frame_read = lookup_fire && (32'(ahead.pos) < DEPTH) &&
+        (ahead.frame_start ? (start_valid && !start_bvn) : (sel_valid && !sel_bvn));
+    frame_addr = {use_table, ahead.pos[ADDR_W-1:0]};
+
+    step_valid = lookup_fire && use_valid && use_bvn;
+    step = '0;
+    step.restart = ahead.frame_start;
+    step.bank = use_table;
+    step.pos = ahead.pos;
+    step.excluded = plan[use_table].excluded[ahead_mid];
+  end
+
   // Lookup pipeline
   logic                   read_valid;
   logic [ LBS_SLOT_W-1:0] read_slot;
   logic [LBS_EPOCH_W-1:0] read_epoch;
-  logic                   read_table;
+  logic [ LBS_SLOT_W-1:0] read_epoch_slot;
   logic                   read_ok;
-  logic [     ADDR_W-1:0] read_pos;
+  logic                   read_bvn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid <= 1'b0;
-      read_slot  <= '0;
-      read_epoch <= '0;
-      read_table <= 1'b0;
-      read_ok    <= 1'b0;
-      read_pos   <= '0;
+      read_valid      <= 1'b0;
+      read_slot       <= '0;
+      read_epoch      <= '0;
+      read_epoch_slot <= '0;
+      read_ok         <= 1'b0;
+      read_bvn        <= 1'b0;
     end else begin
       read_valid <= lookup_fire;
       if (lookup_fire) begin
         read_slot <= ahead.slot;
         read_epoch <= ahead.epoch;
-        read_table <= ahead.frame_start ? pick_table : sel_table;
-        read_ok    <= (ahead.frame_start ? pick_valid : sel_valid) && role_ahead &&
-            (32'(ahead.pos) < DEPTH);
-        read_pos <= ADDR_W'(ahead.pos);
+        read_epoch_slot <= ahead.epoch_slot;
+        read_ok <= use_valid && role_ahead && !stopped && (use_bvn || (32'(ahead.pos) < DEPTH));
+        read_bvn <= use_bvn;
       end
     end
   end
 
-  // Schedule RAM, both tables
-  logic                         wr_refused;
-  logic                         ram_we;
-  logic           [   ADDR_W:0] ram_waddr;
-  logic           [   ADDR_W:0] ram_raddr;
-  logic           [ENTRY_W-1:0] ram_rdata;
-  lbs_tbl_entry_t               entry;
+  // Schedule RAM, both banks, shared with the selector
+  logic                                wr_refused;
+  logic                                ram_we;
+  logic           [          ADDR_W:0] ram_waddr;
+  logic                                frame_word_valid;
+  logic           [LBS_TBL_WORD_W-1:0] word;
+  logic                                word_sec;
+  logic                                word_ded;
+  lbs_tbl_entry_t                      frame_word;
 
-  // A write also loses to a table being picked in the same cycle.
+  // A write also loses to a bank being picked in the same cycle.
   assign wr_refused = tbl_wr_valid && ((sel_valid && (tbl_wr.table_sel == sel_table)) ||
-      (lookup_fire && ahead.frame_start && pick_valid && (tbl_wr.table_sel == pick_table)));
+      (lookup_fire && ahead.frame_start && start_ok && (tbl_wr.table_sel == start_table)));
   assign ram_we = tbl_wr_valid && !wr_refused && (32'(tbl_wr.addr) < DEPTH);
   assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
-  assign ram_raddr = {read_table, read_pos};
 
-  // The tables outlive a datapath reset and take writes from the register file during one, so
-  // the RAM's pending-write flag follows the register domain, whose reset also clears the ready
-  // bits of both tables.
-  lbs_ram_1r1w #(
-      .DEPTH(2 * DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_table_ram (
-      .clk  (clk),
-      .rst_n(preset_n),
-      .re   (read_valid),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(tbl_wr.entry)
+  lbs_sched_tbl_ram #(
+      .CFG(CFG)
+  ) u_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .preset_n   (preset_n),
+      .wr_en      (ram_we),
+      .wr_addr    (ram_waddr),
+      .wr_word    (tbl_wr.word),
+      .frame_read (frame_read),
+      .frame_addr (frame_addr),
+      .frame_valid(frame_word_valid),
+      .sel_req    (tbl_rd_req),
+      .sel_addr   (tbl_rd_addr),
+      .sel_gnt    (tbl_rd_gnt),
+      .sel_valid  (tbl_rd_valid),
+      .rd_data    (word),
+      .rd_sec     (word_sec),
+      .rd_ded     (word_ded)
   );
 
-  assign entry = lbs_tbl_entry_t'(ram_rdata);
+  assign tbl_rd_data = word;
+  assign tbl_rd_sec  = word_sec;
+  assign tbl_rd_ded  = word_ded;
+  assign frame_word  = frame_entry(word);
 
   logic                   mask_valid;
   logic [ LBS_SLOT_W-1:0] mask_slot;
   logic [LBS_EPOCH_W-1:0] mask_epoch;
+  logic [ LBS_SLOT_W-1:0] mask_epoch_slot;
   logic                   mask_ok;
+  logic                   mask_bvn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mask_valid <= 1'b0;
-      mask_slot  <= '0;
-      mask_epoch <= '0;
-      mask_ok    <= 1'b0;
+      mask_valid      <= 1'b0;
+      mask_slot       <= '0;
+      mask_epoch      <= '0;
+      mask_epoch_slot <= '0;
+      mask_ok         <= 1'b0;
+      mask_bvn        <= 1'b0;
     end else begin
       mask_valid <= read_valid && slot_time.locked;
       if (read_valid) begin
-        mask_slot  <= read_slot;
-        mask_epoch <= read_epoch;
-        mask_ok    <= read_ok;
+        mask_slot       <= read_slot;
+        mask_epoch      <= read_epoch;
+        mask_epoch_slot <= read_epoch_slot;
+        mask_ok         <= read_ok;
+        mask_bvn        <= read_bvn;
       end
+    end
+  end
+
+  // Entry of the slot: the selector's pick, or the frame word unless it is uncorrectable
+  logic                  entry_valid;
+  logic [LBS_NODE_W-1:0] entry_out;
+
+  always_comb begin
+    if (mask_bvn) begin
+      entry_valid = pick_valid && pick.used && pick.valid && !pick.err;
+      entry_out   = pick.out;
+    end else begin
+      entry_valid = frame_word_valid && frame_word.valid && !word_ded;
+      entry_out   = frame_word.out;
     end
   end
 
@@ -255,9 +393,9 @@ module lbs_sched_tbl
     end
     node_up[ctrl.node_id[NODE_BITS-1:0]] = 1'b1;
 
-    out_node = entry.out[NODE_BITS-1:0];
+    out_node = entry_out[NODE_BITS-1:0];
     mid_node = NODE_BITS'(-mask_slot[NODE_BITS-1:0]);
-    entry_ok = mask_ok && entry.valid && (LBS_NODE_W'(out_node) == entry.out) &&
+    entry_ok = mask_ok && entry_valid && (LBS_NODE_W'(out_node) == entry_out) &&
         node_up[out_node] && node_up[mid_node] && !fence_view[mid_node][out_node];
   end
 
@@ -274,7 +412,7 @@ module lbs_sched_tbl
         match_q.mslot <= mask_slot;
         match_q.epoch <= mask_epoch;
         match_q.valid <= entry_ok;
-        match_q.out   <= entry.out;
+        match_q.out   <= entry_out;
       end
     end
   end
@@ -286,20 +424,118 @@ module lbs_sched_tbl
     match.valid = match_q.valid && in_service;
   end
 
-  // Events. A miss counts once per frame, at its first lookup.
-  ev_t ev_next;
+  // Stop triggers. A pick error counts only for a slot the input stage would have used, because
+  // after a jump in time the selector runs without a restart until the next frame, where the
+  // input role starts again.
+  logic                  pick_stop;
+  logic                  fetch_stop;
+  logic                  ded_trigger;
+  logic [LBS_SLOT_W-1:0] ded_trigger_slot;
+  logic                  ded_new;
+  logic                  sig_stop_in_q;
+  logic                  sig_trigger;
+  logic                  sig_new;
 
   always_comb begin
-    ev_next = '0;
-    ev_next.table_miss = lookup_fire && ahead.frame_start && !pick_valid && in_service && ctrl.enable;
-    ev_next.epoch_switch  = lookup_fire && in_service && ahead.frame_start &&
-        (ahead.epoch_slot != slot_time.epoch_slot);
-    ev_next.write_refused = wr_refused;
+    pick_stop = mask_bvn && mask_ok && pick_valid && pick.err;
+    fetch_stop = bvn_ev.ded && sel_valid && sel_bvn && in_service;
+    ded_trigger = pick_stop || fetch_stop;
+    ded_trigger_slot = pick_stop ? mask_epoch_slot : ahead.epoch_slot;
+    ded_new = ded_trigger && !(ded_stop_q && (ded_stop_slot_q == ded_trigger_slot));
+    sig_trigger = sig_stop && !sig_stop_in_q;
+    sig_new = sig_trigger && !(sig_stop_q && (sig_stop_slot_q == slot_time.epoch_slot));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ev <= '0;
-    else ev <= ev_next;
+    if (!rst_n) begin
+      ded_stop_q      <= 1'b0;
+      ded_stop_slot_q <= '0;
+      sig_stop_q      <= 1'b0;
+      sig_stop_slot_q <= '0;
+      sig_stop_in_q   <= 1'b0;
+    end else begin
+      sig_stop_in_q <= sig_stop;
+      if (ded_new) begin
+        ded_stop_q      <= 1'b1;
+        ded_stop_slot_q <= ded_trigger_slot;
+      end
+      if (sig_new) begin
+        sig_stop_q      <= 1'b1;
+        sig_stop_slot_q <= slot_time.epoch_slot;
+      end
+    end
+  end
+
+  // Table of the current slot's frame, taken over from the look-ahead when the slot timer reaches
+  // that frame
+  logic                   next_valid;
+  logic                   next_bvn;
+  logic                   next_table;
+  logic [LBS_EPOCH_W-1:0] next_epoch;
+  logic [LBS_FRAME_W-1:0] next_frame;
+  logic                   cur_bvn;
+  logic                   cur_table;
+  logic [LBS_EPOCH_W-1:0] cur_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+      next_bvn   <= 1'b0;
+      next_table <= 1'b0;
+      next_epoch <= '0;
+      next_frame <= '0;
+      cur_bvn    <= 1'b0;
+      cur_table  <= 1'b0;
+      cur_epoch  <= '0;
+      bvn_sig    <= '0;
+    end else begin
+      if (lookup_fire && ahead.frame_start) begin
+        next_valid <= 1'b1;
+        next_bvn   <= start_ok && start_bvn;
+        next_table <= start_table;
+        next_epoch <= ahead.epoch;
+        next_frame <= ahead.frame;
+      end
+      if (next_valid && (slot_time.frame == next_frame)) begin
+        cur_bvn   <= next_bvn;
+        cur_table <= next_table;
+        cur_epoch <= next_epoch;
+      end
+      bvn_sig.valid <= cur_bvn && bank_bvn[cur_table] && tbl_ready[cur_table];
+      bvn_sig.epoch <= cur_epoch;
+      bvn_sig.sig   <= plan[cur_table].sig;
+    end
+  end
+
+  // Events. A miss counts once per frame, at its first lookup. A frame word with an uncorrectable
+  // error and a stop by a BvN table error both count as bvn_ded; when they meet, the stop is
+  // counted a cycle later.
+  ev_t  ev_next;
+  logic frame_ded;
+  logic ded_pending_q;
+
+  assign frame_ded = frame_word_valid && word_ded;
+
+  always_comb begin
+    ev_next = '0;
+    ev_next.table_miss = lookup_fire && ahead.frame_start && !start_ok && in_service && ctrl.enable;
+    ev_next.epoch_switch  = lookup_fire && in_service && ahead.frame_start &&
+        (ahead.epoch_slot != slot_time.epoch_slot);
+    ev_next.write_refused = wr_refused;
+    ev_next.tbl_refused = bvn_ev.refused;
+    ev_next.bvn_sec = word_sec;
+    ev_next.bvn_ded = frame_ded || ded_new || ded_pending_q;
+    ev_next.sig_stop = sig_new;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev            <= '0;
+      ded_pending_q <= 1'b0;
+    end else begin
+      ev            <= ev_next;
+      ded_pending_q <= frame_ded && ded_new;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -334,6 +570,37 @@ module lbs_sched_tbl
   assert property (@(posedge clk) disable iff (!rst_n) match_valid && match.valid |-> $past(
       mask_ok, 1
   ));
+
+  // Selector steps and picks
+  logic [1:0] step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_q <= '0;
+    else step_q <= {step_q[0], step_valid};
+  end
+
+  a_step_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |=> !step_valid);
+  a_pick_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == step_q[1]);
+  a_pick_bvn_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> mask_bvn);
+  a_restart_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && step.restart |-> ahead.pos == '0);
+
+  // Read port
+  a_port_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_read && tbl_rd_req && tbl_rd_gnt));
+  a_bvn_slot_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> tbl_rd_gnt);
+  a_no_frame_word_in_bvn_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_bvn && step_q[1] |-> !frame_word_valid);
+  a_frame_ded_no_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ded && !mask_bvn |=> !(match_valid && match.valid));
+  a_ded_pending_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) ded_pending_q |-> !(frame_ded && ded_new));
 `endif
 
 endmodule
