@@ -21,6 +21,7 @@ rtl/lbs_pack_data.sv
 rtl/lbs_reasm.sv
 rtl/lbs_reasm_plan.sv
 rtl/lbs_reasm_window.sv
+rtl/lbs_sched_tbl_ram.sv
 rtl/lbs_sched_tbl.sv
 rtl/lbs_slot_sel.sv
 rtl/lbs_slot_timer.sv

@@ -269,7 +269,9 @@ module lbs_sched_tbl
     step.excluded = plan[use_table].excluded[ahead_mid];
   end
 
-  // Lookup pipeline
+  // Lookup pipeline. A pick error stops the lookup made in its own cycle too, which would
+  // otherwise match once more when it restarts a frame.
+  logic                   stop_now;
   logic                   read_valid;
   logic [ LBS_SLOT_W-1:0] read_slot;
   logic [LBS_EPOCH_W-1:0] read_epoch;
@@ -291,7 +293,7 @@ module lbs_sched_tbl
         read_slot <= ahead.slot;
         read_epoch <= ahead.epoch;
         read_epoch_slot <= ahead.epoch_slot;
-        read_ok <= use_valid && role_ahead && !stopped && (use_bvn || (32'(ahead.pos) < DEPTH));
+        read_ok <= use_valid && role_ahead && !stopped && !stop_now && (use_bvn || (32'(ahead.pos) < DEPTH));
         read_bvn <= use_bvn;
       end
     end
@@ -439,6 +441,7 @@ module lbs_sched_tbl
   always_comb begin
     pick_stop = mask_bvn && mask_ok && pick_valid && pick.err;
     fetch_stop = bvn_ev.ded && sel_valid && sel_bvn && in_service;
+    stop_now = pick_stop && (mask_epoch_slot == ahead.epoch_slot);
     ded_trigger = pick_stop || fetch_stop;
     ded_trigger_slot = pick_stop ? mask_epoch_slot : ahead.epoch_slot;
     ded_new = ded_trigger && !(ded_stop_q && (ded_stop_slot_q == ded_trigger_slot));

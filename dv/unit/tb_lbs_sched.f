@@ -1,5 +1,6 @@
 -f rtl/lbs_common.f
 rtl/lbs_slot_timer_step.sv
+rtl/lbs_sched_tbl_ram.sv
 rtl/lbs_sched_tbl.sv
 rtl/lbs_slot_sel.sv
 dv/unit/tb_lbs_sched.sv

@@ -25,42 +25,90 @@ module tb_lbs_sched;
   always #5 clk = ~clk;
 
   // DUT ports
-  lbs_time_t                           slot_time;
-  lbs_ctrl_t                           ctrl;
-  lbs_peer_state_e                     peer_state     [LBS_MAX_NODES];
-  logic            [LBS_MAX_NODES-1:0] fence_view     [LBS_MAX_NODES];
-  logic                                tbl_wr_valid;
-  lbs_tbl_wr_t                         tbl_wr;
-  logic                                match_valid;
-  lbs_match_t                          match;
-  logic                                active_table;
-  logic                                active_valid;
-  lbs_sched_ev_t                       ev;
-  logic            [       QUEUES-1:0] queue_nonempty;
-  logic                                deq_valid;
-  lbs_deq_req_t                        deq;
-  logic                                deq_rsp_valid;
-  lbs_deq_rsp_t                        deq_rsp;
-  logic                                launch_valid;
-  lbs_launch_t                         launch;
+  lbs_time_t                            slot_time;
+  lbs_ctrl_t                            ctrl;
+  lbs_peer_state_e                      peer_state     [LBS_MAX_NODES];
+  logic            [ LBS_MAX_NODES-1:0] fence_view     [LBS_MAX_NODES];
+  logic                                 tbl_wr_valid;
+  lbs_tbl_wr_t                          tbl_wr;
+  logic                                 match_valid;
+  lbs_match_t                           match;
+  logic                                 active_table;
+  logic                                 active_valid;
+  lbs_sched_ev_t                        ev;
+  logic            [        QUEUES-1:0] queue_nonempty;
+  logic                                 deq_valid;
+  lbs_deq_req_t                         deq;
+  logic                                 deq_rsp_valid;
+  lbs_deq_rsp_t                         deq_rsp;
+  logic                                 launch_valid;
+  lbs_launch_t                          launch;
+
+  // Selector side of the table unit
+  logic            [               1:0] bank_ready;
+  logic            [               1:0] bank_checking;
+  lbs_bvn_cause_e                       bank_cause     [            2];
+  lbs_bvn_plan_t                        plan           [            2];
+  lbs_bvn_ev_t                          bvn_ev;
+  logic                                 step_valid;
+  lbs_bvn_step_t                        bvn_step;
+  logic                                 pick_in_valid;
+  lbs_bvn_pick_t                        pick_in;
+  logic                                 tbl_rd_req;
+  logic            [  LBS_TBL_ADDR_W:0] tbl_rd_addr;
+  logic                                 tbl_rd_gnt;
+  logic                                 tbl_rd_valid;
+  logic            [LBS_TBL_WORD_W-1:0] tbl_rd_data;
+  logic                                 tbl_rd_sec;
+  logic                                 tbl_rd_ded;
+  logic                                 sig_stop;
+  logic            [               1:0] tbl_ready;
+  logic            [               1:0] tbl_checking;
+  lbs_bvn_cause_e                       tbl_cause      [            2];
+  logic            [ LBS_BVN_SIG_W-1:0] tbl_sig        [            2];
+  logic            [    LBS_FLEN_W-1:0] tbl_len        [            2];
+  lbs_bvn_sig_t                         bvn_sig;
 
   lbs_sched_tbl #(
       .CFG(CFG)
   ) u_tbl (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .preset_n    (preset_n),
-      .slot_time   (slot_time),
-      .ctrl        (ctrl),
-      .peer_state  (peer_state),
-      .fence_view  (fence_view),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr      (tbl_wr),
-      .match_valid (match_valid),
-      .match       (match),
-      .active_table(active_table),
-      .active_valid(active_valid),
-      .ev          (ev)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .preset_n     (preset_n),
+      .slot_time    (slot_time),
+      .ctrl         (ctrl),
+      .peer_state   (peer_state),
+      .fence_view   (fence_view),
+      .tbl_wr_valid (tbl_wr_valid),
+      .tbl_wr       (tbl_wr),
+      .bank_ready   (bank_ready),
+      .bank_checking(bank_checking),
+      .bank_cause   (bank_cause),
+      .plan         (plan),
+      .bvn_ev       (bvn_ev),
+      .step_valid   (step_valid),
+      .step         (bvn_step),
+      .pick_valid   (pick_in_valid),
+      .pick         (pick_in),
+      .tbl_rd_req   (tbl_rd_req),
+      .tbl_rd_addr  (tbl_rd_addr),
+      .tbl_rd_gnt   (tbl_rd_gnt),
+      .tbl_rd_valid (tbl_rd_valid),
+      .tbl_rd_data  (tbl_rd_data),
+      .tbl_rd_sec   (tbl_rd_sec),
+      .tbl_rd_ded   (tbl_rd_ded),
+      .sig_stop     (sig_stop),
+      .match_valid  (match_valid),
+      .match        (match),
+      .active_table (active_table),
+      .active_valid (active_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_checking (tbl_checking),
+      .tbl_cause    (tbl_cause),
+      .tbl_sig      (tbl_sig),
+      .tbl_len      (tbl_len),
+      .bvn_sig      (bvn_sig),
+      .ev           (ev)
   );
 
   lbs_slot_sel #(
@@ -120,6 +168,7 @@ module tb_lbs_sched;
   int wr_table;
   int wr_addr;
   int wr_out;
+  logic [LBS_TBL_WORD_W-1:0] wr_word;
 
   // Marker lock as the selector saw it in the last three cycles, and a pending relock. A relock
   // in an odd cycle repeats that cycle, as the slot timer does when the marker disagrees with its
@@ -132,8 +181,55 @@ module tb_lbs_sched;
   int table_image[2][DEPTH];  // output, or -1 for no entry
   bit pick_valid[longint];  // by first slot of a frame
   int pick_table[longint];
+  bit pick_bvn[longint];
   bit sel_valid;
   int sel_table;
+  bit sel_bvn;
+
+  // Table words as written, for the selector's reads, and the errors put into the RAM (1 for a
+  // single flipped bit, 2 for two)
+  logic [LBS_TBL_WORD_W-1:0] word_image[2][DEPTH];
+  bit word_written[2][DEPTH];
+  int word_error[2][DEPTH];
+  longint unsigned noise_state = 64'h243f6a8885a308d3;
+
+  // BvN banks as the selector stand-in holds them, and the use sequence of the selector's rule
+  bit bvn_ready[2];
+  int bvn_entries[2];
+  int bvn_len[2];
+  bit [N-1:0] bvn_excl[2];
+  logic [LBS_BVN_SIG_W-1:0] bvn_signature[2];
+  int bvn_weight[2][DEPTH];
+  int bvn_out[2][DEPTH];  // output, or -1 for none
+  int bvn_seq[2][LBS_BVN_MAX_FRAME];  // entry used at each position, or -1 when excluded
+  bit [1:0] eff_ready_prev;
+
+  // Selector stand-in: picks two cycles after each step, and random reads of the table
+  typedef struct {
+    bit            valid;
+    lbs_bvn_pick_t pick;
+  } pick_slot_t;
+  typedef struct {
+    bit                        valid;
+    logic [LBS_TBL_WORD_W-1:0] word;
+    int                        error;
+  } read_slot_t;
+  pick_slot_t pick_pipe[2];
+  read_slot_t read_pipe[2];
+  read_slot_t read_now;
+  bit restart_seen;
+  bit err_latched;
+  int err_at_pos = -1;  // error on the pick of this position in the next BvN frame
+  int read_rate = 30;  // percent of cycles with a selector read
+  bit sig_stop_request;
+  bit refused_request;
+  bit exp_frame_read;
+  bit exp_step;
+  lbs_time_t ahead_now;
+
+  // Input-stage stops of the model: first slot of the stopped epoch, and first stopped slot
+  longint stop_epoch_slot[$];
+  longint stop_from[$];
 
   // Queue model
   longint enq_count[QUEUES];
@@ -156,6 +252,13 @@ module tb_lbs_sched;
   int want_miss, got_miss;
   int want_switch, got_switch;
   int want_refused, got_refused;
+  int want_sec, got_sec;
+  int sec_due[4];  // error counts of reads in flight, due when their event is
+  int ded_due[4];
+  int want_ded, got_ded;
+  int want_sig_stop, got_sig_stop;
+  int want_tbl_refused, got_tbl_refused;
+  int steps_seen, reads_checked, bvn_matches, sig_checked;
   int served_frame  [longint][N];  // by match-slot frame and output
   int matches_valid;
   int matches_epoch [16];
@@ -257,11 +360,29 @@ module tb_lbs_sched;
 
   // Table picked for a frame: the ready table whose epoch is in force, table 0 first. The pick
   // is made in the odd cycle three slots before the frame's first slot.
-  function automatic void pick_for(longint first, int epoch);
-    bit hit0 = ctrl.tbl_ready[0] && (ctrl.tbl_epoch[0] == epoch);
-    bit hit1 = ctrl.tbl_ready[1] && (ctrl.tbl_epoch[1] == epoch);
+  // A BvN bank is ready once the selector has accepted it, and is used only in frames of its own
+  // length.
+  function automatic bit bank_is_bvn(int b);
+    return ctrl.tbl[b].mode == LBS_TBL_BVN;
+  endfunction
+
+  function automatic bit eff_ready(int b);
+    return ctrl.tbl[b].ready && (!bank_is_bvn(b) || bvn_ready[b]);
+  endfunction
+
+  function automatic void pick_for(longint first, int epoch, int frame_len);
+    bit hit0 = eff_ready(0) && (ctrl.tbl[0].epoch == epoch);
+    bit hit1 = eff_ready(1) && (ctrl.tbl[1].epoch == epoch);
     pick_valid[first] = hit0 || hit1;
     pick_table[first] = hit0 ? 0 : 1;
+    pick_bvn[first]   = bank_is_bvn(pick_table[first]);
+    if (pick_bvn[first] && bvn_len[pick_table[first]] != frame_len) pick_valid[first] = 0;
+  endfunction
+
+  function automatic bit stopped_at(longint t);
+    longint epoch_slot = longint'(time_of(t).epoch_slot);
+    foreach (stop_from[i]) if (stop_epoch_slot[i] == epoch_slot && t >= stop_from[i]) return 1;
+    return 0;
   endfunction
 
   // The input role is on from the first slot of the rejoin frame. Whether the node stays in
@@ -290,8 +411,16 @@ module tb_lbs_sched;
     if (!pick_valid.exists(first)) return r;
     if (!pick_valid[first]) return r;
     if (!(input_role(t) && in_service(t - 1) && in_service(t - 3))) return r;
-    if (tt.pos >= DEPTH) return r;
-    k = table_image[pick_table[first]][tt.pos];
+    if (stopped_at(t)) return r;
+    if (pick_bvn[first]) begin
+      int h = bvn_seq[pick_table[first]][tt.pos];
+      if (h < 0) return r;
+      k = bvn_out[pick_table[first]][h];
+    end else begin
+      if (tt.pos >= DEPTH) return r;
+      if (word_error[pick_table[first]][tt.pos] == 2) return r;
+      k = table_image[pick_table[first]][tt.pos];
+    end
     r.out = k;
     if (k < 0) return r;
     if (!up_at(k, m) || !up_at(j, m) || m.fence[j][k]) return r;
@@ -363,14 +492,347 @@ module tb_lbs_sched;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // BvN selector stand-in and the selector's rule
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic int stratum(int weight);
+    int s = 0;
+    while (s < LBS_BVN_STRATA - 1 && (2 << s) <= weight) s++;
+    return s;
+  endfunction
+
+  // Entry of every position of a BvN frame by the selector's rule: credits per stratum, the
+  // largest credit wins with ties to the larger stratum, and round robin inside the stratum with a
+  // second use of an entry in some rounds
+  function automatic void bvn_sequence(int b);
+    int     first    [LBS_BVN_STRATA];
+    int     count    [LBS_BVN_STRATA];
+    longint uses     [LBS_BVN_STRATA];
+    longint credit   [LBS_BVN_STRATA];
+    int     ptr      [LBS_BVN_STRATA];
+    longint round    [LBS_BVN_STRATA];
+    bit     second   [LBS_BVN_STRATA];
+    int     used     [         DEPTH];
+    longint wsum = 0;
+    int     d = 0;
+    for (int s = 0; s < LBS_BVN_STRATA; s++) begin
+      first[s]  = 0;
+      count[s]  = 0;
+      uses[s]   = 0;
+      credit[s] = 0;
+      ptr[s]    = 0;
+      round[s]  = 0;
+      second[s] = 0;
+    end
+    for (int h = 0; h < bvn_entries[b]; h++) begin
+      int s = stratum(bvn_weight[b][h]);
+      if (count[s] == 0) first[s] = h;
+      count[s]++;
+      uses[s] += bvn_weight[b][h];
+      wsum += bvn_weight[b][h];
+      used[h] = 0;
+    end
+    for (int j = 0; j < N; j++) d += bvn_excl[b][j];
+    bvn_len[b] = int'(wsum * N / (N - d));
+
+    for (int p = 0; p < bvn_len[b]; p++) begin
+      int best = 0;
+      int h;
+      longint e;
+      bit advance;
+      if (bvn_excl[b][mod(-p, N)]) begin
+        bvn_seq[b][p] = -1;
+        continue;
+      end
+      for (int s = 0; s < LBS_BVN_STRATA; s++) credit[s] += uses[s];
+      for (int s = 1; s < LBS_BVN_STRATA; s++) if (credit[s] >= credit[best]) best = s;
+      credit[best] -= wsum;
+      h = first[best] + ptr[best];
+      bvn_seq[b][p] = h;
+      used[h]++;
+
+      e = longint'(bvn_weight[b][h]) - (longint'(1) << best);
+      if (second[best]) begin
+        second[best] = 0;
+        advance = 1;
+      end else if (((round[best] * e) % (longint'(1) << best)) + e >= (longint'(1) << best)) begin
+        second[best] = 1;
+        advance = 0;
+      end else begin
+        advance = 1;
+      end
+      if (advance) begin
+        ptr[best]++;
+        if (ptr[best] == count[best]) begin
+          ptr[best]   = 0;
+          round[best] = (round[best] + 1) % (longint'(1) << best);
+        end
+      end
+    end
+
+    // Every entry used exactly its weight, every credit back at zero
+    for (int h = 0; h < bvn_entries[b]; h++) begin
+      if (used[h] != bvn_weight[b][h])
+        fail($sformatf("model: entry %0d used %0d times, weight %0d", h, used[h], bvn_weight[b][h]
+             ));
+    end
+    for (int s = 0; s < LBS_BVN_STRATA; s++) begin
+      if (credit[s] != 0) fail($sformatf("model: stratum %0d ends the frame at %0d", s, credit[s]));
+    end
+  endfunction
+
+  // Stops of the input stage, once per cause and epoch
+  longint ded_stopped[$];
+  longint sig_stopped[$];
+
+  function automatic void note_stop(ref longint stopped[$], input longint epoch_slot,
+                                    input longint from, ref int want);
+    foreach (stopped[i]) if (stopped[i] == epoch_slot) return;
+    stopped.push_back(epoch_slot);
+    stop_epoch_slot.push_back(epoch_slot);
+    stop_from.push_back(from);
+    want++;
+  endfunction
+
+  // Selector inputs of this cycle. A signature stop reaches the lookups of later cycles.
+  task automatic drive_selector(longint slot, lbs_time_t tt);
+    bank_ready = {bvn_ready[1], bvn_ready[0]};
+    for (int b = 0; b < 2; b++) begin
+      plan[b]          = '0;
+      plan[b].ok       = bvn_ready[b];
+      plan[b].tb       = LBS_FLEN_W'(bvn_len[b]);
+      plan[b].excluded = LBS_MAX_NODES'(bvn_excl[b]);
+      plan[b].sig      = bvn_signature[b];
+      bank_cause[b]    = lbs_bvn_cause_e'(noise() % 5);
+    end
+    bank_checking = 2'(noise());
+    bvn_ev = '0;
+    bvn_ev.refused = refused_request;
+    if (refused_request) want_tbl_refused++;
+    refused_request = 0;
+    sig_stop = sig_stop_request;
+    if (sig_stop_request) begin
+      note_stop(sig_stopped, longint'(tt.epoch_slot), (cycle + 5) / 2 + 1, want_sig_stop);
+    end
+    sig_stop_request = 0;
+    pick_in_valid = pick_pipe[1].valid;
+    pick_in = pick_pipe[1].pick;
+
+    // A read of a written word now and then, never in reset
+    tbl_rd_req = 1'b0;
+    tbl_rd_addr = '0;
+    read_now = '{default: 0};
+    if (rst_n && (noise() % 100) < read_rate) begin
+      int b = int'(noise() % 2);
+      int a = int'(noise() % DEPTH);
+      if (word_written[b][a]) begin
+        tbl_rd_req = 1'b1;
+        tbl_rd_addr = {b[0], LBS_TBL_ADDR_W'(a)};
+        read_now.valid = 1;
+        read_now.word = word_image[b][a];
+        read_now.error = word_error[b][a];
+      end
+    end
+  endtask
+
+  task automatic check_selector(longint slot, lbs_time_t tt);
+    // Read port: the frame lookup first, the selector's word two cycles after its grant
+    if (rst_n && tbl_rd_gnt !== !exp_frame_read)
+      fail($sformatf("slot %0d: grant %0b with frame lookup %0b", slot, tbl_rd_gnt, exp_frame_read
+           ));
+    if (tbl_rd_valid !== read_pipe[1].valid) begin
+      fail($sformatf(
+           "slot %0d: table read data %0b, expected %0b", slot, tbl_rd_valid, read_pipe[1].valid));
+    end else if (read_pipe[1].valid) begin
+      reads_checked++;
+      if (read_pipe[1].error == 2) begin
+        if (!tbl_rd_ded || tbl_rd_sec) fail("double error not flagged on a selector read");
+      end else if (tbl_rd_data !== read_pipe[1].word || tbl_rd_ded ||
+                   tbl_rd_sec !== (read_pipe[1].error == 1)) begin
+        fail($sformatf(
+             "selector read %h sec %0b ded %0b, expected %h error %0d",
+             tbl_rd_data,
+             tbl_rd_sec,
+             tbl_rd_ded,
+             read_pipe[1].word,
+             read_pipe[1].error
+             ));
+      end
+    end
+    read_pipe[1] = read_pipe[0];
+    read_pipe[0] = '{default: 0};
+    if (tbl_rd_req && tbl_rd_gnt) begin
+      read_pipe[0] = read_now;
+      if (read_now.error == 1) sec_due[3]++;
+    end
+
+    // Steps, answered two cycles later from the model's sequence of the bank named
+    if (step_valid !== exp_step)
+      fail($sformatf("slot %0d: step %0b, expected %0b", slot, step_valid, exp_step));
+    pick_pipe[1] = pick_pipe[0];
+    pick_pipe[0] = '{default: 0};
+    if (step_valid) begin
+      lbs_bvn_pick_t p = '0;
+      int b = int'(bvn_step.bank);
+      int pos = int'(bvn_step.pos);
+      int h;
+      steps_seen++;
+      if (pos != int'(ahead_now.pos) || bvn_step.restart !== ahead_now.frame_start ||
+          b != sel_table || bvn_step.excluded !== bvn_excl[b][mod(
+              -longint'(ahead_now.slot), N
+          )])
+        fail($sformatf(
+             "slot %0d: step bank %0d pos %0d restart %0b excluded %0b wrong",
+             ahead_now.slot,
+             b,
+             pos,
+             bvn_step.restart,
+             bvn_step.excluded
+             ));
+      if (bvn_step.restart) begin
+        restart_seen = 1;
+        err_latched  = 0;
+      end
+      if (restart_seen && err_at_pos >= 0 && pos == err_at_pos) begin
+        err_latched = 1;
+        err_at_pos  = -1;
+        note_stop(ded_stopped, longint'(ahead_now.epoch_slot), longint'(ahead_now.slot), want_ded);
+      end
+      h = (pos < bvn_len[b]) ? bvn_seq[b][pos] : -1;
+      if ((h < 0) != bvn_step.excluded) fail($sformatf("position %0d: exclusion differs", pos));
+      p.used = !bvn_step.excluded;
+      p.err  = !restart_seen || err_latched;
+      // An excluded slot's pick carries noise beside used = 0
+      if (h >= 0) begin
+        p.entry = LBS_TBL_ADDR_W'(h);
+        p.valid = bvn_out[b][h] >= 0;
+        p.out   = p.valid ? LBS_NODE_W'(bvn_out[b][h]) : LBS_NODE_W'(noise() % N);
+      end else begin
+        p.valid = noise() % 2 == 0;
+        p.out   = LBS_NODE_W'(noise() % N);
+      end
+      pick_pipe[0].valid = 1;
+      pick_pipe[0].pick  = p;
+    end
+
+    // Table status toward the registers
+    if (tbl_ready !== {eff_ready(1), eff_ready(0)} || tbl_checking !== bank_checking)
+      fail("table ready or checking status wrong");
+    for (int b = 0; b < 2; b++) begin
+      if (tbl_cause[b] !== bank_cause[b] || tbl_sig[b] !== bvn_signature[b] ||
+          tbl_len[b] !== LBS_FLEN_W'(bvn_len[b]))
+        fail($sformatf("table %0d cause, signature or length wrong", b));
+    end
+
+    // Signature of the current slot's frame, from the second slot of the frame on
+    if (rst_n && reset_done >= 0 && tt.pos >= 1 && !near_jump(
+            slot
+        ) && pick_valid.exists(
+            frame_first_slot(slot)
+        )) begin
+      longint first = frame_first_slot(slot);
+      int b = pick_table[first];
+      bit want_valid = pick_valid[first] && pick_bvn[first] && eff_ready_prev[b];
+      sig_checked++;
+      if (bvn_sig.valid !== want_valid) begin
+        fail($sformatf(
+             "slot %0d: signature valid %0b, expected %0b", slot, bvn_sig.valid, want_valid));
+      end else if (want_valid && (bvn_sig.sig !== bvn_signature[b] ||
+                                  bvn_sig.epoch !== tt.epoch)) begin
+        fail($sformatf("slot %0d: signature %h epoch %0d wrong", slot, bvn_sig.sig, bvn_sig.epoch));
+      end
+    end
+    for (int b = 0; b < 2; b++) eff_ready_prev[b] = eff_ready(b) && bank_is_bvn(b);
+  endtask
+
+  // A BvN table of a few entries, heaviest first, with padding of weight one and no output to
+  // reach a multiple of N - d, and at most one excluded intermediate. The selector stand-in
+  // accepts it some cycles after READY is written.
+  task automatic load_bvn(int b, int epoch);
+    int weights[$];
+    int real_entries;
+    int d;
+    longint wsum = 0;
+    bvn_ready[b] = 0;
+    restart_seen = 0;
+    ctrl_next.tbl[b].ready = 1'b0;
+    bvn_excl[b] = '0;
+    if (noise() % 2 == 0) bvn_excl[b][noise()%N] = 1'b1;
+    d = $countones(bvn_excl[b]);
+    for (int h = 0; h < 3 + int'(noise() % 5); h++) weights.push_back(1 + int'(noise() % 40));
+    weights.rsort();
+    real_entries = weights.size();
+    foreach (weights[h]) wsum += weights[h];
+    while (wsum % (N - d) != 0) begin
+      weights.push_back(1);
+      wsum++;
+    end
+    bvn_entries[b] = weights.size();
+    foreach (weights[h]) begin
+      lbs_bvn_entry_t entry;
+      bit padding = h >= real_entries;
+      bvn_weight[b][h] = weights[h];
+      bvn_out[b][h] = (padding || noise() % 5 == 0) ? -1 : int'(noise() % N);
+      entry.id = LBS_BVN_ID_W'(noise());
+      entry.valid = bvn_out[b][h] >= 0;
+      entry.out = entry.valid ? LBS_NODE_W'(bvn_out[b][h]) : LBS_NODE_W'(noise());
+      entry.wcode = LBS_BVN_WCODE_W'(weights[h] - 1);
+      table_write_word(b, h, LBS_TBL_WORD_W'(entry));
+      step();
+    end
+    bvn_signature[b] = noise();
+    bvn_sequence(b);
+    ctrl_next.tbl[b].mode = LBS_TBL_BVN;
+    ctrl_next.tbl[b].epoch = LBS_EPOCH_W'(epoch);
+    ctrl_next.tbl[b].entries = LBS_BVN_CNT_W'(bvn_entries[b]);
+    ctrl_next.tbl[b].bvn_len = LBS_FLEN_W'(bvn_len[b]);
+    ctrl_next.tbl[b].excluded = LBS_MAX_NODES'(bvn_excl[b]);
+    ctrl_next.tbl[b].ready = 1'b1;
+    repeat (bvn_entries[b] + 16) step();
+    bvn_ready[b] = 1;
+  endtask
+
+  // Flip one or two data bits of a stored word that has no error yet
+  task automatic flip_word(int b, int bits);
+    int position = int'(noise() % (LBS_TBL_WORD_W - 1));
+    int a = int'(noise() % (2 * N));
+    while (word_error[b][a] != 0) a = (a + 1) % (2 * N);
+    for (int i = 0; i < bits; i++) begin
+      u_tbl.u_ram.u_table_ram.gen_flops.mem_q[b*DEPTH+a][position+i] =
+          !u_tbl.u_ram.u_table_ram.gen_flops.mem_q[b*DEPTH+a][position+i];
+    end
+    word_error[b][a] = bits;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Cycle
   // ---------------------------------------------------------------------------------------------
 
-  task automatic table_write(int tbl, int addr, int out);
+  // Noise for the bits that a check must ignore, from a generator of its own so the tests' other
+  // random choices stay as they were
+  function automatic logic [31:0] noise();
+    noise_state = noise_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return noise_state[63:32];
+  endfunction
+
+  // Frame word: OUT and VALID, with noise in the other bits and in OUT of an empty entry
+  function automatic logic [LBS_TBL_WORD_W-1:0] frame_word(int out);
+    logic [LBS_TBL_WORD_W-1:0] w = noise();
+    w[8] = out >= 0;
+    if (out >= 0) w[LBS_NODE_W-1:0] = LBS_NODE_W'(out);
+    return w;
+  endfunction
+
+  task automatic table_write_word(int tbl, int addr, logic [LBS_TBL_WORD_W-1:0] word);
     wr_pending = 1;
     wr_table = tbl;
     wr_addr = addr;
-    wr_out = out;
+    wr_word = word;
+    wr_out = word[8] ? int'(word[LBS_NODE_W-1:0]) : -1;
+  endtask
+
+  task automatic table_write(int tbl, int addr, int out);
+    table_write_word(tbl, addr, frame_word(out));
   endtask
 
   task automatic step();
@@ -381,12 +843,12 @@ module tb_lbs_sched;
     logic      [QUEUES-1:0] ne;
     bit                     pick_now;
     @(negedge clk);
-    slot          = cycle >> 1;
-    odd           = cycle[0];
-    tt            = time_of(slot);
+    slot  = cycle >> 1;
+    odd   = cycle[0];
+    tt    = time_of(slot);
 
     // Inputs of this cycle
-    rst_n         = !reset_request;
+    rst_n = !reset_request;
     if (!reset_request) preset_n = 1'b1;
     slot_time     = with_epoch_span(tt);
     slot_time.odd = odd;
@@ -394,12 +856,12 @@ module tb_lbs_sched;
     tbl_wr_valid  = wr_pending;
     tbl_wr        = '0;
     if (wr_pending) begin
-      tbl_wr.table_sel   = wr_table[0];
-      tbl_wr.addr        = LBS_POS_W'(wr_addr);
-      tbl_wr.entry.valid = wr_out >= 0;
-      tbl_wr.entry.out   = (wr_out >= 0) ? LBS_NODE_W'(wr_out) : '0;
+      tbl_wr.table_sel = wr_table[0];
+      tbl_wr.addr      = LBS_TBL_ADDR_W'(wr_addr);
+      tbl_wr.word      = wr_word;
     end
     masks_at[cycle] = masks_now;
+    drive_selector(slot, tt);
 
     // A switch seen in the timeline counts if the node was in service when it was looked up
     if (!odd && rst_n && !jump_to.exists(
@@ -441,24 +903,43 @@ module tb_lbs_sched;
     // Model: the table pick three slots ahead of a frame start, a table write against the table
     // in use, and the class choice in cycle 2t-1
     pick_now = 0;
+    exp_frame_read = 0;
+    exp_step = 0;
     if (odd && rst_n && tt.locked) begin
       lbs_time_t ahead = next_slot_time(next_slot_time(next_slot_time(tt)));
+      bit use_valid = sel_valid;
+      int use_table = sel_table;
+      bit use_bvn = sel_bvn;
+      ahead_now = ahead;
       if (ahead.frame_start) begin
         pick_now = 1;
-        pick_for(ahead.slot, ahead.epoch);
+        pick_for(ahead.slot, ahead.epoch, int'(ahead.frame_len));
+        use_valid = pick_valid[ahead.slot];
+        use_table = pick_table[ahead.slot];
+        use_bvn   = pick_bvn[ahead.slot];
         if ($test$plusargs("debug"))
           $display(
               "pick slot %0d epoch %0d ready %b ep %h -> %0d %0d",
               ahead.slot,
               ahead.epoch,
-              ctrl.tbl_ready,
-              ctrl.tbl_epoch,
+              {
+                eff_ready(1), eff_ready(0)
+              },
+              {
+                ctrl.tbl[1].epoch, ctrl.tbl[0].epoch
+              },
               pick_valid[ahead.slot],
               pick_table[ahead.slot]
           );
         if (in_service(slot)) begin
           if (!pick_valid[ahead.slot]) want_miss++;
         end
+      end
+      exp_frame_read = use_valid && !use_bvn && (ahead.pos < DEPTH);
+      exp_step = use_valid && use_bvn;
+      if (exp_frame_read) begin
+        if (word_error[use_table][ahead.pos] == 1) sec_due[3]++;
+        if (word_error[use_table][ahead.pos] == 2) ded_due[3]++;
       end
     end
     if (wr_pending) begin
@@ -468,7 +949,12 @@ module tb_lbs_sched;
           tt
       )] == wr_table);
       if (refused) want_refused++;
-      else if (wr_addr < DEPTH) table_image[wr_table][wr_addr] = wr_out;
+      else if (wr_addr < DEPTH) begin
+        table_image[wr_table][wr_addr]  = wr_out;
+        word_image[wr_table][wr_addr]   = wr_word;
+        word_written[wr_table][wr_addr] = 1;
+        word_error[wr_table][wr_addr]   = 0;
+      end
       if ($test$plusargs("debug"))
         $display(
             "slot %0d odd %0d write t%0d a%0d o%0d refused %0d",
@@ -483,7 +969,10 @@ module tb_lbs_sched;
     end
     if (pick_now) begin
       sel_valid = pick_valid[ahead_slot(tt)];
-      if (sel_valid) sel_table = pick_table[ahead_slot(tt)];
+      if (sel_valid) begin
+        sel_table = pick_table[ahead_slot(tt)];
+        sel_bvn   = pick_bvn[ahead_slot(tt)];
+      end
     end
     if (odd && rst_n && !near_jump(slot)) begin
       m = expected_match(slot + 1);
@@ -492,6 +981,7 @@ module tb_lbs_sched;
 
     #1;
     check_outputs(slot, odd);
+    check_selector(slot, tt);
 
     // Responses of this cycle's dequeue
     for (int i = DEQ_LAT - 1; i > 0; i--) begin
@@ -516,6 +1006,18 @@ module tb_lbs_sched;
     got_miss += ev.table_miss;
     got_switch += ev.epoch_switch;
     got_refused += ev.write_refused;
+    got_sec += ev.bvn_sec;
+    got_ded += ev.bvn_ded;
+    got_sig_stop += ev.sig_stop;
+    got_tbl_refused += ev.tbl_refused;
+    want_sec += sec_due[0];
+    want_ded += ded_due[0];
+    for (int i = 0; i < 3; i++) begin
+      sec_due[i] = sec_due[i+1];
+      ded_due[i] = ded_due[i+1];
+    end
+    sec_due[3]  = 0;
+    ded_due[3]  = 0;
     locked_hist = {locked_hist[1:0], tt.locked};
     if (relock_request && !tt.locked && (odd == relock_odd)) begin
       lbs_time_t t0 = tt;
@@ -574,6 +1076,9 @@ module tb_lbs_sched;
       if (match.valid) begin
         matches_valid++;
         matches_epoch[match.epoch]++;
+        if (pick_bvn.exists(frame_first_slot(slot + 1))) begin
+          if (pick_bvn[frame_first_slot(slot+1)]) bvn_matches++;
+        end
       end
     end
 
@@ -631,13 +1136,23 @@ module tb_lbs_sched;
       rsp_pipe[i] = '{default: 0};
       rsp_ok_pipe[i] = 0;
     end
+    for (int i = 0; i < 2; i++) begin
+      pick_pipe[i] = '{default: 0};
+      read_pipe[i] = '{default: 0};
+    end
+    restart_seen = 0;
+    err_latched  = 0;
+    sec_due      = '{default: 0};
+    ded_due      = '{default: 0};
     repeat (4) step();
     reset_request = 1'b0;
     reset_done = cycle;
     pick_valid.delete();
     pick_table.delete();
+    pick_bvn.delete();
     sel_valid = 0;
     sel_table = 0;
+    sel_bvn   = 0;
     for (int k = 0; k < N; k++) begin
       cur_class[k] = 0;
       credit[k] = 0;
@@ -692,8 +1207,8 @@ module tb_lbs_sched;
       table_write(tbl, a, entries[a]);
       step();
     end
-    ctrl_next.tbl_epoch[tbl] = LBS_EPOCH_W'(epoch);
-    ctrl_next.tbl_ready[tbl] = 1'b1;
+    ctrl_next.tbl[tbl].epoch = LBS_EPOCH_W'(epoch);
+    ctrl_next.tbl[tbl].ready = 1'b1;
   endtask
 
   function automatic void random_entries(ref int entries[], input int len, input int fill);
@@ -742,9 +1257,9 @@ module tb_lbs_sched;
       step();
     end
     // Both tables qualify and table 0 is used; then table 0 is withdrawn and table 1 takes over
-    ctrl_next.tbl_epoch[1] = 3;
+    ctrl_next.tbl[1].epoch = 3;
     run_slots(3 * frame_len);
-    ctrl_next.tbl_ready[0] = 1'b0;
+    ctrl_next.tbl[0].ready = 1'b0;
     run_slots(3 * frame_len);
     if (sel_table != 1) fail("table 1 did not take over");
     // Writes to the active table are refused, to the other taken
@@ -795,7 +1310,7 @@ module tb_lbs_sched;
     arm_switch((cycle >> 1) + 1, f + 1, 10, N);
     run_slots(10 * N);
     if (time_of(cycle >> 1).epoch != 7) fail("switch to epoch 7 not made, or the next not skipped");
-    ctrl_next.tbl_ready[0] = 1'b0;
+    ctrl_next.tbl[0].ready = 1'b0;
     step();
     random_entries(e2, 2 * N, 100);
     load_table(0, 7, e2);
@@ -806,7 +1321,7 @@ module tb_lbs_sched;
     s = cycle >> 1;
     f = time_of(s).frame + 3;
     arm_switch(s, f, 8, 2 * N);
-    ctrl_next.tbl_ready[1] = 1'b0;
+    ctrl_next.tbl[1].ready = 1'b0;
     step();
     random_entries(e1, 2 * N, 100);
     load_table(1, 8, e1);
@@ -1008,6 +1523,98 @@ module tb_lbs_sched;
     if (matches_epoch[2] == 0 || matches_epoch[3] == 0) fail("an epoch was never matched");
   endtask
 
+  // A BvN bank beside a frame bank: switches both ways, a refused write to the BvN bank in use, a
+  // pick error and a signature stop that each stop the input stage for the rest of the epoch, and
+  // a switch to a length other than the bank's T_b, which misses every frame
+  task automatic test_bvn();
+    int     e0             [];
+    int     len;
+    longint s;
+    int     f;
+    int     matches_before;
+    start(2 * N, 3, 40 * N + 5);
+    random_classes();
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    random_entries(e0, 2 * N, 90);
+    load_table(0, 3, e0);
+    load_bvn(1, 4);
+    len = bvn_len[1];
+    $display("BvN table: %0d entries, T_b %0d, excluded %b", bvn_entries[1], len, bvn_excl[1]);
+    run_slots(4 * N);
+
+    // Into the BvN bank for three frames
+    s = cycle >> 1;
+    f = time_of(s).frame + 2;
+    arm_switch(s, f, 4, len);
+    while (time_of(cycle >> 1).frame != f) step();
+    run_slots(len);
+    table_write(1, 0, 0);
+    step();
+    step();
+    refused_request = 1;
+    run_slots(2 * len);
+    if (bvn_matches == 0) fail("no match from the BvN bank");
+
+    // A pick error in the next frame stops the input stage for the rest of the epoch
+    err_at_pos = N + 1 + int'(noise() % (len - 2 * N));
+    run_slots(3 * len);
+    if (err_at_pos >= 0) fail("the pick error was never given");
+
+    // Back to the frame bank, which clears the stop
+    matches_before = matches_epoch[3];
+    s = cycle >> 1;
+    f = time_of(s).frame + 2;
+    arm_switch(s, f, 3, 2 * N);
+    while (time_of(cycle >> 1).frame != f) step();
+    run_slots(10 * N);
+    if (matches_epoch[3] == matches_before) fail("no match after leaving the stopped epoch");
+
+    // BvN again, then a signature stop halfway through its second frame
+    s = cycle >> 1;
+    f = time_of(s).frame + 2;
+    arm_switch(s, f, 4, len);
+    while (time_of(cycle >> 1).frame != f) step();
+    run_slots(len + len / 2);
+    sig_stop_request = 1;
+    run_slots(2 * len);
+
+    // A BvN frame of another length has no table
+    s = cycle >> 1;
+    f = time_of(s).frame + 2;
+    arm_switch(s, f, 4, len + N);
+    while (time_of(cycle >> 1).frame != f) step();
+    run_slots(3 * (len + N));
+
+    if (matches_epoch[3] == 0 || matches_epoch[4] == 0) fail("an epoch was never matched");
+    if (steps_seen == 0 || sig_checked == 0) fail("no step or signature checked");
+    if (want_ded != 1 || want_sig_stop != 1 || want_tbl_refused != 1) fail("a stop was not made");
+  endtask
+
+  // Single and double bit errors in stored words: frame lookups still match on a single error
+  // and match nothing on a double one, both counted, and selector reads flag them
+  task automatic test_ecc();
+    int e0[];
+    int e1[];
+    if (!CFG.secded) $fatal(1, "the ecc test needs a build with SECDED");
+    start(2 * N, 2, 30 * N + 1);
+    random_classes();
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    random_entries(e0, 2 * N, 100);
+    load_table(0, 2, e0);
+    random_entries(e1, 2 * N, 100);
+    for (int a = 0; a < 2 * N; a++) begin
+      table_write(1, a, e1[a]);
+      step();
+    end
+    run_slots(4 * N);
+    for (int i = 0; i < 3; i++) begin
+      flip_word(0, 1 + i % 2);
+      flip_word(1, 1 + i % 2);
+      run_slots(6 * N);
+    end
+    if (want_sec == 0 || want_ded == 0 || reads_checked == 0) fail("errors not exercised");
+  endtask
+
   initial begin
     #(10 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: test did not finish");
@@ -1026,6 +1633,32 @@ module tb_lbs_sched;
     tbl_wr_valid = 1'b0;
     tbl_wr = '0;
     slot_time = '0;
+    sig_stop_request = 0;
+    refused_request = 0;
+    tbl_rd_req = 1'b0;
+    tbl_rd_addr = '0;
+    pick_in_valid = 1'b0;
+    pick_in = '0;
+    sig_stop = 1'b0;
+    bvn_ev = '0;
+    bank_ready = '0;
+    bank_checking = '0;
+    for (int b = 0; b < 2; b++) begin
+      plan[b] = '0;
+      bank_cause[b] = LBS_BVN_OK;
+      bvn_ready[b] = 0;
+      bvn_entries[b] = 0;
+      bvn_len[b] = 0;
+      bvn_excl[b] = '0;
+      bvn_signature[b] = '0;
+      pick_pipe[b] = '{default: 0};
+      read_pipe[b] = '{default: 0};
+    end
+    eff_ready_prev = '0;
+    sec_due = '{default: 0};
+    ded_due = '{default: 0};
+    restart_seen = 0;
+    err_latched = 0;
     locked_hist = '0;
     relock_request = 0;
     relock_odd = 0;
@@ -1042,7 +1675,11 @@ module tb_lbs_sched;
       rsp_pipe[i] = '{default: 0};
       rsp_ok_pipe[i] = 0;
     end
-    foreach (table_image[b, a]) table_image[b][a] = -1;
+    foreach (table_image[b, a]) begin
+      table_image[b][a]  = -1;
+      word_written[b][a] = 0;
+      word_error[b][a]   = 0;
+    end
 
     case (test_name)
       "load": test_load();
@@ -1051,6 +1688,8 @@ module tb_lbs_sched;
       "psi": test_psi();
       "reset": test_reset();
       "phase": test_phase();
+      "bvn": test_bvn();
+      "ecc": test_ecc();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1060,9 +1699,20 @@ module tb_lbs_sched;
       fail($sformatf("epoch switches %0d, expected %0d", got_switch, want_switch));
     if (got_refused != want_refused)
       fail($sformatf("refused writes %0d, expected %0d", got_refused, want_refused));
+    if (got_sec != want_sec)
+      fail($sformatf("corrected table errors %0d, expected %0d", got_sec, want_sec));
+    if (got_ded != want_ded)
+      fail($sformatf("uncorrectable table errors and stops %0d, expected %0d", got_ded, want_ded));
+    if (got_sig_stop != want_sig_stop)
+      fail($sformatf("signature stops %0d, expected %0d", got_sig_stop, want_sig_stop));
+    if (got_tbl_refused != want_tbl_refused)
+      fail($sformatf("refused BvN tables %0d, expected %0d", got_tbl_refused, want_tbl_refused));
     if (matches_valid == 0 || dequeues == 0) fail("nothing matched or dequeued");
+    if (reads_checked == 0) fail("no selector read checked");
     $display("%s: %0d matches, %0d dequeues, %0d misses, %0d switches, %0d refused", test_name,
              matches_valid, dequeues, got_miss, got_switch, got_refused);
+    $display("%s: %0d steps, %0d BvN matches, %0d selector reads, %0d signatures checked",
+             test_name, steps_seen, bvn_matches, reads_checked, sig_checked);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
