@@ -37,15 +37,16 @@ module lbs_sched_tbl
     input logic    tbl_wr_valid,
     input tbl_wr_t tbl_wr,
 
-    // BvN selector: bank state and plans
-    input logic           [1:0] bank_ready,
-    input logic           [1:0] bank_checking,
-    input lbs_bvn_cause_e       bank_cause   [2],
+    // BvN selector: bank clears, bank state and plans
+    output logic           [1:0] bank_clear,
+    input  logic           [1:0] bank_ready,
+    input  logic           [1:0] bank_checking,
+    input  lbs_bvn_cause_e       bank_cause   [2],
     // Only T_b, the excluded set and the signature of a plan are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input plan_t                plan         [2],
+    input  plan_t                plan         [2],
     // Only the refused and stop pulses are used; read errors are counted at the read port.
-    input bvn_ev_t              bvn_ev,
+    input  bvn_ev_t              bvn_ev,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // BvN selector: steps and picks
@@ -313,7 +314,19 @@ module lbs_sched_tbl
   assign wr_refused = tbl_wr_valid && ((sel_valid && (tbl_wr.table_sel == sel_table)) ||
       (lookup_fire && ahead.frame_start && start_ok && (tbl_wr.table_sel == start_table)));
   assign ram_we = tbl_wr_valid && !wr_refused && (32'(tbl_wr.addr) < DEPTH);
-  assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
+
+  // A window write clears its bank's check through ctrl.tbl_clear, which reaches us a cycle after
+  // the write because the top registers ctrl. A refused write leaves the bank as it was, so its
+  // clear is dropped here and a BvN bank in use keeps running.
+  logic [1:0] refused_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refused_bank_q <= '0;
+    else refused_bank_q <= wr_refused ? (2'b01 << tbl_wr.table_sel) : 2'b00;
+  end
+
+  assign bank_clear = ctrl.tbl_clear & ~refused_bank_q;
+  assign ram_waddr  = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
 
   lbs_sched_tbl_ram #(
       .CFG(CFG)

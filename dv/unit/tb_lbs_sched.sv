@@ -45,6 +45,7 @@ module tb_lbs_sched;
   lbs_launch_t                          launch;
 
   // Selector side of the table unit
+  logic            [               1:0] bank_clear;
   logic            [               1:0] bank_ready;
   logic            [               1:0] bank_checking;
   lbs_bvn_cause_e                       bank_cause     [            2];
@@ -81,6 +82,7 @@ module tb_lbs_sched;
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr       (tbl_wr),
+      .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
       .bank_checking(bank_checking),
       .bank_cause   (bank_cause),
@@ -222,6 +224,9 @@ module tb_lbs_sched;
   int err_at_pos = -1;  // error on the pick of this position in the next BvN frame
   int read_rate = 30;  // percent of cycles with a selector read
   bit sig_stop_request;
+  logic [1:0] clear_next;  // the register file's clear pulse follows a window write by a cycle
+  logic [1:0] refused_last;
+  logic [1:0] refused_now;
   bit refused_request;
   bit exp_frame_read;
   bit exp_step;
@@ -666,6 +671,18 @@ module tb_lbs_sched;
       if (read_now.error == 1) sec_due[3]++;
     end
 
+    // Bank clears: a refused write leaves its bank alone. A cleared bank loses its check.
+    if (bank_clear !== (ctrl.tbl_clear & ~(rst_n ? refused_last : 2'b00)))
+      fail($sformatf(
+           "slot %0d: bank clear %b, expected %b", slot, bank_clear, ctrl.tbl_clear & ~refused_last
+           ));
+    for (int b = 0; b < 2; b++) begin
+      if (bank_clear[b] && bvn_ready[b]) begin
+        bvn_ready[b] = 0;
+        restart_seen = 0;
+      end
+    end
+
     // Steps, answered two cycles later from the model's sequence of the bank named
     if (step_valid !== exp_step)
       fail($sformatf("slot %0d: step %0b, expected %0b", slot, step_valid, exp_step));
@@ -850,11 +867,16 @@ module tb_lbs_sched;
     // Inputs of this cycle
     rst_n = !reset_request;
     if (!reset_request) preset_n = 1'b1;
-    slot_time     = with_epoch_span(tt);
-    slot_time.odd = odd;
-    ctrl          = ctrl_next;
-    tbl_wr_valid  = wr_pending;
-    tbl_wr        = '0;
+    slot_time      = with_epoch_span(tt);
+    slot_time.odd  = odd;
+    ctrl           = ctrl_next;
+    ctrl.tbl_clear = clear_next;
+    clear_next     = '0;
+    if (wr_pending) clear_next[wr_table] = 1'b1;
+    refused_last = refused_now;
+    refused_now  = '0;
+    tbl_wr_valid = wr_pending;
+    tbl_wr       = '0;
     if (wr_pending) begin
       tbl_wr.table_sel = wr_table[0];
       tbl_wr.addr      = LBS_TBL_ADDR_W'(wr_addr);
@@ -948,8 +970,10 @@ module tb_lbs_sched;
       )] && pick_table[ahead_slot(
           tt
       )] == wr_table);
-      if (refused) want_refused++;
-      else if (wr_addr < DEPTH) begin
+      if (refused) begin
+        want_refused++;
+        refused_now[wr_table] = 1'b1;
+      end else if (wr_addr < DEPTH) begin
         table_image[wr_table][wr_addr]  = wr_out;
         word_image[wr_table][wr_addr]   = wr_word;
         word_written[wr_table][wr_addr] = 1;
@@ -1635,6 +1659,9 @@ module tb_lbs_sched;
     slot_time = '0;
     sig_stop_request = 0;
     refused_request = 0;
+    clear_next = '0;
+    refused_last = '0;
+    refused_now = '0;
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     pick_in_valid = 1'b0;
