@@ -22,6 +22,7 @@ rtl/lbs_reasm.sv
 rtl/lbs_reasm_plan.sv
 rtl/lbs_reasm_window.sv
 rtl/lbs_sched_tbl_ram.sv
+rtl/lbs_bvn_check.sv
 rtl/lbs_sched_tbl.sv
 rtl/lbs_bvn_sel_fifo.sv
 rtl/lbs_bvn_sel_fetch.sv
