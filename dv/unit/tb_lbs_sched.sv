@@ -113,6 +113,40 @@ module tb_lbs_sched;
       .ev           (ev)
   );
 
+`ifdef LBS_TB_REAL_SEL
+  lbs_tbl_cfg_t tbl_cfg[2];
+
+  assign tbl_cfg[0] = ctrl.tbl[0];
+  assign tbl_cfg[1] = ctrl.tbl[1];
+
+  lbs_bvn_sel #(
+      .CFG(CFG)
+  ) u_bvn_sel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .preset_n     (preset_n),
+      .tbl_cfg      (tbl_cfg),
+      .check_start  (ctrl.tbl_check),
+      .bank_clear   (bank_clear),
+      .bank_ready   (bank_ready),
+      .bank_checking(bank_checking),
+      .cause        (bank_cause),
+      .plan         (plan),
+      .step_valid   (step_valid),
+      .step         (bvn_step),
+      .pick_valid   (pick_in_valid),
+      .pick         (pick_in),
+      .tbl_rd_req   (tbl_rd_req),
+      .tbl_rd_addr  (tbl_rd_addr),
+      .tbl_rd_gnt   (tbl_rd_gnt),
+      .tbl_rd_valid (tbl_rd_valid),
+      .tbl_rd_data  (tbl_rd_data),
+      .tbl_rd_sec   (tbl_rd_sec),
+      .tbl_rd_ded   (tbl_rd_ded),
+      .ev           (bvn_ev)
+  );
+`endif
+
   lbs_slot_sel #(
       .CFG(CFG)
   ) u_sel (
@@ -194,6 +228,8 @@ module tb_lbs_sched;
   bit word_written[2][DEPTH];
   int word_error[2][DEPTH];
   longint unsigned noise_state = 64'h243f6a8885a308d3;
+  int noise_seed;
+  int flips[$][4];  // bank, address, first bit and bit count of a flip to come
 
   // BvN banks as the selector stand-in holds them, and the use sequence of the selector's rule
   bit bvn_ready[2];
@@ -218,7 +254,8 @@ module tb_lbs_sched;
   } read_slot_t;
   pick_slot_t pick_pipe[2];
   read_slot_t read_pipe[2];
-  read_slot_t read_now;
+  logic [LBS_TBL_WORD_W-1:0] read_word_before[2][DEPTH];
+  int read_error_before[2][DEPTH];
   bit restart_seen;
   bit err_latched;
   int err_at_pos = -1;  // error on the pick of this position in the next BvN frame
@@ -226,6 +263,8 @@ module tb_lbs_sched;
   bit sig_stop_request;
   logic [1:0] clear_next;  // the register file's clear pulse follows a window write by a cycle
   logic [1:0] refused_last;
+  logic [1:0] config_clear;  // a configuration write, with a check start for READY in BvN mode
+  logic [1:0] config_check;
   logic [1:0] refused_now;
   bit refused_request;
   bit exp_frame_read;
@@ -263,7 +302,7 @@ module tb_lbs_sched;
   int want_ded, got_ded;
   int want_sig_stop, got_sig_stop;
   int want_tbl_refused, got_tbl_refused;
-  int steps_seen, reads_checked, bvn_matches, sig_checked;
+  int steps_seen, reads_checked, bvn_matches, sig_checked, picks_checked;
   int served_frame  [longint][N];  // by match-slot frame and output
   int matches_valid;
   int matches_epoch [16];
@@ -601,6 +640,17 @@ module tb_lbs_sched;
 
   // Selector inputs of this cycle. A signature stop reaches the lookups of later cycles.
   task automatic drive_selector(longint slot, lbs_time_t tt);
+    sig_stop = sig_stop_request;
+    if (sig_stop_request) begin
+      note_stop(sig_stopped, longint'(tt.epoch_slot), (cycle + 5) / 2 + 1, want_sig_stop);
+    end
+    sig_stop_request = 0;
+`ifdef LBS_TB_REAL_SEL
+    for (int b = 0; b < 2; b++) begin
+      bvn_ready[b] = bank_ready[b];
+      bvn_signature[b] = plan[b].sig;
+    end
+`else
     bank_ready = {bvn_ready[1], bvn_ready[0]};
     for (int b = 0; b < 2; b++) begin
       plan[b]          = '0;
@@ -615,29 +665,24 @@ module tb_lbs_sched;
     bvn_ev.refused = refused_request;
     if (refused_request) want_tbl_refused++;
     refused_request = 0;
-    sig_stop = sig_stop_request;
-    if (sig_stop_request) begin
-      note_stop(sig_stopped, longint'(tt.epoch_slot), (cycle + 5) / 2 + 1, want_sig_stop);
-    end
-    sig_stop_request = 0;
     pick_in_valid = pick_pipe[1].valid;
     pick_in = pick_pipe[1].pick;
 
     // A read of a written word now and then, never in reset
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
-    read_now = '{default: 0};
     if (rst_n && (noise() % 100) < read_rate) begin
       int b = int'(noise() % 2);
       int a = int'(noise() % DEPTH);
       if (word_written[b][a]) begin
-        tbl_rd_req = 1'b1;
+        tbl_rd_req  = 1'b1;
         tbl_rd_addr = {b[0], LBS_TBL_ADDR_W'(a)};
-        read_now.valid = 1;
-        read_now.word = word_image[b][a];
-        read_now.error = word_error[b][a];
       end
     end
+`endif
+    // The word a read of this cycle returns, before this cycle's write
+    read_word_before  = word_image;
+    read_error_before = word_error;
   endtask
 
   task automatic check_selector(longint slot, lbs_time_t tt);
@@ -667,8 +712,12 @@ module tb_lbs_sched;
     read_pipe[1] = read_pipe[0];
     read_pipe[0] = '{default: 0};
     if (tbl_rd_req && tbl_rd_gnt) begin
-      read_pipe[0] = read_now;
-      if (read_now.error == 1) sec_due[3]++;
+      int b = int'(tbl_rd_addr[LBS_TBL_ADDR_W]);
+      int a = int'(tbl_rd_addr[LBS_TBL_ADDR_W-1:0]);
+      read_pipe[0].valid = 1;
+      read_pipe[0].word  = read_word_before[b][a];
+      read_pipe[0].error = read_error_before[b][a];
+      if (read_error_before[b][a] == 1) sec_due[3]++;
     end
 
     // Bank clears: a refused write leaves its bank alone. A cleared bank loses its check.
@@ -686,6 +735,34 @@ module tb_lbs_sched;
     // Steps, answered two cycles later from the model's sequence of the bank named
     if (step_valid !== exp_step)
       fail($sformatf("slot %0d: step %0b, expected %0b", slot, step_valid, exp_step));
+    if (pick_in_valid !== pick_pipe[1].valid) begin
+      fail($sformatf("slot %0d: pick %0b, expected %0b", slot, pick_in_valid, pick_pipe[1].valid));
+    end else if (pick_in_valid && (pick_in.used !== pick_pipe[1].pick.used ||
+                                   pick_in.err !== pick_pipe[1].pick.err)) begin
+      fail($sformatf(
+           "slot %0d: pick used %0b err %0b, expected %0b %0b",
+           slot,
+           pick_in.used,
+           pick_in.err,
+           pick_pipe[1].pick.used,
+           pick_pipe[1].pick.err
+           ));
+    end else if (pick_in_valid && pick_in.used && !pick_in.err &&
+                 (pick_in.entry !== pick_pipe[1].pick.entry ||
+                  pick_in.valid !== pick_pipe[1].pick.valid ||
+                  (pick_in.valid && pick_in.out !== pick_pipe[1].pick.out))) begin
+      fail($sformatf(
+           "slot %0d: pick entry %0d valid %0b out %0d, expected %0d %0b %0d",
+           slot,
+           pick_in.entry,
+           pick_in.valid,
+           pick_in.out,
+           pick_pipe[1].pick.entry,
+           pick_pipe[1].pick.valid,
+           pick_pipe[1].pick.out
+           ));
+    end
+    if (pick_in_valid && pick_in.used && !pick_in.err) picks_checked++;
     pick_pipe[1] = pick_pipe[0];
     pick_pipe[0] = '{default: 0};
     if (step_valid) begin
@@ -736,9 +813,18 @@ module tb_lbs_sched;
     if (tbl_ready !== {eff_ready(1), eff_ready(0)} || tbl_checking !== bank_checking)
       fail("table ready or checking status wrong");
     for (int b = 0; b < 2; b++) begin
-      if (tbl_cause[b] !== bank_cause[b] || tbl_sig[b] !== bvn_signature[b] ||
-          tbl_len[b] !== LBS_FLEN_W'(bvn_len[b]))
+      if (tbl_cause[b] !== bank_cause[b] || tbl_sig[b] !== plan[b].sig || tbl_len[b] !== plan[b].tb)
         fail($sformatf("table %0d cause, signature or length wrong", b));
+      if (bank_ready[b] && (plan[b].tb !== LBS_FLEN_W'(bvn_len[b]) ||
+                            plan[b].excluded[N-1:0] !== bvn_excl[b]))
+        fail($sformatf(
+             "table %0d ready with a plan of T_b %0d excluded %b, expected %0d %b",
+             b,
+             plan[b].tb,
+             plan[b].excluded[N-1:0],
+             bvn_len[b],
+             bvn_excl[b]
+             ));
     end
 
     // Signature of the current slot's frame, from the second slot of the frame on
@@ -770,9 +856,12 @@ module tb_lbs_sched;
     int real_entries;
     int d;
     longint wsum = 0;
+`ifndef LBS_TB_REAL_SEL
     bvn_ready[b] = 0;
+`endif
     restart_seen = 0;
     ctrl_next.tbl[b].ready = 1'b0;
+    config_clear[b] = 1'b1;
     bvn_excl[b] = '0;
     if (noise() % 2 == 0) bvn_excl[b][noise()%N] = 1'b1;
     d = $countones(bvn_excl[b]);
@@ -805,8 +894,21 @@ module tb_lbs_sched;
     ctrl_next.tbl[b].bvn_len = LBS_FLEN_W'(bvn_len[b]);
     ctrl_next.tbl[b].excluded = LBS_MAX_NODES'(bvn_excl[b]);
     ctrl_next.tbl[b].ready = 1'b1;
+    config_clear[b] = 1'b1;
+    config_check[b] = 1'b1;
+`ifdef LBS_TB_REAL_SEL
+    // The check reads every entry once and may lose every other cycle to frame lookups
+    step();
+    for (int c = 0; !bank_ready[b]; c++) begin
+      if (c > 2 * (bvn_entries[b] + 64))
+        $fatal(1, "BvN table %0d not accepted (cause %0d)", b, bank_cause[b]);
+      step();
+    end
+    if (bank_cause[b] != LBS_BVN_OK) fail($sformatf("BvN table %0d: cause %0d", b, bank_cause[b]));
+`else
     repeat (bvn_entries[b] + 16) step();
     bvn_ready[b] = 1;
+`endif
   endtask
 
   // Flip one or two data bits of a stored word that has no error yet
@@ -814,11 +916,20 @@ module tb_lbs_sched;
     int position = int'(noise() % (LBS_TBL_WORD_W - 1));
     int a = int'(noise() % (2 * N));
     while (word_error[b][a] != 0) a = (a + 1) % (2 * N);
-    for (int i = 0; i < bits; i++) begin
-      u_tbl.u_ram.u_table_ram.gen_flops.mem_q[b*DEPTH+a][position+i] =
-          !u_tbl.u_ram.u_table_ram.gen_flops.mem_q[b*DEPTH+a][position+i];
+    flips.push_back('{b, a, position, bits});
+  endtask
+
+  // Flips land at the start of the next cycle, before its reads
+  task automatic apply_flips();
+    foreach (flips[f]) begin
+      int row = flips[f][0] * DEPTH + flips[f][1];
+      for (int i = 0; i < flips[f][3]; i++) begin
+        u_tbl.u_ram.u_table_ram.gen_flops.mem_q[row][flips[f][2]+i] =
+            !u_tbl.u_ram.u_table_ram.gen_flops.mem_q[row][flips[f][2]+i];
+      end
+      word_error[flips[f][0]][flips[f][1]] = flips[f][3];
     end
-    word_error[b][a] = bits;
+    flips.delete();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -870,8 +981,11 @@ module tb_lbs_sched;
     slot_time      = with_epoch_span(tt);
     slot_time.odd  = odd;
     ctrl           = ctrl_next;
-    ctrl.tbl_clear = clear_next;
+    ctrl.tbl_clear = clear_next | config_clear;
+    ctrl.tbl_check = config_check;
     clear_next     = '0;
+    config_clear   = '0;
+    config_check   = '0;
     if (wr_pending) clear_next[wr_table] = 1'b1;
     refused_last = refused_now;
     refused_now  = '0;
@@ -883,6 +997,7 @@ module tb_lbs_sched;
       tbl_wr.word      = wr_word;
     end
     masks_at[cycle] = masks_now;
+    apply_flips();
     drive_selector(slot, tt);
 
     // A switch seen in the timeline counts if the node was in service when it was looked up
@@ -1575,14 +1690,18 @@ module tb_lbs_sched;
     table_write(1, 0, 0);
     step();
     step();
+`ifndef LBS_TB_REAL_SEL
     refused_request = 1;
+`endif
     run_slots(2 * len);
     if (bvn_matches == 0) fail("no match from the BvN bank");
 
+`ifndef LBS_TB_REAL_SEL
     // A pick error in the next frame stops the input stage for the rest of the epoch
     err_at_pos = N + 1 + int'(noise() % (len - 2 * N));
     run_slots(3 * len);
     if (err_at_pos >= 0) fail("the pick error was never given");
+`endif
 
     // Back to the frame bank, which clears the stop
     matches_before = matches_epoch[3];
@@ -1611,7 +1730,11 @@ module tb_lbs_sched;
 
     if (matches_epoch[3] == 0 || matches_epoch[4] == 0) fail("an epoch was never matched");
     if (steps_seen == 0 || sig_checked == 0) fail("no step or signature checked");
+`ifdef LBS_TB_REAL_SEL
+    if (picks_checked == 0 || want_sig_stop != 1) fail("no pick checked or no stop made");
+`else
     if (want_ded != 1 || want_sig_stop != 1 || want_tbl_refused != 1) fail("a stop was not made");
+`endif
   endtask
 
   // Single and double bit errors in stored words: frame lookups still match on a single error
@@ -1649,6 +1772,7 @@ module tb_lbs_sched;
     preset_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "load";
     if (!$value$plusargs("node=%d", node)) node = 0;
+    if ($value$plusargs("noise=%d", noise_seed)) noise_state ^= longint'(noise_seed) << 20;
     ctrl_next = '0;
     ctrl = '0;
     ctrl_next.enable = 1'b1;
@@ -1661,18 +1785,24 @@ module tb_lbs_sched;
     refused_request = 0;
     clear_next = '0;
     refused_last = '0;
+    config_clear = '0;
+    config_check = '0;
     refused_now = '0;
+    sig_stop = 1'b0;
+`ifndef LBS_TB_REAL_SEL
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     pick_in_valid = 1'b0;
     pick_in = '0;
-    sig_stop = 1'b0;
     bvn_ev = '0;
     bank_ready = '0;
     bank_checking = '0;
+`endif
     for (int b = 0; b < 2; b++) begin
+`ifndef LBS_TB_REAL_SEL
       plan[b] = '0;
       bank_cause[b] = LBS_BVN_OK;
+`endif
       bvn_ready[b] = 0;
       bvn_entries[b] = 0;
       bvn_len[b] = 0;
@@ -1738,8 +1868,8 @@ module tb_lbs_sched;
     if (reads_checked == 0) fail("no selector read checked");
     $display("%s: %0d matches, %0d dequeues, %0d misses, %0d switches, %0d refused", test_name,
              matches_valid, dequeues, got_miss, got_switch, got_refused);
-    $display("%s: %0d steps, %0d BvN matches, %0d selector reads, %0d signatures checked",
-             test_name, steps_seen, bvn_matches, reads_checked, sig_checked);
+    $display("%s: %0d steps, %0d picks, %0d BvN matches, %0d selector reads, %0d signatures",
+             test_name, steps_seen, picks_checked, bvn_matches, reads_checked, sig_checked);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
