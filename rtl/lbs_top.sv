@@ -135,6 +135,34 @@ module lbs_top
   logic [LBS_BVN_SIG_W-1:0] tbl_sig[2];
   logic [LBS_FLEN_W-1:0] tbl_len[2];
 
+  lbs_tbl_cfg_t tbl_cfg[2];
+  logic [1:0] bank_clear;
+  logic [1:0] bank_ready;
+  logic [1:0] bank_checking;
+  lbs_bvn_cause_e bank_cause[2];
+  lbs_bvn_plan_t plan[2];
+  logic step_valid;
+  lbs_bvn_step_t step;
+  logic pick_valid;
+  lbs_bvn_pick_t pick;
+  logic tbl_rd_req;
+  logic [LBS_TBL_ADDR_W:0] tbl_rd_addr;
+  logic tbl_rd_gnt;
+  logic tbl_rd_valid;
+  logic [LBS_TBL_WORD_W-1:0] tbl_rd_data;
+  logic tbl_rd_sec;
+  logic tbl_rd_ded;
+  lbs_bvn_ev_t bvn_ev;
+  // The transmitter's status cells and the receiver's signature comparison meet the schedule
+  // table here. Until the receiver drives the stop and the transmitter reads the signature, the
+  // stop is held low.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lbs_bvn_sig_t bvn_sig;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sig_stop;
+
+  assign sig_stop = 1'b0;
+
   logic deq_valid;
   lbs_deq_req_t deq;
   logic deq_rsp_valid;
@@ -272,20 +300,74 @@ module lbs_top
   lbs_sched_tbl #(
       .CFG(CFG)
   ) u_sched_tbl (
-      .clk         (clk),
-      .rst_n       (dp_rst_n),
-      .preset_n    (reg_rst_n),
-      .slot_time   (slot_time),
-      .ctrl        (ctrl),
-      .peer_state  (peer_state),
-      .fence_view  (fence_view),
-      .tbl_wr_valid(tbl_wr_valid_csr && !reg_iso),
-      .tbl_wr      (tbl_wr),
-      .match_valid (match_valid),
-      .match       (match),
-      .active_table(active_table),
-      .active_valid(active_valid),
-      .ev          (sched_ev)
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .preset_n     (reg_rst_n),
+      .slot_time    (slot_time),
+      .ctrl         (ctrl),
+      .peer_state   (peer_state),
+      .fence_view   (fence_view),
+      .tbl_wr_valid (tbl_wr_valid_csr && !reg_iso),
+      .tbl_wr       (tbl_wr),
+      .bank_clear   (bank_clear),
+      .bank_ready   (bank_ready),
+      .bank_checking(bank_checking),
+      .bank_cause   (bank_cause),
+      .plan         (plan),
+      .bvn_ev       (bvn_ev),
+      .step_valid   (step_valid),
+      .step         (step),
+      .pick_valid   (pick_valid),
+      .pick         (pick),
+      .tbl_rd_req   (tbl_rd_req),
+      .tbl_rd_addr  (tbl_rd_addr),
+      .tbl_rd_gnt   (tbl_rd_gnt),
+      .tbl_rd_valid (tbl_rd_valid),
+      .tbl_rd_data  (tbl_rd_data),
+      .tbl_rd_sec   (tbl_rd_sec),
+      .tbl_rd_ded   (tbl_rd_ded),
+      .sig_stop     (sig_stop),
+      .match_valid  (match_valid),
+      .match        (match),
+      .active_table (active_table),
+      .active_valid (active_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_checking (tbl_checking),
+      .tbl_cause    (tbl_cause),
+      .tbl_sig      (tbl_sig),
+      .tbl_len      (tbl_len),
+      .bvn_sig      (bvn_sig),
+      .ev           (sched_ev)
+  );
+
+  assign tbl_cfg[0] = ctrl.tbl[0];
+  assign tbl_cfg[1] = ctrl.tbl[1];
+
+  lbs_bvn_sel #(
+      .CFG(CFG)
+  ) u_bvn_sel (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .preset_n     (reg_rst_n),
+      .tbl_cfg      (tbl_cfg),
+      .check_start  (ctrl.tbl_check),
+      .bank_clear   (bank_clear),
+      .bank_ready   (bank_ready),
+      .bank_checking(bank_checking),
+      .cause        (bank_cause),
+      .plan         (plan),
+      .step_valid   (step_valid),
+      .step         (step),
+      .pick_valid   (pick_valid),
+      .pick         (pick),
+      .tbl_rd_req   (tbl_rd_req),
+      .tbl_rd_addr  (tbl_rd_addr),
+      .tbl_rd_gnt   (tbl_rd_gnt),
+      .tbl_rd_valid (tbl_rd_valid),
+      .tbl_rd_data  (tbl_rd_data),
+      .tbl_rd_sec   (tbl_rd_sec),
+      .tbl_rd_ded   (tbl_rd_ded),
+      .ev           (bvn_ev)
   );
 
   lbs_slot_sel #(
