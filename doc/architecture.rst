@@ -252,3 +252,61 @@ uses H, T_b and the excluded mask as they were at its start, which is safe becau
 them comes with a clear. If software's READY bit falls or the mode leaves BvN, the check is dropped
 without a result. The check, its plans and the ready state are in the register reset domain, so they
 survive a datapath reset.
+
+Schedule lookups in both modes
+------------------------------
+
+The schedule table looks up each match slot three slots ahead. In the odd cycle of slot t − 3 it
+knows the time of slot t and the bank that slot's frame uses. For a frame bank we read the word at
+the slot's position from the table RAM in that cycle. For a BvN bank there is no position in the RAM
+to read, so we send lbs_bvn_sel a step instead: the bank, the position, a restart flag at position 0,
+and whether the slot's intermediate j(t) is in the bank's excluded set. Both answers come back two
+cycles later, the RAM word through a SECDED decode register and the pick from the selector. From
+there on the modes share one path. The entry's output and the intermediate must both be up, the
+intermediate must not report the output fenced, and the match goes to lbs_slot_sel in the even cycle
+of slot t − 1, exactly as in release 1.0.
+
+The bank is picked at every frame start by its epoch, bank 0 first when both qualify. A frame bank
+is ready when software has set READY. A BvN bank is ready only when READY is set and its check has
+accepted it, and it is used only in a frame whose length equals its T_b. Otherwise the frame counts
+as a table miss, as a missing table does. The steps go to the selector in every slot of a BvN frame,
+whether or not the input role is on, so the selector's sequence stays in step with the frame
+position. A frame lookup only reads positions below the build's maximum frame, even though
+positions now run to 65,535.
+
+The table RAM holds both banks, each max_frame words of 32 bits, plus 7 check bits in builds with
+SECDED. Words are encoded as the register file writes them and decoded on every read. The RAM has
+one read port. The frame lookup takes it first, and it only reads in odd cycles of frame-bank slots.
+The selector's requests (its fetches and the table check's reads) get every other cycle, and every
+cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
+cycles later.
+
+A write to the bank in use is refused in both modes. Every window write also sends a clear pulse
+that takes the bank's check result away, and because the top registers the configuration, that
+pulse arrives one cycle after the write. We drop the clear of a refused write, so that a stray write
+to the BvN bank in use leaves it running.
+
+Errors and stops are counted as follows.
+
+================== =================================================================================
+Event              When it is counted
+================== =================================================================================
+``bvn_sec``        A corrected error in any word read from the table RAM, for either mode.
+``bvn_ded``        A frame lookup whose word is uncorrectable (that slot matches nothing), and a BvN
+                   stop for a pick error or an uncorrectable fetch, once per epoch.
+``sig_stop``       A stop because this node's signature differs from most peers, once per epoch.
+``tbl_refused``    A BvN bank refused by its check.
+``table_miss``     A frame with no usable bank, once per frame.
+================== =================================================================================
+
+A pick error, an uncorrectable fetch or a signature stop stops the input stage for the rest of the
+epoch. We keep each stop together with the first slot of the epoch it belongs to, rather than as a
+flag cleared at the switch. A stop raised in the last slots before a switch therefore cannot reach
+into the new epoch, and a node that relearns its timing within the same epoch stays stopped. A pick
+error only counts in a slot that the input stage would have used. After a jump in time the selector
+runs without a restart until the next frame start, and the input role only resumes at a frame
+boundary anyway.
+
+For status cells the unit also gives the signature of the table in force for the current slot's
+frame. It takes the bank over from the look-ahead when the slot timer reaches that frame, and marks
+the signature valid while that frame uses a ready BvN bank.
