@@ -441,23 +441,22 @@ module lbs_sched_tbl
 
   // Stop triggers. A pick error counts only for a slot the input stage would have used, because
   // after a jump in time the selector runs without a restart until the next frame, where the
-  // input role starts again.
-  logic                  pick_stop;
-  logic                  fetch_stop;
-  logic                  ded_trigger;
-  logic [LBS_SLOT_W-1:0] ded_trigger_slot;
-  logic                  ded_new;
-  logic                  sig_stop_in_q;
-  logic                  sig_trigger;
-  logic                  sig_new;
+  // input role starts again. The selector flags an uncorrectable fetched entry together with the
+  // pick that would have used it, so both belong to the slot in the mask stage.
+  logic pick_stop;
+  logic fetch_stop;
+  logic ded_trigger;
+  logic ded_new;
+  logic sig_stop_in_q;
+  logic sig_trigger;
+  logic sig_new;
 
   always_comb begin
     pick_stop = mask_bvn && mask_ok && pick_valid && pick.err;
-    fetch_stop = bvn_ev.ded && sel_valid && sel_bvn && in_service;
-    stop_now = pick_stop && (mask_epoch_slot == ahead.epoch_slot);
+    fetch_stop = bvn_ev.ded && mask_bvn && in_service;
     ded_trigger = pick_stop || fetch_stop;
-    ded_trigger_slot = pick_stop ? mask_epoch_slot : ahead.epoch_slot;
-    ded_new = ded_trigger && !(ded_stop_q && (ded_stop_slot_q == ded_trigger_slot));
+    stop_now = ded_trigger && (mask_epoch_slot == ahead.epoch_slot);
+    ded_new = ded_trigger && !(ded_stop_q && (ded_stop_slot_q == mask_epoch_slot));
     sig_trigger = sig_stop && !sig_stop_in_q;
     sig_new = sig_trigger && !(sig_stop_q && (sig_stop_slot_q == slot_time.epoch_slot));
   end
@@ -473,7 +472,7 @@ module lbs_sched_tbl
       sig_stop_in_q <= sig_stop;
       if (ded_new) begin
         ded_stop_q      <= 1'b1;
-        ded_stop_slot_q <= ded_trigger_slot;
+        ded_stop_slot_q <= mask_epoch_slot;
       end
       if (sig_new) begin
         sig_stop_q      <= 1'b1;

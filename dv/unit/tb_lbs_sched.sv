@@ -240,6 +240,9 @@ module tb_lbs_sched;
   int bvn_weight[2][DEPTH];
   int bvn_out[2][DEPTH];  // output, or -1 for none
   int bvn_seq[2][LBS_BVN_MAX_FRAME];  // entry used at each position, or -1 when excluded
+  // The first use of a visit that the selector fetches from the RAM rather than takes from the
+  // plan, where an uncorrectable word shows
+  bit bvn_fetched[2][LBS_BVN_MAX_FRAME];
   bit [1:0] eff_ready_prev;
 
   // Selector stand-in: picks two cycles after each step, and random reads of the table
@@ -259,6 +262,8 @@ module tb_lbs_sched;
   bit restart_seen;
   bit err_latched;
   int err_at_pos = -1;  // error on the pick of this position in the next BvN frame
+  int bad_pos = -1;  // position of an uncorrectable fetched entry in every frame from bad_from
+  longint bad_from;
   int read_rate = 30;  // percent of cycles with a selector read
   bit sig_stop_request;
   logic [1:0] clear_next;  // the register file's clear pulse follows a window write by a cycle
@@ -556,6 +561,7 @@ module tb_lbs_sched;
     int     ptr      [LBS_BVN_STRATA];
     longint round    [LBS_BVN_STRATA];
     bit     second   [LBS_BVN_STRATA];
+    int     visits   [LBS_BVN_STRATA];
     int     used     [         DEPTH];
     longint wsum = 0;
     int     d = 0;
@@ -567,6 +573,7 @@ module tb_lbs_sched;
       ptr[s]    = 0;
       round[s]  = 0;
       second[s] = 0;
+      visits[s] = 0;
     end
     for (int h = 0; h < bvn_entries[b]; h++) begin
       int s = stratum(bvn_weight[b][h]);
@@ -594,6 +601,8 @@ module tb_lbs_sched;
       h = first[best] + ptr[best];
       bvn_seq[b][p] = h;
       used[h]++;
+      bvn_fetched[b][p] = !second[best] && visits[best] >= LBS_BVN_PRIME;
+      if (!second[best]) visits[best]++;
 
       e = longint'(bvn_weight[b][h]) - (longint'(1) << best);
       if (second[best]) begin
@@ -787,6 +796,7 @@ module tb_lbs_sched;
         restart_seen = 1;
         err_latched  = 0;
       end
+      if (bad_pos >= 0 && longint'(ahead_now.slot) >= bad_from && pos == bad_pos) err_latched = 1;
       if (restart_seen && err_at_pos >= 0 && pos == err_at_pos) begin
         err_latched = 1;
         err_at_pos  = -1;
@@ -1727,6 +1737,31 @@ module tb_lbs_sched;
     arm_switch(s, f, 4, len + N);
     while (time_of(cycle >> 1).frame != f) step();
     run_slots(3 * (len + N));
+
+`ifdef LBS_TB_REAL_SEL
+    // Two flipped bits in an entry of the idle BvN bank: back in BvN mode, the selector's first
+    // fetch of that entry stops the input stage from the slot that uses it
+    if (CFG.secded) begin
+      int p = 0;
+      while (p < len && !bvn_fetched[1][p]) p++;
+      if (p < len) begin
+        longint first;
+        flips.push_back('{1, bvn_seq[1][p], int'(noise() % (LBS_TBL_WORD_W - 1)), 2});
+        s = cycle >> 1;
+        f = time_of(s).frame + 2;
+        arm_switch(s, f, 4, len);
+        first = s;
+        while (time_of(first).frame != f) first++;
+        note_stop(ded_stopped, longint'(time_of(first).epoch_slot), first + p, want_ded);
+        bad_pos  = p;
+        bad_from = first;
+        $display("entry %0d made uncorrectable, first fetched use at position %0d", bvn_seq[1][p],
+                 p);
+        while (time_of(cycle >> 1).frame != f) step();
+        run_slots(2 * len);
+      end
+    end
+`endif
 
     if (matches_epoch[3] == 0 || matches_epoch[4] == 0) fail("an epoch was never matched");
     if (steps_seen == 0 || sig_checked == 0) fail("no step or signature checked");
