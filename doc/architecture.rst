@@ -252,3 +252,102 @@ count of disagreeing peers. It then announces itself with syncing status cells, 
 from the first status cell of a node in service, and rejoins at a frame boundary that it announces
 in advance, so that every peer brings it up in the same frame. Loss and relock together are short
 enough that peers never fence a node for a brief slip.
+
+BvN table check
+---------------
+
+A BvN bank becomes usable only after a check of its contents. When software writes READY = 1 with
+MODE = BvN, lbs_bvn_check reads entries 0 to H − 1 of the bank through the table read port that it
+shares with the selector's fetches, one read per cycle, and repeats a denied read in the next cycle.
+Each word then passes a short pipeline. The first stage forms the weight w = WCODE + 1. The second
+normalizes it, so that the leading zeros give the stratum s and the bits below the leading one give
+the fraction f = e / 2^s. The third adds the weight to the sum W, compares the stratum with the one
+before it for the order rule, and keeps the start, count and uses of the stratum run it belongs to.
+The word's ID and WCODE are folded into the signature CRC in a separate two-stage path, with the
+cell CRC's polynomial and 32 bits per cycle.
+
+The selector needs the first four visits of every stratum ready at a frame start, so the check keeps
+the first four entries of each stratum as they go by, each with its second-use bit for rounds 0 to 3.
+Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f, 3f and 4f,
+of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4, and only
+round 3 gets the second use. Once the count n of a stratum is known, its visits follow from a small
+table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the selector's own
+fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
+
+After the last entry the check feeds the excluded mask and T_b into the signature and tests the
+length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
+W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
+LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
+stays not ready with the cause shown and a refused event. A check with every read granted finishes
+within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused for
+its count without any read.
+
+There is one check engine. The two banks are checked one after the other, and when both wait, the
+bank checked less recently goes first. The second bank's check can therefore take up to about
+2H + 32 cycles from its start pulse, which software sees as CHECKING set for that time.
+
+A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
+plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
+starts again from entry 0, because the write may have changed a word that was already read. A check
+uses H, T_b and the excluded mask as they were at its start, which is safe because every change of
+them comes with a clear. If software's READY bit falls or the mode leaves BvN, the check is dropped
+without a result. The check, its plans and the ready state are in the register reset domain, so they
+survive a datapath reset.
+
+Schedule lookups in both modes
+------------------------------
+
+The schedule table looks up each match slot three slots ahead. In the odd cycle of slot t − 3 it
+knows the time of slot t and the bank that slot's frame uses. For a frame bank we read the word at
+the slot's position from the table RAM in that cycle. For a BvN bank there is no position in the RAM
+to read, so we send lbs_bvn_sel a step instead: the bank, the position, a restart flag at position 0,
+and whether the slot's intermediate j(t) is in the bank's excluded set. Both answers come back two
+cycles later, the RAM word through a SECDED decode register and the pick from the selector. From
+there on the modes share one path. The entry's output and the intermediate must both be up, the
+intermediate must not report the output fenced, and the match goes to lbs_slot_sel in the even cycle
+of slot t − 1, exactly as in release 1.0.
+
+The bank is picked at every frame start by its epoch, bank 0 first when both qualify. A frame bank
+is ready when software has set READY. A BvN bank is ready only when READY is set and its check has
+accepted it, and it is used only in a frame whose length equals its T_b. Otherwise the frame counts
+as a table miss, as a missing table does. The steps go to the selector in every slot of a BvN frame,
+whether or not the input role is on, so the selector's sequence stays in step with the frame
+position. A frame lookup only reads positions below the build's maximum frame, even though
+positions now run to 65,535.
+
+The table RAM holds both banks, each max_frame words of 32 bits, plus 7 check bits in builds with
+SECDED. Words are encoded as the register file writes them and decoded on every read. The RAM has
+one read port. The frame lookup takes it first, and it only reads in odd cycles of frame-bank slots.
+The selector's requests (its fetches and the table check's reads) get every other cycle, and every
+cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
+cycles later.
+
+A write to the bank in use is refused in both modes. Every window write also sends a clear pulse
+that takes the bank's check result away, and because the top registers the configuration, that
+pulse arrives one cycle after the write. We drop the clear of a refused write, so that a stray write
+to the BvN bank in use leaves it running.
+
+Errors and stops are counted as follows.
+
+================== =================================================================================
+Event              When it is counted
+================== =================================================================================
+``bvn_sec``        A corrected error in any word read from the table RAM, for either mode.
+``bvn_ded``        A frame lookup whose word is uncorrectable (that slot matches nothing), and a BvN
+                   stop for a pick error or an uncorrectable fetch, once per epoch.
+``sig_stop``       A stop because this node's signature differs from most peers, once per epoch.
+``tbl_refused``    A BvN bank refused by its check.
+``table_miss``     A frame with no usable bank, once per frame.
+================== =================================================================================
+
+A pick error, an uncorrectable fetch or a signature stop stops the input stage for the rest of the
+epoch. We keep each stop together with the first slot of the epoch it belongs to, rather than as a
+flag cleared at the switch. A stop raised in the last slots before a switch therefore cannot reach
+into the new epoch, and a node that relearns its timing within the same epoch stays stopped. A pick
+error only counts in a slot that the input stage would have used. After a jump in time the selector
+runs without a restart until the next frame start, and the input role only resumes at a frame
+boundary anyway.
+
+For status cells the unit also gives the signature of the table in force for the current slot's
+frame. It takes the bank over from the look-ahead when the slot timer reaches that frame, and marks
+the signature valid while that frame uses a ready BvN bank.
