@@ -153,15 +153,10 @@ module lbs_top
   logic tbl_rd_sec;
   logic tbl_rd_ded;
   lbs_bvn_ev_t bvn_ev;
-  // The transmitter's status cells and the receiver's signature comparison meet the schedule
-  // table here. Until the receiver drives the stop and the transmitter reads the signature, the
-  // stop is held low.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Signature of the BvN table in force, to the status cells and their compare, and the input
+  // stop of a signature that differs from most peers
   lbs_bvn_sig_t bvn_sig;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic sig_stop;
-
-  assign sig_stop = 1'b0;
 
   logic deq_valid;
   lbs_deq_req_t deq;
@@ -413,6 +408,7 @@ module lbs_top
       .rst_n        (dp_rst_n),
       .ctrl         (ctrl),
       .slot_time    (slot_time),
+      .bvn_sig      (bvn_sig),
       .fab_rx_data  (fab_rx_data),
       .fab_rx_valid (rx_valid),
       .mid_wr_valid (mid_wr_valid),
@@ -424,6 +420,7 @@ module lbs_top
       .purge_valid  (purge_valid),
       .purge        (purge),
       .misalign     (misalign),
+      .sig_stop     (sig_stop),
       .peer_state   (peer_state),
       .fence_view   (fence_view),
       .fence_vec    (fence_vec),
@@ -453,6 +450,7 @@ module lbs_top
       .ctrl            (ctrl),
       .slot_time       (slot_time),
       .peer_state      (peer_state),
+      .bvn_sig         (bvn_sig),
       .launch_valid    (launch_valid),
       .launch          (launch),
       .cbuf_req_valid  (cbuf_req_valid),
