@@ -2026,6 +2026,69 @@ module tb_lbs_fab;
     check_conservation(1'b1);
   endtask
 
+  // A node slips in a frame of 65,536 slots and relearns its timing. It comes back at its rejoin
+  // frame, counted in frames as at any length, so its input role waits several long frames.
+  task automatic test_long_rejoin();
+    localparam int LONG = 65_536;
+    int victim;
+    longint f1;
+    longint start1;
+    longint lead;
+    longint entry;
+    longint enabled;
+    longint want;
+    longint t0;
+    victim   = 1;
+    cold_len = 64;
+    start_fabric();
+    @(negedge clk);
+    f1 = longint'(tm[0].frame) + 2;
+    start1 = longint'(tm[0].slot) - longint'(tm[0].pos) + 2 * 64;
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_armed = 1'b1;
+      ctrl[n].switch_frame = LBS_FRAME_W'(f1);
+      ctrl[n].switch_epoch = 4'd2;
+      ctrl[n].switch_len   = LBS_FLEN_W'(LONG);
+    end
+    while (!((longint'(tm[0].frame) == f1) && (tm[0].pos == 16'd2_000))) @(negedge clk);
+
+    for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    check_rejoin = 1'b1;
+    wait (!tm[victim].odd);
+    slip[victim] = 1'b1;
+    wait_out_of_service(victim, 4 * N + 20);
+    t0 = gc;
+    while (tm_raw[victim].node_state != LBS_NODE_IN_SERVICE) begin
+      @(negedge clk);
+      if (gc - t0 > 4000) begin
+        $error("slipped node never returned to service");
+        errors++;
+        return;
+      end
+    end
+    entry = longint'(tm[victim].slot);
+    lead  = 3 + (LAMBDA + 16 + N - 1) / N;
+    want  = longint'(tm[victim].frame) + lead;
+    expect_eq("entry in the long frame", longint'(tm[victim].frame_len), LONG);
+    while (!tm[victim].input_enable) begin
+      @(negedge clk);
+      if (longint'(tm[victim].slot) - entry > lead * LONG + 4) begin
+        $error("input role not back within %0d long frames", lead);
+        errors++;
+        return;
+      end
+    end
+    enabled = longint'(tm[victim].slot);
+    expect_eq("rejoin frame", longint'(tm[victim].frame), want);
+    expect_eq("rejoin position", longint'(tm[victim].pos), 0);
+    expect_eq("rejoin slot", enabled, start1 + (want - f1) * LONG);
+    $display("long rejoin: entry in slot %0d, input role from slot %0d, %0d slots later", entry,
+             enabled, enabled - entry);
+    wait_all_up(8 * N);
+    check_rejoin = 1'b0;
+    relock_account(victim);
+  endtask
+
   // A peer that relocks and enters service, announced to come up at its rejoin frame, falls
   // silent before that frame: every peer holds it down 2N + 1 receive slots after its last good
   // cell, sends it nothing after, and never brings it up at the announced frame
@@ -2336,6 +2399,7 @@ module tb_lbs_fab;
       "ded": test_ded();
       "oneway": test_oneway();
       "long_switch": test_long_switch();
+      "long_rejoin": test_long_rejoin();
       "joining_timeout": test_joining_timeout();
       "joining_silent": test_joining_silent();
       "sig": test_sig();
@@ -2354,7 +2418,10 @@ module tb_lbs_fab;
   always_comb learn_sos = !gc[0];
 
   initial begin
-    #(2 * WATCHDOG);
+    longint limit;
+    limit = WATCHDOG;
+    void'($value$plusargs("watchdog=%d", limit));
+    #(2 * limit);
     $fatal(1, "watchdog: test %s did not finish", test);
   end
 
