@@ -241,9 +241,10 @@ it themselves.
 
 A joining peer is timed out like an up peer as soon as it has sent one good cell. The flag that
 arms the timeout is cleared only by a datapath reset and by a fence clear, so a peer that relocks,
-announces its rejoin frame and then falls silent is down within 2N + 2 slots of its last good cell, well
-before that frame, and its move to up is dropped. Nothing is sent toward it from then on. A
-joining peer that has sent no good cell since the reset or the fence clear is never timed out.
+announces its rejoin frame and then falls silent is down within 2N + 2 slots of its last good
+cell, well before that frame, and its move to up is dropped. Nothing is sent toward it from then
+on. A joining peer that has sent no good cell since the reset or the fence clear is never timed
+out.
 
 A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
 missing marker it learns the slot phase from the next good cell (a status cell until its own last
