@@ -2124,7 +2124,8 @@ module tb_lbs_fab;
         return;
       end
     end
-    wait_cycles(2 * N);
+    // Two rounds, so every peer has had an in-service status cell with the rejoin frame
+    wait_cycles(2 * 2 * N);
     announced = rejoin_of[victim];
     if (longint'(tm[0].frame) + 2 > announced) begin
       $error("rejoin frame %0d too close to frame %0d for the test", announced, tm[0].frame);
