@@ -199,18 +199,43 @@ module lbs_epoch_formal
     ctrl.switch_frame   = ctrl_frame_q;
     ctrl.switch_epoch   = ctrl_epoch_q;
     ctrl.switch_len     = ctrl_len_q;
-    ctrl.tbl_ready      = tbl_ready_in;
-    ctrl.tbl_epoch      = tbl_epoch_in;
+    for (int b = 0; b < 2; b++) begin
+      ctrl.tbl[b].ready = tbl_ready_in[b];
+      ctrl.tbl[b].epoch = tbl_epoch_in[b];
+    end
   end
 
   // Schedule table
-  lbs_peer_state_e                     peer_state   [LBS_MAX_NODES];
-  logic            [LBS_MAX_NODES-1:0] fence_view   [LBS_MAX_NODES];
-  logic                                match_valid;
-  lbs_match_t                          match;
-  logic                                active_table;
-  logic                                active_valid;
-  lbs_sched_ev_t                       sched_ev;
+  lbs_peer_state_e                      peer_state   [LBS_MAX_NODES];
+  logic            [ LBS_MAX_NODES-1:0] fence_view   [LBS_MAX_NODES];
+  logic                                 match_valid;
+  lbs_match_t                           match;
+  logic                                 active_table;
+  logic                                 active_valid;
+  lbs_sched_ev_t                        sched_ev;
+
+  // Frame banks only: the BvN selector side stays idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [               1:0] bank_clear;
+  logic                                 step_valid;
+  lbs_bvn_step_t                        step;
+  logic                                 tbl_rd_gnt;
+  logic                                 tbl_rd_valid;
+  logic            [LBS_TBL_WORD_W-1:0] tbl_rd_data;
+  logic                                 tbl_rd_sec;
+  logic                                 tbl_rd_ded;
+  logic            [               1:0] tbl_ready;
+  logic            [               1:0] tbl_checking;
+  lbs_bvn_cause_e                       tbl_cause    [            2];
+  logic            [ LBS_BVN_SIG_W-1:0] tbl_sig      [            2];
+  logic            [    LBS_FLEN_W-1:0] tbl_len      [            2];
+  lbs_bvn_sig_t                         bvn_sig;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lbs_bvn_cause_e                       bank_cause   [            2];
+  lbs_bvn_plan_t                        plan         [            2];
+
+  assign bank_cause = '{LBS_BVN_OK, LBS_BVN_OK};
+  assign plan = '{'0, '0};
 
   always_comb begin
     for (int p = 0; p < LBS_MAX_NODES; p++) begin
@@ -223,20 +248,44 @@ module lbs_epoch_formal
   lbs_sched_tbl #(
       .CFG(CFG)
   ) u_sched (
-      .clk         (clk),
-      .rst_n       (unit_rst_n),
-      .preset_n    (unit_rst_n),
-      .slot_time   (slot_time),
-      .ctrl        (ctrl),
-      .peer_state  (peer_state),
-      .fence_view  (fence_view),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr      (tbl_wr),
-      .match_valid (match_valid),
-      .match       (match),
-      .active_table(active_table),
-      .active_valid(active_valid),
-      .ev          (sched_ev)
+      .clk          (clk),
+      .rst_n        (unit_rst_n),
+      .preset_n     (unit_rst_n),
+      .slot_time    (slot_time),
+      .ctrl         (ctrl),
+      .peer_state   (peer_state),
+      .fence_view   (fence_view),
+      .tbl_wr_valid (tbl_wr_valid),
+      .tbl_wr       (tbl_wr),
+      .bank_clear   (bank_clear),
+      .bank_ready   (2'b00),
+      .bank_checking(2'b00),
+      .bank_cause   (bank_cause),
+      .plan         (plan),
+      .bvn_ev       ('0),
+      .step_valid   (step_valid),
+      .step         (step),
+      .pick_valid   (1'b0),
+      .pick         ('0),
+      .tbl_rd_req   (1'b0),
+      .tbl_rd_addr  ('0),
+      .tbl_rd_gnt   (tbl_rd_gnt),
+      .tbl_rd_valid (tbl_rd_valid),
+      .tbl_rd_data  (tbl_rd_data),
+      .tbl_rd_sec   (tbl_rd_sec),
+      .tbl_rd_ded   (tbl_rd_ded),
+      .sig_stop     (1'b0),
+      .match_valid  (match_valid),
+      .match        (match),
+      .active_table (active_table),
+      .active_valid (active_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_checking (tbl_checking),
+      .tbl_cause    (tbl_cause),
+      .tbl_sig      (tbl_sig),
+      .tbl_len      (tbl_len),
+      .bvn_sig      (bvn_sig),
+      .ev           (sched_ev)
   );
 
   lbs_epoch_props u_props (
