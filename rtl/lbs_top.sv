@@ -609,6 +609,13 @@ module lbs_top
   a_trunc_skip_back :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       trunc_skip_valid |-> ##[1:2 * CFG.classes + 7] trunc_skip_ready);
+  // A window write's clear pulse reaches the schedule table one cycle after the write, which is
+  // where it drops the clear of a refused write
+  a_clear_after_write :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      tbl_wr_valid_csr && !reg_iso |=> reg_iso || ctrl.tbl_clear[$past(
+      tbl_wr.table_sel
+  )]);
 `endif
 
 endmodule
