@@ -403,10 +403,13 @@ The selector's requests (its fetches and the table check's reads) get every othe
 cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
 cycles later.
 
-A write to the bank in use is refused in both modes. Every window write also sends a clear pulse
-that takes the bank's check result away, and because the top registers the configuration, that
-pulse arrives one cycle after the write. We drop the clear of a refused write, so that a stray write
-to the BvN bank in use leaves it running.
+A write to the bank in use is refused in both modes. Every window write also comes with a clear
+pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
+the register block in the cycle of the write, and we drop the clear of a refused write, so that a
+stray write to the BvN bank in use leaves it running. The selector takes the bank configuration and
+the check start from the register block as well, not from the datapath's copy of the
+configuration. The check and its plans belong to the register domain, and a datapath reset must
+not clear them.
 
 Errors and stops are counted as follows.
 

@@ -33,9 +33,11 @@ module lbs_sched_tbl
     input lbs_peer_state_e peer_state[LBS_MAX_NODES],
     input logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES],
 
-    // Table writes from the register file
-    input logic    tbl_wr_valid,
-    input tbl_wr_t tbl_wr,
+    // Table writes from the register file, and its clear pulses in the register domain, which
+    // come with each window write and each configuration write
+    input logic          tbl_wr_valid,
+    input tbl_wr_t       tbl_wr,
+    input logic    [1:0] tbl_clear,
 
     // BvN selector: bank clears, bank state and plans
     output logic           [1:0] bank_clear,
@@ -315,18 +317,13 @@ module lbs_sched_tbl
       (lookup_fire && ahead.frame_start && start_ok && (tbl_wr.table_sel == start_table)));
   assign ram_we = tbl_wr_valid && !wr_refused && (32'(tbl_wr.addr) < DEPTH);
 
-  // A window write clears its bank's check through ctrl.tbl_clear, which reaches us a cycle after
-  // the write because the top registers ctrl. A refused write leaves the bank as it was, so its
-  // clear is dropped here and a BvN bank in use keeps running.
-  logic [1:0] refused_bank_q;
+  // A refused write leaves its bank as it was, so we drop its clear and a BvN bank in use keeps
+  // running.
+  logic [1:0] refused_bank;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) refused_bank_q <= '0;
-    else refused_bank_q <= wr_refused ? (2'b01 << tbl_wr.table_sel) : 2'b00;
-  end
-
-  assign bank_clear = ctrl.tbl_clear & ~refused_bank_q;
-  assign ram_waddr  = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
+  assign refused_bank = wr_refused ? (2'b01 << tbl_wr.table_sel) : 2'b00;
+  assign bank_clear = tbl_clear & ~refused_bank;
+  assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
 
   lbs_sched_tbl_ram #(
       .CFG(CFG)
@@ -563,6 +560,8 @@ module lbs_sched_tbl
   a_match_out_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       match_valid && match.valid |-> 32'(match.out) < N);
+  a_write_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> tbl_clear[tbl_wr.table_sel]);
   a_no_write_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_we |-> !(sel_valid && tbl_wr.table_sel == sel_table));

@@ -304,6 +304,7 @@ module lbs_top
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid_csr && !reg_iso),
       .tbl_wr       (tbl_wr),
+      .tbl_clear    (reg_iso ? 2'b00 : csr_ctrl.tbl_clear),
       .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
       .bank_checking(bank_checking),
@@ -335,8 +336,11 @@ module lbs_top
       .ev           (sched_ev)
   );
 
-  assign tbl_cfg[0] = ctrl.tbl[0];
-  assign tbl_cfg[1] = ctrl.tbl[1];
+  // The table check and its plans are in the register domain and survive a datapath reset, so
+  // the selector takes the bank configuration and the check start straight from the register
+  // block, not from the datapath's copy, which a datapath reset clears.
+  assign tbl_cfg[0] = csr_ctrl.tbl[0];
+  assign tbl_cfg[1] = csr_ctrl.tbl[1];
 
   lbs_bvn_sel #(
       .CFG(CFG)
@@ -345,7 +349,7 @@ module lbs_top
       .rst_n        (dp_rst_n),
       .preset_n     (reg_rst_n),
       .tbl_cfg      (tbl_cfg),
-      .check_start  (ctrl.tbl_check),
+      .check_start  (csr_ctrl.tbl_check),
       .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
       .bank_checking(bank_checking),
@@ -607,13 +611,6 @@ module lbs_top
   a_trunc_skip_back :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       trunc_skip_valid |-> ##[1:2 * CFG.classes + 7] trunc_skip_ready);
-  // A window write's clear pulse reaches the schedule table one cycle after the write, which is
-  // where it drops the clear of a refused write
-  a_clear_after_write :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      tbl_wr_valid_csr && !reg_iso |=> reg_iso || ctrl.tbl_clear[$past(
-      tbl_wr.table_sel
-  )]);
 `endif
 
 endmodule

@@ -82,6 +82,7 @@ module tb_lbs_sched;
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr       (tbl_wr),
+      .tbl_clear    (tbl_clear),
       .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
       .bank_checking(bank_checking),
@@ -266,8 +267,7 @@ module tb_lbs_sched;
   longint bad_from;
   int read_rate = 30;  // percent of cycles with a selector read
   bit sig_stop_request;
-  logic [1:0] clear_next;  // the register file's clear pulse follows a window write by a cycle
-  logic [1:0] refused_last;
+  logic [1:0] tbl_clear;  // with every window write and configuration write
   logic [1:0] config_clear;  // a configuration write, with a check start for READY in BvN mode
   logic [1:0] config_check;
   logic [1:0] refused_now;
@@ -730,10 +730,9 @@ module tb_lbs_sched;
     end
 
     // Bank clears: a refused write leaves its bank alone. A cleared bank loses its check.
-    if (bank_clear !== (ctrl.tbl_clear & ~(rst_n ? refused_last : 2'b00)))
+    if (bank_clear !== (tbl_clear & ~refused_now))
       fail($sformatf(
-           "slot %0d: bank clear %b, expected %b", slot, bank_clear, ctrl.tbl_clear & ~refused_last
-           ));
+           "slot %0d: bank clear %b, expected %b", slot, bank_clear, tbl_clear & ~refused_now));
     for (int b = 0; b < 2; b++) begin
       if (bank_clear[b] && bvn_ready[b]) begin
         bvn_ready[b] = 0;
@@ -988,19 +987,18 @@ module tb_lbs_sched;
     // Inputs of this cycle
     rst_n = !reset_request;
     if (!reset_request) preset_n = 1'b1;
-    slot_time      = with_epoch_span(tt);
-    slot_time.odd  = odd;
-    ctrl           = ctrl_next;
-    ctrl.tbl_clear = clear_next | config_clear;
+    slot_time     = with_epoch_span(tt);
+    slot_time.odd = odd;
+    ctrl          = ctrl_next;
+    tbl_clear     = config_clear;
+    if (wr_pending) tbl_clear[wr_table] = 1'b1;
+    ctrl.tbl_clear = tbl_clear;
     ctrl.tbl_check = config_check;
-    clear_next     = '0;
     config_clear   = '0;
     config_check   = '0;
-    if (wr_pending) clear_next[wr_table] = 1'b1;
-    refused_last = refused_now;
-    refused_now  = '0;
-    tbl_wr_valid = wr_pending;
-    tbl_wr       = '0;
+    refused_now    = '0;
+    tbl_wr_valid   = wr_pending;
+    tbl_wr         = '0;
     if (wr_pending) begin
       tbl_wr.table_sel = wr_table[0];
       tbl_wr.addr      = LBS_TBL_ADDR_W'(wr_addr);
@@ -1818,8 +1816,7 @@ module tb_lbs_sched;
     slot_time = '0;
     sig_stop_request = 0;
     refused_request = 0;
-    clear_next = '0;
-    refused_last = '0;
+    tbl_clear = '0;
     config_clear = '0;
     config_check = '0;
     refused_now = '0;
