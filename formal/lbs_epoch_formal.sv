@@ -257,6 +257,7 @@ module lbs_epoch_formal
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr       (tbl_wr),
+      .tbl_clear    ({tbl_wr_valid && tbl_wr.table_sel, tbl_wr_valid && !tbl_wr.table_sel}),
       .bank_clear   (bank_clear),
       .bank_ready   (2'b00),
       .bank_checking(2'b00),
