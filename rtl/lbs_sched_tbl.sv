@@ -253,6 +253,7 @@ module lbs_sched_tbl
   logic [NODE_BITS-1:0] ahead_mid;
   logic                 frame_read;
   logic [     ADDR_W:0] frame_addr;
+  logic                 lookup_ok;
 
   always_comb begin
     use_valid = ahead.frame_start ? start_ok : sel_valid;
@@ -263,6 +264,7 @@ module lbs_sched_tbl
     frame_read = lookup_fire && (32'(ahead.pos) < DEPTH) &&
         (ahead.frame_start ? (start_valid && !start_bvn) : (sel_valid && !sel_bvn));
     frame_addr = {use_table, ahead.pos[ADDR_W-1:0]};
+    lookup_ok = use_valid && role_ahead && !stopped && (use_bvn || (32'(ahead.pos) < DEPTH));
 
     step_valid = lookup_fire && use_valid && use_bvn;
     step = '0;
@@ -296,7 +298,7 @@ module lbs_sched_tbl
         read_slot <= ahead.slot;
         read_epoch <= ahead.epoch;
         read_epoch_slot <= ahead.epoch_slot;
-        read_ok <= use_valid && role_ahead && !stopped && !stop_now && (use_bvn || (32'(ahead.pos) < DEPTH));
+        read_ok <= lookup_ok && !stop_now;
         read_bvn <= use_bvn;
       end
     end
@@ -323,6 +325,7 @@ module lbs_sched_tbl
 
   assign refused_bank = wr_refused ? (2'b01 << tbl_wr.table_sel) : 2'b00;
   assign bank_clear = tbl_clear & ~refused_bank;
+
   assign ram_waddr = {tbl_wr.table_sel, tbl_wr.addr[ADDR_W-1:0]};
 
   lbs_sched_tbl_ram #(
@@ -561,7 +564,8 @@ module lbs_sched_tbl
   assert property (@(posedge clk) disable iff (!rst_n)
       match_valid && match.valid |-> 32'(match.out) < N);
   a_write_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> tbl_clear[tbl_wr.table_sel]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_wr_valid |-> tbl_clear[tbl_wr.table_sel]);
   a_no_write_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_we |-> !(sel_valid && tbl_wr.table_sel == sel_table));
