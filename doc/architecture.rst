@@ -267,25 +267,25 @@ before it for the order rule, and keeps the start, count and uses of the stratum
 The word's ID and WCODE are folded into the signature CRC in a separate two-stage path, with the
 cell CRC's polynomial and 32 bits per cycle.
 
-The selector needs the first four visits of every stratum ready at a frame start, so the check keeps
-the first four entries of each stratum as they go by, each with its second-use bit for rounds 0 to 3.
-Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f, 3f and 4f,
-of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4, and only
-round 3 gets the second use. Once the count n of a stratum is known, its visits follow from a small
-table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the selector's own
-fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
+The selector needs the first four visits of every stratum ready at a frame start, so the check
+keeps the first four entries of each stratum as they go by, each with its second-use bit for rounds
+0 to 3. Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f,
+3f and 4f, of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4,
+and only round 3 gets the second use. Once the count n of a stratum is known, its visits follow from
+a small table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the
+selector's own fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
 
 After the last entry the check feeds the excluded mask and T_b into the signature and tests the
 length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
 W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
 LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
 stays not ready with the cause shown and a refused event. A check with every read granted finishes
-within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused for
-its count without any read.
+within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused
+for its count without any read.
 
 There is one check engine. The two banks are checked one after the other, and when both wait, the
-bank checked less recently goes first. The second bank's check can therefore take up to about
-2H + 32 cycles from its start pulse, which software sees as CHECKING set for that time.
+bank checked less recently goes first. A bank that waits for the other bank's check can therefore
+take up to that check's H + 16 cycles longer, and software sees CHECKING set for that time.
 
 A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
 plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
@@ -294,6 +294,86 @@ uses H, T_b and the excluded mask as they were at its start, which is safe becau
 them comes with a clear. If software's READY bit falls or the mode leaves BvN, the check is dropped
 without a result. The check, its plans and the ready state are in the register reset domain, so they
 survive a datapath reset.
+
+BvN selector
+------------
+
+In BvN mode the schedule table no longer names an output per frame position. Instead lbs_bvn_sel
+chooses a table entry for every match slot, and lbs_sched_tbl masks that entry's output exactly as
+it masks a frame entry. The schedule table sends one step per slot (the bank, the frame position,
+whether it is position 0, and whether the slot's intermediate is excluded) and takes the pick two
+cycles later. The selector also holds the table check, lbs_bvn_check, which reads a bank once after
+software marks it ready and leaves a plan for it: the stratum boundaries and uses, the first four
+visits of every stratum and where the fetches continue after them.
+
+The selector keeps no state per entry. Each stratum's entry stream is a sequence of visits, one per
+entry and round, and a visit is used twice in a row when its entry gets its extra use in that
+round. Every stratum has a queue of up to four visits, kept as a shift register so that its head is
+always a flop, and a fetch engine refills the queues from the table RAM.
+
+Step pipeline
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - step
+     - Every credit gets its stratum's uses added, 16 adds side by side. A restart step takes the
+       uses from the plan instead and loads the queue heads.
+   * - select
+     - All 120 pairs of credits are compared at once, and the winner is the stratum that beats
+       every other one (the higher stratum on a tie). Its head visit goes to the pick register. The
+       pops, second-use flags and credits are loaded per stratum from the winner bit.
+   * - pick
+     - The pick is presented. The winner's queue shifts if its visit is used up.
+
+A credit is held as its value after the last add plus a flag saying that W is still owed, so that
+the select cycle only loads registers and the subtraction of W folds into the next step's add. For
+the same reason each queue entry holds the entry's offset in its stratum, and every stratum adds its
+start to its own head beside the compare, before the winner is known. The queue shift waits a
+cycle after the select, which is free because the next select comes two cycles later at the
+earliest. Credits are 19-bit signed values and stay within ±2W.
+
+Fetch engine
+~~~~~~~~~~~~
+
+The fetch engine counts, per stratum, the visits queued and those on their way. When it has no
+request pending it asks for the stratum with the lowest count below four, the higher stratum on a
+tie, and it makes at most one read every other cycle. The word returns two cycles after the grant
+and is registered before any arithmetic, because the corrected data arrives late in its cycle. The
+extra bit is then worked out over two cycles. With w the entry's weight in stratum s and r the
+visit's round, the test ((r·e) mod 2^s) + e ≥ 2^s on e = w − 2^s becomes (r·w mod 2^s) ≥ 2^(s+1) − w,
+so the first cycle forms the low half of r·w from two small products together with the threshold,
+and the second cycle adds the products and compares. The visit enters its queue five cycles after
+its grant.
+
+Four visits per queue are enough. A step takes at most one visit and steps are at least two cycles
+apart, while the engine can fetch a visit every two cycles, so the shortfall over all queues stays
+small. A queue gives up at most three visits while its refill is on the way. The table RAM's read
+port gives our fetches priority over the check's reads, so the check still gets at least every
+other cycle. A denied fetch is held and retried. The schedule table denies reads only in slots that
+look up a frame bank, so in a BvN frame every fetch is granted and no pick finds its queue empty.
+
+Restart and errors
+~~~~~~~~~~~~~~~~~~
+
+A restart step reloads everything from its bank's plan. Its own add takes the uses straight from
+the plan, and the credits and second-use flags start over in its select cycle. The queue heads take
+the plan's first visits with the step itself and the other three in the next cycle, and the fetch
+positions and levels are loaded in that next cycle too. Reads still in flight are dropped as they
+return. Spreading the reload over two cycles keeps the step's input paths short. Since every part of the running state comes from the plan, and the plan is rebuilt by
+every check and cleared by every load or clear of its bank, nothing from before a reset, a refused
+switch or a stretch in frame mode can be read as current.
+
+A pick carries an error flag when the selector cannot give the slot's entry. That happens after a
+reset or a change of the running bank's plan until the next restart step, for a step of the other
+bank, and when the winner's head visit came with an uncorrectable error (counted as an event once)
+or is missing after denied fetches. The flag stays set until the next restart, and lbs_sched_tbl
+then stops the input stage for the rest of the epoch. Single-bit errors on fetched words are
+corrected by the RAM's decoder and counted.
 
 Schedule lookups in both modes
 ------------------------------
@@ -323,10 +403,13 @@ The selector's requests (its fetches and the table check's reads) get every othe
 cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
 cycles later.
 
-A write to the bank in use is refused in both modes. Every window write also sends a clear pulse
-that takes the bank's check result away, and because the top registers the configuration, that
-pulse arrives one cycle after the write. We drop the clear of a refused write, so that a stray write
-to the BvN bank in use leaves it running.
+A write to the bank in use is refused in both modes. Every window write also comes with a clear
+pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
+the register block in the cycle of the write, and we drop the clear of a refused write, so that a
+stray write to the BvN bank in use leaves it running. The selector takes the bank configuration and
+the check start from the register block as well, not from the datapath's copy of the
+configuration. The check and its plans belong to the register domain, and a datapath reset must
+not clear them.
 
 Errors and stops are counted as follows.
 
