@@ -188,6 +188,41 @@ timer. It therefore applies the timer's rule for changed switch fields to the co
 itself and steps from the fields that the timer is about to take. With frames of eight slots or more
 the arm is in the timer several slots before the look-ahead needs it.
 
+Long frames
+-----------
+
+In BvN mode a frame is the BvN frame, up to 65,536 slots long, so the time base and the status
+cells carry positions of 16 bits and frame lengths of 17 bits. Frame tables still run from *N* to
+the build's largest frame. A switch changes the length at a frame boundary, from any length to any
+other. The age and span of the epoch in force, which the switch rule and the epoch check read, stay
+short counts that saturate, and a frame longer than their range simply saturates them.
+
+The time base steps once a cycle, so we find the wrap of the position with one three-input add
+(position plus step less frame length) beside the plain sum. The 17-bit length then costs one carry
+chain per cycle instead of a compare followed by a subtract.
+
+A node that relearns its timing still announces its rejoin frame in frames, 3 + ⌈(λ + 16) / N⌉
+frames after the frame in which it enters service. At N = 32 and λ = 1 that is four frames, which
+with BvN frames of 65,536 slots can keep its input role waiting for up to 262,144 slots (about
+1.2 ms). Its intermediate and output roles work from its entry to service on.
+
+BvN signatures
+--------------
+
+Every node must run the same BvN sequence, and a node whose table differs from the others' would
+cause conflicts everywhere without pointing to itself. Each in-service status cell therefore
+carries the signature of the sender's BvN table in force, with a valid bit that is set only when
+that table belongs to the epoch of the cell's own slot.
+
+The receiver compares the signature of every good in-service status cell from an up peer of its
+own epoch with its own, when both name one, and keeps one differs flag per peer that follows the
+last compare. Each difference is counted against that peer. When the up peers that differ are more
+than half of all up peers, the node stops its own input stage until the next epoch switch, and the
+schedule table counts this once and raises the interrupt. We count a peer that has not been heard
+yet as agreeing, so that a healthy node whose first compare of the epoch happens to be with the odd
+node does not stop. The flags start over at every epoch switch, at a reload of the node's timing,
+when the node leaves service and when its own signature changes.
+
 Errors and recovery
 -------------------
 
@@ -203,6 +238,13 @@ it, the schedule entries that use it as output or intermediate are masked, and i
 in the VOQs until software loads a degraded schedule. Each header also carries two entries of the
 sender's fence vector, so that a link failing in one direction is noticed by nodes that cannot see
 it themselves.
+
+A joining peer is timed out like an up peer as soon as it has sent one good cell. The flag that
+arms the timeout is cleared only by a datapath reset and by a fence clear, so a peer that relocks,
+announces its rejoin frame and then falls silent is down within 2N + 2 slots of its last good
+cell, well before that frame, and its move to up is dropped. Nothing is sent toward it from then
+on. A joining peer that has sent no good cell since the reset or the fence clear is never timed
+out.
 
 A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
 missing marker it learns the slot phase from the next good cell (a status cell until its own last
@@ -332,3 +374,63 @@ software starts a new one by writing READY = 1 again. A check uses H, T_b and th
 they were at its start, which is safe because every change of them comes with a clear. If
 software's READY bit falls or the mode leaves BvN, the check is dropped in the same way. The check, its plans and the ready state are in the register reset domain, so they
 survive a datapath reset.
+Schedule lookups in both modes
+------------------------------
+
+The schedule table looks up each match slot three slots ahead. In the odd cycle of slot t − 3 it
+knows the time of slot t and the bank that slot's frame uses. For a frame bank we read the word at
+the slot's position from the table RAM in that cycle. For a BvN bank there is no position in the RAM
+to read, so we send lbs_bvn_sel a step instead: the bank, the position, a restart flag at position 0,
+and whether the slot's intermediate j(t) is in the bank's excluded set. Both answers come back two
+cycles later, the RAM word through a SECDED decode register and the pick from the selector. From
+there on the modes share one path. The entry's output and the intermediate must both be up, the
+intermediate must not report the output fenced, and the match goes to lbs_slot_sel in the even cycle
+of slot t − 1, exactly as in release 1.0.
+
+The bank is picked at every frame start by its epoch, bank 0 first when both qualify. A frame bank
+is ready when software has set READY. A BvN bank is ready only when READY is set and its check has
+accepted it, and it is used only in a frame whose length equals its T_b. Otherwise the frame counts
+as a table miss, as a missing table does. The steps go to the selector in every slot of a BvN frame,
+whether or not the input role is on, so the selector's sequence stays in step with the frame
+position. A frame lookup only reads positions below the build's maximum frame, even though
+positions now run to 65,535.
+
+The table RAM holds both banks, each max_frame words of 32 bits, plus 7 check bits in builds with
+SECDED. Words are encoded as the register file writes them and decoded on every read. The RAM has
+one read port. The frame lookup takes it first, and it only reads in odd cycles of frame-bank slots.
+The selector's requests (its fetches and the table check's reads) get every other cycle, and every
+cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
+cycles later.
+
+A write to the bank in use is refused in both modes. Every window write also comes with a clear
+pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
+the register block in the cycle of the write, and we drop the clear of a refused write, so that a
+stray write to the BvN bank in use leaves it running. The selector takes the bank configuration and
+the check start from the register block as well, not from the datapath's copy of the
+configuration. The check and its plans belong to the register domain, and a datapath reset must
+not clear them.
+
+Errors and stops are counted as follows.
+
+================== =================================================================================
+Event              When it is counted
+================== =================================================================================
+``bvn_sec``        A corrected error in any word read from the table RAM, for either mode.
+``bvn_ded``        A frame lookup whose word is uncorrectable (that slot matches nothing), and a BvN
+                   stop for a pick error or an uncorrectable fetch, once per epoch.
+``sig_stop``       A stop because this node's signature differs from most peers, once per epoch.
+``tbl_refused``    A BvN bank refused by its check.
+``table_miss``     A frame with no usable bank, once per frame.
+================== =================================================================================
+
+A pick error, an uncorrectable fetch or a signature stop stops the input stage for the rest of the
+epoch. We keep each stop together with the first slot of the epoch it belongs to, rather than as a
+flag cleared at the switch. A stop raised in the last slots before a switch therefore cannot reach
+into the new epoch, and a node that relearns its timing within the same epoch stays stopped. A pick
+error only counts in a slot that the input stage would have used. After a jump in time the selector
+runs without a restart until the next frame start, and the input role only resumes at a frame
+boundary anyway.
+
+For status cells the unit also gives the signature of the table in force for the current slot's
+frame. It takes the bank over from the look-ahead when the slot timer reaches that frame, and marks
+the signature valid while that frame uses a ready BvN bank.

@@ -12,6 +12,7 @@ rtl/lbs_egress_banks.sv
 rtl/lbs_egress_events.sv
 rtl/lbs_fab_rx.sv
 rtl/lbs_fab_rx_peer.sv
+rtl/lbs_fab_rx_sig.sv
 rtl/lbs_fab_tx.sv
 rtl/lbs_fab_tx_seq.sv
 rtl/lbs_mid.sv
@@ -21,6 +22,7 @@ rtl/lbs_pack_data.sv
 rtl/lbs_reasm.sv
 rtl/lbs_reasm_plan.sv
 rtl/lbs_reasm_window.sv
+rtl/lbs_sched_tbl_ram.sv
 rtl/lbs_bvn_check.sv
 rtl/lbs_sched_tbl.sv
 rtl/lbs_bvn_sel_fifo.sv
