@@ -1353,7 +1353,8 @@ The check reads entries 0 to *H* − 1 once each, one per cycle at most. It take
 cycles plus the cycles in which the table RAM serves frame lookups of the other bank. The two banks
 share one check engine, so a check started while the other bank's check runs or waits can wait for
 it as well, up to *H*\ ′ + 64 cycles more, where *H*\ ′ is the other table's entry count. The check
-then either accepts the table or refuses it with the first cause of this list that applies:
+then either accepts the table or refuses it with the first cause of this list that applies (the
+list is in order of priority, so its codes are not in numerical order):
 
 .. list-table::
    :header-rows: 1
@@ -1368,6 +1369,10 @@ then either accepts the table or refuses it with the first cause of this list th
    * - 1
      - COUNT
      - *H* = 0, or *H* is above ``BUILD.BVN_ENTRIES``.
+   * - 4
+     - ECC
+     - An uncorrectable error in an entry that the check read. It ranks above LENGTH and ORDER,
+       because a weight read with such an error gives a meaningless sum and order.
    * - 2
      - LENGTH
      - *T*\ :sub:`b` = 0, *T*\ :sub:`b` above 65,536, *T*\ :sub:`b` not a multiple of *N*,
@@ -1375,9 +1380,6 @@ then either accepts the table or refuses it with the first cause of this list th
    * - 3
      - ORDER
      - stratum(*w*\ :sub:`h+1`) > stratum(*w*\ :sub:`h`) for some *h*.
-   * - 4
-     - ECC
-     - An uncorrectable error in an entry that the check read.
 
 A refused table is counted in ``CNT_TABLE_REFUSED`` and raises ``TABLE_REFUSED``. The registers show
 the check as follows:
@@ -1607,17 +1609,23 @@ Signature exchange
 ~~~~~~~~~~~~~~~~~~
 
 Every status cell carries ``bvn_valid`` and ``bvn_sig`` (see `Status-cell payload`_). ``bvn_valid``
-is 1 when the sender's table in force for the cell's transmit slot is a ready BvN bank, and
-``bvn_sig`` is then that bank's signature. With ``bvn_valid`` = 0, ``bvn_sig`` has no meaning.
+is 1 when the table that the sender picked at its latest frame start is a ready BvN bank whose
+epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
+``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the
+cell's epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the
+start of an epoch, and from entering service in mid-frame until its next frame start. Receivers
+skip such cells.
 
 A node compares the signature of a good status cell with its own when the cell comes from an up
-peer, its ``epoch`` equals the node's epoch in force, and both the cell and the node have a ready
-BvN table in force. For each peer it keeps a seen flag and a differs flag, and it clears both at
-every epoch switch. A compared cell sets the peer's seen flag. A cell whose signature differs sets
-the differs flag and is counted in ``CNT_SIG_PEER`` each time, and a matching cell clears it. When
-the peers with differs set are more than half of the up peers with seen set, and at least one, the
-node's input stage stops for the rest of the epoch. It then matches nothing, ``CNT_SIG_STOP`` counts
-one and ``BVN_STOP`` is raised. The intermediate and output roles go on.
+peer other than itself, its ``epoch`` equals the node's epoch in force, and both the cell and the
+node have ``bvn_valid`` set for that epoch. For each peer it keeps a differs flag. A cell whose
+signature differs sets the flag and is counted in ``CNT_SIG_PEER`` each time, and a matching cell
+clears it. When twice the number of up peers with the flag set is more than the number of up
+peers, the node's input stage stops for the rest of the epoch. It then matches nothing,
+``CNT_SIG_STOP`` counts one and ``BVN_STOP`` is raised. The intermediate and output roles go on.
+Peers not heard yet count as agreeing, so the first status cell that a healthy node compares after
+a switch can never stop it on its own. The flags are cleared when the epoch changes, when the node
+leaves service and when its own signature changes.
 
 For example, in a fabric of eight nodes where node 7 loaded a weight one lower than the others,
 every other node counts node 7 in ``CNT_SIG_PEER`` at each of its status cells and keeps running,
