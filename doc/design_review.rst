@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before design work began. Reviewers who had no part in the plan worked
 concrete cases through it and recomputed its budgets, and every fault they could show is listed
-below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 from a second one. Tests named here are in the test lists under ``dv/``; a test marked "planned" does not exist yet.
+below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 from a second one. Rows B1 to B5 come
+from the review of the Birkhoff–von Neumann schedule mode, which was added after release 1.0 and
+reviewed the same way before its design. Tests named here are in the test lists under ``dv/``; a test marked "planned" does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +170,52 @@ below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 
        and every node brings B up at that frame.
      - fabric_reset (every node brings the node up at its announced frame), fabric protocol
        model
+   * - B1
+     - A node dies in BvN mode at N = 4. A degraded table of two permutations of weight 2 each meets
+       every rule of the selector but can put one of them at positions 1 and 5, which pass through
+       the dead intermediate, so every input masks that permutation and its pairs get nothing.
+     - high
+     - A BvN table carries a mask of excluded intermediates, the same at every node. In a slot whose
+       intermediate is excluded the selector gives no match and does not advance, so every entry
+       keeps its w_h usable slots and T_b = W·N/(N − d).
+     - top_bvn_peer_dies (a degraded table without the dead node, exact ψ_ik for every surviving
+       pair), bvn_sel_excluded_x5, bvn_sel_excluded_x3, bvn_sel_n4_uniform_x2
+   * - B2
+     - A peer in BvN mode relocks, is seen sending good cells and is scheduled to come up at the next
+       frame start, then its optics fail. With T_b = 65,536 nothing declares it down for the rest of
+       the frame, and cells staged toward it at the boundary are lost. Frame tables have the same
+       hole for up to T slots.
+     - high
+     - The 2N-slot timeout runs for a joining peer from its first good cell, in both modes, and
+       firing cancels its pending move to up.
+     - top_bvn_joining_frame, top_bvn_joining_long, fabric_joining_timeout, fabric_joining_silent
+   * - B3
+     - One flipped weight bit, or two equal-weight entries loaded in the other order, at one node
+       shifts that node's round robin for the rest of every frame. Conflicts rise at every
+       intermediate and nothing points to the node at fault.
+     - high
+     - SECDED on the table RAM, with an uncorrectable error stopping the input stage as a missing
+       table does. A signature of the weights, IDs and excluded set is carried in status cells, and
+       a node that differs from most up peers stops its input stage, counts and interrupts.
+     - top_bvn_ram_sec, top_bvn_ram_ded, top_bvn_swapped, bvn_sel_sec, bvn_sel_ded, sched_ecc,
+       fabric_sig_one, fabric_sig_split_n8
+   * - B4
+     - A refused switch leaves the selector state of the old table tagged with an old frame, and a
+       later switch reads it as current when the frame numbers wrap to the same tag. Power-up, a
+       datapath reset and a stretch in frame mode do the same.
+     - medium
+     - The selector keeps no state per entry. Its running state is reloaded at every BvN frame start
+       from a plan that the table check makes for each bank, and every write or new check of the
+       bank replaces or clears that plan.
+     - top_bvn_refused, top_bvn_modes, top_bvn_rebank, top_bvn_reset_alone, bvn_sel_other_count,
+       bvn_sel_other_length, bvn_sel_other_order, bvn_sel_other_ecc
+   * - B5
+     - At N = 2 with W = 100 and Ψ = [[40, 50], [10, 40]] every completion puts padding on pairs
+       with traffic, and exact service needs three entries where N² − 2N + 2 = 2. The worst case is
+       N² + 1, one more than 1,024 at N = 32.
+     - low
+     - The schedule tool pads empty pairs first, splits a permutation that straddles padding and
+       traffic into two entries, checks exact ψ_ik and the entry limit and fails otherwise. The
+       table check refuses a table with more entries than the bank holds.
+     - make bvn-check (the reviewer's case and random N = 32 matrices), top_bvn_refused_over,
+       bvn_check_causes
