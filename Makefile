@@ -32,6 +32,7 @@ help:
 	@echo "make formal-faults  each planted fault of formal/faults.tsv against its proof"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
+	@echo "make schedules-check  check the frame and BvN schedule files and the BvN tool"
 	@echo "make regs           regenerate the register package, header and table"
 
 lint: regs-check
@@ -76,7 +77,7 @@ gate:
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants
 
-# The CI checks. The mutants run beside the other five, because their equivalence proofs take one
+# The CI checks. The mutants run beside the other six, because their equivalence proofs take one
 # processor each for up to ten minutes. Their two jobs come on top of JOBS, and their log is
 # printed at the end.
 CI_MUTANTS_JOBS ?= 2
@@ -85,7 +86,7 @@ ci:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory mutants-ci MUTANTS_JOBS=$(CI_MUTANTS_JOBS) \
 	  > $(BUILD)/ci-mutants.log 2>&1 & side=$$!; \
-	$(MAKE) --no-print-directory -k lint test elab formal coverage; main=$$?; \
+	$(MAKE) --no-print-directory -k lint schedules-check test elab formal coverage; main=$$?; \
 	wait $$side; mutants=$$?; \
 	echo "== make mutants-ci"; cat $(BUILD)/ci-mutants.log; \
 	test $$main -eq 0 && test $$mutants -eq 0
