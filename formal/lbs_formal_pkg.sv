@@ -45,4 +45,17 @@ package lbs_formal_pkg;
       packing: 1'b1
   };
 
+  // Four nodes and BvN tables of up to four entries
+  localparam lbs_cfg_t LBS_CFG_FORMAL_BVN = '{
+      nodes: 4,
+      classes: 1,
+      voq_cells: 8,
+      max_frame: 8,
+      bvn_entries: 4,
+      egress_chunks: 768,
+      max_packet: 2048,
+      secded: 1'b0,
+      packing: 1'b0
+  };
+
 endpackage

@@ -4,3 +4,5 @@ formal/lbs_reasm_props.sv
 formal/lbs_epoch_props.sv
 formal/lbs_order_props.sv
 formal/lbs_arrival_props.sv
+formal/lbs_bvn_sel_ref.sv
+formal/lbs_bvn_sel_props.sv
