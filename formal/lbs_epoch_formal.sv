@@ -1,9 +1,11 @@
-// Proof harness of the match epochs: the slot timer driving the schedule table
+// Proof harness of the match epochs and table modes: the slot timer driving the schedule table,
+// with a stand-in for the BvN selector
 module lbs_epoch_formal
   import lbs_pkg::*;
   import lbs_formal_pkg::*;
 #(
-    parameter lbs_cfg_t CFG = LBS_CFG_FORMAL_T8
+    parameter lbs_cfg_t CFG = LBS_CFG_FORMAL_T8,
+    localparam int unsigned N = CFG.nodes
 ) (
     input logic clk,
 
@@ -26,13 +28,17 @@ module lbs_epoch_formal
     input logic         [     LBS_FLEN_W-1:0]                  arm_len_in,
     input logic         [                1:0]                  tbl_ready_in,
     input logic         [                1:0][LBS_EPOCH_W-1:0] tbl_epoch_in,
+    input logic         [                1:0]                  tbl_mode_in,
+    input logic         [                1:0]                  checked_in,
+    input logic         [                1:0][ LBS_FLEN_W-1:0] bvn_len_in,
+    input logic         [                1:0][          N-1:0] excluded_in,
+    input lbs_bvn_pick_t                                       pick_in,
     input logic         [2*LBS_MAX_NODES-1:0]                  peer_in,
     input logic         [  LBS_MAX_NODES-1:0]                  fence_in,
     input logic                                                tbl_wr_valid,
     input lbs_tbl_wr_t                                         tbl_wr
 );
 
-  localparam int unsigned N = CFG.nodes;
   localparam int unsigned NODE_BITS = $clog2(N);
 
   function automatic logic legal_len(logic [LBS_FLEN_W-1:0] len);
@@ -202,6 +208,7 @@ module lbs_epoch_formal
     for (int b = 0; b < 2; b++) begin
       ctrl.tbl[b].ready = tbl_ready_in[b];
       ctrl.tbl[b].epoch = tbl_epoch_in[b];
+      ctrl.tbl[b].mode  = lbs_tbl_mode_e'(tbl_mode_in[b]);
     end
   end
 
@@ -214,11 +221,8 @@ module lbs_epoch_formal
   logic                                 active_valid;
   lbs_sched_ev_t                        sched_ev;
 
-  // Frame banks only: the BvN selector side stays idle
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [               1:0] bank_clear;
-  logic                                 step_valid;
-  lbs_bvn_step_t                        step;
   logic                                 tbl_rd_gnt;
   logic                                 tbl_rd_valid;
   logic            [LBS_TBL_WORD_W-1:0] tbl_rd_data;
@@ -232,10 +236,48 @@ module lbs_epoch_formal
   lbs_bvn_sig_t                         bvn_sig;
   /* verilator lint_on UNUSEDSIGNAL */
   lbs_bvn_cause_e                       bank_cause   [            2];
+
+  // BvN selector stand-in. A bank passes its check at any time while software has it ready in BvN
+  // mode, with any legal T_b and excluded set, and loses the result with any change of its
+  // configuration. Picks come two cycles after their steps and may carry anything.
+  logic                                 step_valid;
+  lbs_bvn_step_t                        step;
+  logic            [               1:0] bank_ready;
   lbs_bvn_plan_t                        plan         [            2];
+  lbs_tbl_cfg_t    [               1:0] tbl_cfg_q;
+  logic            [               1:0] step_q;
+  logic                                 pick_valid;
 
   assign bank_cause = '{LBS_BVN_OK, LBS_BVN_OK};
-  assign plan = '{'0, '0};
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (checked_in[b] && !bank_ready[b]) assume (legal_len(bvn_len_in[b]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tbl_cfg_q <= ctrl.tbl;
+    for (int b = 0; b < 2; b++) begin
+      if (!unit_rst_n || (ctrl.tbl[b] != tbl_cfg_q[b]) || !ctrl.tbl[b].ready ||
+          (ctrl.tbl[b].mode != LBS_TBL_BVN)) begin
+        bank_ready[b] <= 1'b0;
+        plan[b]       <= '0;
+      end else if (checked_in[b] && !bank_ready[b]) begin
+        bank_ready[b]       <= 1'b1;
+        plan[b].ok          <= 1'b1;
+        plan[b].tb          <= bvn_len_in[b];
+        plan[b].excluded    <= LBS_MAX_NODES'(excluded_in[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) step_q <= '0;
+    else step_q <= {step_q[0], step_valid};
+  end
+
+  assign pick_valid = step_q[1];
 
   always_comb begin
     for (int p = 0; p < LBS_MAX_NODES; p++) begin
@@ -258,15 +300,15 @@ module lbs_epoch_formal
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr       (tbl_wr),
       .bank_clear   (bank_clear),
-      .bank_ready   (2'b00),
+      .bank_ready   (bank_ready),
       .bank_checking(2'b00),
       .bank_cause   (bank_cause),
       .plan         (plan),
       .bvn_ev       ('0),
       .step_valid   (step_valid),
       .step         (step),
-      .pick_valid   (1'b0),
-      .pick         ('0),
+      .pick_valid   (pick_valid),
+      .pick         (pick_in),
       .tbl_rd_req   (1'b0),
       .tbl_rd_addr  ('0),
       .tbl_rd_gnt   (tbl_rd_gnt),
@@ -293,7 +335,18 @@ module lbs_epoch_formal
       .rst_n      (props_rst_n),
       .slot_time  (slot_time),
       .match_valid(match_valid),
-      .match      (match)
+      .match      (match),
+      .ctrl       (ctrl),
+      .bank_ready (bank_ready),
+      .plan       (plan),
+      .lookup_fire(u_sched.lookup_fire),
+      .ahead      (u_sched.ahead),
+      .step_valid (step_valid),
+      .step       (step),
+      .pick_valid (pick_valid),
+      .pick       (pick_in),
+      .frame_read (u_sched.frame_read),
+      .frame_bank (u_sched.frame_addr[$clog2(CFG.max_frame)])
   );
 
   // Reachability of the cases the properties speak about
@@ -309,6 +362,20 @@ module lbs_epoch_formal
                   (slot_time.epoch != slot_time.prev_epoch));
   c_miss_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && !active_valid);
+
+  // Checked matches on both sides of a change of mode, and of a change of BvN bank
+  c_frame_to_bvn :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  !u_props.last_bvn && u_props.wait_bvn);
+  c_bvn_to_frame :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  u_props.last_bvn && !u_props.wait_bvn);
+  c_bvn_to_bvn :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  u_props.last_bvn && u_props.wait_bvn && (slot_time.frame != u_props.last_frame) &&
+                  (slot_time.epoch != u_props.last_epoch));
+  c_bvn_match :
+  cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].bvn);
 
   // The latest arm: the timer takes it in the lookup cycle for the switch frame's first slot
   logic timer_armed_q = 1'b0;

@@ -1,4 +1,4 @@
-// Epoch of every schedule lookup, bound to lbs_sched_tbl
+// Epoch and table mode of every schedule lookup, bound to lbs_sched_tbl
 // Only some fields of the unit's structs are read
 /* verilator lint_off UNUSEDSIGNAL */
 module lbs_epoch_props
@@ -9,7 +9,22 @@ module lbs_epoch_props
 
     input lbs_time_t  slot_time,
     input logic       match_valid,
-    input lbs_match_t match
+    input lbs_match_t match,
+
+    // Banks as the frame pick sees them
+    input lbs_ctrl_t           ctrl,
+    input logic          [1:0] bank_ready,
+    input lbs_bvn_plan_t       plan      [2],
+
+    // Lookups: the time looked up, the selector's steps and picks, and the RAM reads
+    input logic          lookup_fire,
+    input lbs_time_t     ahead,
+    input logic          step_valid,
+    input lbs_bvn_step_t step,
+    input logic          pick_valid,
+    input lbs_bvn_pick_t pick,
+    input logic          frame_read,
+    input logic          frame_bank
 );
 
   typedef logic [LBS_SLOT_W-1:0] slot_t;
@@ -30,10 +45,99 @@ module lbs_epoch_props
 
   assign looked_in_service = in_service && (service_cycles >= 3'd3);
 
+  // Table of each frame, picked at the lookup of its first slot: the ready bank whose epoch is
+  // the frame's, bank 0 first, and a BvN bank only when its T_b is the frame length
+  typedef struct packed {
+    logic                   valid;
+    logic [LBS_FRAME_W-1:0] frame;
+    logic                   used;
+    logic                   bvn;
+    logic                   bank;
+  } frame_table_t;
+
+  logic         [1:0] bank_usable;
+  logic         [1:0] bank_hit;
+  frame_table_t       picked;
+  frame_table_t       picked_q;
+  frame_table_t       table_now;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_usable[b] = ctrl.tbl[b].ready && ((ctrl.tbl[b].mode == LBS_TBL_FRAME) || bank_ready[b]);
+      bank_hit[b] = bank_usable[b] && (ctrl.tbl[b].epoch == ahead.epoch);
+    end
+    picked.valid = 1'b1;
+    picked.frame = ahead.frame;
+    picked.bank  = !bank_hit[0];
+    picked.bvn   = ctrl.tbl[picked.bank].mode == LBS_TBL_BVN;
+    picked.used  = (|bank_hit) && (!picked.bvn || (plan[picked.bank].tb == ahead.frame_len));
+    table_now    = ahead.frame_start ? picked : picked_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) picked_q <= '0;
+    else if (lookup_fire && ahead.frame_start) picked_q <= picked;
+  end
+
+  // Every lookup of a picked frame takes its entry from that table's mode: a step to the selector
+  // in a BvN frame, a RAM read of the picked bank in a frame-table frame, and neither without a
+  // table
+  logic table_known;
+  logic lookup_wrong;
+
+  assign table_known = lookup_fire && table_now.valid && (table_now.frame == ahead.frame);
+  assign lookup_wrong = table_known && (
+      (step_valid != (table_now.used && table_now.bvn)) ||
+      (step_valid && (step.bank != table_now.bank)) ||
+      (frame_read && !(table_now.used && !table_now.bvn && (frame_bank == table_now.bank))));
+
+  // Lookups on their way to their matches, three cycles later
+  typedef struct packed {
+    logic fire;
+    logic bvn;
+    logic frame;
+  } lookup_t;
+
+  lookup_t lookup_q[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 3; i++) lookup_q[i] <= '0;
+    end else begin
+      lookup_q[0] <= '{fire: lookup_fire, bvn: step_valid, frame: frame_read};
+      lookup_q[1] <= lookup_q[0];
+      lookup_q[2] <= lookup_q[1];
+    end
+  end
+
+  // A valid match of a BvN lookup is the selector's pick, presented the cycle before, and one of
+  // any other lookup is a RAM word and never a pick
+  logic                  pick_q_valid;
+  logic                  pick_q_usable;
+  logic [LBS_NODE_W-1:0] pick_q_out;
+  logic                  source_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q_valid  <= 1'b0;
+      pick_q_usable <= 1'b0;
+      pick_q_out    <= '0;
+    end else begin
+      pick_q_valid  <= pick_valid;
+      pick_q_usable <= pick_valid && pick.used && pick.valid && !pick.err;
+      pick_q_out    <= pick.out;
+    end
+  end
+
+  assign source_wrong = match_valid && match.valid && (!lookup_q[2].fire ||
+      (lookup_q[2].bvn ? !(pick_q_usable && (pick_q_out == match.out)) :
+      (!lookup_q[2].frame || pick_q_valid)));
+
   // Matches waiting for their slot
   logic                    wait_valid;
   slot_t                   wait_slot;
   logic  [LBS_EPOCH_W-1:0] wait_epoch;
+  logic                    wait_bvn;
   logic                    at_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,11 +145,13 @@ module lbs_epoch_props
       wait_valid <= 1'b0;
       wait_slot  <= '0;
       wait_epoch <= '0;
+      wait_bvn   <= 1'b0;
     end else begin
       if (match_valid && looked_in_service) begin
         wait_valid <= 1'b1;
         wait_slot  <= match.mslot;
         wait_epoch <= match.epoch;
+        wait_bvn   <= lookup_q[2].bvn;
       end else if (at_slot || !in_service) begin
         wait_valid <= 1'b0;
       end
@@ -54,22 +160,25 @@ module lbs_epoch_props
 
   assign at_slot = wait_valid && !slot_time.odd && (slot_time.slot == wait_slot);
 
-  // Last match checked in this service period: its frame and epoch
+  // Last match checked in this service period: its frame, epoch and mode
   logic                   last_valid;
   logic [LBS_FRAME_W-1:0] last_frame;
   logic [LBS_EPOCH_W-1:0] last_epoch;
+  logic                   last_bvn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
       last_frame <= '0;
       last_epoch <= '0;
+      last_bvn   <= 1'b0;
     end else if (!in_service) begin
       last_valid <= 1'b0;
     end else if (at_slot) begin
       last_valid <= 1'b1;
       last_frame <= slot_time.frame;
       last_epoch <= wait_epoch;
+      last_bvn   <= wait_bvn;
     end
   end
 
@@ -96,11 +205,14 @@ module lbs_epoch_props
 
   logic wrong_epoch;
   logic mixed_frame;
+  logic mixed_mode;
   logic epoch_moved;
 
   assign wrong_epoch = at_slot && in_service && (wait_epoch != slot_time.epoch);
   assign mixed_frame = at_slot && in_service && last_valid && (slot_time.frame == last_frame) &&
       (wait_epoch != last_epoch);
+  assign mixed_mode = at_slot && in_service && last_valid && (slot_time.frame == last_frame) &&
+      (wait_bvn != last_bvn);
   assign epoch_moved = stepped && !slot_time.frame_start && (slot_time.epoch != prev_epoch);
 
 `ifdef FORMAL
@@ -110,6 +222,12 @@ module lbs_epoch_props
   assert property (@(posedge clk) !rst_n || !mixed_frame);
   a_epoch_at_frame_start :
   assert property (@(posedge clk) !rst_n || !epoch_moved);
+  a_frame_one_mode :
+  assert property (@(posedge clk) !rst_n || !mixed_mode);
+  a_lookup_mode :
+  assert property (@(posedge clk) !rst_n || !lookup_wrong);
+  a_match_source :
+  assert property (@(posedge clk) !rst_n || !source_wrong);
 `else
   a_match_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -123,17 +241,32 @@ module lbs_epoch_props
   a_epoch_at_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       stepped && !slot_time.frame_start |-> slot_time.epoch == prev_epoch);
+  a_frame_one_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_slot && in_service && last_valid && slot_time.frame == last_frame |->
+      wait_bvn == last_bvn);
+  a_lookup_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_known |-> step_valid == (table_now.used && table_now.bvn) &&
+      (!step_valid || step.bank == table_now.bank) &&
+      (!frame_read || (table_now.used && !table_now.bvn && frame_bank == table_now.bank)));
+  a_match_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && match.valid |-> lookup_q[2].fire && (lookup_q[2].bvn ?
+      (pick_q_usable && pick_q_out == match.out) : (lookup_q[2].frame && !pick_q_valid)));
 `endif
 
 `ifndef FORMAL
   // Checks made, printed at the end so that a run shows the properties were exercised
   int unsigned checks = 0;
+  int unsigned bvn_checks = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n && (at_slot && in_service)) checks <= checks + 1;
+    if (rst_n && (at_slot && in_service && wait_bvn)) bvn_checks <= bvn_checks + 1;
   end
 
-  final $display("SVA %m: %0d checks", checks);
+  final $display("SVA %m: %0d checks, %0d of them in BvN frames", checks, bvn_checks);
 `endif
 
 endmodule
@@ -145,6 +278,17 @@ bind lbs_sched_tbl lbs_epoch_props u_epoch_props (
     .rst_n      (rst_n),
     .slot_time  (slot_time),
     .match_valid(match_valid),
-    .match      (match)
+    .match      (match),
+    .ctrl       (ctrl),
+    .bank_ready (bank_ready),
+    .plan       (plan),
+    .lookup_fire(lookup_fire),
+    .ahead      (ahead),
+    .step_valid (step_valid),
+    .step       (step),
+    .pick_valid (pick_valid),
+    .pick       (pick),
+    .frame_read (frame_read),
+    .frame_bank (frame_addr[ADDR_W])
 );
 `endif
