@@ -309,6 +309,9 @@ module lbs_bvn_sel_formal
   cover property (@(posedge clk) rst_n && u_props.frame_due && (excluded_in != '0));
   c_frame_twelve :
   cover property (@(posedge clk) rst_n && u_props.frame_due && (frame_in == 4'd12));
+  c_frame_twelve_full :
+  cover property (@(posedge clk) rst_n && u_props.frame_due && (frame_in == 4'd12) &&
+                  (32'(entries_in) == ENTRIES));
 `ifdef LBS_FORMAL_COPIES
   // Copy B agreeing after a reset in mid-run, and after a gap in its steps
   logic reset_in_run_q = 1'b0;
