@@ -238,8 +238,8 @@ module lbs_epoch_formal
   lbs_bvn_cause_e                       bank_cause   [            2];
 
   // BvN selector stand-in. A bank passes its check at any time while software has it ready in BvN
-  // mode, with any legal T_b and excluded set, and loses the result with any change of its
-  // configuration. Picks come two cycles after their steps and may carry anything.
+  // mode, with any legal T_b and excluded set, and loses the result with a table write or any
+  // change of its configuration. Picks come two cycles after their steps and may carry anything.
   logic                                 step_valid;
   lbs_bvn_step_t                        step;
   logic            [               1:0] bank_ready;
@@ -259,7 +259,7 @@ module lbs_epoch_formal
   always_ff @(posedge clk) begin
     tbl_cfg_q <= ctrl.tbl;
     for (int b = 0; b < 2; b++) begin
-      if (!unit_rst_n || (ctrl.tbl[b] != tbl_cfg_q[b]) || !ctrl.tbl[b].ready ||
+      if (!unit_rst_n || bank_clear[b] || (ctrl.tbl[b] != tbl_cfg_q[b]) || !ctrl.tbl[b].ready ||
           (ctrl.tbl[b].mode != LBS_TBL_BVN)) begin
         bank_ready[b] <= 1'b0;
         plan[b]       <= '0;
@@ -364,7 +364,8 @@ module lbs_epoch_formal
   c_miss_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && !active_valid);
 
-  // Checked matches on both sides of a change of mode, and of a change of BvN bank
+  // Checked matches on both sides of a change of mode, and of a change from one BvN bank to the
+  // other
   c_frame_to_bvn :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
                   !u_props.last_bvn && u_props.wait_bvn);
@@ -374,7 +375,7 @@ module lbs_epoch_formal
   c_bvn_to_bvn :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
                   u_props.last_bvn && u_props.wait_bvn && (slot_time.frame != u_props.last_frame) &&
-                  (slot_time.epoch != u_props.last_epoch));
+                  (u_props.wait_bank != u_props.last_bank));
   c_bvn_match :
   cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].bvn);
 

@@ -96,6 +96,7 @@ module lbs_epoch_props
     logic fire;
     logic bvn;
     logic frame;
+    logic bank;
   } lookup_t;
 
   lookup_t lookup_q[3];
@@ -104,7 +105,12 @@ module lbs_epoch_props
     if (!rst_n) begin
       for (int i = 0; i < 3; i++) lookup_q[i] <= '0;
     end else begin
-      lookup_q[0] <= '{fire: lookup_fire, bvn: step_valid, frame: frame_read};
+      lookup_q[0] <= '{
+          fire: lookup_fire,
+          bvn: step_valid,
+          frame: frame_read,
+          bank: step_valid ? step.bank : frame_bank
+      };
       lookup_q[1] <= lookup_q[0];
       lookup_q[2] <= lookup_q[1];
     end
@@ -138,6 +144,7 @@ module lbs_epoch_props
   slot_t                   wait_slot;
   logic  [LBS_EPOCH_W-1:0] wait_epoch;
   logic                    wait_bvn;
+  logic                    wait_bank;
   logic                    at_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,12 +153,14 @@ module lbs_epoch_props
       wait_slot  <= '0;
       wait_epoch <= '0;
       wait_bvn   <= 1'b0;
+      wait_bank  <= 1'b0;
     end else begin
       if (match_valid && looked_in_service) begin
         wait_valid <= 1'b1;
         wait_slot  <= match.mslot;
         wait_epoch <= match.epoch;
         wait_bvn   <= lookup_q[2].bvn;
+        wait_bank  <= lookup_q[2].bank;
       end else if (at_slot || !in_service) begin
         wait_valid <= 1'b0;
       end
@@ -165,6 +174,7 @@ module lbs_epoch_props
   logic [LBS_FRAME_W-1:0] last_frame;
   logic [LBS_EPOCH_W-1:0] last_epoch;
   logic                   last_bvn;
+  logic                   last_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,6 +182,7 @@ module lbs_epoch_props
       last_frame <= '0;
       last_epoch <= '0;
       last_bvn   <= 1'b0;
+      last_bank  <= 1'b0;
     end else if (!in_service) begin
       last_valid <= 1'b0;
     end else if (at_slot) begin
@@ -179,6 +190,7 @@ module lbs_epoch_props
       last_frame <= slot_time.frame;
       last_epoch <= wait_epoch;
       last_bvn   <= wait_bvn;
+      last_bank  <= wait_bank;
     end
   end
 
