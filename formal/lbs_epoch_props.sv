@@ -91,8 +91,10 @@ module lbs_epoch_props
       (step_valid && (step.bank != table_now.bank)) ||
       (frame_read && !(table_now.used && !table_now.bvn && (frame_bank == table_now.bank))));
 
-  // Lookups on their way to their matches, three cycles later
+  // Lookups on their way to their matches, three cycles later. A match of a lookup made before
+  // our reset ended is not judged.
   typedef struct packed {
+    logic known;
     logic fire;
     logic bvn;
     logic frame;
@@ -106,6 +108,7 @@ module lbs_epoch_props
       for (int i = 0; i < 3; i++) lookup_q[i] <= '0;
     end else begin
       lookup_q[0] <= '{
+          known: 1'b1,
           fire: lookup_fire,
           bvn: step_valid,
           frame: frame_read,
@@ -135,7 +138,7 @@ module lbs_epoch_props
     end
   end
 
-  assign source_wrong = match_valid && match.valid && (!lookup_q[2].fire ||
+  assign source_wrong = match_valid && match.valid && lookup_q[2].known && (!lookup_q[2].fire ||
       (lookup_q[2].bvn ? !(pick_q_usable && (pick_q_out == match.out)) :
       (!lookup_q[2].frame || pick_q_valid)));
 
@@ -264,7 +267,7 @@ module lbs_epoch_props
       (!frame_read || (table_now.used && !table_now.bvn && frame_bank == table_now.bank)));
   a_match_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      match_valid && match.valid |-> lookup_q[2].fire && (lookup_q[2].bvn ?
+      match_valid && match.valid && lookup_q[2].known |-> lookup_q[2].fire && (lookup_q[2].bvn ?
       (pick_q_usable && pick_q_out == match.out) : (lookup_q[2].frame && !pick_q_valid)));
 `endif
 
