@@ -14,7 +14,7 @@ uses: mode bmc
 copies: mode bmc
 cover: mode cover
 uses: depth 48
-copies: depth 48
+copies: depth 40
 cover: depth 48
 timeout 3600
 

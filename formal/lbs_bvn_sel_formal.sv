@@ -274,8 +274,10 @@ module lbs_bvn_sel_formal
         if (!later_feed_in) joined_q <= 1'b0;
         else if (step.restart && bank_ready_of[1]) joined_q <= 1'b1;
       end
-      joined_wait_q <= {joined_wait_q[LBS_BVN_SEL_LAT-2:0],
-                        step_fire && later_feed_in && (joined_q || (step.restart && bank_ready_of[1]))};
+      joined_wait_q <= {
+        joined_wait_q[LBS_BVN_SEL_LAT-2:0],
+        step_fire && later_feed_in && (joined_q || (step.restart && bank_ready_of[1]))
+      };
     end
   end
 
