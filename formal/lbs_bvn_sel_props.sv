@@ -264,13 +264,13 @@ module lbs_bvn_sel_props
       if (!preset_n || !plan[b].ok) seen[b].delete();
     end
     if (rst_n && judged && !pick.err) begin
-      if (seen[due.bank].exists(due.pos)) begin
+      if (seen[due.bank].exists(32'(due.pos))) begin
         a_pick_repeats :
-        assert (seen[due.bank][due.pos] == pick_seen)
+        assert (seen[due.bank][32'(due.pos)] == pick_seen)
         else $error("pick at position %0d differs from the same position of an earlier frame",
                     due.pos);
       end
-      seen[due.bank][due.pos] = pick_seen;
+      seen[due.bank][32'(due.pos)] <= pick_seen;
     end
   end
 

@@ -1,4 +1,6 @@
 // Reference sequence of a BvN table, written from the selector's credit and stratum rules
+// Only the VALID and OUT fields of a used word are read
+/* verilator lint_off UNUSEDSIGNAL */
 module lbs_bvn_sel_ref
   import lbs_pkg::*;
 #(
@@ -44,7 +46,6 @@ module lbs_bvn_sel_ref
 
   // Strata of the table
   logic    [LBS_BVN_WCODE_W:0] weight  [ENTRIES];
-  logic    [        STRATA-1:0] member  [ENTRIES];
   logic    [LBS_TBL_ADDR_W-1:0] start   [ STRATA];
   logic    [ LBS_BVN_CNT_W-1:0] count   [ STRATA];
   credit_t                      uses    [ STRATA];
@@ -60,12 +61,10 @@ module lbs_bvn_sel_ref
     end
     for (int h = 0; h < ENTRIES; h++) begin
       weight[h] = (LBS_BVN_WCODE_W + 1)'(words[h][LBS_BVN_WCODE_W-1:0]) + 1'b1;
-      member[h] = '0;
       if (h < 32'(entries)) begin
         if (stratum_of(weight[h]) >= STRATA) fits = 1'b0;
         for (int s = 0; s < STRATA; s++) begin
           if (stratum_of(weight[h]) == s) begin
-            member[h][s] = 1'b1;
             if (count[s] == '0) start[s] = LBS_TBL_ADDR_W'(h);
             count[s] = count[s] + 1'b1;
             uses[s]  = uses[s] + CREDIT_W'(weight[h]);
@@ -175,3 +174,4 @@ module lbs_bvn_sel_ref
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
