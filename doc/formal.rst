@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-We prove five properties of the datapath with SymbiYosys at N = 4: conservation through the virtual
+We prove six properties of the datapath with SymbiYosys at N = 4: conservation through the virtual
 output queues, no overwrite in the intermediate store, per-flow order through two nodes, exact gap
-counts in reassembly, and one epoch per frame. Each proof has a harness
+counts in reassembly, one epoch and one table mode per frame, and the BvN selector's sequence. Each
+proof has a harness
 (``formal/lbs_<proof>_formal.sv``) that instantiates the units and replaces their neighbours by free
 inputs held to the specification's rules, and property modules (``formal/*_props.sv``) that hold the
 checks. The same property modules are bound into the units of the top-level testbench, so every
@@ -101,15 +102,37 @@ Proofs
      - Cells every other cycle at most with a legal boundary descriptor and any source, class,
        sequence number and end count. Purges of any source at any time.
    * - ``lbs_epoch``
-     - lbs_slot_timer driving lbs_sched_tbl, N = 4, frames of up to 8 slots
+     - lbs_slot_timer driving lbs_sched_tbl, with a stand-in for lbs_bvn_sel, N = 4, frames of up
+       to 8 slots
      - Every lookup made in service carries the epoch in force at its match slot, and the lookups
-       of one frame carry one epoch. The time base changes its epoch only at a frame start.
+       of one frame carry one epoch. The time base changes its epoch only at a frame start. Every
+       lookup of a frame takes its entry from the mode of the table picked for that frame (a step
+       to the selector in a BvN frame, a RAM read of the picked bank in a frame-table frame,
+       neither without a table), a valid match of a BvN lookup is the pick the selector gave for
+       it, a valid match of any other lookup is never a pick, and the lookups of one frame are of
+       one mode.
      - Markers, good cells and misalignment reports are free. A good status cell carries legal
        frame and switch lengths, a position inside its frame, and an epoch that began at a frame
        start. Switches are armed as the register file allows them (in service, none pending, at
        least two frames ahead), and an arm reaches the units three cycles after its check, as it
-       does through the register file and the top level. Table contents, ready bits and epochs, peer states and fence
-       reports are free.
+       does through the register file and the top level. Table contents, ready bits, epochs and
+       modes, peer states and fence reports are free. The stand-in passes a BvN bank's check at any
+       time while software has it ready in BvN mode, with any legal T_b and excluded set, drops it
+       at any change of the bank's configuration, and answers each step two cycles later with a
+       free pick.
+   * - ``lbs_bvn_sel``
+     - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
+       weight 1 to 4, SECDED left out
+     - The check accepts exactly the tables that are legal by the specification's rules. Over
+       every BvN frame each entry is used exactly w_h times, counted over the picks and checked at
+       the next restart. Every pick equals the entry of a reference written from the selector's
+       rules in the specification. A second copy, whose check starts later and which may be reset
+       or miss steps at any time, gives the same pick as the first at every position from its next
+       restart on.
+     - The table (weights, VALID, OUT, ID, H, T_b and the excluded set) is a free constant, and only
+       bank 0 is used. Every table read is granted and answered two cycles later. The first copy's
+       check starts in the first cycle after reset, and once it is ready one step comes every slot,
+       positions in order from 0 to T_b − 1, as the schedule table sends them.
 
 The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` checks the tracked
 pointer and ``count`` the reference counts of every queue. The ``lbs_order`` proof has two:
@@ -138,6 +161,26 @@ drain check in the last cycle in service is credited with that drop in the cycle
 handed to the late account. In simulation every entry is followed, so a stale drop with no debt
 behind it is a double count and fails ``a_late_owed``. The proof follows one entry, so the stale
 drops of other cells can pay its debt as well, and it does not see a double count.
+
+The ``lbs_bvn_sel`` proof has two bounded tasks. ``uses`` runs the first copy alone against the
+reference and the use counts. ``copies`` adds the second copy and checks that its picks follow the
+first copy's. A copy restarted after a partial frame, a datapath reset or a late check must start
+clean at the restart, so this is the task that sees state left over from before a restart. The
+reference (``formal/lbs_bvn_sel_ref.sv``) models strata 0 to 2 in the proof, which is all that
+weights of 1 to 4 reach, and all 16 in simulation. The first copy's check ends at about 20 cycles,
+so the depth of 48 cycles takes in a whole frame of up to 12 slots before the next restart, where
+the uses are checked. ``cover`` reaches checked frames of 4 slots, with an excluded intermediate and
+with the second use of a weight of 3, at 29 cycles, both copies agreeing after a reset of the second
+and after a gap in its steps at 32, and checked frames of 12 slots at 45 (TWELVE_FULL for a table
+of four entries). The two copies make each step of ``copies`` about twice as large as one of
+``uses``. A run at a depth of 48 was still on its 43rd step after 526 s, so the task stops at 40
+cycles, which takes in the second copy's first frame after a reset or a gap in a frame of 4 slots
+and part of one of 8.
+
+We first let the steps come at any spacing of two cycles or more and let the read port deny
+requests before the run. The proof then slowed by a factor of two at every step from about 25
+cycles on and did not reach a whole frame. The schedule table sends one step a slot in a BvN frame
+and grants every selector request there, so the harness now does the same.
 
 The ``lbs_epoch`` proof has two bounded tasks. ``bmc`` starts both units from reset. ``relock``
 starts them without a reset, from any state of a node that has just lost its alignment: the node is
@@ -232,15 +275,15 @@ Results
      - bmc
      - 60
      - pass
-     - 450 s, in a later run of ``lbs_epoch`` alone with ``FORMAL_JOBS=2``, under a load of 80
-       to 95
+     - 122 s, with the table modes
    * - ``lbs_epoch.cover``
      - cover
      - 60
      - pass
-     - 348 s in that run. The first lookup checked in service and one without a table at 48
-       cycles, the latest arm of a four-slot frame at 51, and a lookup in the first slot of a new
-       epoch at 52.
+     - 164 s. The first lookup checked in service and one without a table at 48 cycles, the first
+       BvN frame after a frame-table frame at 50, the latest arm of a four-slot frame at 51, a
+       lookup in the first slot of a new epoch at 52, a valid match from a pick at 54, and a BvN
+       frame followed by a frame-table frame and by a BvN frame of the other bank at 58.
    * - ``lbs_epoch.relock``
      - bmc
      - 24
@@ -251,6 +294,22 @@ Results
      - 24
      - pass
      - 6 s. The first lookup checked after a return to service at 8 cycles.
+   * - ``lbs_bvn_sel.uses``
+     - bmc
+     - 48
+     - pass
+     - 192 s
+   * - ``lbs_bvn_sel.copies``
+     - bmc
+     - 40
+     - pass
+     - COPIES_TIME
+   * - ``lbs_bvn_sel.cover``
+     - cover
+     - 48
+     - pass
+     - 218 s. Whole frames checked at 29 cycles (4 slots, an excluded intermediate, a second use),
+       the copies agreeing after a reset and after a gap at 32, and a whole 12-slot frame at 45.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
 wall-clock times of one ``make formal FORMAL_JOBS=3`` on the RTL with the latest slot-timer and
@@ -276,6 +335,11 @@ matched under the old epoch and the switch was not counted, which a top-level te
 the arm's real latency and a depth of 60, ``lbs_epoch.bmc`` fails ``a_match_epoch`` at 56 cycles on
 the earlier schedule table (the planted fault ``epoch_late_arm``). The table now steps from the
 switch fields that the timer takes in the next cycle, and the task passes.
+
+The BvN selector proof and the table modes of the epoch proof found no fault of the design. The
+first run of the extended ``lbs_epoch.relock`` failed ``a_match_source`` at 3 cycles, because from
+its free start a match was already in the schedule table's pipeline, from a lookup made before the
+properties left reset. The property now judges only matches whose lookup came after its reset.
 
 ``lbs_mid.service`` failed ``a_in_service`` at 9 cycles. A first-stage cell that came through the
 receive checks for the cut-through in the cycle in which the node left service was still presented
@@ -380,6 +444,21 @@ proofs only and never a switch in the design.
      - lbs_fab_tx_seq loses the bypass of its count RAM, so two launches of one flow in a row get
        the same sequence number
      - ``a_count_in_order``, 14 cycles
+   * - ``bvn_tie_both``
+     - ``lbs_bvn_sel.uses``
+     - lbs_bvn_sel lets both strata of a credit tie win, so the pick is the OR of two heads
+     - ``a_pick_reference``, 23 cycles
+   * - ``bvn_credit_kept``
+     - ``lbs_bvn_sel.copies``
+     - lbs_bvn_sel starts the credits at a restart from what they were plus the uses, instead of
+       from the uses alone. That is the same after a whole frame, where every credit ends at 0,
+       and after a reset, so only a copy restarted after a partial frame differs.
+     - ``a_copies_agree``, 30 cycles
+   * - ``epoch_mode_mid_frame``
+     - ``lbs_epoch.bmc``
+     - lbs_sched_tbl takes the mode of every lookup from the bank it would pick now, not from the
+       pick made at the frame start
+     - ``a_lookup_mode``, 46 cycles
 
 Simulation
 ----------
@@ -414,9 +493,29 @@ the end of the run (``SVA ... checks``), which shows that it was exercised.
    * - ``lbs_epoch_props``
      - lbs_sched_tbl
      - the properties of ``lbs_epoch``
+   * - ``lbs_bvn_sel_props``
+     - lbs_bvn_sel
+     - the uses per frame and the picks against the reference of ``lbs_bvn_sel``, and every pick
+       equal to the pick at the same position of an earlier frame of the same plan
 
 Each instance of ``lbs_mid_props`` also prints the late stale drops it matched to a debt, which
 shows that the departure path was exercised.
+
+In simulation ``lbs_bvn_sel_props`` keeps a copy of each bank's words as the check reads them, runs
+the reference over all 16 strata, and compares every pick of a run that began with a restart on a
+checked bank and has had its positions in order since. It stops comparing a run at a fetch that is
+denied or uncorrectable, where the selector may give an error instead, and it checks that the
+selector gives no error otherwise. The pick at every position is also kept until the bank's plan
+goes, through datapath resets, and each later frame must pick the same there. This is the
+simulation form of the proof's second copy. ``lbs_epoch_props`` reads the look-ahead time, the
+steps, the picks and the RAM reads inside lbs_sched_tbl through its bind, and prints how many of
+its checked matches were in BvN frames.
+
+With both modules bound, ``top_n4_uniform_t8`` (frame tables only) passed with 8,336 to 8,347
+matches checked per node and no pick. On the top-level BvN tests of the branch that adds them,
+merged for the run and not kept, ``top_bvn_modes`` passed with 3,072 picks and 10 whole frames
+checked per node, ``top_bvn_rebank`` with 5,529 picks and 21 frames, and ``top_bvn_lock_short``
+with 7,796 to 7,917 picks and 29 to 30 frames, with no assertion failing.
 
 The tests of ``tb_lbs_fabric`` were last run with every module bound before the store's
 accounting properties were changed. Every module instance reported thousands of checks in every
@@ -476,6 +575,19 @@ can stand for it, and a double count is seen only in simulation, where every ent
 proof also sees only its own entry's drain checks as busy store cycles, so a late drop held back by
 the drain check of another entry that sends its cell would fail there. That errs on the strict side,
 and in simulation every held cell is seen at its check.
+
+The BvN selector proof uses one bank, tables of up to four entries with weights of 1 to 4 (strata 0
+to 2) and frames of up to 12 slots, and grants every read. It does not see a table error, a refused
+table, a second bank or a frame of the other bank in between, a fetch that must wait for the port,
+or a stratum with more than four entries, whose visits the fetch engine reads from the RAM in later
+rounds. The unit testbench and the top-level BvN tests run those with ``lbs_bvn_sel_props`` bound.
+The second copy is compared from its first restart after a reset or a gap, over whatever part of the
+frame fits in the depth of 40 cycles, which is a whole frame of 4 slots and part of one of 8.
+
+The epoch proof replaces the selector by a stand-in, so it checks where each match comes from and
+not which entry the selector picks. The stand-in's check and plan follow software's configuration
+in any way the specification allows, which includes sequences the real check cannot produce, such
+as a bank that passes its check in the cycle after its configuration was written.
 
 The epoch proof's ``bmc`` task starts the slot timer from reset, and the first lookup in service is
 checked at 48 cycles, after the quiet time of 2N + λ + 4 slots and the syncing time. Its depth of 60
