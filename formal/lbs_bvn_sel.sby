@@ -13,9 +13,9 @@ cover
 uses: mode bmc
 copies: mode bmc
 cover: mode cover
-uses: depth 48
+uses: depth 49
 copies: depth 40
-cover: depth 48
+cover: depth 49
 timeout 3600
 
 [engines]

@@ -136,8 +136,9 @@ module lbs_bvn_sel_formal
     end
   end
 
-  // Copy A runs every step from its first check. Copy B starts its check at any time, may be
-  // reset at any time and may miss steps, as a node that jumps in time does.
+  // Copy A starts its check in the first cycle after reset and takes every step. Copy B starts its
+  // check at any time, may be reset at any time and may miss steps, as a node that jumps in time
+  // does.
   logic [COPIES-1:0] copy_rst_n;
   logic [COPIES-1:0] check_start_of;
   logic [COPIES-1:0] step_of;
