@@ -123,11 +123,11 @@ Proofs
    * - ``lbs_bvn_sel``
      - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
        weight 1 to 4, SECDED left out
-     - The check accepts exactly the tables that are legal by the specification's rules. Over
-       every BvN frame each entry is used exactly w_h times, counted over the picks and checked at
-       the next restart. Every pick equals the entry of a reference written from the selector's
-       rules in the specification. A second copy, whose check starts later and which may be reset
-       or miss steps at any time, gives the same pick as the first at every position from its next
+     - The check accepts exactly the tables that are legal by the specification's rules. Over every
+       BvN frame each entry is used exactly w_h times, counted over the picks and checked at the
+       next restart. Every pick equals the entry of a reference written from the selector's rules in
+       the specification. A second copy, whose check starts at any time and which may be reset or
+       miss steps at any time, gives the same pick as the first at every position from its next
        restart on.
      - The table (weights, VALID, OUT, ID, H, T_b and the excluded set) is a free constant, and only
        bank 0 is used. Every table read is granted and answered two cycles later. The first copy's
@@ -167,15 +167,15 @@ reference and the use counts. ``copies`` adds the second copy and checks that it
 first copy's. A copy restarted after a partial frame, a datapath reset or a late check must start
 clean at the restart, so this is the task that sees state left over from before a restart. The
 reference (``formal/lbs_bvn_sel_ref.sv``) models strata 0 to 2 in the proof, which is all that
-weights of 1 to 4 reach, and all 16 in simulation. The first copy's check ends at about 20 cycles,
-so the depth of 48 cycles takes in a whole frame of up to 12 slots before the next restart, where
-the uses are checked. ``cover`` reaches checked frames of 4 slots, with an excluded intermediate and
-with the second use of a weight of 3, at 29 cycles, both copies agreeing after a reset of the second
-and after a gap in its steps at 32, and checked frames of 12 slots at 45 (TWELVE_FULL for a table
-of four entries). The two copies make each step of ``copies`` about twice as large as one of
-``uses``. A run at a depth of 48 was still on its 43rd step after 526 s, so the task stops at 40
-cycles, which takes in the second copy's first frame after a reset or a gap in a frame of 4 slots
-and part of one of 8.
+weights of 1 to 4 reach, and all 16 in simulation. The first copy's check ends about 20 cycles after
+reset, and the depth of 49 cycles then takes in a whole frame of up to 12 slots of any table before
+the next restart, where the uses are checked. ``cover`` reaches checked frames of 4 slots, with an
+excluded intermediate and with the second use of a weight of 3, at 29 cycles, both copies agreeing
+after a reset of the second and after a gap in its steps at 32, a checked frame of 12 slots at 45,
+and one of a table of four entries at 48. The two copies make each step of ``copies`` about twice as
+large as one of ``uses``. A run at a depth of 48 was still on its 43rd step after 526 s, so the task
+stops at 40 cycles, which takes in the second copy's first frame after a reset or a gap in a frame
+of 4 slots and part of one of 8.
 
 We first let the steps come at any spacing of two cycles or more and let the read port deny
 requests before the run. The proof then slowed by a factor of two at every step from about 25
@@ -211,76 +211,75 @@ Results
      - bmc
      - 20
      - pass
-     - 28 s
+     - 25 s
    * - ``lbs_voq.count``
      - bmc
      - 16
      - pass
-     - 17 s
+     - 13 s
    * - ``lbs_voq.cover``
      - cover
      - 20
      - pass
-     - 19 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
+     - 11 s. Flushed at 11, dequeued at 13, reclaimed at 14 and read back at 17 cycles.
    * - ``lbs_mid.steady``
      - bmc
      - 26
      - pass
-     - 92 s
+     - 51 s
    * - ``lbs_mid.service``
      - bmc
      - 20
      - pass
-     - 9 s
+     - 7 s
    * - ``lbs_mid.relock``
      - bmc
      - 30
      - pass
-     - 285 s, in a later run of ``lbs_mid`` alone with ``FORMAL_JOBS=3``, beside three
-       simulations, under a load of 10 to 25
+     - 109 s
    * - ``lbs_mid.cover``
      - cover
      - 26
      - pass
-     - 12 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
+     - 7 s. A stored cell delivered at 11, a drop at the drain check at 12 and a second arrival
        at 13 cycles.
    * - ``lbs_order.order``
      - bmc
      - 48
      - pass
-     - 92 s
+     - 69 s
    * - ``lbs_order.skips``
      - bmc
      - 18
      - pass
-     - 40 s. A depth of 30 was still on its 24th step after five minutes.
+     - 29 s. A depth of 30 was still on its 24th step after five minutes.
    * - ``lbs_order.cover``
      - cover
      - 48
      - pass
-     - 108 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
+     - 76 s. Three arrivals in order at 40 cycles, the third of them or a later one through the
        real intermediate at 44, and the gap of a flush reported at 46.
    * - ``lbs_reasm.bmc``
      - bmc
      - 20
      - pass
-     - 60 s
+     - 37 s
    * - ``lbs_reasm.cover``
      - cover
      - 20
      - pass
-     - 17 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
+     - 11 s. Gaps, a gap while hunting and a gap across the wrap of the sequence number are
        checked by 12 cycles.
    * - ``lbs_epoch.bmc``
      - bmc
      - 60
      - pass
-     - 122 s, with the table modes
+     - 148 s
    * - ``lbs_epoch.cover``
      - cover
      - 60
      - pass
-     - 164 s. The first lookup checked in service and one without a table at 48 cycles, the first
+     - 212 s. The first lookup checked in service and one without a table at 48 cycles, the first
        BvN frame after a frame-table frame at 50, the latest arm of a four-slot frame at 51, a
        lookup in the first slot of a new epoch at 52, a valid match from a pick at 54, and a BvN
        frame followed by a frame-table frame and by a BvN frame of the other bank at 58.
@@ -288,38 +287,41 @@ Results
      - bmc
      - 24
      - pass
-     - 125 s
+     - 105 s
    * - ``lbs_epoch.relock_cover``
      - cover
      - 24
      - pass
-     - 6 s. The first lookup checked after a return to service at 8 cycles.
+     - 4 s. The first lookup checked after a return to service at 8 cycles.
    * - ``lbs_bvn_sel.uses``
      - bmc
-     - 48
+     - 49
      - pass
-     - 192 s
+     - 292 s, in a second run beside two other proofs
    * - ``lbs_bvn_sel.copies``
      - bmc
      - 40
      - pass
-     - COPIES_TIME
+     - 361 s
    * - ``lbs_bvn_sel.cover``
      - cover
-     - 48
+     - 49
      - pass
-     - 218 s. Whole frames checked at 29 cycles (4 slots, an excluded intermediate, a second use),
-       the copies agreeing after a reset and after a gap at 32, and a whole 12-slot frame at 45.
+     - 312 s, in that second run. Whole frames checked at 29 cycles (4 slots, an excluded
+       intermediate, a second use), the copies agreeing after a reset and after a gap at 32, and
+       whole 12-slot frames at 45 and, for a table of four entries, at 48.
 
 No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
-wall-clock times of one ``make formal FORMAL_JOBS=3`` on the RTL with the latest slot-timer and
-schedule-table changes, on the shared build machine while it carried a load of 20 to 40 on eight
-cores, and include the front end's reading of each design. The whole run took 308 s, and the
-sixteen tasks add up to 891 s. With a core per task (``FORMAL_JOBS`` is the number of cores by
-default) the longest task, ``lbs_epoch.cover``, sets the time of the whole target. On the RTL
-before those changes and under a load of 80 to 100, the run took 623 s, with 262 s for
-``lbs_epoch.bmc``. There ``lbs_epoch.relock`` took 238 s at a depth of 16, and at 24 it was still
-on its 15th step after eleven minutes. Runs under a load of 80 to 170 took up to ten times as long.
+wall-clock times of one ``make formal FORMAL_JOBS=2`` on the RTL with the BvN selector, its check
+and the schedule table's BvN lookups, on the shared build machine while it carried a load of 13 to
+17 on eight cores, and include the front end's reading of each design. The whole run took about 15
+minutes, and its tasks add up to 1,683 s, of which the three BvN selector tasks take 769 s. That run
+had ``lbs_bvn_sel.uses`` and ``lbs_bvn_sel.cover`` at a depth of 48, where ``uses`` passed in 209 s
+and ``cover`` missed only the whole frame of a four-entry table, one cycle beyond its depth. The two
+tasks were then run again at 49 beside two other proofs, and their rows give those times. With a
+core per task (``FORMAL_JOBS`` is the number of cores by default) the longest task,
+``lbs_bvn_sel.copies``, sets the time of the whole target. Earlier runs of the release 1.0 proofs
+under a load of 80 to 170 took up to ten times as long.
 
 Faults found
 ------------
@@ -511,11 +513,33 @@ simulation form of the proof's second copy. ``lbs_epoch_props`` reads the look-a
 steps, the picks and the RAM reads inside lbs_sched_tbl through its bind, and prints how many of
 its checked matches were in BvN frames.
 
-With both modules bound, ``top_n4_uniform_t8`` (frame tables only) passed with 8,336 to 8,347
-matches checked per node and no pick. On the top-level BvN tests of the branch that adds them,
-merged for the run and not kept, ``top_bvn_modes`` passed with 3,072 picks and 10 whole frames
-checked per node, ``top_bvn_rebank`` with 5,529 picks and 21 frames, and ``top_bvn_lock_short``
-with 7,796 to 7,917 picks and 29 to 30 frames, with no assertion failing.
+The two modules were run as follows, with no assertion of theirs failing. The BvN tests come from
+the branch that adds them, merged for the run and not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks per node
+   * - ``top_n4_uniform_t8``
+     - pass. 8,336 to 8,347 matches of frame tables checked, and no pick.
+   * - ``top_bvn_modes``
+     - pass. 6,161 to 6,172 matches checked, 3,072 of them in BvN frames, and 3,072 picks and 10
+       whole frames checked against the reference.
+   * - ``top_bvn_rebank``
+     - pass. 5,529 picks and 21 whole frames checked.
+   * - ``top_bvn_lock_short``
+     - pass. 7,796 to 7,917 picks and 29 to 30 whole frames checked.
+   * - ``top_bvn_reset_alone``
+     - fails on a counter check of the testbench (``SIG_PEER`` is 1 at node 2 a frame after it
+       rejoined, where the testbench counted 0), which none of these modules checks. 8,840 picks and
+       34 whole frames were checked at node 2, whose datapath alone was reset, and 9,218 picks and
+       36 frames at the other nodes.
+
+``top_bvn_rebank`` and ``top_bvn_lock_short`` ran before the last small change to
+``lbs_bvn_sel_props`` (the record's keys and the removal of an unused signal). The other three ran
+with the modules as they are.
 
 The tests of ``tb_lbs_fabric`` were last run with every module bound before the store's
 accounting properties were changed. Every module instance reported thousands of checks in every
