@@ -118,8 +118,8 @@ Proofs
        does through the register file and the top level. Table contents, ready bits, epochs and
        modes, peer states and fence reports are free. The stand-in passes a BvN bank's check at any
        time while software has it ready in BvN mode, with any legal T_b and excluded set, drops it
-       at any change of the bank's configuration, and answers each step two cycles later with a
-       free pick.
+       at a table write or any change of the bank's configuration, and answers each step two cycles
+       later with a free pick.
    * - ``lbs_bvn_sel``
      - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
        weight 1 to 4, SECDED left out
@@ -410,7 +410,9 @@ Planted faults
 
 Each proof was shown to fail on a copy of the RTL with one fault planted in it. The faults are
 listed in ``formal/faults.tsv`` and run by ``make formal-faults``. They are test faults for the
-proofs only and never a switch in the design.
+proofs only and never a switch in the design. The five faults of ``lbs_epoch`` and ``lbs_bvn_sel``
+were run again on the RTL with the BvN selector, and each failed its task at the cycle shown. The
+other four were not run again.
 
 .. list-table::
    :header-rows: 1
