@@ -133,6 +133,12 @@ class lbs_tb_fabric_monitor;
   longint target_cycles = 0;
   string delay_note = "";
 
+  // Cells matched in BvN epochs, held to their pair's bound, and the closest any came to it
+  longint pipeline_cycles = 32;
+  longint bvn_delay_count = 0;
+  longint bvn_delay_max = 0;
+  longint bvn_slack_min = -1;
+
   function new(int unsigned nodes, lbs_tb_timebase timebase, lbs_tb_schedule schedule,
                lbs_tb_model model);
     this.nodes = nodes;
@@ -810,9 +816,20 @@ class lbs_tb_fabric_monitor;
       end
       if (flight.item.conforming) begin
         longint target;
+        lbs_tb_schedule in_force;
         // The bound takes the frame length of the epoch that matched the cell
         target = target_cycles + 2 * (longint'(timebase.frame_len_at(flight.item.match_slot)) -
                                       longint'(timebase.frame_len));
+
+        // A BvN epoch replaces the frame by the pair's service lag
+        in_force = timebase.schedule_at(flight.item.match_slot);
+        if (in_force != null && in_force.bvn) begin
+          target = 2 * (longint'(in_force.lag[hdr.src][hdr.dst]) + 2 * nodes - 1) +
+              pipeline_cycles;
+          bvn_delay_count++;
+          if (delay > bvn_delay_max) bvn_delay_max = delay;
+          if (bvn_slack_min < 0 || target - delay < bvn_slack_min) bvn_slack_min = target - delay;
+        end
         if (delay > delay_max_conforming) delay_max_conforming = delay;
         if (target_cycles != 0 && delay > target) begin
           delay_over_target++;
@@ -908,6 +925,11 @@ class lbs_tb_fabric_monitor;
                    focus_delay_count, focus_delay_max, target_cycles);
           break;
         end
+      end
+      if (bvn_delay_count != 0) begin
+        $display(
+            "delay in BvN epochs: %0d cells within their pair's rate, worst %0d cycles, least slack to the pair's bound %0d cycles",
+            bvn_delay_count, bvn_delay_max, bvn_slack_min);
       end
     end else if (delay_count != 0) begin
       $display(

@@ -121,12 +121,18 @@ class lbs_tb_timebase;
   endfunction
 endclass
 
-// One frame schedule: entry of node i at frame position p, bit 5 valid and bits 4:0 output
+// One frame schedule: entry of node i at frame position p, bit 5 valid and bits 4:0 output. A
+// BvN table is held as the selector's sequence over one BvN frame, in the same form.
 class lbs_tb_schedule;
   int unsigned nodes;
   int unsigned frame_len;
   bit [5:0] entry[][];
   int unsigned psi[][];
+
+  // BvN only: the longest wait in slots from eligibility to match of a cell of pair (i, k) whose
+  // arrivals keep to the pair's rate with a burst of one cell, plus one
+  bit bvn = 0;
+  int unsigned lag[][];
 
   function new(int unsigned nodes, int unsigned frame_len);
     this.nodes = nodes;
@@ -158,6 +164,59 @@ class lbs_tb_schedule;
                          "(%0d,%0d) has %0d positions, Psi is %0d", i, k, count, psi[i][k]));
       end
     end
+  endfunction
+
+  // Service lag of every pair under the sequence, which repeats every frame. A cell that becomes
+  // eligible at e waits for the first use at or after e; the worst start of a busy period is the
+  // slot after a use, and cell n of a shaped run becomes eligible ceil(n T / psi) slots later.
+  function void find_lags();
+    lag = new[nodes];
+    foreach (lag[i]) begin
+      lag[i] = new[nodes];
+      for (int k = 0; k < int'(nodes); k++) begin
+        longint uses[$];
+        longint worst;
+        int m;
+        lag[i][k] = 0;
+        for (int p = 0; p < frame_len; p++) if (valid(i, p) && out(i, p) == k) uses.push_back(p);
+        m = uses.size();
+        if (m == 0) continue;
+        worst = 0;
+        for (int j = 0; j < m; j++) begin
+          longint start;
+          start = (j == 0 ? uses[m-1] - frame_len : uses[j-1]) + 1;
+          for (int n = 0; n < m; n++) begin
+            longint match;
+            longint eligible;
+            match = uses[(j+n)%m] + longint'(frame_len) * ((j + n) / m);
+            eligible = start + (longint'(n) * frame_len + m - 1) / m;
+            if (match - eligible > worst) worst = match - eligible;
+          end
+        end
+        lag[i][k] = int'(worst) + 1;
+      end
+    end
+  endfunction
+endclass
+
+// A BvN table as software loads it: the window words of every node, the entry count, the BvN
+// frame and the excluded intermediates, with the selector's sequence from the model
+class lbs_tb_bvn_table;
+  string name;
+  int unsigned nodes;
+  int unsigned entries;
+  int unsigned frame_len;
+  longint unsigned excluded;
+  logic [31:0] signature;
+  logic [31:0] word[][];
+  lbs_tb_schedule expanded;
+
+  function new(string name, int unsigned nodes, int unsigned entries);
+    this.name = name;
+    this.nodes = nodes;
+    this.entries = entries;
+    word = new[nodes];
+    foreach (word[i]) word[i] = new[entries];
   endfunction
 endclass
 
@@ -378,6 +437,10 @@ class lbs_tb_model;
     in_force = timebase.schedule_at(item.append_slot);
     if (in_force == null) in_force = schedule;
     limit = in_force.psi[item.src][item.dst];
+    if (in_force.bvn) begin
+      classify_shaped(item, in_force);
+      return;
+    end
     history[pair].push_back(item.append_slot);
     while (history[pair][0] <= item.append_slot - in_force.frame_len)
     void'(history[pair].pop_front());
@@ -389,6 +452,31 @@ class lbs_tb_model;
     if (sliding > limit || input_masked(item.src, item.append_slot)) tainted[pair] = 1;
     item.conforming = sliding <= limit && !tainted.exists(pair) && !backlogged_pair.exists(pair);
     item.aligned_conforming = aligned <= limit;
+    if (!item.conforming) nonconforming++;
+  endfunction
+
+  // In BvN mode arrivals are held to the pair's rate with a burst of one cell: a cell conforms when
+  // its last byte came in no earlier than the pair's theoretical arrival slot, which then moves on
+  // by one cell's share of the frame. We take the host arrival rather than the append, because the
+  // packer serializes cells that close together and would make evenly spaced arrivals look bursty.
+  real shaped_due[int];
+
+  function void classify_shaped(lbs_tb_cell item, lbs_tb_schedule in_force);
+    int pair;
+    int unsigned psi;
+    real now;
+    bit on_time;
+    pair = int'(item.src * 32 + item.dst);
+    psi = in_force.psi[item.src][item.dst];
+    now = real'(timebase.slot_of_cycle(item.close_cycle));
+    on_time = psi != 0 && (!shaped_due.exists(pair) || now >= shaped_due[pair] - 1.0e-6);
+    if (psi != 0) begin
+      if (!shaped_due.exists(pair) || now > shaped_due[pair]) shaped_due[pair] = now;
+      shaped_due[pair] += real'(in_force.frame_len) / real'(psi);
+    end
+    if (!on_time || input_masked(item.src, item.append_slot)) tainted[pair] = 1;
+    item.conforming = on_time && !tainted.exists(pair) && !backlogged_pair.exists(pair);
+    item.aligned_conforming = item.conforming;
     if (!item.conforming) nonconforming++;
   endfunction
 

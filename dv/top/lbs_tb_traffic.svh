@@ -50,6 +50,7 @@ class lbs_tb_traffic;
     next_length = new[nodes];
     next_class = new[nodes];
     history = new[nodes];
+    shaped_due = new[nodes];
     backlogged = new[nodes];
     dst_enabled = new[nodes];
     class_set.push_back(0);
@@ -64,6 +65,9 @@ class lbs_tb_traffic;
     longint cap;
     cap = longint'(schedule.psi[node][dst]) * LBS_PAYLOAD_BYTES;
     if (backlogged[dst] || cap > max_length) cap = max_length;
+
+    // A packet that closes two cells at once would break the burst of one
+    if (schedule.bvn && !backlogged[dst] && cap > LBS_PAYLOAD_BYTES) cap = LBS_PAYLOAD_BYTES;
     return int'(cap);
   endfunction
 
@@ -95,9 +99,24 @@ class lbs_tb_traffic;
     end
   endfunction
 
+  // BvN epochs: every pair's cells keep to its rate with a burst of one cell
+  real shaped_due[];
+
+  function bit fits_shaped(int unsigned dst, longint slots[$]);
+    real due;
+    due = shaped_due[dst];
+    foreach (slots[n]) begin
+      if (real'(slots[n]) < due - 1.0e-6) return 0;
+      due = (real'(slots[n]) > due ? real'(slots[n]) : due) +
+          real'(schedule.frame_len) / real'(schedule.psi[node][dst]);
+    end
+    return 1;
+  endfunction
+
   function bit fits(int unsigned dst, longint slots[$]);
     longint all[$];
     int unsigned limit;
+    if (schedule.bvn) return fits_shaped(dst, slots);
     limit = schedule.psi[node][dst];
     all   = history[dst];
     foreach (slots[n]) begin
@@ -122,6 +141,12 @@ class lbs_tb_traffic;
     int unsigned ends_now;
     int unsigned points[$];
     foreach (slots[n]) history[dst].push_back(slots[n]);
+    if (schedule.bvn && schedule.psi[node][dst] != 0) begin
+      foreach (slots[n]) begin
+        if (real'(slots[n]) > shaped_due[dst]) shaped_due[dst] = real'(slots[n]);
+        shaped_due[dst] += real'(schedule.frame_len) / real'(schedule.psi[node][dst]);
+      end
+    end
     fill_now = open_fill.exists(dst * 8 + cls) ? open_fill[dst*8+cls] : 0;
     ends_now = open_ends.exists(dst * 8 + cls) ? open_ends[dst*8+cls] : 0;
     lbs_tb_model::cut_points(packing, length, fill_now, ends_now, points);

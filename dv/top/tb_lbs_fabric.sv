@@ -445,6 +445,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_flush.svh"
   `include "tb_lbs_fabric_relock.svh"
   `include "tb_lbs_fabric_egress.svh"
+  `include "tb_lbs_fabric_bvn.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -595,6 +596,9 @@ module `LBS_TB_MODULE;
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
+      "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+          "bvn_peer_dies":
+      ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

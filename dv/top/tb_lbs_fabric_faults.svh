@@ -41,6 +41,9 @@ task automatic run_scenario();
     "ram_error": ram_error();
     "relock_count": relock_count();
     "egress_bound": egress_bound();
+    "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+        "bvn_peer_dies":
+    bvn_scenario();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
