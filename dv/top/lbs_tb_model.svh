@@ -168,7 +168,7 @@ class lbs_tb_schedule;
 
   // Service lag of every pair under the sequence, which repeats every frame. A cell that becomes
   // eligible at e waits for the first use at or after e; the worst start of a busy period is the
-  // slot after a use, and cell n of a shaped run becomes eligible ceil(n T / psi) slots later.
+  // slot after a use, and cell n of a shaped run becomes eligible floor(n T / psi) slots later.
   function void find_lags();
     lag = new[nodes];
     foreach (lag[i]) begin
@@ -189,7 +189,7 @@ class lbs_tb_schedule;
             longint match;
             longint eligible;
             match = uses[(j+n)%m] + longint'(frame_len) * ((j + n) / m);
-            eligible = start + (longint'(n) * frame_len + m - 1) / m;
+            eligible = start + longint'(n) * frame_len / m;
             if (match - eligible > worst) worst = match - eligible;
           end
         end
@@ -456,9 +456,11 @@ class lbs_tb_model;
   endfunction
 
   // In BvN mode arrivals are held to the pair's rate with a burst of one cell: a cell conforms when
-  // its last byte came in no earlier than the pair's theoretical arrival slot, which then moves on
-  // by one cell's share of the frame. We take the host arrival rather than the append, because the
-  // packer serializes cells that close together and would make evenly spaced arrivals look bursty.
+  // its last byte came in the slot of the pair's theoretical arrival time or later, and that time
+  // then moves on by one cell's share of the frame. Cells m and n of a run are then at least
+  // floor((n - m) T / psi) slots apart. The slot is rounded down because a stricter rule would hold
+  // a pair whose share is not a whole number of slots well below its rate. We take the host
+  // arrival rather than the append, because the packer serializes cells that close together.
   real shaped_due[int];
 
   function void classify_shaped(lbs_tb_cell item, lbs_tb_schedule in_force);
@@ -469,7 +471,7 @@ class lbs_tb_model;
     pair = int'(item.src * 32 + item.dst);
     psi = in_force.psi[item.src][item.dst];
     now = real'(timebase.slot_of_cycle(item.close_cycle));
-    on_time = psi != 0 && (!shaped_due.exists(pair) || now >= shaped_due[pair] - 1.0e-6);
+    on_time = psi != 0 && (!shaped_due.exists(pair) || now > shaped_due[pair] - 1.0 + 1.0e-6);
     if (psi != 0) begin
       if (!shaped_due.exists(pair) || now > shaped_due[pair]) shaped_due[pair] = now;
       shaped_due[pair] += real'(in_force.frame_len) / real'(psi);

@@ -99,14 +99,15 @@ class lbs_tb_traffic;
     end
   endfunction
 
-  // BvN epochs: every pair's cells keep to its rate with a burst of one cell
+  // BvN epochs: every pair's cells keep to its rate with a burst of one cell, a cell being due in
+  // the slot of its theoretical arrival time
   real shaped_due[];
 
   function bit fits_shaped(int unsigned dst, longint slots[$]);
     real due;
     due = shaped_due[dst];
     foreach (slots[n]) begin
-      if (real'(slots[n]) < due - 1.0e-6) return 0;
+      if (real'(slots[n]) <= due - 1.0 + 1.0e-6) return 0;
       due = (real'(slots[n]) > due ? real'(slots[n]) : due) +
           real'(schedule.frame_len) / real'(schedule.psi[node][dst]);
     end

@@ -609,6 +609,10 @@ module `LBS_TB_MODULE;
 
     // Objects
     load_schedule(pattern, frame_len);
+    if ($test$plusargs("bvn_sequence")) begin
+      schedule.bvn = 1;
+      schedule.find_lags();
+    end
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);
@@ -638,6 +642,7 @@ module `LBS_TB_MODULE;
     fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
     fabmon.delay_note = aligned ? "aligned-frame arrivals" : "several classes";
     void'($value$plusargs("target=%d", fabmon.target_cycles));
+    void'($value$plusargs("pipeline=%d", fabmon.pipeline_cycles));
     scoreboard = new();
     scoreboard.allow_loss = lossy;
     wait_cycles(1);

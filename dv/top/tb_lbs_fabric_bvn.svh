@@ -1,7 +1,7 @@
 // BvN schedules at the top level: tables loaded over APB, switches between the two modes, and
 // faults in BvN epochs, all against the model's selector sequence
 
-int unsigned bvn_frame = 600;
+int unsigned bvn_frame = 256;
 string bvn_pattern = "";
 int unsigned bvn_frames = 12;
 int unsigned bvn_backlog_limit = 32;
