@@ -183,12 +183,24 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
                 (epoch << lbs_reg_pkg::LBS_SWITCH_CFG_EPOCH_LSB) |
                 (length << lbs_reg_pkg::LBS_SWITCH_CFG_LEN_LSB));
   wait_cycles(4);
+
+  // A refused arm leaves the model and the traffic in the epoch in force
   for (int i = 0; i < REAL_NODES; i++) begin
-    if (live[i]) begin
-      apb[i].read_check(lbs_reg_pkg::LBS_REG_SWITCH_CFG, 1 << lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB,
-                        1 << lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB);
+    logic [31:0] armed;
+    if (!live[i]) continue;
+    apb[i].read(lbs_reg_pkg::LBS_REG_SWITCH_CFG, armed);
+    if (!armed[lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB]) begin
+      lbs_tb_log::fail("switch_arm", $sformatf(
+                       "node %0d refused the arm of epoch %0d with T = %0d for frame %0d",
+                       i,
+                       epoch,
+                       length,
+                       switch_frame
+                       ));
+      switch_frame = -1;
     end
   end
+  if (switch_frame < 0) return;
   timebase.add_switch(switch_frame, length, epoch, next);
   $display("switch to epoch %0d (%s, T = %0d) armed for frame %0d, slot %0d", epoch,
            next.bvn ? "BvN" : "frame", length, switch_frame, timebase.frame_start(switch_frame));
@@ -206,7 +218,7 @@ task automatic switch_to_bvn(int unsigned bank, lbs_tb_bvn_table bvn_table, int 
   longint switch_frame;
   load_bvn(bank, bvn_table, epoch);
   arm_at(bvn_table.expanded, epoch, bvn_table.frame_len, switch_frame);
-  switch_slot = timebase.frame_start(switch_frame);
+  switch_slot = switch_frame < 0 ? -1 : timebase.frame_start(switch_frame);
 endtask
 
 task automatic switch_to_frame(int unsigned bank, lbs_tb_schedule next, int unsigned epoch,
@@ -214,7 +226,7 @@ task automatic switch_to_frame(int unsigned bank, lbs_tb_schedule next, int unsi
   longint switch_frame;
   load_frame(bank, next, epoch);
   arm_at(next, epoch, next.frame_len, switch_frame);
-  switch_slot = timebase.frame_start(switch_frame);
+  switch_slot = switch_frame < 0 ? -1 : timebase.frame_start(switch_frame);
 endtask
 
 // TABLE_STATUS once an epoch is in force
@@ -373,6 +385,7 @@ task automatic bvn_exact();
   traffic_for(2000);
   backlog_one(bvn_backlog_src, bvn_backlog_dst);
   switch_to_bvn(1, bvn_table, 1, switch_slot);
+  if (switch_slot < 0) return;
   first = timebase.frame_of(switch_slot) + 1;
   run_frames(switch_slot, bvn_frames);
   check_table_status(1, 1, 1, bvn_table.frame_len);
@@ -406,14 +419,20 @@ task automatic bvn_modes();
   traffic_for(2000);
 
   switch_to_bvn(1, first_table, 1, slots[0]);
+
+  if (slots[0] < 0) return;
   run_frames(slots[0], 3);
   check_table_status(1, 1, 1, first_table.frame_len);
 
   switch_to_bvn(0, second_table, 2, slots[1]);
+
+  if (slots[1] < 0) return;
   run_frames(slots[1], 3);
   check_table_status(0, 1, 2, second_table.frame_len);
 
   switch_to_frame(1, frames, 3, slots[2]);
+
+  if (slots[2] < 0) return;
   run_frames(slots[2], 64);
   check_table_status(1, 0, 3, frames.frame_len);
 
@@ -439,16 +458,21 @@ task automatic bvn_rebank();
   traffic_for(2000);
 
   switch_to_bvn(1, bvn_table, 1, slot);
+
+  if (slot < 0) return;
   run_frames(slot, 3);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 
   switch_to_frame(0, frames, 2, slot);
+
+  if (slot < 0) return;
   run_frames(slot, 40);
 
   // Table 1 still holds epoch 1 and stays checked
   begin
     longint switch_frame;
     arm_at(bvn_table.expanded, 1, bvn_table.frame_len, switch_frame);
+    if (switch_frame < 0) return;
     slot = timebase.frame_start(switch_frame);
   end
   run_frames(slot, 4);
@@ -475,6 +499,7 @@ task automatic bvn_refused();
   backlog_all(bvn_table.expanded);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   run_frames(slot, 3);
 
   // The same entries from the lightest on break the stratum order
@@ -498,6 +523,7 @@ task automatic bvn_refused();
   foreach (empty.entry[i, p]) empty.entry[i][p] = '0;
   foreach (empty.psi[i, k]) empty.psi[i][k] = 0;
   arm_at(empty, 2, CFG.max_frame, switch_frame);
+  if (switch_frame < 0) return;
   miss_from = switch_frame;
   slot = timebase.frame_start(switch_frame);
   run_frames(slot, 6);
@@ -505,6 +531,7 @@ task automatic bvn_refused();
   // The other table goes into table 1, which ran the first
   load_bvn(1, other, 3);
   arm_at(other.expanded, 3, other.frame_len, switch_frame);
+  if (switch_frame < 0) return;
   slot = timebase.frame_start(switch_frame);
   for (int i = 0; i < REAL_NODES; i++) begin
     expected_node_counts[i*1024+lbs_reg_pkg::LBS_CNT_TABLE_MISS] = switch_frame - miss_from;
@@ -542,6 +569,7 @@ task automatic bvn_fault(string fault);
   bvn_table = read_bvn(bvn_pattern, bvn_frame);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   wait_slot(slot);
 
   // The fault falls in the middle of a frame
@@ -577,6 +605,7 @@ task automatic bvn_peer_dies();
   others_than(victim, peers);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   run_frames(slot, 2);
 
   // The victim's own packets reach their outputs first, so that the account of the others closes
@@ -616,6 +645,7 @@ task automatic bvn_peer_dies();
   // The degraded table, with the queues toward the dead node dropped
   load_bvn(0, degraded, 2);
   arm_at(degraded.expanded, 2, degraded.frame_len, switch_frame);
+  if (switch_frame < 0) return;
   write_all(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, victim);
   slot = timebase.frame_start(switch_frame);
   wait_slot(slot + degraded.frame_len);
