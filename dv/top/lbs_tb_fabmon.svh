@@ -824,8 +824,7 @@ class lbs_tb_fabric_monitor;
         // A BvN epoch replaces the frame by the pair's service lag
         in_force = timebase.schedule_at(flight.item.match_slot);
         if (in_force != null && in_force.bvn) begin
-          target = 2 * (longint'(in_force.lag[hdr.src][hdr.dst]) + 2 * nodes - 1) +
-              pipeline_cycles;
+          target = 2 * (longint'(in_force.lag[hdr.src][hdr.dst]) + 2 * nodes - 1) + pipeline_cycles;
           bvn_delay_count++;
           if (delay > bvn_delay_max) bvn_delay_max = delay;
           if (bvn_slack_min < 0 || target - delay < bvn_slack_min) bvn_slack_min = target - delay;

@@ -172,6 +172,8 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
                       output longint switch_frame);
   logic [31:0] frame_now;
   int unsigned ahead;
+  bit refused;
+
   // Long frames need fewer of them, but one more than the least, because the frame count may
   // move on between the read and the arm
   ahead = timebase.frame_len_at(timebase.slot_of_cycle(longint'(cycle_count))) >= 128 ? 3 : 6;
@@ -185,6 +187,7 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
   wait_cycles(4);
 
   // A refused arm leaves the model and the traffic in the epoch in force
+  refused = 0;
   for (int i = 0; i < REAL_NODES; i++) begin
     logic [31:0] armed;
     if (!live[i]) continue;
@@ -197,10 +200,13 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
                        length,
                        switch_frame
                        ));
-      switch_frame = -1;
+      refused = 1;
     end
   end
-  if (switch_frame < 0) return;
+  if (refused) begin
+    switch_frame = -1;
+    return;
+  end
   timebase.add_switch(switch_frame, length, epoch, next);
   $display("switch to epoch %0d (%s, T = %0d) armed for frame %0d, slot %0d", epoch,
            next.bvn ? "BvN" : "frame", length, switch_frame, timebase.frame_start(switch_frame));
@@ -311,7 +317,9 @@ function automatic void check_service(lbs_tb_schedule rates, longint first, long
         lbs_tb_log::fail("bvn_service", $sformatf(
                          "frame %0d (slot %0d): %0d->%0d served %0d times, psi is %0d",
                          frame,
-                         timebase.frame_start(frame),
+                         timebase.frame_start(
+                             frame
+                         ),
                          i,
                          k,
                          served,
@@ -347,8 +355,9 @@ function automatic int straddles(longint switch_slot);
   foreach (fabmon.launches[n]) begin
     lbs_tb_launch_t launch;
     launch = fabmon.launches[n];
-    if (launch.match_slot >= switch_slot && last_before.exists(launch.flow) &&
-        launch.seq == last_before[launch.flow] + 1) begin
+    if (launch.match_slot >= switch_slot && last_before.exists(
+            launch.flow
+        ) && launch.seq == last_before[launch.flow] + 1) begin
       count++;
     end
   end
@@ -419,19 +428,16 @@ task automatic bvn_modes();
   traffic_for(2000);
 
   switch_to_bvn(1, first_table, 1, slots[0]);
-
   if (slots[0] < 0) return;
   run_frames(slots[0], 3);
   check_table_status(1, 1, 1, first_table.frame_len);
 
   switch_to_bvn(0, second_table, 2, slots[1]);
-
   if (slots[1] < 0) return;
   run_frames(slots[1], 3);
   check_table_status(0, 1, 2, second_table.frame_len);
 
   switch_to_frame(1, frames, 3, slots[2]);
-
   if (slots[2] < 0) return;
   run_frames(slots[2], 64);
   check_table_status(1, 0, 3, frames.frame_len);
@@ -452,19 +458,17 @@ task automatic bvn_rebank();
   lbs_tb_bvn_table bvn_table;
   lbs_tb_schedule frames;
   longint slot;
-  bvn_table  = read_bvn(bvn_pattern, bvn_frame);
+  bvn_table = read_bvn(bvn_pattern, bvn_frame);
   frames = read_schedule(pattern, frame_len);
   backlog_all(bvn_table.expanded);
   traffic_for(2000);
 
   switch_to_bvn(1, bvn_table, 1, slot);
-
   if (slot < 0) return;
-  run_frames(slot, 3);
+  run_frames(slot, 5);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 
   switch_to_frame(0, frames, 2, slot);
-
   if (slot < 0) return;
   run_frames(slot, 40);
 
@@ -475,7 +479,7 @@ task automatic bvn_rebank();
     if (switch_frame < 0) return;
     slot = timebase.frame_start(switch_frame);
   end
-  run_frames(slot, 4);
+  run_frames(slot, 5);
   check_table_status(1, 1, 1, bvn_table.frame_len);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
@@ -505,7 +509,7 @@ task automatic bvn_refused();
   // The same entries from the lightest on break the stratum order
   bad = new({bvn_table.name, " reversed"}, N, bvn_table.entries);
   bad.frame_len = bvn_table.frame_len;
-  bad.excluded  = bvn_table.excluded;
+  bad.excluded = bvn_table.excluded;
   foreach (bad.word[i, h]) bad.word[i][h] = bvn_table.word[i][bvn_table.entries-1-h];
   load_bvn(0, bad, 2, LBS_BVN_ORDER);
 
@@ -536,12 +540,11 @@ task automatic bvn_refused();
   for (int i = 0; i < REAL_NODES; i++) begin
     expected_node_counts[i*1024+lbs_reg_pkg::LBS_CNT_TABLE_MISS] = switch_frame - miss_from;
   end
-  expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = (switch_frame - miss_from) *
-      live_real_nodes();
+  expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = (switch_frame - miss_from) * live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = live_real_nodes();
   backlog_all(other.expanded);
-  run_frames(slot, 4);
+  run_frames(slot, 5);
   check_table_status(1, 1, 3, other.frame_len);
   check_service(other.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
   for (int i = 0; i < REAL_NODES; i++) begin
@@ -549,11 +552,9 @@ task automatic bvn_refused();
     apb[i].read(lbs_reg_pkg::LBS_REG_IRQ_STATUS, irq_status);
     if (!irq_status[lbs_reg_pkg::LBS_IRQ_TABLE_REFUSED] ||
         !irq_status[lbs_reg_pkg::LBS_IRQ_TABLE_MISS]) begin
-      lbs_tb_log::fail("bvn_irq", $sformatf(
-                       "node %0d: IRQ_STATUS %h, TABLE_REFUSED and TABLE_MISS pending expected",
-                       i,
-                       irq_status
-                       ));
+      lbs_tb_log::fail(
+          "bvn_irq", $sformatf(
+          "node %0d: IRQ_STATUS %h, TABLE_REFUSED and TABLE_MISS pending expected", i, irq_status));
     end
   end
 endtask
@@ -581,7 +582,7 @@ task automatic bvn_fault(string fault);
   backlog_all(bvn_table.expanded);
   case (fault)
     "reset": reset_alone(victim, 0);
-    "lock": lock_loss(0);
+    "lock":  lock_loss(0);
     default: $fatal(1, "unknown BvN fault %s", fault);
   endcase
   clean_from = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1;
@@ -601,7 +602,7 @@ task automatic bvn_peer_dies();
   longint slot;
   longint switch_frame;
   bvn_table = read_bvn(bvn_pattern, bvn_frame);
-  degraded = read_bvn(bvn_pattern, bvn_frame, victim);
+  degraded  = read_bvn(bvn_pattern, bvn_frame, victim);
   others_than(victim, peers);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
@@ -616,7 +617,9 @@ task automatic bvn_peer_dies();
   begin
     int unsigned waited;
     waited = 0;
-    while (scoreboard.outstanding_of(victim, -1) != 0) begin
+    while (scoreboard.outstanding_of(
+        victim, -1
+    ) != 0) begin
       wait_cycles(16);
       waited += 16;
       if (waited > 20_000) $fatal(1, "packets of node %0d not delivered", victim);
