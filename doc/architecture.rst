@@ -225,25 +225,25 @@ before it for the order rule, and keeps the start, count and uses of the stratum
 The word's ID and WCODE are folded into the signature CRC in a separate two-stage path, with the
 cell CRC's polynomial and 32 bits per cycle.
 
-The selector needs the first four visits of every stratum ready at a frame start, so the check keeps
-the first four entries of each stratum as they go by, each with its second-use bit for rounds 0 to 3.
-Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f, 3f and 4f,
-of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4, and only
-round 3 gets the second use. Once the count n of a stratum is known, its visits follow from a small
-table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the selector's own
-fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
+The selector needs the first four visits of every stratum ready at a frame start, so the check
+keeps the first four entries of each stratum as they go by, each with its second-use bit for rounds
+0 to 3. Round r gives entry h a second use when ⌊(r + 1)f⌋ > ⌊rf⌋, and for r < 4 that takes 2f,
+3f and 4f, of which only 3f needs an adder. For example a weight of 5 is in stratum 2 with f = 1/4,
+and only round 3 gets the second use. Once the count n of a stratum is known, its visits follow from
+a small table by n = 1, 2, 3 and 4 or more, as do the entry and round of visit 4 where the
+selector's own fetches carry on. Those rounds are given modulo 2^s, as the selector counts them.
 
 After the last entry the check feeds the excluded mask and T_b into the signature and tests the
 length rule. T_b · (N − d) is formed by shift and add, one bit of N − d per cycle, and compared with
 W · N, which is only a shift because N is a power of two. The cause is taken in the priority COUNT,
 LENGTH, ORDER, ECC and registered, and in the next cycle the bank becomes ready with its plan, or
 stays not ready with the cause shown and a refused event. A check with every read granted finishes
-within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused for
-its count without any read.
+within H + 16 cycles of its start pulse. A table whose H is 0 or above the build's limit is refused
+for its count without any read.
 
 There is one check engine. The two banks are checked one after the other, and when both wait, the
-bank checked less recently goes first. The second bank's check can therefore take up to about
-2H + 32 cycles from its start pulse, which software sees as CHECKING set for that time.
+bank checked less recently goes first. A bank that waits for the other bank's check can therefore
+take up to that check's H + 16 cycles longer, and software sees CHECKING set for that time.
 
 A window or configuration write to a bank (the clear pulse) makes the bank not ready and clears its
 plan and cause in the next cycle. If the bank was waiting for its check or under check, the check
