@@ -137,7 +137,8 @@ class lbs_tb_fabric_monitor;
   longint pipeline_cycles = 32;
   longint bvn_delay_count = 0;
   longint bvn_delay_max = 0;
-  longint bvn_slack_min = -1;
+  longint bvn_slack_min = 0;
+  longint bvn_tight_slack_min = 0;
 
   function new(int unsigned nodes, lbs_tb_timebase timebase, lbs_tb_schedule schedule,
                lbs_tb_model model);
@@ -821,13 +822,21 @@ class lbs_tb_fabric_monitor;
         target = target_cycles + 2 * (longint'(timebase.frame_len_at(flight.item.match_slot)) -
                                       longint'(timebase.frame_len));
 
-        // A BvN epoch replaces the frame by the pair's service lag
+        // A BvN epoch replaces the frame by the pair's service-lag bound. The wait the sequence
+        // itself allows is far shorter, and the least slack to it is reported.
         in_force = timebase.schedule_at(flight.item.match_slot);
         if (in_force != null && in_force.bvn) begin
-          target = 2 * (longint'(in_force.lag[hdr.src][hdr.dst]) + 2 * nodes - 1) + pipeline_cycles;
+          longint tight;
+          target = 2 * (longint'(in_force.bound[hdr.src][hdr.dst]) + 2 * nodes - 1) +
+              pipeline_cycles;
+          tight = 2 * (longint'(in_force.lag[hdr.src][hdr.dst]) + 2 * nodes - 1) + pipeline_cycles;
           bvn_delay_count++;
           if (delay > bvn_delay_max) bvn_delay_max = delay;
-          if (bvn_slack_min < 0 || target - delay < bvn_slack_min) bvn_slack_min = target - delay;
+          if (bvn_delay_count == 1 || target - delay < bvn_slack_min)
+            bvn_slack_min = target - delay;
+          if (bvn_delay_count == 1 || tight - delay < bvn_tight_slack_min) begin
+            bvn_tight_slack_min = tight - delay;
+          end
         end
         if (delay > delay_max_conforming) delay_max_conforming = delay;
         if (target_cycles != 0 && delay > target) begin
@@ -927,8 +936,8 @@ class lbs_tb_fabric_monitor;
       end
       if (bvn_delay_count != 0) begin
         $display(
-            "delay in BvN epochs: %0d cells within their pair's rate, worst %0d cycles, least slack to the pair's bound %0d cycles",
-            bvn_delay_count, bvn_delay_max, bvn_slack_min);
+            "delay in BvN epochs: %0d cells within their pair's rate, worst %0d cycles, least slack %0d cycles to the pair's bound and %0d cycles to the sequence's own lag",
+            bvn_delay_count, bvn_delay_max, bvn_slack_min, bvn_tight_slack_min);
       end
     end else if (delay_count != 0) begin
       $display(

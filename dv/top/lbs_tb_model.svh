@@ -129,9 +129,11 @@ class lbs_tb_schedule;
   bit [5:0] entry[][];
   int unsigned psi[][];
 
-  // BvN only: the longest wait in slots from eligibility to match of a cell of pair (i, k) whose
-  // arrivals keep to the pair's rate with a burst of one cell, plus one
+  // BvN only: the specification's service-lag bound of pair (i, k), and the longest wait in slots
+  // from eligibility to match under this very sequence, plus one, for arrivals that keep to the
+  // pair's rate with a burst of one cell
   bit bvn = 0;
+  int unsigned bound[][];
   int unsigned lag[][];
 
   function new(int unsigned nodes, int unsigned frame_len);
@@ -217,6 +219,42 @@ class lbs_tb_bvn_table;
     this.entries = entries;
     word = new[nodes];
     foreach (word[i]) word[i] = new[entries];
+  endfunction
+
+  // B_ik = ceil((9 m + 1) T_b / psi_ik) slots, m being the number of entries that serve the pair.
+  // The weights of those entries must add up to psi_ik.
+  function void find_bounds();
+    expanded.bound = new[nodes];
+    foreach (expanded.bound[i]) begin
+      expanded.bound[i] = new[nodes];
+      for (int k = 0; k < int'(nodes); k++) begin
+        longint served;
+        longint weight;
+        served = 0;
+        weight = 0;
+        for (int h = 0; h < int'(entries); h++) begin
+          lbs_bvn_entry_t entry;
+          entry = word[i][h];
+          if (entry.valid && entry.out == k) begin
+            served++;
+            weight += longint'(entry.wcode) + 1;
+          end
+        end
+        if (weight != expanded.psi[i][k]) begin
+          lbs_tb_log::fail("bvn_psi", $sformatf(
+                           "%s: pair (%0d,%0d) has weight %0d in %0d entries, psi is %0d",
+                           name,
+                           i,
+                           k,
+                           weight,
+                           served,
+                           expanded.psi[i][k]
+                           ));
+        end
+        expanded.bound[i][k] = weight == 0 ? 0 :
+            int'(((9 * served + 1) * frame_len + weight - 1) / weight);
+      end
+    end
   endfunction
 endclass
 

@@ -447,6 +447,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_egress.svh"
   `include "tb_lbs_fabric_bvn.svh"
 `endif
+  `include "tb_lbs_fabric_bvn_tables.svh"
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
   task automatic traffic_for(int unsigned cycles);
@@ -608,11 +609,8 @@ module `LBS_TB_MODULE;
              frame_len, seed);
 
     // Objects
-    load_schedule(pattern, frame_len);
-    if ($test$plusargs("bvn_sequence")) begin
-      schedule.bvn = 1;
-      schedule.find_lags();
-    end
+    if ($test$plusargs("bvn_sequence")) load_bvn_sequence(pattern, frame_len);
+    else load_schedule(pattern, frame_len);
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);
