@@ -542,6 +542,11 @@ task automatic bvn_fault(string fault);
     traffic_cycles = 2 * int'(timebase.cycle_of_slot(middle) - longint'(cycle_count));
   end
   backlog_all(bvn_table.expanded);
+  if (fault == "reset") begin
+    fork
+      ready_kept(victim, fabmon.service_entries[victim]);
+    join_none
+  end
   case (fault)
     "reset": reset_alone(victim, 0);
     "lock":  lock_loss(0);
@@ -550,6 +555,29 @@ task automatic bvn_fault(string fault);
   clean_from = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1;
   traffic_for(2 * bvn_table.frame_len * 4);
   check_service(bvn_table.expanded, clean_from, last_whole_frame());
+endtask
+
+// A datapath reset keeps the ready state of both tables, so once the node is back in service it
+// shows the same ready tables as a node that ran on
+task automatic ready_kept(int unsigned node, longint entries);
+  logic [31:0] own;
+  logic [31:0] other;
+  while (fabmon.service_entries[node] <= entries) @(posedge clk);
+  apb[node].read(lbs_reg_pkg::LBS_REG_TABLE_STATUS, own);
+  apb[(node+1)%N].read(lbs_reg_pkg::LBS_REG_TABLE_STATUS, other);
+  if (own[lbs_reg_pkg::LBS_TABLE_STATUS_READY_LSB+:2] !=
+      other[lbs_reg_pkg::LBS_TABLE_STATUS_READY_LSB+:2]) begin
+    lbs_tb_log::fail("bvn_ready_kept", $sformatf(
+                     "node %0d back in service in slot %0d: TABLE_STATUS %h, node %0d shows %h",
+                     node,
+                     timebase.slot_of_cycle(
+                         longint'(cycle_count)
+                     ),
+                     own,
+                     (node + 1) % N,
+                     other
+                     ));
+  end
 endtask
 
 // ---------------------------------------------------------------------------------------------

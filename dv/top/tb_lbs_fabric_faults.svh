@@ -109,6 +109,15 @@ task automatic quiesce(int unsigned limit, int flush_dst = -1);
     end
     if (waited > limit) begin
       report_node_status();
+      report_counters("at the quiesce time-out");
+      for (int i = 0; i < REAL_NODES; i++) begin
+        logic [31:0] voq_free;
+        logic [31:0] egress_free;
+        if (!live[i]) continue;
+        apb[i].read(lbs_reg_pkg::LBS_REG_VOQ_FREE, voq_free);
+        apb[i].read(lbs_reg_pkg::LBS_REG_EGRESS_FREE, egress_free);
+        $display("node %0d: VOQ_FREE %0d, EGRESS_FREE %0d", i, voq_free, egress_free);
+      end
       $fatal(1, "quiesce: buffers not empty after %0d cycles, %0d cells in flight", limit,
              fabmon.flights.size());
     end
