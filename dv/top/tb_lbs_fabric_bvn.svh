@@ -427,7 +427,7 @@ task automatic bvn_rebank();
 
   switch_to_bvn(1, bvn_table, 1, slot);
   if (slot < 0) return;
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 
   switch_to_frame(0, frames, 2, slot);
@@ -441,7 +441,7 @@ task automatic bvn_rebank();
     if (switch_frame < 0) return;
     slot = timebase.frame_start(switch_frame);
   end
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(1, 1, 1, bvn_table.frame_len);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
@@ -506,7 +506,7 @@ task automatic bvn_refused();
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = live_real_nodes();
   backlog_all(other.expanded);
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(1, 1, 3, other.frame_len);
   check_service(other.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
   for (int i = 0; i < REAL_NODES; i++) begin
@@ -553,7 +553,7 @@ task automatic bvn_fault(string fault);
     default: $fatal(1, "unknown BvN fault %s", fault);
   endcase
   clean_from = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1;
-  traffic_for(2 * bvn_table.frame_len * 4);
+  traffic_for(2 * bvn_table.frame_len * 8);
   check_service(bvn_table.expanded, clean_from, last_whole_frame());
 endtask
 
@@ -661,7 +661,7 @@ task automatic bvn_peer_dies();
   backlog_all(degraded.expanded);
   resume_exact();
   slot = timebase.frame_start(timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1);
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(0, 1, 2, degraded.frame_len);
   check_service(degraded.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
