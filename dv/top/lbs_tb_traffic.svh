@@ -199,10 +199,14 @@ class lbs_tb_traffic;
     for (int c = 0; c < 8; c++) begin
       int k;
       k = lbs_tb_model::key(node, dst, c);
-      // Without predictions the model keeps every cell, so the launches tell what is left
+      // Without predictions the model keeps every cell, so the launches tell what is left. After
+      // a datapath reset a cell launched before it can be counted against the new numbering, so a
+      // negative count is taken as empty.
       if (model != null && model.streams.exists(k)) begin
-        count += model.exact ? model.streams[k].waiting.size() :
+        longint left;
+        left = model.exact ? model.streams[k].waiting.size() :
             model.streams[k].cells - model.streams[k].sent;
+        if (left > 0) count += left;
       end
     end
     return count;
@@ -223,7 +227,7 @@ class lbs_tb_traffic;
       if (next_length[k] == 0) choose_next(k);
       if (next_length[k] == 0) continue;
       if (backlogged[k]) begin
-        if (backlog_of(k) >= backlog_limit) continue;
+        if (backlog_of(k) >= longint'(backlog_limit)) continue;
       end else if (credit[k] < next_length[k]) continue;
       for (int b = 0; b < int'((next_length[k] + LBS_BEAT_BYTES - 1) / LBS_BEAT_BYTES); b++) begin
         beat_cycle.push_back(cycle + 1 + b);
