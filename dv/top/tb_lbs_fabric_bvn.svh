@@ -558,7 +558,8 @@ task automatic bvn_fault(string fault);
 endtask
 
 // A datapath reset keeps the ready state of both tables, so once the node is back in service it
-// shows the same ready tables as a node that ran on
+// shows the same ready tables as a node that ran on. Every node holds the same table, so no
+// signature differs anywhere up to a frame after the rejoin, before the account is cleared.
 task automatic ready_kept(int unsigned node, longint entries);
   logic [31:0] own;
   logic [31:0] other;
@@ -577,6 +578,14 @@ task automatic ready_kept(int unsigned node, longint entries);
                      (node + 1) % N,
                      other
                      ));
+  end
+  while (fabmon.rejoin_pending[node]) @(posedge clk);
+  wait_cycles(2 * timebase.frame_len_at(timebase.slot_of_cycle(longint'(cycle_count))));
+  for (int i = 0; i < REAL_NODES; i++) begin
+    longint unsigned differs;
+    read_counter(i, lbs_reg_pkg::LBS_CNT_SIG_PEER, differs);
+    check_count($sformatf("node %0d a frame after node %0d rejoined", i, node), "SIG_PEER", differs,
+                0);
   end
 endtask
 
