@@ -6,9 +6,13 @@ class lbs_tb_apb_driver;
   int unsigned timeout_cycles = 1000;
   int unsigned transfers = 0;
 
+  // Checks that run beside a scenario share the port, one transfer at a time
+  semaphore port;
+
   function new(virtual lbs_tb_apb_if vif, string name);
     this.vif  = vif;
     this.name = name;
+    port = new(1);
   endfunction
 
   task idle();
@@ -25,6 +29,7 @@ class lbs_tb_apb_driver;
   task transfer(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                 output logic [31:0] rdata, output logic slverr);
     int unsigned waited;
+    port.get(1);
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite <= write;
@@ -46,6 +51,7 @@ class lbs_tb_apb_driver;
     slverr = vif.pslverr;
     transfers++;
     idle();
+    port.put(1);
   endtask
 
   task write(logic [15:0] addr, logic [31:0] data, bit expect_error = 0);
