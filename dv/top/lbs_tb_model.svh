@@ -121,12 +121,20 @@ class lbs_tb_timebase;
   endfunction
 endclass
 
-// One frame schedule: entry of node i at frame position p, bit 5 valid and bits 4:0 output
+// One frame schedule: entry of node i at frame position p, bit 5 valid and bits 4:0 output. A
+// BvN table is held as the selector's sequence over one BvN frame, in the same form.
 class lbs_tb_schedule;
   int unsigned nodes;
   int unsigned frame_len;
   bit [5:0] entry[][];
   int unsigned psi[][];
+
+  // BvN only: the specification's service-lag bound of pair (i, k), and the longest wait in slots
+  // from eligibility to match under this very sequence, plus one, for arrivals that keep to the
+  // pair's rate with a burst of one cell
+  bit bvn = 0;
+  int unsigned bound[][];
+  int unsigned lag[][];
 
   function new(int unsigned nodes, int unsigned frame_len);
     this.nodes = nodes;
@@ -156,6 +164,95 @@ class lbs_tb_schedule;
       if (count != psi[i][k]) begin
         lbs_tb_log::fail("schedule_psi", $sformatf(
                          "(%0d,%0d) has %0d positions, Psi is %0d", i, k, count, psi[i][k]));
+      end
+    end
+  endfunction
+
+  // Service lag of every pair under the sequence, which repeats every frame. A cell that becomes
+  // eligible at e waits for the first use at or after e; the worst start of a busy period is the
+  // slot after a use, and cell n of a shaped run becomes eligible floor(n T / psi) slots later.
+  function void find_lags();
+    lag = new[nodes];
+    foreach (lag[i]) begin
+      lag[i] = new[nodes];
+      for (int k = 0; k < int'(nodes); k++) begin
+        longint uses[$];
+        longint worst;
+        int m;
+        lag[i][k] = 0;
+        for (int p = 0; p < frame_len; p++) if (valid(i, p) && out(i, p) == k) uses.push_back(p);
+        m = uses.size();
+        if (m == 0) continue;
+        worst = 0;
+        for (int j = 0; j < m; j++) begin
+          longint start;
+          start = (j == 0 ? uses[m-1] - frame_len : uses[j-1]) + 1;
+          for (int n = 0; n < m; n++) begin
+            longint match;
+            longint eligible;
+            match = uses[(j+n)%m] + longint'(frame_len) * ((j + n) / m);
+            eligible = start + longint'(n) * frame_len / m;
+            if (match - eligible > worst) worst = match - eligible;
+          end
+        end
+        lag[i][k] = int'(worst) + 1;
+      end
+    end
+  endfunction
+endclass
+
+// A BvN table as software loads it: the window words of every node, the entry count, the BvN
+// frame and the excluded intermediates, with the selector's sequence from the model
+class lbs_tb_bvn_table;
+  string name;
+  int unsigned nodes;
+  int unsigned entries;
+  int unsigned frame_len;
+  longint unsigned excluded;
+  logic [31:0] signature;
+  logic [31:0] word[][];
+  lbs_tb_schedule expanded;
+
+  function new(string name, int unsigned nodes, int unsigned entries);
+    this.name = name;
+    this.nodes = nodes;
+    this.entries = entries;
+    word = new[nodes];
+    foreach (word[i]) word[i] = new[entries];
+  endfunction
+
+  // B_ik = ceil((9 m + 1) T_b / psi_ik) slots, m being the number of entries that serve the pair.
+  // The weights of those entries must add up to psi_ik.
+  function void find_bounds();
+    expanded.bound = new[nodes];
+    foreach (expanded.bound[i]) begin
+      expanded.bound[i] = new[nodes];
+      for (int k = 0; k < int'(nodes); k++) begin
+        longint served;
+        longint weight;
+        served = 0;
+        weight = 0;
+        for (int h = 0; h < int'(entries); h++) begin
+          lbs_bvn_entry_t entry;
+          entry = word[i][h];
+          if (entry.valid && entry.out == k) begin
+            served++;
+            weight += longint'(entry.wcode) + 1;
+          end
+        end
+        if (weight != expanded.psi[i][k]) begin
+          lbs_tb_log::fail("bvn_psi", $sformatf(
+                           "%s: pair (%0d,%0d) has weight %0d in %0d entries, psi is %0d",
+                           name,
+                           i,
+                           k,
+                           weight,
+                           served,
+                           expanded.psi[i][k]
+                           ));
+        end
+        expanded.bound[i][k] = weight == 0 ? 0 :
+            int'(((9 * served + 1) * frame_len + weight - 1) / weight);
       end
     end
   endfunction
@@ -378,6 +475,10 @@ class lbs_tb_model;
     in_force = timebase.schedule_at(item.append_slot);
     if (in_force == null) in_force = schedule;
     limit = in_force.psi[item.src][item.dst];
+    if (in_force.bvn) begin
+      classify_shaped(item, in_force);
+      return;
+    end
     history[pair].push_back(item.append_slot);
     while (history[pair][0] <= item.append_slot - in_force.frame_len)
     void'(history[pair].pop_front());
@@ -389,6 +490,33 @@ class lbs_tb_model;
     if (sliding > limit || input_masked(item.src, item.append_slot)) tainted[pair] = 1;
     item.conforming = sliding <= limit && !tainted.exists(pair) && !backlogged_pair.exists(pair);
     item.aligned_conforming = aligned <= limit;
+    if (!item.conforming) nonconforming++;
+  endfunction
+
+  // In BvN mode arrivals are held to the pair's rate with a burst of one cell: a cell conforms when
+  // its last byte came in the slot of the pair's theoretical arrival time or later, and that time
+  // then moves on by one cell's share of the frame. Cells m and n of a run are then at least
+  // floor((n - m) T / psi) slots apart. The slot is rounded down because a stricter rule would hold
+  // a pair whose share is not a whole number of slots well below its rate. We take the host
+  // arrival rather than the append, because the packer serializes cells that close together.
+  real shaped_due[int];
+
+  function void classify_shaped(lbs_tb_cell item, lbs_tb_schedule in_force);
+    int pair;
+    int unsigned psi;
+    real now;
+    bit on_time;
+    pair = int'(item.src * 32 + item.dst);
+    psi = in_force.psi[item.src][item.dst];
+    now = real'(timebase.slot_of_cycle(item.close_cycle));
+    on_time = psi != 0 && (!shaped_due.exists(pair) || now > shaped_due[pair] - 1.0 + 1.0e-6);
+    if (psi != 0) begin
+      if (!shaped_due.exists(pair) || now > shaped_due[pair]) shaped_due[pair] = now;
+      shaped_due[pair] += real'(in_force.frame_len) / real'(psi);
+    end
+    if (!on_time || input_masked(item.src, item.append_slot)) tainted[pair] = 1;
+    item.conforming = on_time && !tainted.exists(pair) && !backlogged_pair.exists(pair);
+    item.aligned_conforming = item.conforming;
     if (!item.conforming) nonconforming++;
   endfunction
 

@@ -445,7 +445,9 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_flush.svh"
   `include "tb_lbs_fabric_relock.svh"
   `include "tb_lbs_fabric_egress.svh"
+  `include "tb_lbs_fabric_bvn.svh"
 `endif
+  `include "tb_lbs_fabric_bvn_tables.svh"
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
   task automatic traffic_for(int unsigned cycles);
@@ -595,6 +597,9 @@ module `LBS_TB_MODULE;
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
+      "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+          "bvn_peer_dies":
+      ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));
@@ -604,7 +609,8 @@ module `LBS_TB_MODULE;
              frame_len, seed);
 
     // Objects
-    load_schedule(pattern, frame_len);
+    if ($test$plusargs("bvn_sequence")) load_bvn_sequence(pattern, frame_len);
+    else load_schedule(pattern, frame_len);
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);
@@ -634,6 +640,7 @@ module `LBS_TB_MODULE;
     fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
     fabmon.delay_note = aligned ? "aligned-frame arrivals" : "several classes";
     void'($value$plusargs("target=%d", fabmon.target_cycles));
+    void'($value$plusargs("pipeline=%d", fabmon.pipeline_cycles));
     scoreboard = new();
     scoreboard.allow_loss = lossy;
     wait_cycles(1);
