@@ -379,7 +379,7 @@ class lbs_tb_model;
     if (in_force == null) in_force = schedule;
     limit = in_force.psi[item.src][item.dst];
     history[pair].push_back(item.append_slot);
-    while (history[pair][0] <= item.append_slot - in_force.frame_len)
+    while (history[pair][0] <= item.append_slot - longint'(in_force.frame_len))
     void'(history[pair].pop_front());
     sliding = history[pair].size();
     aligned = 0;

@@ -109,7 +109,7 @@ class lbs_tb_traffic;
                 all[m]
             ) == timebase.frame_of(
                 slots[n]
-            ) : all[m] > slots[n] - schedule.frame_len)
+            ) : all[m] > slots[n] - longint'(schedule.frame_len))
           count++;
       end
       if (count > limit) return 0;
@@ -146,7 +146,8 @@ class lbs_tb_traffic;
         end
       end
       foreach (history[k]) begin
-        while (history[k].size() != 0 && history[k][0] <= last_slot - 2 * schedule.frame_len) begin
+        while (history[k].size() != 0 &&
+               history[k][0] <= last_slot - 2 * longint'(schedule.frame_len)) begin
           void'(history[k].pop_front());
         end
       end
