@@ -26,6 +26,10 @@ package lbs_tb_ideal_pkg;
     bit packing = 1;
     bit [5:0] table_row[];
 
+    // Signature sent in status cells while a BvN table is in force
+    bit bvn_valid = 0;
+    logic [31:0] bvn_sig = '0;
+
     // Peers held down, whose entries are masked as output and as intermediate
     bit down[int];
 
@@ -252,6 +256,8 @@ package lbs_tb_ideal_pkg;
       status.epoch = 4'(epoch);
       status.prev_epoch = 4'(epoch);
       status.epoch_slot = LBS_SLOT_W'(epoch_slot);
+      status.bvn_valid = bvn_valid;
+      status.bvn_sig = bvn_sig;
       hdr.epoch = LBS_EPOCH_W'(epoch);
       word = '0;
       word[LBS_HDR_W-1:0] = hdr;

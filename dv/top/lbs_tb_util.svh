@@ -129,25 +129,27 @@ typedef struct packed {
 } lbs_tb_hdr_t;
 
 typedef struct packed {
-  logic [31:0] fence_vec;     // 272:241
-  logic [31:0] rejoin_frame;  // 240:209
-  logic        rejoin_valid;  // 208
-  logic        reset_flag;    // 207
-  logic [1:0]  node_state;    // 206:205
-  logic [47:0] epoch_slot;    // 204:157
-  logic [3:0]  prev_epoch;    // 156:153
-  logic [10:0] switch_len;    // 152:142
-  logic [3:0]  switch_epoch;  // 141:138
-  logic [31:0] switch_frame;  // 137:106
-  logic        switch_armed;  // 105
-  logic [3:0]  epoch;         // 104:101
-  logic [10:0] frame_len;     // 100:90
-  logic [9:0]  pos;           // 89:80
+  logic        bvn_valid;     // 323
+  logic [31:0] bvn_sig;       // 322:291
+  logic [31:0] fence_vec;     // 290:259
+  logic [31:0] rejoin_frame;  // 258:227
+  logic        rejoin_valid;  // 226
+  logic        reset_flag;    // 225
+  logic [1:0]  node_state;    // 224:223
+  logic [47:0] epoch_slot;    // 222:175
+  logic [3:0]  prev_epoch;    // 174:171
+  logic [16:0] switch_len;    // 170:154
+  logic [3:0]  switch_epoch;  // 153:150
+  logic [31:0] switch_frame;  // 149:118
+  logic        switch_armed;  // 117
+  logic [3:0]  epoch;         // 116:113
+  logic [16:0] frame_len;     // 112:96
+  logic [15:0] pos;           // 95:80
   logic [31:0] frame;         // 79:48
   logic [47:0] slot;          // 47:0
 } lbs_tb_status_t;
 
-localparam int unsigned LBS_TB_STATUS_BITS = 273;
+localparam int unsigned LBS_TB_STATUS_BITS = 324;
 localparam logic [1:0] LBS_TB_UNLOCKED = 2'd0;
 localparam logic [1:0] LBS_TB_SYNCING = 2'd1;
 localparam logic [1:0] LBS_TB_IN_SERVICE = 2'd2;
