@@ -6,6 +6,7 @@ package lbs_tb_pkg;
   typedef class lbs_tb_model;
 
   `include "lbs_tb_util.svh"
+  `include "lbs_tb_bvn.svh"
   `include "lbs_tb_axis.svh"
   `include "lbs_tb_apb.svh"
   `include "lbs_tb_model.svh"

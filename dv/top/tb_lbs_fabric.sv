@@ -348,11 +348,12 @@ module `LBS_TB_MODULE;
 
   // A schedule file and its Psi, e.g. uniform at T = 16, or "uniform_x2" without node 2
   function automatic lbs_tb_schedule read_schedule(string pattern, int unsigned frame_len);
-    bit [5:0] rows[N*1024];
-    bit [11:0] psi_words[N*N];
+    bit [5:0] rows[];
+    bit [15:0] psi_words[N*N];
     string stem;
     lbs_tb_schedule loaded;
     stem = $sformatf("n%0d_t%0d_%s", N, frame_len, pattern);
+    rows = new[N * frame_len];
     $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * frame_len - 1);
     $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
     loaded = new(N, frame_len);
@@ -364,8 +365,22 @@ module `LBS_TB_MODULE;
     return loaded;
   endfunction
 
+  // A BvN pattern (bvn_uniform, bvn_diagonal) gives the expanded selector sequence as the
+  // schedule, and the nodes are loaded with its table
+  lbs_tb_bvn_table bvn_cold;
+
+  function automatic bit is_bvn_pattern(string name);
+    return name.len() > 4 && name.substr(0, 3) == "bvn_";
+  endfunction
+
+  function automatic lbs_tb_bvn_table read_bvn_table(string pattern, int unsigned frame_len);
+    return lbs_tb_read_bvn_table(
+        case_file($sformatf("tbl_n%0d_t%0d_%s.hex", N, frame_len, pattern)), N);
+  endfunction
+
   task automatic load_schedule(string pattern, int unsigned frame_len);
     schedule = read_schedule(pattern, frame_len);
+    if (is_bvn_pattern(pattern)) bvn_cold = read_bvn_table(pattern, frame_len);
   endtask
 
   // Watchdog

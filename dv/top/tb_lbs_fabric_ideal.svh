@@ -6,6 +6,10 @@ initial begin
   node.core.quantum = quantum;
   node.core.table_row = new[schedule.frame_len];
   for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
+  if (bvn_cold != null) begin
+    node.core.bvn_valid = 1;
+    node.core.bvn_sig   = bvn_cold.signature;
+  end
 end
 
 lbs_tb_ideal_node #(
