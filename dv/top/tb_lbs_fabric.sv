@@ -460,6 +460,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_flush.svh"
   `include "tb_lbs_fabric_relock.svh"
   `include "tb_lbs_fabric_egress.svh"
+  `include "tb_lbs_fabric_bvn_faults.svh"
 `endif
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
@@ -610,6 +611,7 @@ module `LBS_TB_MODULE;
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
+      "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_refused", "bvn_arm": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

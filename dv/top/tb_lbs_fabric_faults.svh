@@ -41,6 +41,7 @@ task automatic run_scenario();
     "ram_error": ram_error();
     "relock_count": relock_count();
     "egress_bound": egress_bound();
+    "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_refused", "bvn_arm": bvn_fault_run();
     default: traffic_for(traffic_cycles);
   endcase
 endtask

@@ -37,16 +37,20 @@ task automatic configure_node(int unsigned node);
   apb[node].write(lbs_reg_pkg::LBS_REG_QUANTUM_HI, {
                   8'(quantum[7]), 8'(quantum[6]), 8'(quantum[5]), 8'(quantum[4])});
 
-  // Schedule row into table 0, epoch 0
-  for (int p = 0; p < schedule.frame_len; p++) begin
-    logic [31:0] entry;
-    entry = (32'(schedule.entry[node][p][5]) << lbs_reg_pkg::LBS_TABLE_VALID_LSB) |
-            (32'(schedule.entry[node][p][4:0]) << lbs_reg_pkg::LBS_TABLE_OUT_LSB);
-    apb[node].write(lbs_reg_pkg::LBS_TABLE0_BASE + 16'(4 * p), entry);
+  // Schedule row into table 0, epoch 0, or this node's words of a BvN table
+  if (bvn_cold != null) begin
+    load_cold_bvn(node);
+  end else begin
+    for (int p = 0; p < schedule.frame_len; p++) begin
+      logic [31:0] entry;
+      entry = (32'(schedule.entry[node][p][5]) << lbs_reg_pkg::LBS_TABLE_VALID_LSB) |
+              (32'(schedule.entry[node][p][4:0]) << lbs_reg_pkg::LBS_TABLE_OUT_LSB);
+      apb[node].write(lbs_reg_pkg::LBS_TABLE0_BASE + 16'(4 * p), entry);
+    end
+    apb[node].write(lbs_reg_pkg::LBS_REG_TABLE0_CFG,
+                    (1 << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) |
+                    (initial_epoch << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
   end
-  apb[node].write(lbs_reg_pkg::LBS_REG_TABLE0_CFG,
-                  (1 << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) |
-                  (initial_epoch << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
 
   apb[node].write(lbs_reg_pkg::LBS_REG_IRQ_ENABLE, '1);
   apb[node].write(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
@@ -142,7 +146,12 @@ int unsigned clean_counters[$] = '{
     lbs_reg_pkg::LBS_CNT_OVERFLOW_DROP,
     lbs_reg_pkg::LBS_CNT_EGRESS_SEC,
     lbs_reg_pkg::LBS_CNT_EGRESS_DED,
-    lbs_reg_pkg::LBS_CNT_WRITE_REFUSED
+    lbs_reg_pkg::LBS_CNT_WRITE_REFUSED,
+    lbs_reg_pkg::LBS_CNT_TABLE_REFUSED,
+    lbs_reg_pkg::LBS_CNT_BVN_SEC,
+    lbs_reg_pkg::LBS_CNT_BVN_DED,
+    lbs_reg_pkg::LBS_CNT_SIG_PEER,
+    lbs_reg_pkg::LBS_CNT_SIG_STOP
 };
 
 // Entries into service seen on the fabric when the counters were cleared after bring-up. With
