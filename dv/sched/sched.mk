@@ -34,7 +34,7 @@ BVN_GEN := python3 dv/sched/lbs_bvn.py
 BVN_CHECK := python3 dv/sched/check_bvn.py
 
 BVN_SETS := \
-	4:256:uniform:-:-:sched 4:256:diagonal:-:-:sched \
+	4:64:uniform:-:-:sched 4:256:uniform:-:-:sched 4:256:diagonal:-:-:sched 4:2048:uniform:-:-:sched \
 	4:256:uniform:2:-:sched 4:256:diagonal:2:-:sched \
 	8:512:uniform:-:-:sched 8:512:diagonal:-:-:sched \
 	8:512:uniform:5:-:sched 8:512:diagonal:5:-:sched \

@@ -365,22 +365,24 @@ module `LBS_TB_MODULE;
     return loaded;
   endfunction
 
-  // A BvN pattern (bvn_uniform, bvn_diagonal) gives the expanded selector sequence as the
-  // schedule, and the nodes are loaded with its table
-  lbs_tb_bvn_table bvn_cold;
+  // A BvN pattern (bvn_uniform, bvn_diagonal) gives the selector's sequence as the schedule. The
+  // lbs_top nodes start on its table, and the stand-ins send its signature from the tool.
+  bit bvn_cold = 0;
+  logic [31:0] bvn_cold_signature;
 
   function automatic bit is_bvn_pattern(string name);
     return name.len() > 4 && name.substr(0, 3) == "bvn_";
   endfunction
 
-  function automatic lbs_tb_bvn_table read_bvn_table(string pattern, int unsigned frame_len);
-    return lbs_tb_read_bvn_table(
-        case_file($sformatf("tbl_n%0d_t%0d_%s.hex", N, frame_len, pattern)), N);
-  endfunction
-
   task automatic load_schedule(string pattern, int unsigned frame_len);
     schedule = read_schedule(pattern, frame_len);
-    if (is_bvn_pattern(pattern)) bvn_cold = read_bvn_table(pattern, frame_len);
+    if (is_bvn_pattern(pattern)) begin
+      logic [31:0] head[];
+      head = new[frame_len + 1024];
+      $readmemh(case_file($sformatf("seq_n%0d_t%0d_%s.hex", N, frame_len, pattern)), head);
+      bvn_cold = 1;
+      bvn_cold_signature = head[4];
+    end
   endtask
 
   // Watchdog
@@ -460,6 +462,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_flush.svh"
   `include "tb_lbs_fabric_relock.svh"
   `include "tb_lbs_fabric_egress.svh"
+  `include "tb_lbs_fabric_bvn.svh"
   `include "tb_lbs_fabric_bvn_faults.svh"
 `endif
 
@@ -611,7 +614,10 @@ module `LBS_TB_MODULE;
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
-      "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_refused", "bvn_arm": ;
+      "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+          "bvn_peer_dies":
+      ;
+      "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));
@@ -622,6 +628,10 @@ module `LBS_TB_MODULE;
 
     // Objects
     load_schedule(pattern, frame_len);
+    if ($test$plusargs("bvn_sequence")) begin
+      schedule.bvn = 1;
+      schedule.find_lags();
+    end
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);
@@ -651,6 +661,7 @@ module `LBS_TB_MODULE;
     fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
     fabmon.delay_note = aligned ? "aligned-frame arrivals" : "several classes";
     void'($value$plusargs("target=%d", fabmon.target_cycles));
+    void'($value$plusargs("pipeline=%d", fabmon.pipeline_cycles));
     scoreboard = new();
     scoreboard.allow_loss = lossy;
     wait_cycles(1);

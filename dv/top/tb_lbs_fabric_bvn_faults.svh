@@ -2,15 +2,51 @@
 // different sequence, refused tables and the arm rule for long frames
 
 // ---------------------------------------------------------------------------------------------
-// Registers of the two table banks
+// Tables and their registers
+
+function automatic int unsigned bvn_weight(lbs_tb_bvn_table source, int unsigned h);
+  return int'(source.word[0][h][15:0]) + 1;
+endfunction
+
+function automatic int unsigned bvn_stratum(lbs_tb_bvn_table source, int unsigned h);
+  int unsigned s;
+  s = $clog2(bvn_weight(source, h) + 1) - 1;
+  return s > 15 ? 15 : s;
+endfunction
+
+function automatic lbs_tb_bvn_table bvn_copy(lbs_tb_bvn_table source, string name);
+  lbs_tb_bvn_table other;
+  other = new(name, source.nodes, source.entries);
+  other.frame_len = source.frame_len;
+  other.excluded = source.excluded;
+  other.signature = source.signature;
+  other.expanded = source.expanded;
+  foreach (source.word[i, h]) other.word[i][h] = source.word[i][h];
+  return other;
+endfunction
+
+// CRC-32 of {6'b0, ID, WCODE} of every entry of one node's words, then X and T_b, each four bytes
+// least significant first, with the cell CRC's polynomial, start value and final inversion
+function automatic logic [31:0] bvn_signature(lbs_tb_bvn_table source, int unsigned node);
+  logic [31:0] values[$];
+  bit   [31:0] crc;
+  if (!lbs_tb_crc::ready) lbs_tb_crc::build();
+  for (int h = 0; h < int'(source.entries); h++) begin
+    values.push_back({6'b0, source.word[node][h][31:22], source.word[node][h][15:0]});
+  end
+  values.push_back(N == 32 ? 32'(source.excluded) : 32'(source.excluded) & ((32'd1 << N) - 1));
+  values.push_back(32'(source.frame_len));
+  crc = '1;
+  foreach (values[n]) begin
+    for (int b = 0; b < 4; b++) begin
+      crc = (crc << 8) ^ lbs_tb_crc::table_msb[crc[31:24]^values[n][8*b+:8]];
+    end
+  end
+  return ~crc;
+endfunction
 
 function automatic logic [15:0] bank_reg(int unsigned bank, logic [15:0] reg0, logic [15:0] reg1);
   return bank == 0 ? reg0 : reg1;
-endfunction
-
-function automatic logic [15:0] bank_window(int unsigned bank, int unsigned index);
-  return bank_reg(bank, lbs_reg_pkg::LBS_TABLE0_BASE, lbs_reg_pkg::LBS_TABLE1_BASE) +
-      16'(4 * index);
 endfunction
 
 // Window words, T_b and the excluded set of one node's table; entries and frame may differ from
@@ -18,7 +54,7 @@ endfunction
 task automatic bvn_write_bank(int unsigned node, int unsigned bank, lbs_tb_bvn_table source,
                               int unsigned entries, int unsigned frame);
   for (int h = 0; h < int'(source.entries); h++) begin
-    apb[node].write(bank_window(bank, h), source.words[node][h]);
+    apb[node].write(table_base(bank) + 16'(4 * h), source.word[node][h]);
   end
   apb[node].write(bank_reg(bank, lbs_reg_pkg::LBS_REG_TABLE0_BVN, lbs_reg_pkg::LBS_REG_TABLE1_BVN),
                   frame << lbs_reg_pkg::LBS_TABLE0_BVN_FRAME_LSB);
@@ -29,11 +65,7 @@ endtask
 // In BvN mode a write of READY = 1 starts the check
 task automatic bvn_write_cfg(int unsigned node, int unsigned bank, int unsigned epoch,
                              int unsigned entries, bit ready);
-  apb[node].write(bank_reg(bank, lbs_reg_pkg::LBS_REG_TABLE0_CFG, lbs_reg_pkg::LBS_REG_TABLE1_CFG),
-                  (32'(ready) << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) |
-                  (32'(1) << lbs_reg_pkg::LBS_TABLE0_CFG_MODE_LSB) |
-                  (32'(entries) << lbs_reg_pkg::LBS_TABLE0_CFG_ENTRIES_LSB) |
-                  (32'(epoch) << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
+  apb[node].write(table_cfg(bank), table_cfg_word(ready, 1, entries, epoch));
 endtask
 
 // Waits for the end of a bank's check and returns its outcome. The check takes at most H + 64
@@ -73,7 +105,7 @@ task automatic bvn_expect_ready(int unsigned node, int unsigned bank, lbs_tb_bvn
   bvn_check_result(node, bank, source.entries, ready, cause);
   apb[node].read(bank_reg(bank, lbs_reg_pkg::LBS_REG_TABLE0_SIG, lbs_reg_pkg::LBS_REG_TABLE1_SIG),
                  sig);
-  if (!ready || cause != 0 || sig != source.crc_signature(node)) begin
+  if (!ready || cause != 0 || sig != bvn_signature(source, node)) begin
     lbs_tb_log::fail("bvn_check", $sformatf(
                      "node %0d: table %0d ready %0d, cause %0d, signature %h; expected ready, cause 0, signature %h",
                      node,
@@ -81,8 +113,8 @@ task automatic bvn_expect_ready(int unsigned node, int unsigned bank, lbs_tb_bvn
                      ready,
                      cause,
                      sig,
-                     source.crc_signature(
-                         node
+                     bvn_signature(
+                         source, node
                      )
                      ));
   end
@@ -227,8 +259,8 @@ endtask
 
 // Loads a BvN table into one bank of every node that takes part, expects every check to accept
 // it, and switches to it
-task automatic switch_to_bvn(lbs_tb_bvn_table source, lbs_tb_schedule expanded, int unsigned bank,
-                             int unsigned epoch, output longint switch_frame);
+task automatic bvn_switch_all(lbs_tb_bvn_table source, lbs_tb_schedule expanded, int unsigned bank,
+                              int unsigned epoch, output longint switch_frame);
   for (int i = 0; i < REAL_NODES; i++) begin
     if (!live[i]) continue;
     bvn_write_bank(i, bank, source, source.entries, source.frame_len);
@@ -242,14 +274,16 @@ endtask
 
 // The table of a BvN pattern into bank 0 at bring-up, checked before the node is enabled
 task automatic load_cold_bvn(int unsigned node);
-  bvn_write_bank(node, 0, bvn_cold, bvn_cold.entries, bvn_cold.frame_len);
-  bvn_write_cfg(node, 0, initial_epoch, bvn_cold.entries, 1);
-  bvn_expect_ready(node, 0, bvn_cold);
-  expected_sig[sig_key(node, initial_epoch)] = (longint'(1) << 32) | longint'(bvn_cold.signature);
+  lbs_tb_bvn_table source;
+  source = read_bvn(pattern.substr(4, pattern.len() - 1), schedule.frame_len);
+  bvn_write_bank(node, 0, source, source.entries, source.frame_len);
+  bvn_write_cfg(node, 0, initial_epoch, source.entries, 1);
+  bvn_expect_ready(node, 0, source);
+  expected_sig[sig_key(node, initial_epoch)] = (longint'(1) << 32) | longint'(source.signature);
 endtask
 
 // Back to the frame schedule of the test in bank 0, under a new epoch
-task automatic switch_to_frame(int unsigned epoch, output longint switch_frame);
+task automatic back_to_frame(int unsigned epoch, output longint switch_frame);
   write_all(lbs_reg_pkg::LBS_REG_TABLE0_CFG,
             (1 << lbs_reg_pkg::LBS_TABLE0_CFG_READY_LSB) |
             (epoch << lbs_reg_pkg::LBS_TABLE0_CFG_EPOCH_LSB));
@@ -279,24 +313,24 @@ task automatic joining_silent();
   longint start;
   longint rejoin;
   longint unsigned downs[int];
-  int unsigned bvn_frame;
-  string bvn_pattern;
+  int unsigned table_len;
+  string table_kind;
   others_than(victim, peers);
   foreach (peers[n]) begin
     fabmon.watch_liveness(victim, peers[n]);
     fabmon.watch_liveness(peers[n], victim);
   end
-  bvn_frame = 0;
-  void'($value$plusargs("bvn_frame=%d", bvn_frame));
-  if (!$value$plusargs("bvn_pattern=%s", bvn_pattern)) bvn_pattern = "bvn_uniform";
+  table_len = 0;
+  void'($value$plusargs("bvn_frame=%d", table_len));
+  if (!$value$plusargs("bvn_kind=%s", table_kind)) table_kind = "uniform";
   traffic_for(traffic_cycles / 4);
-  if (bvn_frame != 0) begin
+  if (table_len != 0) begin
     lbs_tb_bvn_table source;
     lbs_tb_schedule expanded;
     longint switch_frame;
-    source   = read_bvn_table(bvn_pattern, bvn_frame);
-    expanded = read_schedule(bvn_pattern, bvn_frame);
-    switch_to_bvn(source, expanded, 1, 1, switch_frame);
+    source   = read_bvn(table_kind, table_len);
+    expanded = source.expanded;
+    bvn_switch_all(source, expanded, 1, 1, switch_frame);
     wait_slot(timebase.frame_start(switch_frame) + 64);
     traffic_for(traffic_cycles / 4);
   end
@@ -392,7 +426,7 @@ endtask
 
 // Entry whose weight takes the error: the first of the heaviest stratum with more than one use
 function automatic int unsigned weighted_entry(lbs_tb_bvn_table source);
-  for (int h = 0; h < int'(source.entries); h++) if (source.weight(h) > 1) return h;
+  for (int h = 0; h < int'(source.entries); h++) if (bvn_weight(source, h) > 1) return h;
   return 0;
 endfunction
 
@@ -408,13 +442,13 @@ task automatic table_ram_error(int unsigned flips);
   longint unsigned stops;
   logic [31:0] causes;
   longint launched[];
-  int unsigned bvn_frame;
-  if (!$value$plusargs("bvn_frame=%d", bvn_frame)) bvn_frame = 64;
-  source   = read_bvn_table("bvn_uniform", bvn_frame);
-  expanded = read_schedule("bvn_uniform", bvn_frame);
+  int unsigned table_len;
+  if (!$value$plusargs("bvn_frame=%d", table_len)) table_len = 64;
+  source   = read_bvn("uniform", table_len);
+  expanded = source.expanded;
   traffic_for(traffic_cycles / 4);
-  switch_to_bvn(source, expanded, 1, 1, switch_frame);
-  wait_slot(timebase.frame_start(switch_frame) + 2 * bvn_frame);
+  bvn_switch_all(source, expanded, 1, 1, switch_frame);
+  wait_slot(timebase.frame_start(switch_frame) + 2 * table_len);
   traffic_for(traffic_cycles / 4);
 
   // The error goes into the weight of an entry of the table in force, at a frame start
@@ -425,11 +459,11 @@ task automatic table_ram_error(int unsigned flips);
   wait_slot(timebase.frame_start(frame_now + 1));
   between_edges();
   if (flips == 2) enter_fault_phase();
-  flip_table_entry(victim, 1, h, source.words[victim][h], bits);
+  flip_table_entry(victim, 1, h, source.word[victim][h], bits);
 
   if (flips == 1) begin
     // Corrected on every read, so the sequence and the run stay exact
-    traffic_for(4 * 2 * bvn_frame);
+    traffic_for(4 * 2 * table_len);
     read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_SEC, sec);
     read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_DED, ded);
     if (sec == 0 || ded != 0) begin
@@ -449,7 +483,7 @@ task automatic table_ram_error(int unsigned flips);
   end
 
   // Uncorrectable: the victim's input stops for the rest of the epoch, as without a table
-  for (int waited = 0; waited < 8 * bvn_frame && ded == 0; waited += 32) begin
+  for (int waited = 0; waited < 8 * table_len && ded == 0; waited += 32) begin
     wait_cycles(32);
     read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_DED, ded);
   end
@@ -457,7 +491,7 @@ task automatic table_ram_error(int unsigned flips);
   check_irq_cause(victim, lbs_reg_pkg::LBS_IRQ_BVN_STOP, "BVN_STOP");
   wait_cycles(2 * (LBS_L_SLOTS + N + 4));
   launches_now(launched);
-  traffic_for(6 * 2 * bvn_frame);
+  traffic_for(6 * 2 * table_len);
   if (fabmon.launched_by[victim] != launched[victim]) begin
     lbs_tb_log::fail("bvn_ded", $sformatf(
                      "node %0d launched %0d first-stage cells after its input stage stopped",
@@ -482,7 +516,7 @@ task automatic table_ram_error(int unsigned flips);
   stops = ded;
   begin
     longint back_frame;
-    switch_to_frame(2, back_frame);
+    back_to_frame(2, back_frame);
     wait_slot(timebase.frame_start(back_frame) + 2 * frame_len);
   end
   traffic_for(recovery_cycles);
@@ -508,31 +542,32 @@ task automatic swapped_entries();
   longint unsigned counts[int];
   longint launched[];
   logic [31:0] word;
-  int unsigned bvn_frame;
-  if (!$value$plusargs("bvn_frame=%d", bvn_frame)) bvn_frame = 64;
-  source = read_bvn_table("bvn_uniform", bvn_frame);
-  expanded = read_schedule("bvn_uniform", bvn_frame);
+  int unsigned table_len;
+  if (!$value$plusargs("bvn_frame=%d", table_len)) table_len = 64;
+  source = read_bvn("uniform", table_len);
+  expanded = source.expanded;
   first = -1;
   second = -1;
   for (int a = 0; a < int'(source.entries) && second < 0; a++) begin
     for (int b = a + 1; b < int'(source.entries) && second < 0; b++) begin
-      if (source.weight(
-              a
-          ) == source.weight(
-              b
-          ) && source.words[victim][a] != source.words[victim][b]) begin
+      if (bvn_weight(
+              source, a
+          ) == bvn_weight(
+              source, b
+          ) && source.word[victim][a] != source.word[victim][b]) begin
         first  = a;
         second = b;
       end
     end
   end
   if (second < 0) $fatal(1, "no two entries of equal weight in the BvN table");
-  swapped = source.copy();
-  word = swapped.words[victim][first];
-  swapped.words[victim][first] = swapped.words[victim][second];
-  swapped.words[victim][second] = word;
+  swapped = bvn_copy(source, "swapped");
+  word = swapped.word[victim][first];
+  swapped.word[victim][first] = swapped.word[victim][second];
+  swapped.word[victim][second] = word;
   $display("node %0d: entries %0d and %0d of weight %0d swapped, signature %h against %h", victim,
-           first, second, source.weight(first), swapped.crc_signature(victim), source.signature);
+           first, second, bvn_weight(source, first), bvn_signature(swapped, victim),
+           source.signature);
 
   traffic_for(traffic_cycles / 4);
   for (int i = 0; i < REAL_NODES; i++) begin
@@ -547,23 +582,23 @@ task automatic swapped_entries();
     logic [31:0] sig;
     bvn_check_result(i, 1, source.entries, ready, cause);
     apb[i].read(lbs_reg_pkg::LBS_REG_TABLE1_SIG, sig);
-    if (!ready || cause != 0 || sig != (i == int'(victim) ? swapped.crc_signature(
-            i
+    if (!ready || cause != 0 || sig != (i == int'(victim) ? bvn_signature(
+            swapped, i
         ) : source.signature)) begin
       lbs_tb_log::fail("bvn_check", $sformatf(
                        "node %0d: table 1 ready %0d, cause %0d, signature %h", i, ready, cause, sig
                        ));
     end
     expected_sig[sig_key(i, 1)] = (longint'(1) << 32) |
-        longint'(i == int'(victim) ? swapped.crc_signature(i) : source.signature);
+        longint'(i == int'(victim) ? bvn_signature(swapped, i) : source.signature);
   end
 
   // The victim picks differently from the first frame on, so cells may meet at intermediates
   // until it stops
   enter_fault_phase();
-  arm_epoch(expanded, 1, bvn_frame, 1, switch_frame);
+  arm_epoch(expanded, 1, table_len, 1, switch_frame);
   wait_slot(timebase.frame_start(switch_frame) + 4 * N);
-  for (int waited = 0; waited < 4 * bvn_frame; waited += 32) begin
+  for (int waited = 0; waited < 4 * table_len; waited += 32) begin
     longint unsigned stops;
     read_counter(victim, lbs_reg_pkg::LBS_CNT_SIG_STOP, stops);
     if (stops != 0) break;
@@ -571,7 +606,7 @@ task automatic swapped_entries();
   end
   wait_cycles(2 * (LBS_L_SLOTS + N + 4));
   launches_now(launched);
-  traffic_for(6 * 2 * bvn_frame);
+  traffic_for(6 * 2 * table_len);
   for (int i = 0; i < REAL_NODES; i++) begin
     longint unsigned stops;
     longint unsigned differ;
@@ -609,7 +644,7 @@ task automatic swapped_entries();
   // Recovery under a new epoch, then a clean account
   begin
     longint back_frame;
-    switch_to_frame(2, back_frame);
+    back_to_frame(2, back_frame);
     wait_slot(timebase.frame_start(back_frame) + 2 * frame_len);
   end
   traffic_for(recovery_cycles);
@@ -646,12 +681,12 @@ task automatic refused_table();
   longint unsigned mid_before;
   longint unsigned mid_after;
   int unsigned victims[$];
-  int unsigned bvn_frame;
-  if (!$value$plusargs("bvn_frame=%d", bvn_frame)) bvn_frame = 64;
+  int unsigned table_len;
+  if (!$value$plusargs("bvn_frame=%d", table_len)) table_len = 64;
   if (!$value$plusargs("cause=%s", cause_name)) cause_name = "count";
-  source = read_bvn_table("bvn_uniform", bvn_frame);
-  expanded = read_schedule("bvn_uniform", bvn_frame);
-  bad = source.copy();
+  source = read_bvn("uniform", table_len);
+  expanded = source.expanded;
+  bad = bvn_copy(source, "refused");
   entries = source.entries;
   frame = source.frame_len;
   case (cause_name)
@@ -671,11 +706,12 @@ task automatic refused_table();
       // The lightest entry first puts a lower stratum ahead of a higher one
       logic [31:0] lightest;
       cause_code = LBS_BVN_ORDER;
-      lightest   = bad.words[victim][source.entries-1];
+      lightest   = bad.word[victim][source.entries-1];
       for (int h = int'(source.entries) - 1; h > 0; h--)
-      bad.words[victim][h] = bad.words[victim][h-1];
-      bad.words[victim][0] = lightest;
-      if (bad.stratum(0) >= source.stratum(0)) $fatal(1, "the table has a single stratum");
+      bad.word[victim][h] = bad.word[victim][h-1];
+      bad.word[victim][0] = lightest;
+      if (bvn_stratum(bad, 0) >= bvn_stratum(source, 0))
+        $fatal(1, "the table has a single stratum");
     end
     "ecc":   cause_code = LBS_BVN_ECC;
     default: $fatal(1, "unknown refusal cause %s", cause_name);
@@ -690,7 +726,7 @@ task automatic refused_table();
       bvn_write_bank(i, 1, bad, entries, frame);
       if (cause_name == "ecc") begin
         int unsigned bits[$] = '{3, 9};
-        flip_table_entry(i, 1, source.entries / 2, bad.words[i][source.entries/2], bits);
+        flip_table_entry(i, 1, source.entries / 2, bad.word[i][source.entries/2], bits);
       end
       bvn_write_cfg(i, 1, 1, entries, 1);
     end else begin
@@ -727,11 +763,11 @@ task automatic refused_table();
 
   // The switch is armed everywhere, since LEN is within the frame-table maximum; the victim's
   // input matches nothing for the epoch, while it still forwards and receives
-  arm_epoch(reduced, 1, bvn_frame, 1, switch_frame);
+  arm_epoch(reduced, 1, table_len, 1, switch_frame);
   switch_slot = timebase.frame_start(switch_frame);
   read_counter(victim, lbs_reg_pkg::LBS_CNT_MID_SENT, mid_before);
   wait_slot(switch_slot);
-  traffic_for(6 * 2 * bvn_frame);
+  traffic_for(6 * 2 * table_len);
   read_counter(victim, lbs_reg_pkg::LBS_CNT_MID_SENT, mid_after);
   apb[victim].read(lbs_reg_pkg::LBS_REG_TABLE_STATUS, status);
   if (status[lbs_reg_pkg::LBS_TABLE_STATUS_ACTIVE_VALID_LSB] ||
@@ -748,7 +784,7 @@ task automatic refused_table();
   check_irq_cause(victim, lbs_reg_pkg::LBS_IRQ_TABLE_MISS, "TABLE_MISS");
 
   // Back to the frame table, after which the victim's input runs again
-  switch_to_frame(2, back_frame);
+  back_to_frame(2, back_frame);
   miss = back_frame - switch_frame;
   expected_node_counts[victim*1024+lbs_reg_pkg::LBS_CNT_TABLE_MISS] = miss;
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = miss;
@@ -764,13 +800,13 @@ task automatic arm_rule();
   lbs_tb_schedule expanded;
   longint switch_frame;
   longint unsigned refused[int];
-  int unsigned bvn_frame;
+  int unsigned table_len;
   int unsigned arms_refused;
-  if (!$value$plusargs("bvn_frame=%d", bvn_frame)) bvn_frame = 256;
-  if (bvn_frame <= CFG.max_frame)
-    $fatal(1, "T_b = %0d is not above the frame-table maximum", bvn_frame);
-  source   = read_bvn_table("bvn_uniform", bvn_frame);
-  expanded = read_schedule("bvn_uniform", bvn_frame);
+  if (!$value$plusargs("bvn_frame=%d", table_len)) table_len = 256;
+  if (table_len <= CFG.max_frame)
+    $fatal(1, "T_b = %0d is not above the frame-table maximum", table_len);
+  source   = read_bvn("uniform", table_len);
+  expanded = source.expanded;
   traffic_for(traffic_cycles / 4);
   for (int i = 0; i < REAL_NODES; i++) begin
     read_counter(i, lbs_reg_pkg::LBS_CNT_WRITE_REFUSED, refused[i]);
@@ -778,7 +814,7 @@ task automatic arm_rule();
   arms_refused = 0;
 
   // No table of the epoch at all
-  arm_epoch(expanded, 1, bvn_frame, 0, switch_frame);
+  arm_epoch(expanded, 1, table_len, 0, switch_frame);
   arms_refused++;
 
   // A table of the epoch that is not marked ready
@@ -786,17 +822,17 @@ task automatic arm_rule();
     bvn_write_bank(i, 1, source, source.entries, source.frame_len);
     bvn_write_cfg(i, 1, 1, source.entries, 0);
   end
-  arm_epoch(expanded, 1, bvn_frame, 0, switch_frame);
+  arm_epoch(expanded, 1, table_len, 0, switch_frame);
   arms_refused++;
 
   // A checked table of the epoch whose T_b is not LEN
   for (int i = 0; i < REAL_NODES; i++) bvn_write_cfg(i, 1, 1, source.entries, 1);
   for (int i = 0; i < REAL_NODES; i++) bvn_expect_ready(i, 1, source);
-  arm_epoch(expanded, 1, bvn_frame + N, 0, switch_frame);
+  arm_epoch(expanded, 1, table_len + N, 0, switch_frame);
   arms_refused++;
 
   // A checked table with that T_b under another epoch
-  arm_epoch(expanded, 3, bvn_frame, 0, switch_frame);
+  arm_epoch(expanded, 3, table_len, 0, switch_frame);
   arms_refused++;
 
   // A table refused by its check
@@ -811,7 +847,7 @@ task automatic arm_rule();
                        ));
     end
   end
-  arm_epoch(expanded, 1, bvn_frame, 0, switch_frame);
+  arm_epoch(expanded, 1, table_len, 0, switch_frame);
   arms_refused++;
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = REAL_NODES;
 
@@ -829,8 +865,8 @@ task automatic arm_rule();
     check_irq_cause(i, lbs_reg_pkg::LBS_IRQ_WRITE_REFUSED, "WRITE_REFUSED");
   end
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = REAL_NODES * arms_refused;
-  arm_epoch(expanded, 1, bvn_frame, 1, switch_frame);
-  wait_slot(timebase.frame_start(switch_frame) + 2 * bvn_frame);
+  arm_epoch(expanded, 1, table_len, 1, switch_frame);
+  wait_slot(timebase.frame_start(switch_frame) + 2 * table_len);
   traffic_for(traffic_cycles / 2);
   for (int i = 0; i < REAL_NODES; i++) begin
     logic [31:0] status;
@@ -838,7 +874,7 @@ task automatic arm_rule();
     if (!status[lbs_reg_pkg::LBS_TABLE_STATUS_ACTIVE_VALID_LSB] ||
         !status[lbs_reg_pkg::LBS_TABLE_STATUS_ACTIVE_LSB] ||
         !status[lbs_reg_pkg::LBS_TABLE_STATUS_MODE_LSB] ||
-        status[lbs_reg_pkg::LBS_TABLE_STATUS_FRAME_LEN_LSB+:17] != bvn_frame) begin
+        status[lbs_reg_pkg::LBS_TABLE_STATUS_FRAME_LEN_LSB+:17] != table_len) begin
       lbs_tb_log::fail("table_status", $sformatf(
                        "node %0d: TABLE_STATUS %h in the BvN epoch", i, status));
     end
@@ -853,7 +889,7 @@ task automatic bvn_fault_run();
     "bvn_sec": table_ram_error(1);
     "bvn_ded": table_ram_error(2);
     "bvn_swap": swapped_entries();
-    "bvn_refused": refused_table();
+    "bvn_bad_table": refused_table();
     "bvn_arm": arm_rule();
     default: $fatal(1, "unknown BvN fault test %s", test_name);
   endcase

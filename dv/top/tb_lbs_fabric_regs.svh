@@ -38,7 +38,7 @@ task automatic configure_node(int unsigned node);
                   8'(quantum[7]), 8'(quantum[6]), 8'(quantum[5]), 8'(quantum[4])});
 
   // Schedule row into table 0, epoch 0, or this node's words of a BvN table
-  if (bvn_cold != null) begin
+  if (bvn_cold) begin
     load_cold_bvn(node);
   end else begin
     for (int p = 0; p < schedule.frame_len; p++) begin
