@@ -464,8 +464,8 @@ task automatic table_ram_error(int unsigned flips);
   if (flips == 1) begin
     // Corrected on every read, so the sequence and the run stay exact
     traffic_for(4 * 2 * table_len);
-    read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_SEC, sec);
-    read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_DED, ded);
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_TABLE_SEC, sec);
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_TABLE_DED, ded);
     if (sec == 0 || ded != 0) begin
       lbs_tb_log::fail("bvn_sec", $sformatf(
                        "node %0d: BVN_SEC %0d and BVN_DED %0d after a single error in entry %0d read over four frames",
@@ -476,7 +476,7 @@ task automatic table_ram_error(int unsigned flips);
                        ));
     end
     check_irq_cause(victim, lbs_reg_pkg::LBS_IRQ_ECC_CORRECTED, "ECC_CORRECTED");
-    expected_totals[lbs_reg_pkg::LBS_CNT_BVN_SEC] = -1;
+    expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_SEC] = -1;
     $display("node %0d: %0d corrected reads of entry %0d over four frames", victim, sec, h);
     traffic_for(traffic_cycles / 4);
     return;
@@ -485,9 +485,9 @@ task automatic table_ram_error(int unsigned flips);
   // Uncorrectable: the victim's input stops for the rest of the epoch, as without a table
   for (int waited = 0; waited < 8 * table_len && ded == 0; waited += 32) begin
     wait_cycles(32);
-    read_counter(victim, lbs_reg_pkg::LBS_CNT_BVN_DED, ded);
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_TABLE_DED, ded);
   end
-  check_count($sformatf("node %0d", victim), "BVN_DED", ded, 1);
+  check_count($sformatf("node %0d", victim), "TABLE_DED", ded, 1);
   check_irq_cause(victim, lbs_reg_pkg::LBS_IRQ_BVN_STOP, "BVN_STOP");
   wait_cycles(2 * (LBS_L_SLOTS + N + 4));
   launches_now(launched);

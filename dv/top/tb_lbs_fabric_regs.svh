@@ -148,8 +148,8 @@ int unsigned clean_counters[$] = '{
     lbs_reg_pkg::LBS_CNT_EGRESS_DED,
     lbs_reg_pkg::LBS_CNT_WRITE_REFUSED,
     lbs_reg_pkg::LBS_CNT_TABLE_REFUSED,
-    lbs_reg_pkg::LBS_CNT_BVN_SEC,
-    lbs_reg_pkg::LBS_CNT_BVN_DED,
+    lbs_reg_pkg::LBS_CNT_TABLE_SEC,
+    lbs_reg_pkg::LBS_CNT_TABLE_DED,
     lbs_reg_pkg::LBS_CNT_SIG_PEER,
     lbs_reg_pkg::LBS_CNT_SIG_STOP
 };
