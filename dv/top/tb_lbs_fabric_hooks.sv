@@ -291,6 +291,52 @@ module tb_lbs_fabric_hooks;
     end
   endtask
 
+  // Two RAMs per node of different shapes, reached through the probe bound into each
+  for (genvar i = 0; i < N; i++) begin : gen_node
+    lbs_tb_ram_stub #(
+        .DEPTH(128),
+        .WIDTH(39)
+    ) u_table ();
+    lbs_tb_ram_stub #(
+        .DEPTH(64),
+        .WIDTH(39)
+    ) u_other ();
+  end
+
+  bind lbs_tb_ram_stub lbs_tb_ram_probe ram_probe ();
+
+  task automatic ram_probe_test();
+    lbs_tb_ram_pkg::lbs_tb_ram_handle found[$];
+    logic [38:0] stored;
+    wait_cycles(2);
+    gen_node[2].u_table.gen_flops.mem_q[77] = 39'h12_3456_789a;
+    for (int i = 0; i < N; i++) begin
+      lbs_tb_ram_pkg::lbs_tb_ram_registry::find(i, 128, 39, found);
+      if (found.size() != 1) begin
+        lbs_tb_log::fail("ram_probe", $sformatf(
+                         "node %0d: %0d RAMs of 128 words of 39 bits", i, found.size()));
+      end
+    end
+    lbs_tb_ram_pkg::lbs_tb_ram_registry::find(2, 128, 39, found);
+    if (found.size() == 1) begin
+      stored = found[0].peek(77);
+      found[0].flip(77, 5);
+      found[0].flip(77, 38);
+      if (stored != 39'h12_3456_789a || gen_node[2].u_table.gen_flops.mem_q[77] !=
+          (39'h12_3456_789a ^ 39'h40_0000_0020) || gen_node[2].u_other.gen_flops.mem_q[77 % 64] !==
+          'x) begin
+        lbs_tb_log::fail(
+            "ram_probe", $sformatf(
+            "read %h and left %h after two flips", stored, gen_node[2].u_table.gen_flops.mem_q[77]
+            ));
+      end
+    end
+    $display("ram probe: %0d RAMs registered", lbs_tb_ram_pkg::lbs_tb_ram_registry::rams.size());
+    if (lbs_tb_ram_pkg::lbs_tb_ram_registry::rams.size() != 2 * N) begin
+      lbs_tb_log::fail("ram_probe", "not every RAM registered");
+    end
+  endtask
+
   task automatic wait_cycles(int unsigned cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -317,6 +363,7 @@ module tb_lbs_fabric_hooks;
       "fabric": fabric_test();
       "apb": apb_test();
       "axis": axis_test();
+      "ram_probe": ram_probe_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     lbs_tb_log::summary();
