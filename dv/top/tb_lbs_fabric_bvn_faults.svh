@@ -272,10 +272,59 @@ task automatic bvn_switch_all(lbs_tb_bvn_table source, lbs_tb_schedule expanded,
   arm_epoch(expanded, epoch, source.frame_len, 1, switch_frame);
 endtask
 
+// Every pair's wait in the selector's sequence, against the specification's bound
+// B = ceil((9m + 1) T_b / psi) for a pair served by m entries of total weight psi
+function automatic void check_lag_bounds(lbs_tb_bvn_table source, lbs_tb_schedule expanded);
+  longint worst_lag;
+  longint worst_bound;
+  worst_lag   = 0;
+  worst_bound = 0;
+  for (int i = 0; i < N; i++) begin
+    for (int k = 0; k < N; k++) begin
+      longint psi;
+      longint entries;
+      longint bound;
+      psi = 0;
+      entries = 0;
+      for (int h = 0; h < int'(source.entries); h++) begin
+        if (source.word[i][h][21] && source.word[i][h][20:16] == k) begin
+          psi += bvn_weight(source, h);
+          entries++;
+        end
+      end
+      if (psi != expanded.psi[i][k]) begin
+        lbs_tb_log::fail("bvn_psi", $sformatf(
+                         "pair %0d->%0d: the table's weights give %0d uses, Psi is %0d",
+                         i,
+                         k,
+                         psi,
+                         expanded.psi[i][k]
+                         ));
+      end
+      if (psi == 0) continue;
+      bound = ((9 * entries + 1) * longint'(source.frame_len) + psi - 1) / psi;
+      if (expanded.bvn && longint'(expanded.lag[i][k]) > bound) begin
+        lbs_tb_log::fail("bvn_lag", $sformatf(
+                         "pair %0d->%0d waits up to %0d slots in the sequence, the bound is %0d",
+                         i,
+                         k,
+                         expanded.lag[i][k],
+                         bound
+                         ));
+      end
+      if (expanded.bvn && expanded.lag[i][k] > worst_lag) worst_lag = expanded.lag[i][k];
+      if (bound > worst_bound) worst_bound = bound;
+    end
+  end
+  $display("BvN pairs: longest wait in the sequence %0d slots, largest bound B %0d slots",
+           worst_lag, worst_bound);
+endfunction
+
 // The table of a BvN pattern into bank 0 at bring-up, checked before the node is enabled
 task automatic load_cold_bvn(int unsigned node);
   lbs_tb_bvn_table source;
   source = read_bvn(pattern.substr(4, pattern.len() - 1), schedule.frame_len);
+  if (node == 0) check_lag_bounds(source, schedule);
   bvn_write_bank(node, 0, source, source.entries, source.frame_len);
   bvn_write_cfg(node, 0, initial_epoch, source.entries, 1);
   bvn_expect_ready(node, 0, source);
