@@ -4,13 +4,15 @@
 // ---------------------------------------------------------------------------------------------
 // Tables and their registers
 
-function automatic int unsigned bvn_weight(lbs_tb_bvn_table source, int unsigned h);
-  return int'(source.word[0][h][15:0]) + 1;
+function automatic int unsigned bvn_weight(lbs_tb_bvn_table source, int unsigned h,
+                                           int unsigned node = 0);
+  return int'(source.word[node][h][15:0]) + 1;
 endfunction
 
-function automatic int unsigned bvn_stratum(lbs_tb_bvn_table source, int unsigned h);
+function automatic int unsigned bvn_stratum(lbs_tb_bvn_table source, int unsigned h,
+                                            int unsigned node = 0);
   int unsigned s;
-  s = $clog2(bvn_weight(source, h) + 1) - 1;
+  s = $clog2(bvn_weight(source, h, node) + 1) - 1;
   return s > 15 ? 15 : s;
 endfunction
 
@@ -408,7 +410,10 @@ task automatic joining_silent();
            rejoin);
   end
 
-  // Silent toward everyone, its receive side untouched
+  // Silent toward everyone, its receive side untouched. The traffic stops while it is away,
+  // because the inputs lose every slot through it, and a BvN frame of queued arrivals would fill
+  // the buffers.
+  foreach (traffic[i]) traffic[i].enabled = 0;
   between_edges();
   for (int q = 0; q < N; q++) if (q != victim) fabric.cut_link(victim, q, 1);
   for (int i = 0; i < REAL_NODES; i++) read_counter(i, lbs_reg_pkg::LBS_CNT_PEER_DOWN, downs[i]);
@@ -456,6 +461,7 @@ task automatic joining_silent();
                  timebase.slot_of_cycle(longint'(cycle_count))) + 4000);
     wait_peer_up(victim, peers[n], 4000);
   end
+  foreach (traffic[i]) traffic[i].enabled = 1;
   traffic_for(recovery_cycles);
   quiesce(40_000);
   foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
@@ -589,6 +595,7 @@ task automatic swapped_entries();
   int first;
   int second;
   longint unsigned counts[int];
+  longint unsigned conflicts[int];
   longint launched[];
   logic [31:0] word;
   int unsigned table_len;
@@ -642,9 +649,11 @@ task automatic swapped_entries();
         longint'(i == int'(victim) ? bvn_signature(swapped, i) : source.signature);
   end
 
-  // The victim picks differently from the first frame on, so cells may meet at intermediates
-  // until it stops
+  // The victim picks differently from the first slot of the epoch until the peers' status cells
+  // stop it, so its cells are not held to the model's sequence then and may meet others' cells
+  // at the intermediates
   enter_fault_phase();
+  fabmon.unchecked[victim] = 1;
   arm_epoch(expanded, 1, table_len, 1, switch_frame);
   wait_slot(timebase.frame_start(switch_frame) + 4 * N);
   for (int waited = 0; waited < 4 * table_len; waited += 32) begin
@@ -653,9 +662,20 @@ task automatic swapped_entries();
     if (stops != 0) break;
     wait_cycles(32);
   end
+  $display("node %0d: input stage stopped by slot %0d, %0d slots into the epoch", victim,
+           timebase.slot_of_cycle(longint'(cycle_count)), timebase.slot_of_cycle(
+           longint'(cycle_count)) - timebase.frame_start(switch_frame));
   wait_cycles(2 * (LBS_L_SLOTS + N + 4));
+  fabmon.unchecked[victim] = 0;
   launches_now(launched);
+  for (int i = 0; i < REAL_NODES; i++) read_counter(i, lbs_reg_pkg::LBS_CNT_CONFLICT, conflicts[i]);
   traffic_for(6 * 2 * table_len);
+  for (int i = 0; i < REAL_NODES; i++) begin
+    longint unsigned now;
+    read_counter(i, lbs_reg_pkg::LBS_CNT_CONFLICT, now);
+    check_count($sformatf("node %0d", i), "CONFLICT after the stop", now - conflicts[i], 0);
+    $display("node %0d: %0d conflicts before the stop", i, conflicts[i]);
+  end
   for (int i = 0; i < REAL_NODES; i++) begin
     longint unsigned stops;
     longint unsigned differ;
@@ -759,7 +779,7 @@ task automatic refused_table();
       for (int h = int'(source.entries) - 1; h > 0; h--)
       bad.word[victim][h] = bad.word[victim][h-1];
       bad.word[victim][0] = lightest;
-      if (bvn_stratum(bad, 0) >= bvn_stratum(source, 0))
+      if (bvn_stratum(bad, 0, victim) >= bvn_stratum(source, 0, victim))
         $fatal(1, "the table has a single stratum");
     end
     "ecc":   cause_code = LBS_BVN_ECC;
@@ -774,7 +794,8 @@ task automatic refused_table();
     if (i == int'(victim)) begin
       bvn_write_bank(i, 1, bad, entries, frame);
       if (cause_name == "ecc") begin
-        int unsigned bits[$] = '{3, 9};
+        // Two bits of the ID, so that the weights stay right and no earlier cause applies
+        int unsigned bits[$] = '{23, 29};
         flip_table_entry(i, 1, source.entries / 2, bad.word[i][source.entries/2], bits);
       end
       bvn_write_cfg(i, 1, 1, entries, 1);
