@@ -15,6 +15,7 @@ module tb_lbs_bvn_sel;
   localparam int PLAN_WORDS = SUMMARY_WORDS + LBS_BVN_STRATA * STRATUM_WORDS;
   localparam int EXPECT_WORDS = PLAN_WORDS + LBS_BVN_MAX_FRAME;
   localparam int EXCLUDED_CODE = 'h400;
+  localparam logic [31:0] UNREAD = 32'hffff_ffff;
   localparam int LAG_TARGET = 4;
   localparam int CHECK_SLACK = 64;
 
@@ -77,7 +78,7 @@ module tb_lbs_bvn_sel;
   // ---------------------------------------------------------------------------------------------
 
   logic [31:0] ram[2*BANK_WORDS];
-  logic read_stage_valid[2];
+  logic read_stage_valid[2] = '{1'b0, 1'b0};
   logic [LBS_TBL_ADDR_W:0] read_stage_addr[2];
   logic [1:0] read_stage_fault[2];  // {ded, sec}
   int reads_of_bank[2];
@@ -100,19 +101,22 @@ module tb_lbs_bvn_sel;
   int sec_events = 0;
   int ded_events = 0;
   int run_bank;
+  int fault_bank;
 
   assign tbl_rd_gnt = 1'b1;
   assign tbl_rd_valid = read_stage_valid[1];
   assign tbl_rd_sec = read_stage_valid[1] && read_stage_fault[1][0];
   assign tbl_rd_ded = read_stage_valid[1] && read_stage_fault[1][1];
-  assign tbl_rd_data = read_stage_fault[1][1] ? ram[read_stage_addr[1]] ^ 32'h0001_0001 :
+  // A double error flips VALID and an ID bit but leaves the weight, so that a check refuses the
+  // table for the error alone and not for its length or order as well
+  assign tbl_rd_data = read_stage_fault[1][1] ? ram[read_stage_addr[1]] ^ 32'h0060_0000 :
       ram[read_stage_addr[1]];
 
   always @(posedge clk) begin
     logic [1:0] fault;
     fault = 2'b00;
     if (tbl_rd_req && fault_armed && !fault_done && last_step_pos >= fault_pos &&
-        tbl_rd_addr[LBS_TBL_ADDR_W] == run_bank[0]) begin
+        tbl_rd_addr[LBS_TBL_ADDR_W] == fault_bank[0]) begin
       fault = fault_kind == FAULT_DED ? 2'b10 : 2'b01;
       fault_done = 1'b1;
       fault_entry = int'(tbl_rd_addr[LBS_TBL_ADDR_W-1:0]);
@@ -176,7 +180,7 @@ module tb_lbs_bvn_sel;
     string prefix;
     logic [31:0] expect_words[EXPECT_WORDS];
     logic [31:0] table_words[LBS_MAX_NODES*BANK_WORDS];
-    foreach (expect_words[i]) expect_words[i] = 'x;
+    foreach (expect_words[i]) expect_words[i] = UNREAD;
     $readmemh(case_file({"seq_", stem, ".hex"}), expect_words);
     prefix = $sformatf("n%0d_", N);
     if (stem.substr(0, prefix.len() - 1) != prefix) begin
@@ -191,11 +195,9 @@ module tb_lbs_bvn_sel;
     loaded.node = expect_words[5];
     loaded.lag_milli = expect_words[6];
     foreach (loaded.plan_words[i]) loaded.plan_words[i] = expect_words[i];
-    if (loaded.frame < N || loaded.frame > LBS_BVN_MAX_FRAME || $isunknown(
-            expect_words[PLAN_WORDS+loaded.frame-1]
-        ) || !$isunknown(
-            expect_words[PLAN_WORDS+loaded.frame]
-        )) begin
+    if (loaded.frame < N || loaded.frame > LBS_BVN_MAX_FRAME ||
+        expect_words[PLAN_WORDS+loaded.frame-1] == UNREAD ||
+        (loaded.frame < LBS_BVN_MAX_FRAME && expect_words[PLAN_WORDS+loaded.frame] != UNREAD)) begin
       $fatal(1, "%s: sequence length does not match T_b = %0d", stem, loaded.frame);
     end
     loaded.entry_at = new[loaded.frame];
@@ -218,7 +220,7 @@ module tb_lbs_bvn_sel;
   table_t other_table;
 
   // Steps in flight and the lags of the running frame
-  typedef struct {
+  typedef struct packed {
     bit restart;
     int pos;
     bit excluded;
@@ -239,6 +241,7 @@ module tb_lbs_bvn_sel;
   int picks_checked;
   int err_picks;
   int case_log;
+  bit measure_lag = 1'b1;
 
   function automatic void fail(string msg);
     errors++;
@@ -261,13 +264,22 @@ module tb_lbs_bvn_sel;
     cycle <= cycle + 1;
     if (ev.sec) sec_events++;
     if (ev.ded) ded_events++;
-    if (step_valid) in_flight.push_back('{step.restart, int'(step.pos), step.excluded, cycle});
+    if (!rst_n) in_flight.delete();
+    if (step_valid && rst_n) begin
+      step_rec_t rec;
+      rec.restart = step.restart;
+      rec.pos = int'(step.pos);
+      rec.excluded = step.excluded;
+      rec.issued = cycle;
+      in_flight.push_back(rec);
+    end
 
-    if (pick_valid) begin
+    if (pick_valid && rst_n) begin
       if (in_flight.size() == 0) begin
         fail($sformatf("cycle %0d: pick without a step", cycle));
       end else begin
-        step_rec_t rec = in_flight.pop_front();
+        step_rec_t rec;
+        rec = in_flight.pop_front();
         if (cycle - rec.issued != LBS_BVN_SEL_LAT) begin
           fail($sformatf("cycle %0d: pick %0d cycles after its step", cycle, cycle - rec.issued));
         end
@@ -298,7 +310,7 @@ module tb_lbs_bvn_sel;
     if (err_held && !got.err)
       fail($sformatf("position %0d: err dropped before a restart", rec.pos));
     if (got.err) begin
-      if (!(fault_kind == FAULT_DED && fault_done)) begin
+      if (!(fault_kind == FAULT_DED && fault_done && fault_bank == run_bank)) begin
         fail($sformatf("%s position %0d: err set", run_table.name, rec.pos));
       end
       err_held = 1'b1;
@@ -357,7 +369,7 @@ module tb_lbs_bvn_sel;
     j = frame_uses[h];
     num = longint'(pos) * weight - longint'(j) * run_table.frame;
     if (num < 0) num = -num;
-    if (num > lag_worst_num) begin
+    if (measure_lag && num > lag_worst_num) begin
       lag_worst_num   = num;
       lag_worst_entry = h;
       lag_worst_use   = j;
@@ -397,8 +409,7 @@ module tb_lbs_bvn_sel;
     foreach (t.words[h]) ram[bank*BANK_WORDS+h] = t.words[h];
   endtask
 
-  // Configuration write, then READY written 1: clear, then the check start
-  task automatic start_check(int bank, table_t t);
+  function automatic lbs_tbl_cfg_t config_of(int bank, table_t t);
     lbs_tbl_cfg_t cfg;
     cfg = '0;
     cfg.ready = 1'b1;
@@ -407,6 +418,15 @@ module tb_lbs_bvn_sel;
     cfg.entries = LBS_BVN_CNT_W'(t.entries);
     cfg.bvn_len = LBS_FLEN_W'(t.frame);
     cfg.excluded = t.mask;
+    return cfg;
+  endfunction
+
+  // Configuration write, then READY written 1: clear, then the check start
+  task automatic start_check(int bank, table_t t);
+    start_check_cfg(bank, config_of(bank, t));
+  endtask
+
+  task automatic start_check_cfg(int bank, lbs_tbl_cfg_t cfg);
     tbl_cfg[bank] <= cfg;
     bank_clear[bank] <= 1'b1;
     @(posedge clk);
@@ -417,6 +437,70 @@ module tb_lbs_bvn_sel;
     check_start[bank] <= 1'b1;
     @(posedge clk);
     check_start[bank] <= 1'b0;
+  endtask
+
+  // A check that must end refused with the given cause
+  task automatic refused_check(int bank, table_t t, string fault);
+    lbs_tbl_cfg_t cfg = config_of(bank, t);
+    lbs_bvn_cause_e want;
+    int waited = 0;
+    bit refused_seen = 1'b0;
+    int heavy = -1;
+    case (fault)
+      "count": begin
+        cfg.entries = '0;
+        want = LBS_BVN_COUNT;
+      end
+      "length": begin
+        cfg.bvn_len = LBS_FLEN_W'(t.frame < LBS_BVN_MAX_FRAME ? t.frame + N : t.frame - N);
+        want = LBS_BVN_LENGTH;
+      end
+      "order": begin
+        for (int h = 1; h < t.entries && heavy < 0; h++) begin
+          if ($clog2(int'(t.words[h][15:0]) + 2) < $clog2(int'(t.words[0][15:0]) + 2)) heavy = h;
+        end
+        if (heavy < 0) $fatal(1, "%s has one stratum, so no order fault", t.name);
+        ram[bank*BANK_WORDS] = t.words[heavy];
+        ram[bank*BANK_WORDS+heavy] = t.words[0];
+        want = LBS_BVN_ORDER;
+      end
+      "ecc": begin
+        fault_kind = FAULT_DED;
+        fault_bank = bank;
+        fault_pos = -1;
+        fault_done = 1'b0;
+        fault_armed = 1'b1;
+        want = LBS_BVN_ECC;
+      end
+      default: $fatal(1, "+other_fault=%s: count, length, order or ecc", fault);
+    endcase
+    start_check_cfg(bank, cfg);
+    while (waited <= 2 * t.entries + CHECK_SLACK) begin
+      @(posedge clk);
+      waited++;
+      if (ev.refused) refused_seen = 1'b1;
+      if (!bank_checking[bank] && refused_seen) break;
+    end
+    if (bank_ready[bank] || cause[bank] != want || !refused_seen) begin
+      fail($sformatf(
+           "bank %0d with the %s fault: ready %0d, cause %0d, refused event %0d, want cause %0d",
+           bank,
+           fault,
+           bank_ready[bank],
+           cause[bank],
+           refused_seen,
+           want
+           ));
+    end else begin
+      $display(
+          "bank %0d (%s): refused with cause %0d for the %s fault, %0d cycles after the check start",
+          bank, t.name, cause[bank], fault, waited);
+    end
+    if (fault == "order") load_bank(bank, t);
+    fault_armed = 1'b0;
+    fault_kind  = FAULT_NONE;
+    sec_events  = 0;
+    ded_events  = 0;
   endtask
 
   // Ready within H + 64 cycles plus the cycles that the selector's fetches of the running bank
@@ -613,14 +697,25 @@ module tb_lbs_bvn_sel;
     ded_events = 0;
   endtask
 
+  task automatic swap_banks();
+    table_t keep = run_table;
+    run_table = other_table;
+    other_table = keep;
+    run_bank = 1 - run_bank;
+    frame_uses = new[run_table.entries];
+    observed_now = new[run_table.frame];
+  endtask
+
   // The other bank is loaded, configured and checked while the run goes on
   bit other_active;
+  string other_fault = "";
   task automatic fork_other_check();
     int other = 1 - run_bank;
     other_active = 1'b1;
     load_bank(other, other_table);
     fork
       begin
+        if (other_fault != "") refused_check(other, other_table, other_fault);
         start_check(other, other_table);
         finish_check(other, other_table);
         check_reads(other, other_table);
@@ -645,10 +740,12 @@ module tb_lbs_bvn_sel;
       other_stem = "n32_t2048_bvn_table_random_s4_x3_17_30";
     if (!$value$plusargs("bank=%d", run_bank)) run_bank = 0;
     if (!$value$plusargs("spacing=%d", spacing_max)) spacing_max = 2;
+    void'($value$plusargs("other_fault=%s", other_fault));
     if ($value$plusargs("fault=%s", fault_name)) begin
       fault_kind = fault_name == "ded" ? FAULT_DED : fault_name == "sec" ? FAULT_SEC : FAULT_NONE;
       if (fault_kind == FAULT_NONE) $fatal(1, "+fault=%s: sec or ded", fault_name);
       if (!$value$plusargs("fault_pos=%d", fault_pos)) fault_pos = 1000;
+      fault_bank = run_bank;
     end
     case_log = $fopen("mismatches.txt", "w");
 
@@ -717,6 +814,30 @@ module tb_lbs_bvn_sel;
     $display("%s: frame 2 stopped at position %0d", run_table.name, interrupt_at);
     run_frame(run_table.frame, -1);
     end_frame("frame 3");
+
+    // A datapath reset in mid-frame keeps the plans, and the run starts again at position 0
+    interrupt_at = $urandom_range(run_table.frame - 1, 1);
+    run_frame(interrupt_at, -1);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    $display("%s: datapath reset after position %0d", run_table.name, interrupt_at);
+    if (!bank_ready[run_bank])
+      fail($sformatf("bank %0d not ready after a datapath reset", run_bank));
+    check_plan(run_bank, run_table);
+    run_frame(run_table.frame, -1);
+    end_frame("frame 5");
+
+    // A frame of the other bank, then back to this one
+    swap_banks();
+    measure_lag = 1'b0;
+    run_frame(run_table.frame, -1);
+    end_frame("frame 6");
+    swap_banks();
+    measure_lag = 1'b1;
+    run_frame(run_table.frame, -1);
+    end_frame("frame 7");
 
     if (sec_events != 0 || ded_events != 0) begin
       fail($sformatf(
