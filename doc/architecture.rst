@@ -329,6 +329,7 @@ to the BvN bank in use leaves it running.
 
 Errors and stops are counted as follows.
 
+================== =================================================================================
 Event              When it is counted
 ================== =================================================================================
 ``bvn_sec``        A corrected error in any word read from the table RAM, for either mode.
@@ -350,7 +351,7 @@ boundary anyway.
 For status cells the unit also gives the signature of the table in force for the current slot's
 frame. It takes the bank over from the look-ahead when the slot timer reaches that frame, and marks
 the signature valid while that frame uses a ready BvN bank.
-=======
+
 BvN selector
 ------------
 
@@ -416,11 +417,10 @@ look up a frame bank, so in a BvN frame every fetch is granted and no pick finds
 Restart and errors
 ~~~~~~~~~~~~~~~~~~
 
-A restart step reloads everything from its bank's plan. Its own add takes the uses straight from
-the plan, and the credits and second-use flags start over in its select cycle. The queue heads take
-the plan's first visits with the step itself and the other three in the next cycle, and the fetch
-positions and levels are loaded in that next cycle too. Reads still in flight are dropped as they
-return. Spreading the reload over two cycles keeps the step's input paths short. Since every part of the running state comes from the plan, and the plan is rebuilt by
+A restart step reloads everything from its bank's plan. The credits are cleared, the queue heads
+take the plan's first visits with the step itself and the other three in the next cycle, and the
+fetch positions and levels are loaded in that next cycle too. Reads still in flight are dropped as
+they return. Since every part of the running state comes from the plan, and the plan is rebuilt by
 every check and cleared by every load or clear of its bank, nothing from before a reset, a refused
 switch or a stretch in frame mode can be read as current.
 

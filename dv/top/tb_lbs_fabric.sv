@@ -365,24 +365,12 @@ module `LBS_TB_MODULE;
     return loaded;
   endfunction
 
-  // A BvN pattern (bvn_uniform, bvn_diagonal) gives the selector's sequence as the schedule. The
-  // lbs_top nodes start on its table, and the stand-ins send its signature from the tool.
-  bit bvn_cold = 0;
-  logic [31:0] bvn_cold_signature;
-
-  function automatic bit is_bvn_pattern(string name);
-    return name.len() > 4 && name.substr(0, 3) == "bvn_";
-  endfunction
+  // With +bvn_sequence the pattern names a BvN table, whose selector sequence is the schedule.
+  // The lbs_top nodes start on the table itself, and the stand-ins send its signature.
+  lbs_tb_bvn_table bvn_cold;
 
   task automatic load_schedule(string pattern, int unsigned frame_len);
     schedule = read_schedule(pattern, frame_len);
-    if (is_bvn_pattern(pattern)) begin
-      logic [31:0] head[];
-      head = new[frame_len + 1024];
-      $readmemh(case_file($sformatf("seq_n%0d_t%0d_%s.hex", N, frame_len, pattern)), head);
-      bvn_cold = 1;
-      bvn_cold_signature = head[4];
-    end
   endtask
 
   // Watchdog
@@ -465,6 +453,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_bvn.svh"
   `include "tb_lbs_fabric_bvn_faults.svh"
 `endif
+  `include "tb_lbs_fabric_bvn_tables.svh"
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
   task automatic traffic_for(int unsigned cycles);
@@ -627,11 +616,10 @@ module `LBS_TB_MODULE;
              frame_len, seed);
 
     // Objects
-    load_schedule(pattern, frame_len);
     if ($test$plusargs("bvn_sequence")) begin
-      schedule.bvn = 1;
-      schedule.find_lags();
-    end
+      load_bvn_sequence(pattern, frame_len);
+      bvn_cold = read_bvn(pattern, frame_len);
+    end else load_schedule(pattern, frame_len);
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);

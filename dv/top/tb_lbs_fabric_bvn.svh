@@ -8,44 +8,6 @@ int unsigned bvn_backlog_limit = 32;
 int bvn_backlog_src = 0;
 int bvn_backlog_dst = 1;
 
-// Table files of the BvN tool: tbl_ holds every node's window words, seq_ starts with H, T_b, W,
-// X and the signature, and sched_ and psi_ hold the selector's sequence as a frame schedule
-function automatic lbs_tb_bvn_table read_bvn(string kind, int unsigned length, int excluded = -1);
-  localparam int unsigned MAX_BVN_FRAME = 4096;
-  logic [31:0] head[8192];
-  logic [31:0] words[N*1024];
-  bit [5:0] rows[N*MAX_BVN_FRAME];
-  bit [15:0] psi_words[N*N];
-  string stem;
-  lbs_tb_bvn_table bvn_table;
-  lbs_tb_schedule expanded;
-  stem = $sformatf("n%0d_t%0d_bvn_%s", N, length, kind);
-  if (excluded >= 0) stem = $sformatf("%s_x%0d", stem, excluded);
-  $readmemh(case_file({"seq_", stem, ".hex"}), head);
-  if (head[1] != length || length > MAX_BVN_FRAME) $fatal(1, "%s: T_b is %0d", stem, head[1]);
-  bvn_table = new(stem, N, head[0]);
-  bvn_table.frame_len = head[1];
-  bvn_table.excluded = head[3];
-  bvn_table.signature = head[4];
-  $readmemh(case_file({"tbl_", stem, ".hex"}), words, 0, N * bvn_table.entries - 1);
-  foreach (bvn_table.word[i, h]) bvn_table.word[i][h] = words[i*bvn_table.entries+h];
-
-  $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * length - 1);
-  $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
-  expanded = new(N, length);
-  expanded.bvn = 1;
-  for (int i = 0; i < N; i++) begin
-    for (int p = 0; p < length; p++) expanded.entry[i][p] = rows[i*length+p];
-    for (int k = 0; k < N; k++) expanded.psi[i][k] = psi_words[i*N+k];
-  end
-  expanded.check_against_psi();
-  expanded.find_lags();
-  bvn_table.expanded = expanded;
-  $display("BvN table %s: H = %0d, T_b = %0d, X = %h, signature %h", stem, bvn_table.entries,
-           bvn_table.frame_len, bvn_table.excluded, bvn_table.signature);
-  return bvn_table;
-endfunction
-
 // Register addresses of one table
 function automatic logic [15:0] table_base(int unsigned bank);
   return bank ? lbs_reg_pkg::LBS_TABLE1_BASE : lbs_reg_pkg::LBS_TABLE0_BASE;
@@ -172,6 +134,8 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
                       output longint switch_frame);
   logic [31:0] frame_now;
   int unsigned ahead;
+  bit refused;
+
   // Long frames need fewer of them, but one more than the least, because the frame count may
   // move on between the read and the arm
   ahead = timebase.frame_len_at(timebase.slot_of_cycle(longint'(cycle_count))) >= 128 ? 3 : 6;
@@ -183,11 +147,27 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
                 (epoch << lbs_reg_pkg::LBS_SWITCH_CFG_EPOCH_LSB) |
                 (length << lbs_reg_pkg::LBS_SWITCH_CFG_LEN_LSB));
   wait_cycles(4);
+
+  // A refused arm leaves the model and the traffic in the epoch in force
+  refused = 0;
   for (int i = 0; i < REAL_NODES; i++) begin
-    if (live[i]) begin
-      apb[i].read_check(lbs_reg_pkg::LBS_REG_SWITCH_CFG, 1 << lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB,
-                        1 << lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB);
+    logic [31:0] armed;
+    if (!live[i]) continue;
+    apb[i].read(lbs_reg_pkg::LBS_REG_SWITCH_CFG, armed);
+    if (!armed[lbs_reg_pkg::LBS_SWITCH_CFG_ARMED_LSB]) begin
+      lbs_tb_log::fail("switch_arm", $sformatf(
+                       "node %0d refused the arm of epoch %0d with T = %0d for frame %0d",
+                       i,
+                       epoch,
+                       length,
+                       switch_frame
+                       ));
+      refused = 1;
     end
+  end
+  if (refused) begin
+    switch_frame = -1;
+    return;
   end
   timebase.add_switch(switch_frame, length, epoch, next);
   $display("switch to epoch %0d (%s, T = %0d) armed for frame %0d, slot %0d", epoch,
@@ -206,7 +186,7 @@ task automatic switch_to_bvn(int unsigned bank, lbs_tb_bvn_table bvn_table, int 
   longint switch_frame;
   load_bvn(bank, bvn_table, epoch);
   arm_at(bvn_table.expanded, epoch, bvn_table.frame_len, switch_frame);
-  switch_slot = timebase.frame_start(switch_frame);
+  switch_slot = switch_frame < 0 ? -1 : timebase.frame_start(switch_frame);
 endtask
 
 task automatic switch_to_frame(int unsigned bank, lbs_tb_schedule next, int unsigned epoch,
@@ -214,7 +194,7 @@ task automatic switch_to_frame(int unsigned bank, lbs_tb_schedule next, int unsi
   longint switch_frame;
   load_frame(bank, next, epoch);
   arm_at(next, epoch, next.frame_len, switch_frame);
-  switch_slot = timebase.frame_start(switch_frame);
+  switch_slot = switch_frame < 0 ? -1 : timebase.frame_start(switch_frame);
 endtask
 
 // TABLE_STATUS once an epoch is in force
@@ -299,7 +279,9 @@ function automatic void check_service(lbs_tb_schedule rates, longint first, long
         lbs_tb_log::fail("bvn_service", $sformatf(
                          "frame %0d (slot %0d): %0d->%0d served %0d times, psi is %0d",
                          frame,
-                         timebase.frame_start(frame),
+                         timebase.frame_start(
+                             frame
+                         ),
                          i,
                          k,
                          served,
@@ -335,8 +317,9 @@ function automatic int straddles(longint switch_slot);
   foreach (fabmon.launches[n]) begin
     lbs_tb_launch_t launch;
     launch = fabmon.launches[n];
-    if (launch.match_slot >= switch_slot && last_before.exists(launch.flow) &&
-        launch.seq == last_before[launch.flow] + 1) begin
+    if (launch.match_slot >= switch_slot && last_before.exists(
+            launch.flow
+        ) && launch.seq == last_before[launch.flow] + 1) begin
       count++;
     end
   end
@@ -373,6 +356,7 @@ task automatic bvn_exact();
   traffic_for(2000);
   backlog_one(bvn_backlog_src, bvn_backlog_dst);
   switch_to_bvn(1, bvn_table, 1, switch_slot);
+  if (switch_slot < 0) return;
   first = timebase.frame_of(switch_slot) + 1;
   run_frames(switch_slot, bvn_frames);
   check_table_status(1, 1, 1, bvn_table.frame_len);
@@ -406,14 +390,17 @@ task automatic bvn_modes();
   traffic_for(2000);
 
   switch_to_bvn(1, first_table, 1, slots[0]);
+  if (slots[0] < 0) return;
   run_frames(slots[0], 3);
   check_table_status(1, 1, 1, first_table.frame_len);
 
   switch_to_bvn(0, second_table, 2, slots[1]);
+  if (slots[1] < 0) return;
   run_frames(slots[1], 3);
   check_table_status(0, 1, 2, second_table.frame_len);
 
   switch_to_frame(1, frames, 3, slots[2]);
+  if (slots[2] < 0) return;
   run_frames(slots[2], 64);
   check_table_status(1, 0, 3, frames.frame_len);
 
@@ -433,25 +420,28 @@ task automatic bvn_rebank();
   lbs_tb_bvn_table bvn_table;
   lbs_tb_schedule frames;
   longint slot;
-  bvn_table  = read_bvn(bvn_pattern, bvn_frame);
+  bvn_table = read_bvn(bvn_pattern, bvn_frame);
   frames = read_schedule(pattern, frame_len);
   backlog_all(bvn_table.expanded);
   traffic_for(2000);
 
   switch_to_bvn(1, bvn_table, 1, slot);
-  run_frames(slot, 3);
+  if (slot < 0) return;
+  run_frames(slot, 5);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 
   switch_to_frame(0, frames, 2, slot);
+  if (slot < 0) return;
   run_frames(slot, 40);
 
   // Table 1 still holds epoch 1 and stays checked
   begin
     longint switch_frame;
     arm_at(bvn_table.expanded, 1, bvn_table.frame_len, switch_frame);
+    if (switch_frame < 0) return;
     slot = timebase.frame_start(switch_frame);
   end
-  run_frames(slot, 4);
+  run_frames(slot, 5);
   check_table_status(1, 1, 1, bvn_table.frame_len);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
@@ -475,12 +465,13 @@ task automatic bvn_refused();
   backlog_all(bvn_table.expanded);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   run_frames(slot, 3);
 
   // The same entries from the lightest on break the stratum order
   bad = new({bvn_table.name, " reversed"}, N, bvn_table.entries);
   bad.frame_len = bvn_table.frame_len;
-  bad.excluded  = bvn_table.excluded;
+  bad.excluded = bvn_table.excluded;
   foreach (bad.word[i, h]) bad.word[i][h] = bvn_table.word[i][bvn_table.entries-1-h];
   load_bvn(0, bad, 2, LBS_BVN_ORDER);
 
@@ -498,6 +489,7 @@ task automatic bvn_refused();
   foreach (empty.entry[i, p]) empty.entry[i][p] = '0;
   foreach (empty.psi[i, k]) empty.psi[i][k] = 0;
   arm_at(empty, 2, CFG.max_frame, switch_frame);
+  if (switch_frame < 0) return;
   miss_from = switch_frame;
   slot = timebase.frame_start(switch_frame);
   run_frames(slot, 6);
@@ -505,16 +497,16 @@ task automatic bvn_refused();
   // The other table goes into table 1, which ran the first
   load_bvn(1, other, 3);
   arm_at(other.expanded, 3, other.frame_len, switch_frame);
+  if (switch_frame < 0) return;
   slot = timebase.frame_start(switch_frame);
   for (int i = 0; i < REAL_NODES; i++) begin
     expected_node_counts[i*1024+lbs_reg_pkg::LBS_CNT_TABLE_MISS] = switch_frame - miss_from;
   end
-  expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = (switch_frame - miss_from) *
-      live_real_nodes();
+  expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = (switch_frame - miss_from) * live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = live_real_nodes();
   backlog_all(other.expanded);
-  run_frames(slot, 4);
+  run_frames(slot, 5);
   check_table_status(1, 1, 3, other.frame_len);
   check_service(other.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
   for (int i = 0; i < REAL_NODES; i++) begin
@@ -522,11 +514,9 @@ task automatic bvn_refused();
     apb[i].read(lbs_reg_pkg::LBS_REG_IRQ_STATUS, irq_status);
     if (!irq_status[lbs_reg_pkg::LBS_IRQ_TABLE_REFUSED] ||
         !irq_status[lbs_reg_pkg::LBS_IRQ_TABLE_MISS]) begin
-      lbs_tb_log::fail("bvn_irq", $sformatf(
-                       "node %0d: IRQ_STATUS %h, TABLE_REFUSED and TABLE_MISS pending expected",
-                       i,
-                       irq_status
-                       ));
+      lbs_tb_log::fail(
+          "bvn_irq", $sformatf(
+          "node %0d: IRQ_STATUS %h, TABLE_REFUSED and TABLE_MISS pending expected", i, irq_status));
     end
   end
 endtask
@@ -542,6 +532,7 @@ task automatic bvn_fault(string fault);
   bvn_table = read_bvn(bvn_pattern, bvn_frame);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   wait_slot(slot);
 
   // The fault falls in the middle of a frame
@@ -551,14 +542,42 @@ task automatic bvn_fault(string fault);
     traffic_cycles = 2 * int'(timebase.cycle_of_slot(middle) - longint'(cycle_count));
   end
   backlog_all(bvn_table.expanded);
+  if (fault == "reset") begin
+    fork
+      ready_kept(victim, fabmon.service_entries[victim]);
+    join_none
+  end
   case (fault)
     "reset": reset_alone(victim, 0);
-    "lock": lock_loss(0);
+    "lock":  lock_loss(0);
     default: $fatal(1, "unknown BvN fault %s", fault);
   endcase
   clean_from = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1;
   traffic_for(2 * bvn_table.frame_len * 4);
   check_service(bvn_table.expanded, clean_from, last_whole_frame());
+endtask
+
+// A datapath reset keeps the ready state of both tables, so once the node is back in service it
+// shows the same ready tables as a node that ran on
+task automatic ready_kept(int unsigned node, longint entries);
+  logic [31:0] own;
+  logic [31:0] other;
+  while (fabmon.service_entries[node] <= entries) @(posedge clk);
+  apb[node].read(lbs_reg_pkg::LBS_REG_TABLE_STATUS, own);
+  apb[(node+1)%N].read(lbs_reg_pkg::LBS_REG_TABLE_STATUS, other);
+  if (own[lbs_reg_pkg::LBS_TABLE_STATUS_READY_LSB+:2] !=
+      other[lbs_reg_pkg::LBS_TABLE_STATUS_READY_LSB+:2]) begin
+    lbs_tb_log::fail("bvn_ready_kept", $sformatf(
+                     "node %0d back in service in slot %0d: TABLE_STATUS %h, node %0d shows %h",
+                     node,
+                     timebase.slot_of_cycle(
+                         longint'(cycle_count)
+                     ),
+                     own,
+                     (node + 1) % N,
+                     other
+                     ));
+  end
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -573,10 +592,11 @@ task automatic bvn_peer_dies();
   longint slot;
   longint switch_frame;
   bvn_table = read_bvn(bvn_pattern, bvn_frame);
-  degraded = read_bvn(bvn_pattern, bvn_frame, victim);
+  degraded  = read_bvn(bvn_pattern, bvn_frame, victim);
   others_than(victim, peers);
   traffic_for(2000);
   switch_to_bvn(1, bvn_table, 1, slot);
+  if (slot < 0) return;
   run_frames(slot, 2);
 
   // The victim's own packets reach their outputs first, so that the account of the others closes
@@ -587,7 +607,9 @@ task automatic bvn_peer_dies();
   begin
     int unsigned waited;
     waited = 0;
-    while (scoreboard.outstanding_of(victim, -1) != 0) begin
+    while (scoreboard.outstanding_of(
+        victim, -1
+    ) != 0) begin
       wait_cycles(16);
       waited += 16;
       if (waited > 20_000) $fatal(1, "packets of node %0d not delivered", victim);
@@ -616,6 +638,7 @@ task automatic bvn_peer_dies();
   // The degraded table, with the queues toward the dead node dropped
   load_bvn(0, degraded, 2);
   arm_at(degraded.expanded, 2, degraded.frame_len, switch_frame);
+  if (switch_frame < 0) return;
   write_all(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, victim);
   slot = timebase.frame_start(switch_frame);
   wait_slot(slot + degraded.frame_len);
