@@ -551,6 +551,14 @@ task automatic table_ram_error(int unsigned flips);
   end
   traffic_for(recovery_cycles);
   quiesce(40_000);
+
+  // The stop loses nothing: every packet of the fault phase arrived
+  check_fault_account();
+  if (scoreboard.lost_packets != 0) begin
+    lbs_tb_log::fail(
+        "bvn_ded", $sformatf(
+        "%0d packets lost around node %0d's input stop", scoreboard.lost_packets, victim));
+  end
   new_account();
   fabmon.allow_loss = 0;
   scoreboard.allow_loss = 0;
@@ -685,7 +693,7 @@ task automatic swapped_entries();
   end
   $display("signature differences counted: %p", counts);
 
-  // Recovery under a new epoch, then a clean account
+  // Recovery under a new epoch; the cells lost to the conflicts are counted where they went
   begin
     longint back_frame;
     back_to_frame(2, back_frame);
@@ -693,6 +701,7 @@ task automatic swapped_entries();
   end
   traffic_for(recovery_cycles);
   quiesce(40_000);
+  check_fault_account();
   new_account();
   fabmon.allow_loss = 0;
   scoreboard.allow_loss = 0;
