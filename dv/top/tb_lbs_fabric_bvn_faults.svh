@@ -936,6 +936,35 @@ task automatic arm_rule();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// One stand-in among 31 sends another signature: the lbs_top node counts the difference at the
+// stand-in's status cells and keeps running, since one peer is no majority
+
+task automatic odd_signature();
+  int odd_one;
+  longint launched[];
+  longint unsigned differ;
+  longint unsigned stops;
+  if (!$value$plusargs("odd_signature=%d", odd_one) || odd_one < int'(REAL_NODES)) begin
+    $fatal(1, "+odd_signature must name a stand-in");
+  end
+  launches_now(launched);
+  traffic_for(traffic_cycles);
+  read_counter(0, lbs_reg_pkg::LBS_CNT_SIG_PEER, differ);
+  read_counter(0, lbs_reg_pkg::LBS_CNT_SIG_STOP, stops);
+  if (differ == 0) begin
+    lbs_tb_log::fail("bvn_sig_peer", $sformatf(
+                     "node 0 counted no difference against stand-in %0d", odd_one));
+  end
+  check_count("node 0", "SIG_STOP", stops, 0);
+  if (fabmon.launched_by[0] == launched[0]) begin
+    lbs_tb_log::fail("bvn_sig_peer", "node 0 stopped launching");
+  end
+  expected_totals[lbs_reg_pkg::LBS_CNT_SIG_PEER] = -1;
+  $display("node 0: %0d status cells of stand-in %0d with another signature, no stop", differ,
+           odd_one);
+endtask
+
+// ---------------------------------------------------------------------------------------------
 
 task automatic bvn_fault_run();
   case (test_name)
@@ -945,6 +974,7 @@ task automatic bvn_fault_run();
     "bvn_swap": swapped_entries();
     "bvn_bad_table": refused_table();
     "bvn_arm": arm_rule();
+    "bvn_odd_sig": odd_signature();
     default: $fatal(1, "unknown BvN fault test %s", test_name);
   endcase
 endtask

@@ -44,7 +44,8 @@ task automatic run_scenario();
     "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
         "bvn_peer_dies":
     bvn_scenario();
-    "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm": bvn_fault_run();
+    "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm",
+        "bvn_odd_sig": bvn_fault_run();
     default: traffic_for(traffic_cycles);
   endcase
 endtask

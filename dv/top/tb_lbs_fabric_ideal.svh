@@ -7,8 +7,11 @@ initial begin
   node.core.table_row = new[schedule.frame_len];
   for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
   if (bvn_cold != null) begin
+    int odd_one;
     node.core.bvn_valid = 1;
     node.core.bvn_sig   = bvn_cold.signature;
+    // One stand-in may send a signature with its lowest bit flipped, as from a table loaded wrong
+    if ($value$plusargs("odd_signature=%d", odd_one) && odd_one == i) node.core.bvn_sig[0] ^= 1'b1;
   end
 end
 
