@@ -427,7 +427,7 @@ task automatic bvn_rebank();
 
   switch_to_bvn(1, bvn_table, 1, slot);
   if (slot < 0) return;
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 
   switch_to_frame(0, frames, 2, slot);
@@ -441,7 +441,7 @@ task automatic bvn_rebank();
     if (switch_frame < 0) return;
     slot = timebase.frame_start(switch_frame);
   end
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(1, 1, 1, bvn_table.frame_len);
   check_service(bvn_table.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
@@ -506,7 +506,7 @@ task automatic bvn_refused();
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = live_real_nodes();
   backlog_all(other.expanded);
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(1, 1, 3, other.frame_len);
   check_service(other.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
   for (int i = 0; i < REAL_NODES; i++) begin
@@ -553,12 +553,13 @@ task automatic bvn_fault(string fault);
     default: $fatal(1, "unknown BvN fault %s", fault);
   endcase
   clean_from = timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1;
-  traffic_for(2 * bvn_table.frame_len * 4);
+  traffic_for(2 * bvn_table.frame_len * 8);
   check_service(bvn_table.expanded, clean_from, last_whole_frame());
 endtask
 
 // A datapath reset keeps the ready state of both tables, so once the node is back in service it
-// shows the same ready tables as a node that ran on
+// shows the same ready tables as a node that ran on. Every node holds the same table, so no
+// signature differs anywhere up to a frame after the rejoin, before the account is cleared.
 task automatic ready_kept(int unsigned node, longint entries);
   logic [31:0] own;
   logic [31:0] other;
@@ -577,6 +578,14 @@ task automatic ready_kept(int unsigned node, longint entries);
                      (node + 1) % N,
                      other
                      ));
+  end
+  while (fabmon.rejoin_pending[node]) @(posedge clk);
+  wait_cycles(2 * timebase.frame_len_at(timebase.slot_of_cycle(longint'(cycle_count))));
+  for (int i = 0; i < REAL_NODES; i++) begin
+    longint unsigned differs;
+    read_counter(i, lbs_reg_pkg::LBS_CNT_SIG_PEER, differs);
+    check_count($sformatf("node %0d a frame after node %0d rejoined", i, node), "SIG_PEER", differs,
+                0);
   end
 endtask
 
@@ -661,7 +670,7 @@ task automatic bvn_peer_dies();
   backlog_all(degraded.expanded);
   resume_exact();
   slot = timebase.frame_start(timebase.frame_of(timebase.slot_of_cycle(longint'(cycle_count))) + 1);
-  run_frames(slot, 5);
+  run_frames(slot, 8);
   check_table_status(0, 1, 2, degraded.frame_len);
   check_service(degraded.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
 endtask
