@@ -480,7 +480,7 @@ class lbs_tb_model;
       return;
     end
     history[pair].push_back(item.append_slot);
-    while (history[pair][0] <= item.append_slot - in_force.frame_len)
+    while (history[pair][0] <= item.append_slot - longint'(in_force.frame_len))
     void'(history[pair].pop_front());
     sliding = history[pair].size();
     aligned = 0;
