@@ -316,6 +316,28 @@ module lbs_slot_timer
     master = ctrl.master_start;
   end
 
+  // Rejoin frame. The lead above is a budget in slots for the announcement to reach every peer,
+  // counted in frames of N slots. In longer frames we take the first frame start at least that
+  // many slots away, and short frames keep the lead in frames.
+  logic [ LBS_FLEN_W-1:0] rejoin_slots_q;
+  logic [ LBS_FLEN_W-1:0] frame_room;
+  logic                   next_frame_long;
+  logic [LBS_FRAME_W-1:0] rejoin_pick;
+
+  always_comb begin
+    frame_room = cur_q.frame_len - LBS_FLEN_W'(cur_q.pos);
+
+    // A switch at the next frame start can make that frame short. We also take the length in
+    // force, because the switch may yet be skipped.
+    next_frame_long = (cur_q.frame_len >= rejoin_slots_q) &&
+        !(cur_q.switch_armed && (switch_ahead == LBS_FRAME_W'(1)) &&
+          (cur_q.switch_len < rejoin_slots_q));
+
+    if (frame_room >= rejoin_slots_q) rejoin_pick = cur_q.frame + LBS_FRAME_W'(1);
+    else if (next_frame_long) rejoin_pick = cur_q.frame + LBS_FRAME_W'(2);
+    else rejoin_pick = cur_q.frame + rejoin_lead;
+  end
+
   // Node state
   always_comb begin
     cur_next = boundary ? cur_stepped : cur_q;
@@ -362,7 +384,7 @@ module lbs_slot_timer
         if (entering_q) begin
           state_next        = LBS_NODE_IN_SERVICE;
           rejoin_valid_next = 1'b1;
-          rejoin_frame_next = cur_q.frame + rejoin_lead;
+          rejoin_frame_next = rejoin_pick;
           reset_flag_next   = 1'b0;
           in_service_event  = 1'b1;
         end else if (catching_q && (prime_q != '0)) begin
@@ -498,6 +520,7 @@ module lbs_slot_timer
       rejoin_valid_q  <= 1'b0;
       rejoin_frame_q  <= '0;
       rejoin_due_q    <= 1'b0;
+      rejoin_slots_q  <= '0;
       min_epoch_len_q <= '0;
       lambda_q        <= '0;
       switch_seen_q   <= '0;
@@ -535,6 +558,7 @@ module lbs_slot_timer
       rejoin_valid_q <= rejoin_valid_next;
       rejoin_frame_q <= rejoin_frame_next;
       rejoin_due_q <= (cur_q.frame + LBS_FRAME_W'(1)) == rejoin_frame_q;
+      rejoin_slots_q <= LBS_FLEN_W'(rejoin_lead << NODE_BITS);
       min_epoch_len_q <= LBS_SPAN_W'(offset_h(CFG, ctrl.lambda)) + LBS_SPAN_W'(N);
       lambda_q <= ctrl.lambda;
       switch_seen_q <= switch_ctrl;
@@ -604,6 +628,21 @@ module lbs_slot_timer
       rejoin_valid_q |-> (state_q == LBS_NODE_IN_SERVICE) && !input_enable_q);
   // Service starts in an odd cycle, so the rejoin frame is the frame of the entry slot itself
   assert property (@(posedge clk) disable iff (!rst_n) entering_q |-> !cur_q.odd && !boundary);
+  // The rejoin frame lies within the peers' wait counters, and its start leaves the peers the
+  // slot budget. Short frames give at least R - N + 1 slots, as every frame has N slots or more.
+  logic [LBS_SLOT_W-1:0] entry_slot_check;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) entry_slot_check <= '0;
+    else if (entering_q) entry_slot_check <= cur_q.slot;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rejoin_valid_q |-> ((rejoin_frame_q - cur_q.frame) >> LBS_REJOIN_WAIT_W) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == LBS_NODE_IN_SERVICE) && !misalign && boundary && cur_stepped.frame_start &&
+      rejoin_valid_q && rejoin_due_q
+      |-> (cur_stepped.slot - entry_slot_check) >= LBS_SLOT_W'(rejoin_slots_q - LBS_FLEN_W'(N - 1)));
   // Right after a lock loss only a status cell gives the slot phase
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == LBS_NODE_UNLOCKED) && (state_next == LBS_NODE_SYNCING) && !echo_done
