@@ -1058,18 +1058,28 @@ module tb_lbs_fab;
           tm[n].slot,
           tm[n].frame
       );
-    // Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f the transmit frame of the entry slot,
-    // whose odd cycle is the first in service
+    // Rejoin frame from the entry slot, whose odd cycle is the first in service
     if ((tm[n].node_state == LBS_NODE_IN_SERVICE) && (prev_node_state[n] != LBS_NODE_IN_SERVICE))
     begin
-      longint lead = 3 + (longint'(ctrl[n].lambda) + 16 + N - 1) / N;
+      longint sw_frame;
+      sw_frame = -1;
+      // A switch is skipped when its frame starts fewer than H + N slots into the epoch
+      if (tm[n].switch_armed && (longint'(tm[n].epoch_span) >= H + N))
+        sw_frame = longint'(tm[n].switch_frame);
       if (!tm[n].odd) begin
         $error("node %0d: entered service in an even cycle, slot %0d", n, tm[n].slot);
         errors++;
       end
-      rejoin_want[n]  = (longint'(tm[n].frame) + lead) % (longint'(1) << LBS_FRAME_W);
+      rejoin_want[n] = rejoin_rule(
+          longint'(tm[n].frame),
+          longint'(tm[n].pos),
+          longint'(tm[n].frame_len),
+          sw_frame,
+          longint'(tm[n].switch_len),
+          longint'(ctrl[n].lambda)
+      ) % (longint'(1) << LBS_FRAME_W);
       rejoin_known[n] = 1'b1;
-      entry_slot[n]   = longint'(tm[n].slot);
+      entry_slot[n] = longint'(tm[n].slot);
       first_status[n] = 1'b1;
     end
     prev_node_state[n] = tm[n].node_state;
@@ -1236,6 +1246,29 @@ module tb_lbs_fab;
       for (int q = 0; q < N; q++) purges[n][q] = 0;
     end
   endtask
+
+  // Rejoin lead in frames of N slots, the budget for every peer to hear the announcement
+  function automatic longint rejoin_lead(longint lambda);
+    return 3 + (lambda + 16 + N - 1) / N;
+  endfunction
+
+  // Rejoin frame of a node entering service at a position of a frame, with R = lead * N slots:
+  // the next frame if it starts R slots or more later, else the one after if both frames are at
+  // least R slots long, else the frame after a switch to frames of R slots or more that is due
+  // within the lead, else the lead in frames. A skipped switch is given as none (sw_frame < 0).
+  function automatic longint rejoin_rule(longint frame, longint pos, longint len, longint sw_frame,
+                                         longint sw_len, longint lambda);
+    longint budget;
+    longint lead;
+    longint next_len;
+    lead = rejoin_lead(lambda);
+    budget = lead * N;
+    next_len = (sw_frame == frame + 1) ? sw_len : len;
+    if (len - pos >= budget) return frame + 1;
+    if ((len >= budget) && (next_len >= budget)) return frame + 2;
+    if ((sw_frame > frame) && (sw_frame < frame + lead) && (sw_len >= budget)) return sw_frame + 1;
+    return frame + lead;
+  endfunction
 
   task automatic expect_eq(string what, longint got, longint want);
     if (got != want) begin
@@ -2026,35 +2059,59 @@ module tb_lbs_fab;
     check_conservation(1'b1);
   endtask
 
-  // A node slips in a frame of 65,536 slots and relearns its timing. It comes back at its rejoin
-  // frame, counted in frames as at any length, so its input role waits several long frames.
-  task automatic test_long_rejoin();
-    localparam int LONG = 65_536;
-    int victim;
-    longint f1;
-    longint start1;
-    longint lead;
-    longint entry;
-    longint enabled;
-    longint want;
-    longint t0;
-    victim   = 1;
-    cold_len = 64;
-    start_fabric();
-    @(negedge clk);
-    f1 = longint'(tm[0].frame) + 2;
-    start1 = longint'(tm[0].slot) - longint'(tm[0].pos) + 2 * 64;
-    for (int n = 0; n < N; n++) begin
-      ctrl[n].switch_armed = 1'b1;
-      ctrl[n].switch_frame = LBS_FRAME_W'(f1);
-      ctrl[n].switch_epoch = 4'd2;
-      ctrl[n].switch_len   = LBS_FLEN_W'(LONG);
-    end
-    while (!((longint'(tm[0].frame) == f1) && (tm[0].pos == 16'd2_000))) @(negedge clk);
+  // Frame layout of a rejoin test: frames of seg_len[k] slots from seg_start[k] on, numbered from
+  // seg_frame[k]
+  longint rj_start[3];
+  longint rj_frame[3];
+  longint rj_len  [3];
+  int     rj_segs;
 
+  function automatic int rj_seg_of_slot(longint slot);
+    int k;
+    k = 0;
+    for (int i = 1; i < rj_segs; i++) if (slot >= rj_start[i]) k = i;
+    return k;
+  endfunction
+
+  function automatic int rj_seg_of_frame(longint frame);
+    int k;
+    k = 0;
+    for (int i = 1; i < rj_segs; i++) if (frame >= rj_frame[i]) k = i;
+    return k;
+  endfunction
+
+  function automatic longint rj_frame_start(longint frame);
+    int k;
+    k = rj_seg_of_frame(frame);
+    return rj_start[k] + (frame - rj_frame[k]) * rj_len[k];
+  endfunction
+
+  // One relearn. The node slips at a position of a frame and relearns its timing. Its rejoin
+  // frame comes from the rule and the layout, and the test fails if the relearn did not land in
+  // the case it aims at (1: next frame, 2: the one after, 3: after a switch to long frames, 0: the
+  // lead in frames). Its input role
+  // starts exactly at that frame, and every peer brings it up there.
+  task automatic rejoin_once(int victim, longint slip_frame, longint slip_pos, int aim,
+                             output longint delay);
+    longint slip_slot;
+    longint entry;
+    longint frame;
+    longint pos;
+    longint len;
+    longint sw_frame;
+    longint sw_len;
+    longint want;
+    longint start;
+    longint t0;
+    int k;
+    delay = 0;
+    while (!((longint'(tm[0].frame) == slip_frame) && (longint'(tm[0].pos) == slip_pos)))
+      @(negedge clk);
     for (int q = 0; q < N; q++) rejoin_seen[q] = 1'b0;
+    for (int o = 0; o < N; o++) up_frame[o][victim] = -1;
     check_rejoin = 1'b1;
     wait (!tm[victim].odd);
+    slip_slot = longint'(tm[0].slot);
     slip[victim] = 1'b1;
     wait_out_of_service(victim, 4 * N + 20);
     t0 = gc;
@@ -2066,26 +2123,135 @@ module tb_lbs_fab;
         return;
       end
     end
+
+    // Entry slot placed in the layout
     entry = longint'(tm[victim].slot);
-    lead  = 3 + (LAMBDA + 16 + N - 1) / N;
-    want  = longint'(tm[victim].frame) + lead;
-    expect_eq("entry in the long frame", longint'(tm[victim].frame_len), LONG);
+    delay = entry - slip_slot;
+    k = rj_seg_of_slot(entry);
+    len = rj_len[k];
+    frame = rj_frame[k] + (entry - rj_start[k]) / len;
+    pos = (entry - rj_start[k]) % len;
+    sw_frame = (k + 1 < rj_segs) ? rj_frame[k+1] : -1;
+    sw_len = (k + 1 < rj_segs) ? rj_len[k+1] : 0;
+    expect_eq("entry frame", longint'(tm[victim].frame), frame);
+    expect_eq("entry position", longint'(tm[victim].pos), pos);
+    expect_eq("entry frame length", longint'(tm[victim].frame_len), len);
+    want  = rejoin_rule(frame, pos, len, sw_frame, sw_len, LAMBDA);
+    start = rj_frame_start(want);
+    if (((aim == 1) && (want - frame != 1)) || ((aim == 2) && (want - frame != 2)) ||
+        ((aim == 3) && (want != sw_frame + 1)) ||
+        ((aim == 0) && (want - frame != rejoin_lead(
+            LAMBDA
+        )))) begin
+      $error(
+          "entry at position %0d of a %0d-slot frame gives a lead of %0d frames, the test aims at case %0d",
+          pos, len, want - frame, aim);
+      errors++;
+    end
+
     while (!tm[victim].input_enable) begin
       @(negedge clk);
-      if (longint'(tm[victim].slot) - entry > lead * LONG + 4) begin
-        $error("input role not back within %0d long frames", lead);
+      if (longint'(tm[victim].slot) > start + 4) begin
+        $error("input role not back by slot %0d", start);
         errors++;
         return;
       end
     end
-    enabled = longint'(tm[victim].slot);
     expect_eq("rejoin frame", longint'(tm[victim].frame), want);
     expect_eq("rejoin position", longint'(tm[victim].pos), 0);
-    expect_eq("rejoin slot", enabled, start1 + (want - f1) * LONG);
-    $display("long rejoin: entry in slot %0d, input role from slot %0d, %0d slots later", entry,
-             enabled, enabled - entry);
+    expect_eq("rejoin slot", longint'(tm[victim].slot), start);
+    $display("rejoin: entry at position %0d of a %0d-slot frame, input role %0d slots later", pos,
+             len, start - entry);
     wait_all_up(8 * N);
+    for (int o = 0; o < N; o++)
+      if (o != victim)
+        expect_eq($sformatf("node %0d brings %0d up in frame", o, victim), up_frame[o][victim],
+                  want);
     check_rejoin = 1'b0;
+  endtask
+
+  // A node relearns its timing in frames of 65,536 slots, first far from a frame boundary and then
+  // within the rejoin budget of one. With +next_len a switch to frames of that length follows the
+  // second relearn's frame. With +short the frames stay at FRAME slots, below the budget, and
+  // +to_long adds a relearn a few frames before a switch to frames of 65,536 slots.
+  task automatic test_long_rejoin();
+    localparam int LONG = 65_536;
+    int victim;
+    int next_len;
+    longint budget;
+    longint delay;
+    victim   = 1;
+    budget   = rejoin_lead(LAMBDA) * N;
+    next_len = 0;
+    void'($value$plusargs("next_len=%d", next_len));
+
+    if ($test$plusargs("short")) begin
+      cold_len = FRAME;
+      start_fabric();
+      @(negedge clk);
+      rj_segs = 1;
+      rj_len[0] = FRAME;
+      rj_frame[0] = longint'(tm[0].frame);
+      rj_start[0] = longint'(tm[0].slot) - longint'(tm[0].pos);
+      rejoin_once(victim, rj_frame[0] + 2, 1, 0, delay);
+
+      // Then a switch to long frames a few short frames after the entry frame
+      if ($test$plusargs("to_long")) begin
+        wait_cycles(2 * 4 * FRAME);
+        @(negedge clk);
+        rj_frame[1] = longint'(tm[0].frame) + 6;
+        rj_start[1] = rj_frame_start(rj_frame[1]);
+        rj_len[1] = LONG;
+        rj_segs = 2;
+        for (int n = 0; n < N; n++) begin
+          ctrl[n].switch_armed = 1'b1;
+          ctrl[n].switch_frame = LBS_FRAME_W'(rj_frame[1]);
+          ctrl[n].switch_epoch = 4'd2;
+          ctrl[n].switch_len   = LBS_FLEN_W'(LONG);
+        end
+        rejoin_once(victim, rj_frame[1] - 4, 0, 3, delay);
+      end
+      relock_account(victim);
+      return;
+    end
+
+    cold_len = 64;
+    start_fabric();
+    @(negedge clk);
+    rj_segs = 2;
+    rj_len[0] = 64;
+    rj_frame[0] = longint'(tm[0].frame);
+    rj_start[0] = longint'(tm[0].slot) - longint'(tm[0].pos);
+    rj_len[1] = LONG;
+    rj_frame[1] = rj_frame[0] + 2;
+    rj_start[1] = rj_start[0] + 2 * 64;
+    if (next_len != 0) begin
+      rj_segs = 3;
+      rj_len[2] = next_len;
+      rj_frame[2] = rj_frame[1] + 2;
+      rj_start[2] = rj_start[1] + 2 * LONG;
+    end
+    for (int n = 0; n < N; n++) begin
+      ctrl[n].switch_armed = 1'b1;
+      ctrl[n].switch_frame = LBS_FRAME_W'(rj_frame[1]);
+      ctrl[n].switch_epoch = 4'd2;
+      ctrl[n].switch_len   = LBS_FLEN_W'(LONG);
+    end
+
+    // The second switch is armed once the first has taken effect
+    if (next_len != 0) begin
+      while (!((longint'(tm[0].frame) == rj_frame[1]) && (tm[0].pos == 16'd10))) @(negedge clk);
+      for (int n = 0; n < N; n++) begin
+        ctrl[n].switch_frame = LBS_FRAME_W'(rj_frame[2]);
+        ctrl[n].switch_epoch = 4'd3;
+        ctrl[n].switch_len   = LBS_FLEN_W'(next_len);
+      end
+    end
+
+    // Far from the boundary, then within the budget of the next one by the delay just seen
+    rejoin_once(victim, rj_frame[1], 2_000, 1, delay);
+    rejoin_once(victim, rj_frame[1] + 1, LONG - budget / 2 - delay,
+                ((next_len != 0) && (next_len < budget)) ? 0 : 2, delay);
     relock_account(victim);
   endtask
 
