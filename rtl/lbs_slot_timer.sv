@@ -318,23 +318,29 @@ module lbs_slot_timer
 
   // Rejoin frame. The lead above is a budget in slots for the announcement to reach every peer,
   // counted in frames of N slots. In longer frames we take the first frame start at least that
-  // many slots away, and short frames keep the lead in frames.
+  // many slots away, and short frames keep the lead in frames unless a switch to long frames
+  // comes first.
   logic [ LBS_FLEN_W-1:0] rejoin_slots_q;
   logic [ LBS_FLEN_W-1:0] frame_room;
   logic                   next_frame_long;
+  logic                   switch_to_long;
   logic [LBS_FRAME_W-1:0] rejoin_pick;
 
   always_comb begin
     frame_room = cur_q.frame_len - LBS_FLEN_W'(cur_q.pos);
 
-    // A switch at the next frame start can make that frame short. We also take the length in
-    // force, because the switch may yet be skipped.
+    // A switch at the next frame start can make that frame short. The epoch's span only grows
+    // until its switch, so a switch allowed now is never skipped.
     next_frame_long = (cur_q.frame_len >= rejoin_slots_q) &&
-        !(cur_q.switch_armed && (switch_ahead == LBS_FRAME_W'(1)) &&
+        !(cur_q.switch_armed && allow_live && (switch_ahead == LBS_FRAME_W'(1)) &&
           (cur_q.switch_len < rejoin_slots_q));
+
+    switch_to_long = cur_q.switch_armed && allow_live && (switch_ahead != '0) &&
+        (switch_ahead < rejoin_lead) && (cur_q.switch_len >= rejoin_slots_q);
 
     if (frame_room >= rejoin_slots_q) rejoin_pick = cur_q.frame + LBS_FRAME_W'(1);
     else if (next_frame_long) rejoin_pick = cur_q.frame + LBS_FRAME_W'(2);
+    else if (switch_to_long) rejoin_pick = cur_q.switch_frame + LBS_FRAME_W'(1);
     else rejoin_pick = cur_q.frame + rejoin_lead;
   end
 
