@@ -201,10 +201,16 @@ The time base steps once a cycle, so we find the wrap of the position with one t
 (position plus step less frame length) beside the plain sum. The 17-bit length then costs one carry
 chain per cycle instead of a compare followed by a subtract.
 
-A node that relearns its timing still announces its rejoin frame in frames, 3 + ⌈(λ + 16) / N⌉
-frames after the frame in which it enters service. At N = 32 and λ = 1 that is four frames, which
-with BvN frames of 65,536 slots can keep its input role waiting for up to 262,144 slots (about
-1.2 ms). Its intermediate and output roles work from its entry to service on.
+A node that relearns its timing announces a rejoin frame that every peer must hear before it
+starts. The lead of L = 3 + ⌈(λ + 16) / N⌉ frames that release 1.0 used is really a budget of
+R = L · N slots, and counted in frames of 65,536 slots it kept the input role waiting for eight long
+frames at N = 4 and λ = 1. So the slot timer now takes the first frame start at least R slots after
+the entry slot. Far from the end of a long frame that is the next boundary, and within R slots of it
+the one after. The choice between f + 1, f + 2 and f + L takes two compares against R and needs no
+divide. A switch due at the next boundary counts with its own length, and a switch to long frames
+within the lead lets the node rejoin one frame after it. At N = 32 and λ = 1 (R = 128) the input
+role waits at most 65,663 slots. Its intermediate and output roles work from its entry to service
+on.
 
 BvN signatures
 --------------

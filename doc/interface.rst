@@ -887,18 +887,39 @@ is not detected at all.
 On entering service the node loads the slot, frame, position, frame length, epoch, previous epoch,
 first slot of the epoch and pending switch from the status cell. The loaded timing takes over at a
 slot boundary, and the node enters service in the odd cycle of that slot, which we call the entry
-slot *e*. It computes its rejoin frame
+slot *e*. Let *f* be the frame of *e* on the node's own transmit slot count (the receive count is
+not used), *p* its position, *T* the frame length in force and L = 3 + ⌈(λ + 16) / N⌉. The
+announcement needs R = L · N slots to reach every peer, which is L frames when frames are *N*
+slots long. The node takes as its rejoin frame F the first of these rules that applies.
 
-    F = f + 3 + ⌈(λ + 16) / N⌉,
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
 
-where *f* is the frame of *e* on the node's own transmit slot count. The receive count is not used.
-Note that *f* can be one frame before the frame of the first in-service status cell. For example,
-at T = 16, N = 4 and λ = 2, a node that enters service in slot 2847 (frame 177, position 15) sends
-its first in-service status cell in slot 2850 (frame 178) and announces F = 177 + 3 + 5 = 185,
-which starts in slot 2960. F starts at least 2N + λ + 17 slots after *e*, so every peer receives
-the announcement in at least two rounds before it. The node's intermediate and output roles work
-from the moment it enters service, and its input role from the first slot of frame F. The entry to
-service is counted in ``CNT_IN_SERVICE``.
+   * - Condition
+     - Rejoin frame F
+   * - T − p ≥ R
+     - f + 1
+   * - T ≥ R, and frame f + 1 has at least R slots
+     - f + 2
+   * - A switch to a length of at least R slots is pending for frame *s*, with f < s < f + L
+     - s + 1
+   * - Otherwise
+     - f + L
+
+Frame f + 1 has the pending switch's length if the switch is due at its start, and *T* otherwise.
+A pending switch counts only if it will not be skipped (see `Epochs`_), which is already known in
+frame *f*. Note that *f* can be one frame before the frame of the first in-service status cell. For
+example, at T = 16, N = 4 and λ = 2 we have L = 8 and R = 32. A node that enters service in slot
+2847 (frame 177, position 15) sends its first in-service status cell in slot 2850 (frame 178) and
+announces F = 177 + 8 = 185, which starts in slot 2960. At N = 32, λ = 1 and BvN frames of 65,536
+slots we have L = 4 and R = 128. A node that enters service at position 1,000 rejoins at f + 1,
+64,536 slots later, and one that enters at position 65,500 rejoins at f + 2, 65,572 slots later.
+
+F starts at least R slots after *e* under the first three rules and at least 2N + λ + 17 slots
+after it under the last, so every peer receives the announcement in at least two rounds before it.
+The node's intermediate and output roles work from the moment it enters service, and its input role
+from the first slot of frame F. The entry to service is counted in ``CNT_IN_SERVICE``.
 
 Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
 yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
@@ -1596,12 +1617,11 @@ has ``MODE`` = 1, its ``READY`` bit set in ``TABLE_STATUS``, the ``EPOCH`` of th
 ``CNT_WRITE_REFUSED``, like any refused arm, and nothing changes. The bank is looked at only at the
 arm, so a bank that is cleared after the arm gives frames without a table once the switch happens.
 
-.. note::
-
-   Provisional. In BvN mode a node that relearns its timing rejoins its input role at the next frame
-   boundary, which can be up to 65,536 slots (0.31 ms) away. This is the rule as the design states
-   it. The rejoin frame F under `Node states`_ is counted in frames, so at long frames the two
-   differ, and this note is replaced by the exact rule once the slot timer's is settled.
+A node that relearns its timing in BvN frames rejoins its input role at the next frame boundary
+that lies at least R slots away (see `Node states`_). With frames of T ≥ R slots and no switch, the
+longest wait from the entry slot to the rejoin frame is T + R − 1 slots. At N = 32, λ = 1 and
+T\ :sub:`b` = 65,536 that is 65,663 slots, or about 0.31 ms at 425 MHz. In frames shorter than R the
+wait stays that of release 1.0, at most L frames.
 
 Signature exchange
 ~~~~~~~~~~~~~~~~~~
