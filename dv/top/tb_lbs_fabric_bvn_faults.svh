@@ -165,35 +165,84 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 // Switches into a BvN table
 
-// Signature each node must send in its status cells, by epoch: 0 for no BvN table in force,
-// bit 32 set with the signature otherwise; nodes missing from the map are not checked
+// Signature each node must send in its status cells, by epoch: 0 for an epoch with no ready BvN
+// table at the node, bit 32 set with the signature otherwise; nodes and epochs missing from the
+// map are not checked
 longint expected_sig[int];
 
 function automatic int sig_key(int unsigned node, int unsigned epoch);
   return int'(node * 16 + epoch);
 endfunction
 
+// Slot of each node's first in-service status cell since it last sent another state, and the
+// first and last slot of its current run of status cells without a signature in a BvN epoch
+longint sig_service_entry[int];
+longint sig_absent_from[int];
+longint sig_absent_to[int];
+
+function automatic longint epoch_first_slot(longint slot);
+  int n;
+  n = timebase.epoch_index(slot);
+  return n < 0 ? timebase.epoch_slot : timebase.switches[n].start_slot;
+endfunction
+
+// The table is picked at frame starts, so bvn_valid may be 0 in the first three slots of a BvN
+// epoch, and after entering service in mid-frame up to the next frame start
+function automatic bit sig_may_be_absent(int unsigned node, longint slot);
+  longint entry;
+  if (slot - epoch_first_slot(slot) < 3) return 1;
+  if (!sig_service_entry.exists(node)) return 0;
+  entry = sig_service_entry[node];
+  return timebase.pos_of(entry) != 0 && timebase.frame_of(slot) == timebase.frame_of(entry);
+endfunction
+
 always @(posedge clk) begin
-  if (objects_ready && timebase.known && expected_sig.size() != 0) begin
+  if (objects_ready) begin
     for (int i = 0; i < REAL_NODES; i++) begin
       lbs_tb_status_t status;
+      longint slot;
       longint seen;
-      if (tx_valid[i] !== 1'b1 || tx_data[i][0] || fabmon.unchecked[i]) continue;
+      longint expected;
+      int key;
+      if (tx_valid[i] !== 1'b1 || tx_data[i][0]) continue;
       status = lbs_tb_status(tx_data[i]);
-      if (status.node_state != LBS_TB_IN_SERVICE || !expected_sig.exists(sig_key(i, status.epoch)))
+      slot   = longint'(status.slot);
+
+      // Service entries
+      if (status.node_state != LBS_TB_IN_SERVICE) begin
+        sig_service_entry.delete(i);
+        sig_absent_from.delete(i);
         continue;
+      end
+      if (!sig_service_entry.exists(i)) sig_service_entry[i] = slot;
+
+      // Signature against the epoch of the slot
+      if (!timebase.known || fabmon.unchecked[i]) continue;
+      key = sig_key(i, timebase.epoch_at(slot));
+      if (!expected_sig.exists(key)) continue;
+      expected = expected_sig[key];
       seen = status.bvn_valid ? (longint'(1) << 32) | longint'(status.bvn_sig) : 0;
-      if (seen != expected_sig[sig_key(i, status.epoch)]) begin
+      if (expected[32] && !status.bvn_valid && sig_may_be_absent(i, slot)) begin
+        if (!sig_absent_from.exists(i)) sig_absent_from[i] = slot;
+        sig_absent_to[i] = slot;
+        continue;
+      end
+      if (sig_absent_from.exists(i)) begin
+        $display("node %0d: no signature in its status cells of slots %0d to %0d", i,
+                 sig_absent_from[i], sig_absent_to[i]);
+        sig_absent_from.delete(i);
+      end
+      if (seen != expected) begin
         lbs_tb_log::fail("bvn_status_sig", $sformatf(
-                         "node %0d: status cell of slot %0d in epoch %0d carries bvn_valid %0d and signature %h, expected %h",
+                         "node %0d: status cell of slot %0d (epoch %0d from slot %0d, in service from slot %0d) carries bvn_valid %0d and signature %h, expected %h",
                          i,
-                         status.slot,
-                         status.epoch,
+                         slot,
+                         timebase.epoch_at(slot),
+                         epoch_first_slot(slot),
+                         sig_service_entry[i],
                          status.bvn_valid,
                          status.bvn_sig,
-                         expected_sig[sig_key(
-                             i, status.epoch
-                         )]
+                         expected
                          ));
       end
     end
@@ -967,6 +1016,10 @@ endtask
 // ---------------------------------------------------------------------------------------------
 
 task automatic bvn_fault_run();
+  // The frame epoch the fabric came up in sends no signature
+  if (bvn_cold == null) begin
+    for (int i = 0; i < REAL_NODES; i++) expected_sig[sig_key(i, timebase.epoch)] = 0;
+  end
   case (test_name)
     "bvn_joining": joining_silent();
     "bvn_sec": table_ram_error(1);
