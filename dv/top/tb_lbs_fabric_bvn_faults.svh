@@ -187,13 +187,15 @@ function automatic longint epoch_first_slot(longint slot);
 endfunction
 
 // The table is picked at frame starts, so bvn_valid may be 0 in the first three slots of a BvN
-// epoch, and after entering service in mid-frame up to the next frame start
+// epoch, and after entering service in mid-frame up to three slots past the next frame start
 function automatic bit sig_may_be_absent(int unsigned node, longint slot);
   longint entry;
   if (slot - epoch_first_slot(slot) < 3) return 1;
   if (!sig_service_entry.exists(node)) return 0;
   entry = sig_service_entry[node];
-  return timebase.pos_of(entry) != 0 && timebase.frame_of(slot) == timebase.frame_of(entry);
+  if (timebase.pos_of(entry) == 0) return 0;
+  return timebase.frame_of(slot) == timebase.frame_of(entry) ||
+      (timebase.frame_of(slot) == timebase.frame_of(entry) + 1 && timebase.pos_of(slot) < 3);
 endfunction
 
 always @(posedge clk) begin
