@@ -677,6 +677,8 @@ module tb_lbs_fab;
   bit                                  debug;
   longint                              slip_changed   [N];
   longint                              epoch_changed  [N];
+  longint                              bvn_changed    [N];
+  bit                                  prev_bvn_on    [N];
   logic            [  LBS_EPOCH_W-1:0] prev_epoch_of  [N];
 
   // Signature reference: candidates from the receive port, judged two cycles later against the
@@ -783,6 +785,8 @@ module tb_lbs_fab;
     end
     if (tm[n].epoch != prev_epoch_of[n]) epoch_changed[n] = gc;
     prev_epoch_of[n] = tm[n].epoch;
+    if (bvn_on[n] != prev_bvn_on[n]) bvn_changed[n] = gc;
+    prev_bvn_on[n] = bvn_on[n];
 
     // Event counts
     cnt_crc_s1[n] += rx_ev[n].crc_err_s1;
@@ -854,9 +858,12 @@ module tb_lbs_fab;
                    st.slot, st.frame, st.pos, tm[n].slot, tm[n].frame, tm[n].pos);
             errors++;
           end
-          // The signature of the table in force for the cell's own epoch, and none without one
-          if (st.bvn_valid ? (!bvn_on[n] || (st.bvn_sig != sig_table[n][st.epoch])) :
-                             (bvn_on[n] && (gc - epoch_changed[n] > 8))) begin
+          // The signature of the table in force for the cell's own epoch, and none without one.
+          // Cells built before a change of table may carry the old state.
+          if (st.bvn_valid ? ((!bvn_on[n] && (gc - bvn_changed[n] > 8)) ||
+                              (st.bvn_sig != sig_table[n][st.epoch])) :
+                             (bvn_on[n] && (gc - epoch_changed[n] > 8) &&
+                              (gc - bvn_changed[n] > 8))) begin
             $error("node %0d: status signature valid %0b %h in epoch %0d, table %0b %h", n,
                    st.bvn_valid, st.bvn_sig, st.epoch, bvn_on[n], sig_table[n][st.epoch]);
             errors++;
@@ -1089,7 +1096,9 @@ module tb_lbs_fab;
     for (int n = 0; n < N; n++) begin
       bvn_sig[n].valid = bvn_on[n];
       bvn_sig[n].epoch = tm[n].epoch;
-      bvn_sig[n].sig   = sig_table[n][tm[n].epoch];
+      // Without a table in force the signature has no meaning. We drive its inverse, so any use
+      // of it shows as a difference.
+      bvn_sig[n].sig   = bvn_on[n] ? sig_table[n][tm[n].epoch] : ~sig_table[n][tm[n].epoch];
       if (rst_n[n]) begin
         monitor(n);
         drive_side(n);
@@ -1188,6 +1197,8 @@ module tb_lbs_fab;
       first_status[n] = 1'b0;
       epoch_changed[n] = 0;
       prev_epoch_of[n] = '0;
+      bvn_changed[n] = -100;
+      prev_bvn_on[n] = bvn_on[n];
       ref_stop[n] = 1'b0;
       ref_stop_at[n] = -100;
       ref_clear_at[n] = -100;
@@ -1588,11 +1599,28 @@ module tb_lbs_fab;
 
   // Datapath reset of one node while the others run; software clears the fences
   task automatic test_reset(int victim, bit leave_master);
-    longint t0;
     start_fabric();
     load_pct = 60;
     traffic  = 1'b1;
     wait_cycles(300);
+    reset_and_rejoin(victim, leave_master);
+    for (int n = 0; n < N; n++) check_same_time(n, 0);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_no_errors_counted(victim);
+    for (int o = 0; o < N; o++) begin
+      if (o == victim) continue;
+      expect_eq($sformatf("node %0d in service throughout", o), cnt_in_service[o], 0);
+      expect_eq($sformatf("node %0d purges of %0d", o, victim), purges[o][victim], 1);
+      for (int q = 0; q < N; q++)
+      if (q != victim) expect_eq($sformatf("node %0d purges of %0d", o, q), purges[o][q], 0);
+    end
+    run_traffic(200, 50);
+    check_conservation(1'b0, victim);
+  endtask
+
+  task automatic reset_and_rejoin(int victim, bit leave_master);
+    longint t0;
     if (leave_master) ctrl[victim].master_start = 1'b1;
     rst_n[victim] = 1'b0;
     forget_node(victim);
@@ -1623,19 +1651,6 @@ module tb_lbs_fab;
       end
     end
     check_rejoin = 1'b0;
-    for (int n = 0; n < N; n++) check_same_time(n, 0);
-    traffic = 1'b0;
-    wait_cycles(2 * (4 * N + L + 8));
-    expect_no_errors_counted(victim);
-    for (int o = 0; o < N; o++) begin
-      if (o == victim) continue;
-      expect_eq($sformatf("node %0d in service throughout", o), cnt_in_service[o], 0);
-      expect_eq($sformatf("node %0d purges of %0d", o, victim), purges[o][victim], 1);
-      for (int q = 0; q < N; q++)
-      if (q != victim) expect_eq($sformatf("node %0d purges of %0d", o, q), purges[o][q], 0);
-    end
-    run_traffic(200, 50);
-    check_conservation(1'b0, victim);
   endtask
 
   // Marker moves by one cycle at one node: relock with no software action, never fenced
@@ -2255,6 +2270,48 @@ module tb_lbs_fab;
     check_conservation(1'b1);
   endtask
 
+  // A node's own signature returns after a datapath reset while its peers' status cells arrive.
+  // Every node holds the same table, so no node may count a difference or stop, whichever cycle
+  // of the receive pipeline the own signature returns in. The sweep moves the return over the
+  // cycles around the arrival of a peer's status cell.
+  task automatic test_sig_reset();
+    int victim;
+    victim = 2;
+    for (int n = 0; n < N; n++) begin
+      bvn_on[n] = 1'b1;
+      sig_table[n][1] = 32'h6932_55f3;
+    end
+    start_fabric();
+    load_pct = 40;
+    traffic  = 1'b1;
+    wait_cycles(2 * 4 * N * 4);
+
+    // The reset node has no table in force until its signature returns below
+    bvn_on[victim] = 1'b0;
+    reset_and_rejoin(victim, 1'b0);
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset != 0) begin
+        @(posedge clk);
+        bvn_on[victim] = 1'b0;
+        wait_cycles(4 * N);
+      end
+      do @(posedge clk); while (!sig_pipe[victim][0].valid);
+      repeat (offset) @(posedge clk);
+      bvn_on[victim] = 1'b1;
+      wait_cycles(4 * N);
+    end
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+
+    for (int n = 0; n < N; n++) begin
+      expect_eq($sformatf("node %0d signature differences", n), cnt_sig_peer[n], 0);
+      expect_eq($sformatf("node %0d reference differences", n), ref_sig_peer[n], 0);
+      expect_eq($sformatf("node %0d stops", n), sig_stop[n], 0);
+    end
+    expect_no_errors_counted(victim);
+    check_conservation(1'b0, victim);
+  endtask
+
   // Sequence skips from a VOQ flush and a truncation, sent next to launches of the same flow
   task automatic test_skip();
     start_fabric();
@@ -2404,6 +2461,7 @@ module tb_lbs_fab;
       "joining_timeout": test_joining_timeout();
       "joining_silent": test_joining_silent();
       "sig": test_sig();
+      "sig_reset": test_sig_reset();
       "bad_stamp": test_bad_stamp();
       default: begin
         $error("unknown test %s", test);
