@@ -63,12 +63,15 @@ module lbs_fab_rx_sig
   end
 
   // The flags start over at every epoch switch, at a reload of our timing, when we leave service
-  // and when our own signature changes. A compare of the same cycle is lost to the restart.
+  // and when our own signature changes. A cell in a restart cycle is not compared, because its
+  // equality was taken a cycle earlier against sig_q. Otherwise the first cell after our signature
+  // becomes valid, at the first frame start after a datapath reset, would be judged against the
+  // stale signature and counted.
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     restart = !in_service || (slot_time.epoch != epoch_q) ||
         (slot_time.epoch_slot != epoch_slot_q) || (bvn_sig != sig_q);
-    compare = good_valid && bvn_sig.valid && (bvn_sig.epoch == slot_time.epoch) &&
+    compare = good_valid && !restart && bvn_sig.valid && (bvn_sig.epoch == slot_time.epoch) &&
         (good_epoch == slot_time.epoch) && up[good_id];
 
     differs_next = differs_q;
@@ -120,6 +123,10 @@ module lbs_fab_rx_sig
   assert property (@(posedge clk) disable iff (!rst_n) stop_q |-> $past(in_service));
   assert property (@(posedge clk) disable iff (!rst_n) !stop_q ##1 stop_q |-> $past(majority));
   assert property (@(posedge clk) disable iff (!rst_n) restart |=> !stop_q && (differs_q == '0));
+  // A compare uses an own signature that was valid for the cell's epoch when the equality was
+  // taken and is still the one in force
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare |-> sig_q.valid && (sig_q.epoch == good_epoch) && (sig_q == bvn_sig));
   // The node itself is never compared
   assert property (@(posedge clk) disable iff (!rst_n)
       compare |-> (good_id != ctrl.node_id[NODE_BITS-1:0]));
