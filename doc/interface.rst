@@ -1633,8 +1633,8 @@ is 1 when the table that the sender picked at its latest frame start is a ready 
 epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
 ``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the
 cell's epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the
-start of an epoch, and from entering service in mid-frame until its next frame start. Receivers
-skip such cells.
+start of an epoch, and from entering service in mid-frame until three slots after its next frame
+start. Receivers skip such cells.
 
 A node compares the signature of a good status cell with its own when the cell comes from an up
 peer other than itself, its ``epoch`` equals the node's epoch in force, and both the cell and the
