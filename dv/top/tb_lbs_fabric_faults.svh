@@ -923,9 +923,33 @@ task automatic lock_loss(bit long_loss);
   fault_expectations();
 endtask
 
-// Rejoin frame F = f + 3 + ceil((lambda + 16) / N), f being the frame of the entry slot e on the
-// transmit count. The first in-service status cell goes out in the first slot from e + 3 whose
-// peer the node does not hold down.
+// Rejoin frame of an entry in slot e of frame f at position p, with L = 3 + ceil((lambda + 16) / N)
+// and R = L * N: f + 1 if the frame has R slots left, f + 2 if it is long enough and frame f + 1
+// has R slots, the frame after a switch to a length of R or more due within L frames, else f + L.
+// The first in-service status cell goes out in the first slot from e + 3 whose peer the node does
+// not hold down.
+function automatic longint expected_rejoin_frame(longint entry);
+  longint frame;
+  longint lead;
+  longint budget;
+  longint length;
+  longint rest;
+  frame = timebase.frame_of(entry);
+  lead = 3 + (fabric.lambda + 16 + N - 1) / N;
+  budget = lead * N;
+  length = timebase.frame_len_at(entry);
+  rest = timebase.frame_start(frame + 1) - entry;
+  if (rest >= budget) return frame + 1;
+  if (length >= budget &&
+      timebase.frame_len_at(timebase.frame_start(frame + 1)) >= budget) return frame + 2;
+  foreach (timebase.switches[n]) begin
+    if (timebase.switches[n].first_frame > frame &&
+        timebase.switches[n].first_frame < frame + lead &&
+        timebase.switches[n].frame_len >= budget) return timebase.switches[n].first_frame + 1;
+  end
+  return frame + lead;
+endfunction
+
 function automatic void check_rejoin_frame(int unsigned node);
   longint first_cell;
   longint held;
@@ -935,8 +959,7 @@ function automatic void check_rejoin_frame(int unsigned node);
   held = (fabmon.expected_fence[node] > 0) ? fabmon.expected_fence[node] : 0;
   skipped = 0;
   while (skipped < N && held[(longint'(node) + first_cell - 1 - skipped) % N]) skipped++;
-  expected = timebase.frame_of(first_cell - 3 - skipped) + 3 + (fabric.lambda + 16 + N - 1) / N;
-  expected = timebase.frame_start(expected);
+  expected = timebase.frame_start(expected_rejoin_frame(first_cell - 3 - skipped));
   if (fabmon.rejoin_start[node] != expected) begin
     lbs_tb_log::fail("rejoin_frame", $sformatf(
                      "node %0d sent its first in-service status cell in slot %0d and announced a rejoin frame starting in slot %0d, expected slot %0d",
