@@ -94,6 +94,8 @@ module lbs_top
 
   // Hold the last configuration while the register block is isolated. Command pulses are not
   // held, or a pulse caught at isolation would repeat every cycle.
+  logic reg_iso_q;
+
   always_ff @(posedge clk or negedge dp_rst_n) begin
     if (!dp_rst_n) begin
       ctrl <= '0;
@@ -105,7 +107,19 @@ module lbs_top
       ctrl.tbl_clear   <= '0;
     end else begin
       ctrl <= csr_ctrl;
+      // After a register reset the node number and the fabric latency follow the cleared
+      // CTRL.ENABLE one cycle late, in the first cycle in which the node sends nothing. The cell
+      // already on the fabric port and the drain check of that cycle keep the old numbering.
+      if (reg_iso_q) begin
+        ctrl.node_id <= ctrl.node_id;
+        ctrl.lambda  <= ctrl.lambda;
+      end
     end
+  end
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) reg_iso_q <= 1'b0;
+    else reg_iso_q <= reg_iso;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -601,6 +615,15 @@ module lbs_top
   ) && $stable(
       m_axis_tuser
   ));
+  // The node number and the fabric latency that a register reset brings never meet a cell on the
+  // fabric port
+  a_renumber_quiet :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      reg_iso_q && !reg_iso |=> (!fab_tx_valid || ($stable(
+      ctrl.node_id
+  ) && $stable(
+      ctrl.lambda
+  ))) [* 2]);
   // slot start only on a first-stage cycle
   assert property (@(posedge clk) disable iff (!dp_rst_n) fab_tx_sos |-> !slot_time.odd);
   // The transmitter takes the next flow skip before the VOQ's spacing has passed, so the
