@@ -1937,7 +1937,9 @@ while the datapath is isolated or initializing.
 
 Register reset alone (``preset_n``). Every register returns to its reset value while the datapath
 runs, and the datapath sees this as one configuration change at the edge where isolation lifts.
-Until then it keeps the old values, and events of the datapath during the reset are not counted.
+``NODE_ID`` and ``LAMBDA`` alone are taken one cycle later, in the first cycle in which the node
+sends nothing, so the cell already on the fabric port keeps the numbering it was built with. Until
+then it keeps the old values, and events of the datapath during the reset are not counted.
 Because ``CTRL.ENABLE`` resets to 0 the node becomes unlocked and stops transmitting, and its peers
 fence it after 2N slots. Both tables become not ready and both are frame tables again, because
 ``TABLEn_CFG`` resets to 0, and the BvN check results, plans and signatures are cleared. A BvN table
