@@ -6,9 +6,11 @@ output queues), intermediate (one held cell per output and frame position) and o
 (reassembly and egress). Matchings from a frame schedule are interleaved across the intermediate
 nodes, so the fabric emulates an input-queued crossbar with a fixed delay and delivers every flow
 in order with no resequencing. The design follows "The Interleaved Matching Switch Architecture"
-(Lin and Keslassy), with its two meshes combined into one link at twice the line rate.
+(Lin and Keslassy), with its two meshes combined into one link at twice the line rate. Besides
+frame schedules it runs Birkhoff–von Neumann schedules, picked online by a rate-proportional round
+robin, as in Section IV of that paper.
 
-This is version 1.0.1. The targets it misses and its known weaknesses are listed in
+This is version 1.1. The targets it misses and its known weaknesses are listed in
 `doc/known_issues.rst`.
 
 ```
@@ -36,6 +38,17 @@ This is version 1.0.1. The targets it misses and its known weaknesses are listed
 - Byte-granular packing of packets into 240-byte cell payloads with a flush timeout.
 - Double-buffered frame schedules of up to 1,024 slots, each table tagged with its epoch, switched
   at a programmed frame number.
+- Birkhoff–von Neumann schedule mode per table bank: up to 1,024 weighted permutations with 16-bit
+  weights and BvN frames of up to 65,536 slots, so rates are set in steps of 1/65,536 of the link.
+  A stratified round robin (lbs_bvn_sel) picks one entry per slot with a fixed number of table
+  reads, uses every entry exactly w_h times per frame and restarts at every frame start. Tables are
+  checked when marked ready (count, length, order, SECDED) and refused with a named cause, carry a
+  mask of excluded intermediates for degraded schedules, and a CRC signature of the weights in
+  status cells stops a node whose table differs from most of its peers. Switches between any two
+  modes at a frame boundary.
+- A joining peer that falls silent again after its first good cell is down within 2N + 2 slots, in
+  both modes, and a node that relearns its timing rejoins at the next frame boundary that every
+  peer can hear of in time, also in 65,536-slot frames.
 - Class selection by strict priority over deficit round robin.
 - Intermediate store of 2N cells with conflict detection and cut-through.
 - CRC-32 on every cell, SECDED on every buffer and pointer RAM with a defined outcome for a double
@@ -97,6 +110,44 @@ In every delay test each second-stage cell arrived at
 exactly its shadow crossbar's departure slot plus the output's fixed offset, within 2N slots of
 its launch, every packet was delivered byte-exact and in order, and the conservation account
 closed.
+
+### BvN mode
+
+The selector's unit test runs lbs_bvn_sel with its table check against the selector model of the
+schedule tool (`dv/sched/lbs_bvn.py`) for several whole frames of 65,536 slots at N = 32, and every
+pick equals the model's. The lag of a use is its distance from its ideal slot j·T_b/w_h in the
+entry's own periods T_b/w_h. Every entry was used exactly w_h times in every frame.
+
+| Table (N = 32) | Entries | Worst lag | Target | Make target |
+|---|---|---|---|---|
+| uniform, load 0.9, T_b = 65,536 | 728 | 1.979 periods | 4 periods | `make test T=bvn_sel_uniform` |
+| diagonal, load 0.9, T_b = 65,536 | 3 | 0.687 periods | 4 periods | `make test T=bvn_sel_diagonal` |
+| skewed, one entry of 32,768 and 1,000 light ones | 1,001 | 2.287 periods | 4 periods | `make test T=bvn_sel_skewed` |
+| one entry of full weight 65,536 | 1 | 0 periods | 4 periods | `make test T=bvn_sel_full` |
+| 1,024 entries | 1,024 | 2.253 periods | 4 periods | `make test T=bvn_sel_h1024` |
+| random tables, three seeds | 276, 116, 488 | 2.235, 2.224, 2.202 periods | 4 periods | `make test T=bvn_sel_random` |
+| uniform without node 5, T_b = 4,096 | 556 | 1.897 periods | 4 periods | `make test T=bvn_sel_excluded_x5` |
+
+In the fabric tests lbs_top nodes switch from a frame table to BvN tables of the schedule tool, and
+the shadow crossbar is fed the model's selector sequence. Every cell reached its output at exactly
+its shadow departure slot plus D(k). Arrivals are shaped to each pair's rate with a burst of one
+cell, and the delay of such a cell is held to the pair's service-lag bound of the specification
+plus 2N − 1 slots plus 32 cycles. A backlogged pair was served exactly ψ_ik cells in every BvN
+frame after the first.
+
+| Test | Nodes, T_b | Worst delay of a shaped cell | Least slack to its pair's bound | Backlogged pair | Make target |
+|---|---|---|---|---|---|
+| uniform, load 0.9 | N = 4, 256 | 59 cycles | 77 cycles | exact in 14 frames | `make test T=top_bvn_n4_uniform` |
+| diagonal, load 0.9 | N = 4, 256 | 57 cycles | 37 cycles | exact in 14 frames | `make test T=top_bvn_n4_diagonal` |
+| uniform, load 0.9 | N = 8, 512 | 99 cycles | 143 cycles | exact in 10 frames | `make test T=top_bvn_n8_uniform` |
+| diagonal, load 0.9 | N = 8, 512 | 67 cycles | 45 cycles | exact in 10 frames | `make test T=top_bvn_n8_diagonal` |
+| uniform, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 1,883 cycles | 553 cycles | | `make test T=top_bvn_uniform_t2048` |
+| diagonal, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 163 cycles | 33 cycles | | `make test T=top_bvn_diag_t2048` |
+
+The full-size tests use T_b = 2,048, which sets rates in steps of 1/2,048 of the link, finer than
+any frame table, and keeps each run under a minute for CI. The tests of mode changes, refused
+tables, table errors, signatures, degraded tables, relock, reset and joining peers are listed with
+the design review rows B1 to B5 in `doc/design_review.rst`.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
