@@ -207,7 +207,7 @@ The tools are those listed in `tools/README.rst`, on PATH. The test command, whi
 make ci
 ```
 
-It runs `make lint test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
+It runs `make lint schedules-check test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
 whose equivalence proofs take one processor each for several minutes.
 
 `.ci/run` installs what is missing and runs it. On a clean clone of commit a6d31ad with an empty
