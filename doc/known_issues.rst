@@ -156,3 +156,24 @@ Weaknesses
   so a late stale drop held back by another entry's drain check would fail the proof falsely. The
   same properties in simulation follow every entry.
 * Mutants m02 and m20 are waived (``dv/mutants/README.rst`` gives the reasons).
+* The BvN signature covers the weights, IDs and excluded set, not the outputs. A node whose row has
+  two entries' outputs exchanged, with their IDs and weights in place, runs the same sequence with
+  a wrong row, as a wrong frame-table row does, and only the conflict counters of the
+  intermediates show it.
+* The BvN selector proof (``make formal P=lbs_bvn_sel``) is bounded and small: up to four entries
+  of weight 1 to 4 and frames of up to 12 slots, every read granted, one bank, and the copies task
+  to depth 40 only, which covers a second copy's whole frame for 4-slot frames alone. Larger tables,
+  table errors, denied reads and the second bank rest on simulation. The extended epoch proof uses a
+  stand-in for the selector.
+* The table-RAM bit flips of the BvN fault tests reach the RAM through a probe bound into the RAM
+  wrapper, which registers in the simulator only. In the open simulator the probe compiles but
+  never registers, so those tests do not count toward coverage.
+* The delay bound of a shaped BvN pair, ⌈(9m + 1)·T_b/ψ_ik⌉ slots for a pair served by m entries,
+  follows from the 4-period lag target and is far above what the selector gives (the sequence's
+  own wait is at most 887 slots against a bound of 11,159 in ``top_bvn_uniform_t2048``), so the
+  delay checks would not see a lag that stays under the target but is worse than today's.
+* A switch armed again between a node's entry to service and its rejoin frame can leave the node's
+  announcement less than the specification's slot budget ahead of the rejoin frame. Switches are
+  expected to be armed well ahead, and no test rearms in that window.
+* ``fabric_marker_twice`` passes on its listed seed, but fails on about half of the other seeds
+  tried with the release 1.0 RTL and testbench as well, and has not been investigated.
