@@ -17,7 +17,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/lbs_synth.sdc
 SYNTH_FILES ?= rtl/lbs.f
 SYNTH_THREADS ?= $(JOBS)
-SYNTH_UNITS := lbs_pack lbs_voq lbs_sched_tbl lbs_slot_sel lbs_fab_tx lbs_fab_rx lbs_mid \
+SYNTH_UNITS := lbs_pack lbs_voq lbs_sched_tbl lbs_bvn_sel lbs_slot_sel lbs_fab_tx lbs_fab_rx lbs_mid \
   lbs_slot_timer lbs_reasm lbs_egress lbs_csr
 
 SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
