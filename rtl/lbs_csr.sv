@@ -68,6 +68,7 @@ module lbs_csr
   localparam logic [15:0] CounterEnd = LBS_CNT_BASE + 16'(4 * LBS_NUM_COUNTERS);
   localparam logic [15:0] TableWindow = 16'(4 * CFG.max_frame);
   localparam int unsigned ClearHold = 4;
+  localparam int unsigned FrameHalfW = LBS_FRAME_W / 2;
 
   typedef logic [$clog2(ClearHold+1)-1:0] hold_t;
 
@@ -136,6 +137,9 @@ module lbs_csr
   word_t                      arm_epoch;
   logic                       dp_command;
   word_t                      frame_ahead;
+  logic  [      FrameHalfW:0] ahead_low;
+  logic  [    FrameHalfW-1:0] ahead_high;
+  logic  [    FrameHalfW-1:0] ahead_high_borrow;
   word_t                      arm_len;
   word_t                      write_word;
   word_t                      reg_value;
@@ -257,7 +261,17 @@ module lbs_csr
       LBS_SWITCH_CFG_EPOCH_LSB,
       LBS_SWITCH_CFG_EPOCH_W
   );
-  assign frame_ahead = word_t'(switch_frame_q) - word_t'(slot_time.frame);
+  // Switch lead in carry-select halves. Synthesis builds the whole subtract as one ripple chain,
+  // and from the slot timer's frame count that chain missed the clock into the refusal flag.
+  assign ahead_low = {1'b0, switch_frame_q[FrameHalfW-1:0]} -
+      {1'b0, slot_time.frame[FrameHalfW-1:0]};
+  assign ahead_high = switch_frame_q[LBS_FRAME_W-1:FrameHalfW] -
+      slot_time.frame[LBS_FRAME_W-1:FrameHalfW];
+  assign ahead_high_borrow = switch_frame_q[LBS_FRAME_W-1:FrameHalfW] +
+      ~slot_time.frame[LBS_FRAME_W-1:FrameHalfW];
+  assign frame_ahead = word_t'({
+    ahead_low[FrameHalfW] ? ahead_high_borrow : ahead_high, ahead_low[FrameHalfW-1:0]
+  });
 
   always_comb begin
     long_ok = 1'b0;
