@@ -133,7 +133,7 @@ by `make eq-<unit>`:
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
 | lbs_slot_timer | 5,631 | 59.4 / 12.7 | 245.3 / 12.1 | 0 | proved | 799112b |
 | lbs_sched_tbl | 9,317 | 35.7 / 19.2 | 225.8 / 14.6 | 0 | proved | 820b9ae |
-| lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved | 363f41a |
+| lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
 | lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved | 3dffecc |
