@@ -22,15 +22,22 @@ module lbs_slot_timer_step
   localparam logic [LBS_AGE_W-1:0] AGE_MAX = '1;
   localparam logic [LBS_SPAN_W-1:0] SPAN_MAX = '1;
 
-  // Slot counts advance as a short add on the low bits that selects the upper bits or their
-  // increment, which keeps the late step off a 48-bit carry chain
+  // Slot counts advance as a short add on the low bits. Each upper bit toggles on its carry when
+  // every upper bit below it is set. This is written bit by bit, because synthesis folded a select
+  // of the upper bits' increment into one 48-bit ripple chain that missed the clock.
   function automatic logic [LBS_SLOT_W-1:0] advance(logic [LBS_SLOT_W-1:0] value,
                                                     logic [STEP_W-1:0] amount);
     logic [STEP_W:0] low;
+    logic [LBS_SLOT_W-1:0] below;
+    logic [LBS_SLOT_W-1:0] result;
     low = {1'b0, value[STEP_W-1:0]} + {1'b0, amount};
-    return {
-      low[STEP_W] ? value[LBS_SLOT_W-1:STEP_W] + 1'b1 : value[LBS_SLOT_W-1:STEP_W], low[STEP_W-1:0]
-    };
+    result = value;
+    result[STEP_W-1:0] = low[STEP_W-1:0];
+    for (int unsigned i = STEP_W; i < LBS_SLOT_W; i++) begin
+      below = (LBS_SLOT_W'(1) << i) - (LBS_SLOT_W'(1) << STEP_W);
+      result[i] = value[i] ^ (low[STEP_W] && ((value & below) == below));
+    end
+    return result;
   endfunction
 
   // Spans saturate, so a frame length only needs its low bits and a flag for the rest
