@@ -132,7 +132,7 @@ by `make eq-<unit>`:
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
 | lbs_slot_timer | 5,853 | 45.5 / 12.7 | 239.1 / 14.3 | 0 | proved | d4f2cbf |
-| lbs_sched_tbl | 9,317 | 35.7 / 19.2 | 225.8 / 14.6 | 0 | proved | 820b9ae |
+| lbs_sched_tbl | 9,184 | 60.4 / 11.7 | 249.3 / 13.2 | 0 | proved | d4f2cbf |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
