@@ -50,6 +50,7 @@ class lbs_tb_traffic;
     next_length = new[nodes];
     next_class = new[nodes];
     history = new[nodes];
+    shaped_due = new[nodes];
     backlogged = new[nodes];
     dst_enabled = new[nodes];
     class_set.push_back(0);
@@ -64,6 +65,9 @@ class lbs_tb_traffic;
     longint cap;
     cap = longint'(schedule.psi[node][dst]) * LBS_PAYLOAD_BYTES;
     if (backlogged[dst] || cap > max_length) cap = max_length;
+
+    // A packet that closes two cells at once would break the burst of one
+    if (schedule.bvn && !backlogged[dst] && cap > LBS_PAYLOAD_BYTES) cap = LBS_PAYLOAD_BYTES;
     return int'(cap);
   endfunction
 
@@ -95,9 +99,25 @@ class lbs_tb_traffic;
     end
   endfunction
 
+  // BvN epochs: every pair's cells keep to its rate with a burst of one cell, a cell being due in
+  // the slot of its theoretical arrival time
+  real shaped_due[];
+
+  function bit fits_shaped(int unsigned dst, longint slots[$]);
+    real due;
+    due = shaped_due[dst];
+    foreach (slots[n]) begin
+      if (real'(slots[n]) <= due - 1.0 + 1.0e-6) return 0;
+      due = (real'(slots[n]) > due ? real'(slots[n]) : due) +
+          real'(schedule.frame_len) / real'(schedule.psi[node][dst]);
+    end
+    return 1;
+  endfunction
+
   function bit fits(int unsigned dst, longint slots[$]);
     longint all[$];
     int unsigned limit;
+    if (schedule.bvn) return fits_shaped(dst, slots);
     limit = schedule.psi[node][dst];
     all   = history[dst];
     foreach (slots[n]) begin
@@ -109,7 +129,7 @@ class lbs_tb_traffic;
                 all[m]
             ) == timebase.frame_of(
                 slots[n]
-            ) : all[m] > slots[n] - schedule.frame_len)
+            ) : all[m] > slots[n] - longint'(schedule.frame_len))
           count++;
       end
       if (count > limit) return 0;
@@ -122,6 +142,12 @@ class lbs_tb_traffic;
     int unsigned ends_now;
     int unsigned points[$];
     foreach (slots[n]) history[dst].push_back(slots[n]);
+    if (schedule.bvn && schedule.psi[node][dst] != 0) begin
+      foreach (slots[n]) begin
+        if (real'(slots[n]) > shaped_due[dst]) shaped_due[dst] = real'(slots[n]);
+        shaped_due[dst] += real'(schedule.frame_len) / real'(schedule.psi[node][dst]);
+      end
+    end
     fill_now = open_fill.exists(dst * 8 + cls) ? open_fill[dst*8+cls] : 0;
     ends_now = open_ends.exists(dst * 8 + cls) ? open_ends[dst*8+cls] : 0;
     lbs_tb_model::cut_points(packing, length, fill_now, ends_now, points);
@@ -146,7 +172,8 @@ class lbs_tb_traffic;
         end
       end
       foreach (history[k]) begin
-        while (history[k].size() != 0 && history[k][0] <= last_slot - 2 * schedule.frame_len) begin
+        while (history[k].size() != 0 &&
+               history[k][0] <= last_slot - 2 * longint'(schedule.frame_len)) begin
           void'(history[k].pop_front());
         end
       end
@@ -173,10 +200,14 @@ class lbs_tb_traffic;
     for (int c = 0; c < 8; c++) begin
       int k;
       k = lbs_tb_model::key(node, dst, c);
-      // Without predictions the model keeps every cell, so the launches tell what is left
+      // Without predictions the model keeps every cell, so the launches tell what is left. After
+      // a datapath reset a cell launched before it can be counted against the new numbering, so a
+      // negative count is taken as empty.
       if (model != null && model.streams.exists(k)) begin
-        count += model.exact ? model.streams[k].waiting.size() :
+        longint left;
+        left = model.exact ? model.streams[k].waiting.size() :
             model.streams[k].cells - model.streams[k].sent;
+        if (left > 0) count += left;
       end
     end
     return count;
@@ -197,7 +228,7 @@ class lbs_tb_traffic;
       if (next_length[k] == 0) choose_next(k);
       if (next_length[k] == 0) continue;
       if (backlogged[k]) begin
-        if (backlog_of(k) >= backlog_limit) continue;
+        if (backlog_of(k) >= longint'(backlog_limit)) continue;
       end else if (credit[k] < next_length[k]) continue;
       for (int b = 0; b < int'((next_length[k] + LBS_BEAT_BYTES - 1) / LBS_BEAT_BYTES); b++) begin
         beat_cycle.push_back(cycle + 1 + b);

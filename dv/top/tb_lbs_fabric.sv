@@ -348,11 +348,12 @@ module `LBS_TB_MODULE;
 
   // A schedule file and its Psi, e.g. uniform at T = 16, or "uniform_x2" without node 2
   function automatic lbs_tb_schedule read_schedule(string pattern, int unsigned frame_len);
-    bit [5:0] rows[N*1024];
-    bit [11:0] psi_words[N*N];
+    bit [5:0] rows[];
+    bit [15:0] psi_words[N*N];
     string stem;
     lbs_tb_schedule loaded;
     stem = $sformatf("n%0d_t%0d_%s", N, frame_len, pattern);
+    rows = new[N * frame_len];
     $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * frame_len - 1);
     $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
     loaded = new(N, frame_len);
@@ -363,6 +364,10 @@ module `LBS_TB_MODULE;
     loaded.check_against_psi();
     return loaded;
   endfunction
+
+  // With +bvn_sequence the pattern names a BvN table, whose selector sequence is the schedule.
+  // The lbs_top nodes start on the table itself, and the stand-ins send its signature.
+  lbs_tb_bvn_table bvn_cold;
 
   task automatic load_schedule(string pattern, int unsigned frame_len);
     schedule = read_schedule(pattern, frame_len);
@@ -445,7 +450,10 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_flush.svh"
   `include "tb_lbs_fabric_relock.svh"
   `include "tb_lbs_fabric_egress.svh"
+  `include "tb_lbs_fabric_bvn.svh"
+  `include "tb_lbs_fabric_bvn_faults.svh"
 `endif
+  `include "tb_lbs_fabric_bvn_tables.svh"
 
   // Traffic for a number of cycles, with the egress stalled now and then when the test asks
   task automatic traffic_for(int unsigned cycles);
@@ -595,6 +603,10 @@ module `LBS_TB_MODULE;
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
+      "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+          "bvn_peer_dies":
+      ;
+      "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm", "bvn_odd_sig": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));
@@ -604,7 +616,10 @@ module `LBS_TB_MODULE;
              frame_len, seed);
 
     // Objects
-    load_schedule(pattern, frame_len);
+    if ($test$plusargs("bvn_sequence")) begin
+      load_bvn_sequence(pattern, frame_len);
+      bvn_cold = read_bvn(pattern, frame_len);
+    end else load_schedule(pattern, frame_len);
     timebase = new(N);
     timebase.schedule = schedule;
     reasm_ref = new(N);
@@ -634,6 +649,7 @@ module `LBS_TB_MODULE;
     fabmon.target_cycles = (aligned || all_classes) ? 0 : 2 * (frame_len + 2 * N - 1) + 32;
     fabmon.delay_note = aligned ? "aligned-frame arrivals" : "several classes";
     void'($value$plusargs("target=%d", fabmon.target_cycles));
+    void'($value$plusargs("pipeline=%d", fabmon.pipeline_cycles));
     scoreboard = new();
     scoreboard.allow_loss = lossy;
     wait_cycles(1);
