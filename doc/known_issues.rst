@@ -15,14 +15,15 @@ There are none at present.
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). On commit 557029b the
-  layout estimate meets the clock by 50 ps, but the timing report, with an ideal clock and no
-  buffering of wide nets, has two endpoint groups below zero: -91.2 ps from the packer's replay
-  flag through its queue-state adders to ``ctl_cell_mask``, and -56.3 ps inside lbs_reasm, with a
-  total negative slack of -3,229 ps. The best figure of the two attempts at this target was the run
-  of commit b8f603d, with +14.8 ps in the timing report and +10 ps in the estimate. Paths whose own
-  RTL did not change have moved by more than 100 ps between runs, so the margin of that run was not
-  held.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
+  the layout estimate meets the clock in each of four runs, but the timing report, with an ideal
+  clock and no buffering of wide nets, has endpoint groups below zero in each. The best figure was
+  that of commit 820b9ae, -67.5 ps and a total negative slack of -133 ps, on the register block's arm
+  check, which commit 799112b takes off the ripple chain. The last run (commit 53ab6b6) has -142.1 ps
+  in the flush stage of lbs_voq, whose RTL did not change and which had +364.4 ps in the first run,
+  and -76.2 ps on the slot timer's new rejoin choice, with a total of -3,097 ps. Groups move between
+  runs by up to 560 ps on unchanged RTL. Release 1.0 missed the same target on commit 557029b with
+  -91.2 ps, after +14.8 ps on commit b8f603d.
 
 Features not yet built
 ----------------------
