@@ -45,6 +45,7 @@ module lbs_slot_timer
   localparam int unsigned PRIME_W = 2;
   localparam int unsigned QUIET_W = 9;
   localparam int unsigned ECHO_W = LBS_LAMBDA_W + 2;
+  localparam int unsigned FRAME_HALF_W = LBS_FRAME_W / 2;
   localparam logic [COUNT_W-1:0] ONE_ROUND = COUNT_W'(N);
   // Two slots more, as the first syncing status cell leaves a slot or two after the count is set
   localparam logic [COUNT_W-1:0] MIN_SYNC = COUNT_W'(N + 2);
@@ -145,6 +146,9 @@ module lbs_slot_timer
   logic                               skipped_finish;
   logic                               skipped_late;
   logic            [ LBS_FRAME_W-1:0] switch_ahead;
+  logic            [  FRAME_HALF_W:0] ahead_low;
+  logic            [FRAME_HALF_W-1:0] ahead_high;
+  logic            [FRAME_HALF_W-1:0] ahead_high_borrow;
   lbs_switch_t                        switch_ctrl;
   lbs_switch_t                        switch_seen_q;
 
@@ -302,7 +306,17 @@ module lbs_slot_timer
         epoch: ctrl.switch_epoch,
         len: ctrl.switch_len
     };
-    switch_ahead = cur_q.switch_frame - cur_q.frame;
+    // Switch lead in carry-select halves. As one subtract, synthesis built a ripple chain that
+    // missed the clock through the rejoin choice.
+    ahead_low = {1'b0, cur_q.switch_frame[FRAME_HALF_W-1:0]} -
+        {1'b0, cur_q.frame[FRAME_HALF_W-1:0]};
+    ahead_high = cur_q.switch_frame[LBS_FRAME_W-1:FRAME_HALF_W] -
+        cur_q.frame[LBS_FRAME_W-1:FRAME_HALF_W];
+    ahead_high_borrow = cur_q.switch_frame[LBS_FRAME_W-1:FRAME_HALF_W] +
+        ~cur_q.frame[LBS_FRAME_W-1:FRAME_HALF_W];
+    switch_ahead = {
+      ahead_low[FRAME_HALF_W] ? ahead_high_borrow : ahead_high, ahead_low[FRAME_HALF_W-1:0]
+    };
     skipped_late = cur_q.switch_armed && (state_q == LBS_NODE_IN_SERVICE) &&
         ((switch_ahead == '0) || switch_ahead[LBS_FRAME_W-1]);
 
