@@ -132,7 +132,7 @@ by `make eq-<unit>`:
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
-| lbs_slot_timer | 6,260 | 60.0 / 15.1 | 250.7 / 14.5 | 0 | proved | 53ab6b6 |
+| lbs_slot_timer | 6,041 | 83.9 / 13.6 | 261.2 / 14.7 | 0 | proved | 8c451af |
 | lbs_sched_tbl | 9,184 | 60.4 / 11.7 | 249.3 / 13.2 | 0 | proved | d4f2cbf |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
