@@ -15,15 +15,7 @@ There are none at present.
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
-  the layout estimate meets the clock in each of four runs, but the timing report, with an ideal
-  clock and no buffering of wide nets, has endpoint groups below zero in each. The best figure was
-  that of commit 820b9ae, -67.5 ps and a total negative slack of -133 ps, on the register block's arm
-  check, which commit 799112b takes off the ripple chain. The last run (commit 53ab6b6) has -142.1 ps
-  in the flush stage of lbs_voq, whose RTL did not change and which had +364.4 ps in the first run,
-  and -76.2 ps on the slot timer's new rejoin choice, with a total of -3,097 ps. Groups move between
-  runs by up to 560 ps on unchanged RTL. Release 1.0 missed the same target on commit 557029b with
-  -91.2 ps, after +14.8 ps on commit b8f603d.
+There are none at present.
 
 Features not yet built
 ----------------------
@@ -50,6 +42,10 @@ Weaknesses
 * The chunk banks of lbs_egress run the RAM wrapper without its same-word bypass. The egress unit
   tests run flop RAMs, so only the RAM tests exercise that branch on the macro tiling. The
   wrapper's assertion against a read in the cycle after its write runs in every build.
+* The full-size timing report (``make synth``) has no negative slack on commit 8c451af, with +40.0 ps
+  at worst, but endpoint groups whose RTL did not change moved by up to 560 ps between the five runs
+  of the BvN mode, and each of the four runs before it had groups below zero (-67.5 to -142.1 ps).
+  The margin may not hold for the next change.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
