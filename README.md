@@ -116,18 +116,16 @@ closed.
 | The same, minimal build (64 tests) | 97.0% lines, 93.8% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
-Synthesis of the full-size design (`make synth`) had no negative setup slack at 2,350 ps on commit
-b8f603d, before the BvN mode, with +14.8 ps in its timing report (ideal clock, unbuffered wide nets)
-and +10 ps in the layout estimate. With the BvN mode the estimate meets the clock in each of four
-runs, by 10 to 54 ps, but each timing report has endpoint groups below zero. The best was commit
-820b9ae, with -67.5 ps on the register block's arm check, which a later commit takes off its ripple
-chain, and the last (commit 53ab6b6) has -142.1 ps in the flush stage of lbs_voq. This is listed as
-a missed target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes
-to 690,745 cells (`make pnr-synth-lbs_top`, commit d4f2cbf). Every unit
-passes layout at both corners at 2,350 ps with every net routed and no router violation, and every
-routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of
-`make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and proved
-by `make eq-<unit>`:
+Synthesis of the full-size design with the BvN mode (`make synth`, commit 8c451af) has no negative
+setup slack at 2,350 ps, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
+nets) and 53 ps in the layout estimate. The four runs before it, on the way to that commit, each had
+endpoint groups below zero in the timing report, and groups of unchanged RTL moved by up to 560 ps
+between runs, so the margin is listed as a weakness. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 693,705 cells (`make pnr-synth-lbs_top`, commit 8c451af).
+Every unit passes layout at both corners at 2,350 ps with every net routed and no router violation,
+and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one
+run of `make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and
+proved by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
@@ -145,7 +143,7 @@ by `make eq-<unit>`:
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
 
-The synthesized layout build of commit d4f2cbf (690,745 cells) passes the power-on test and the
+The synthesized layout build of commit 8c451af (693,705 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
