@@ -15,7 +15,13 @@ There are none at present.
 Missed targets
 --------------
 
-There are none at present.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
+  the layout estimate meets the clock in each of six runs, but the timing report, with an ideal
+  clock and no buffering of wide nets, is negative in five of them. The best figure was that of
+  commit 8c451af, with no negative slack and +40.0 ps at worst. The last run (commit 33b9c02), which
+  only adds a change to the receiver's signature check, has -65.5 ps into the gain registers of
+  lbs_bvn_sel through unbuffered nets of 31 to 33 loads, with a total of -1,870 ps. Groups of
+  unchanged RTL moved by up to 560 ps between runs.
 
 Features not yet built
 ----------------------
@@ -42,10 +48,6 @@ Weaknesses
 * The chunk banks of lbs_egress run the RAM wrapper without its same-word bypass. The egress unit
   tests run flop RAMs, so only the RAM tests exercise that branch on the macro tiling. The
   wrapper's assertion against a read in the cycle after its write runs in every build.
-* The full-size timing report (``make synth``) has no negative slack on commit 8c451af, with +40.0 ps
-  at worst, but endpoint groups whose RTL did not change moved by up to 560 ps between the five runs
-  of the BvN mode, and each of the four runs before it had groups below zero (-67.5 to -142.1 ps).
-  The margin may not hold for the next change.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router

@@ -116,16 +116,16 @@ closed.
 | The same, minimal build (64 tests) | 97.0% lines, 93.8% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
-Synthesis of the full-size design with the BvN mode (`make synth`, commit 8c451af) has no negative
-setup slack at 2,350 ps, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
-nets) and 53 ps in the layout estimate. The four runs before it, on the way to that commit, each had
-endpoint groups below zero in the timing report, and groups of unchanged RTL moved by up to 560 ps
-between runs, so the margin is listed as a weakness. The N = 8 layout build is laid out unit by
-unit, because as a whole it synthesizes to 693,705 cells (`make pnr-synth-lbs_top`, commit 8c451af).
-Every unit passes layout at both corners at 2,350 ps with every net routed and no router violation,
-and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one
-run of `make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and
-proved by `make eq-<unit>`:
+Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
+2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
+nets) and 53 ps in the layout estimate. The run of commit 33b9c02, which only adds a change to the
+receiver's signature check, has -65.5 ps into the selector's gain registers with the estimate met by
+6 ps, and groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
+target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
+693,705 cells (`make pnr-synth-lbs_top`, commit 8c451af). Every unit passes layout at both corners
+at 2,350 ps with every net routed and no router violation, and every routed unit is proved equal to
+its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
+RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
