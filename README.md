@@ -135,7 +135,7 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
-| lbs_fab_rx | 52,098 | 135.5 / 10.4 | 304.1 / 10.2 | 0 | proved | 799112b |
+| lbs_fab_rx | 51,637 | 113.8 / 14.1 | 284.7 / 13.1 | 0 | proved | 33b9c02 |
 | lbs_fab_tx | 55,200 | 102.8 / 12.5 | 294.8 / 9.7 | 0 | proved | 799112b |
 | lbs_voq | 106,793 | 305.7 / 25.2 | 360.8 / 6.2 | 0 | proved | 557029b |
 | lbs_pack | 122,901 | 198.4 / 37.0 | 345.2 / 11.0 | 0 | proved | c7aef9c |
