@@ -16,12 +16,13 @@ Missed targets
 --------------
 
 * Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
-  the layout estimate meets the clock in each of six runs, but the timing report, with an ideal
-  clock and no buffering of wide nets, is negative in five of them. The best figure was that of
-  commit 8c451af, with no negative slack and +40.0 ps at worst. The last run (commit 33b9c02), which
+  the layout estimate meets the clock in each of seven runs, but the timing report, with an ideal
+  clock and no buffering of wide nets, is negative in six of them. The best figure was that of
+  commit 8c451af, with no negative slack and +40.0 ps at worst. The run of commit 33b9c02, which
   only adds a change to the receiver's signature check, has -65.5 ps into the gain registers of
-  lbs_bvn_sel through unbuffered nets of 31 to 33 loads, with a total of -1,870 ps. Groups of
-  unchanged RTL moved by up to 560 ps between runs.
+  lbs_bvn_sel through unbuffered nets of 31 to 33 loads. The last run (commit 18ef5fa), which adds
+  the register reset of lbs_top, has -82.0 ps in the flush stage of lbs_voq, whose RTL did not
+  change, with a total of -1,054 ps. Groups of unchanged RTL moved by up to 560 ps between runs.
 
 Features not yet built
 ----------------------

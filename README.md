@@ -118,11 +118,12 @@ closed.
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
-nets) and 53 ps in the layout estimate. The run of commit 33b9c02, which only adds a change to the
-receiver's signature check, has -65.5 ps into the selector's gain registers with the estimate met by
-6 ps, and groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
+nets) and 53 ps in the layout estimate. The two runs after it, on commits 33b9c02 and 18ef5fa, which
+change only the receiver's signature check and the top's register reset, have -65.5 ps into the
+selector's gain registers and -82.0 ps in the flush stage of lbs_voq, with the estimate met by 6 and
+21 ps. Groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
 target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-693,705 cells (`make pnr-synth-lbs_top`, commit 8c451af). Every unit passes layout at both corners
+691,384 cells (`make pnr-synth-lbs_top`, commit 18ef5fa). Every unit passes layout at both corners
 at 2,350 ps with every net routed and no router violation, and every routed unit is proved equal to
 its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
@@ -143,7 +144,7 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
 
-The synthesized layout build of commit 8c451af (693,705 cells) passes the power-on test and the
+The synthesized layout build of commit 18ef5fa (691,384 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
