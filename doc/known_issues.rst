@@ -15,14 +15,14 @@ There are none at present.
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). On commit 557029b the
-  layout estimate meets the clock by 50 ps, but the timing report, with an ideal clock and no
-  buffering of wide nets, has two endpoint groups below zero: -91.2 ps from the packer's replay
-  flag through its queue-state adders to ``ctl_cell_mask``, and -56.3 ps inside lbs_reasm, with a
-  total negative slack of -3,229 ps. The best figure of the two attempts at this target was the run
-  of commit b8f603d, with +14.8 ps in the timing report and +10 ps in the estimate. Paths whose own
-  RTL did not change have moved by more than 100 ps between runs, so the margin of that run was not
-  held.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
+  the layout estimate meets the clock in each of seven runs, but the timing report, with an ideal
+  clock and no buffering of wide nets, is negative in six of them. The best figure was that of
+  commit 8c451af, with no negative slack and +40.0 ps at worst. The run of commit 33b9c02, which
+  only adds a change to the receiver's signature check, has -65.5 ps into the gain registers of
+  lbs_bvn_sel through unbuffered nets of 31 to 33 loads. The last run (commit 18ef5fa), which adds
+  the register reset of lbs_top, has -82.0 ps in the flush stage of lbs_voq, whose RTL did not
+  change, with a total of -1,054 ps. Groups of unchanged RTL moved by up to 560 ps between runs.
 
 Features not yet built
 ----------------------

@@ -167,34 +167,35 @@ the design review rows B1 to B5 in `doc/design_review.rst`.
 | The same, minimal build (64 tests) | 97.0% lines, 93.8% branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
 
-Synthesis of the full-size design (`make synth`) had no negative setup slack at 2,350 ps on commit
-b8f603d, with +14.8 ps in its timing report (ideal clock, unbuffered wide nets) and +10 ps in the
-layout estimate. On commit 557029b, which adds the flush-skip handshake, the egress allocation and
-the reset fixes, the estimate meets the clock by 50 ps, but the timing report has two endpoint
-groups below zero, -91.2 ps in the packer and -56.3 ps in lbs_reasm, with a total of -3,229 ps.
-This is listed as a missed target. The N = 8 layout build is laid out unit by unit, because
-as a whole it synthesizes to 651,152 cells (`make pnr-synth-lbs_top`, commit 557029b). Every unit
-passes layout at both corners at 2,350 ps with every net routed and no router violation, and every
-routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of
-`make pnr-layout-<unit>` on the RTL of the commit given, read by `make pnr-check-<unit>` and proved
-by `make eq-<unit>`:
+Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
+2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
+nets) and 53 ps in the layout estimate. The two runs after it, on commits 33b9c02 and 18ef5fa, which
+change only the receiver's signature check and the top's register reset, have -65.5 ps into the
+selector's gain registers and -82.0 ps in the flush stage of lbs_voq, with the estimate met by 6 and
+21 ps. Groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
+target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
+691,384 cells (`make pnr-synth-lbs_top`, commit 18ef5fa). Every unit passes layout at both corners
+at 2,350 ps with every net routed and no router violation, and every routed unit is proved equal to
+its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
+RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
-| lbs_slot_timer | 5,181 | 74.8 / 11.1 | 254.1 / 12.6 | 0 | proved | c7aef9c |
-| lbs_sched_tbl | 7,000 | 243.8 / 25.1 | 342.8 / 18.6 | 0 | proved | c762965 |
-| lbs_csr | 15,207 | 120.6 / 14.2 | 366.0 / 13.0 | 0 | proved | 363f41a |
+| lbs_slot_timer | 6,041 | 83.9 / 13.6 | 261.2 / 14.7 | 0 | proved | 8c451af |
+| lbs_sched_tbl | 9,184 | 60.4 / 11.7 | 249.3 / 13.2 | 0 | proved | d4f2cbf |
+| lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
+| lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
-| lbs_fab_rx | 51,182 | 133.1 / 9.4 | 315.8 / 11.3 | 0 | proved | 3dffecc |
-| lbs_fab_tx | 53,883 | 225.6 / 13.0 | 341.0 / 10.6 | 0 | proved | 8863a05 |
+| lbs_fab_rx | 51,637 | 113.8 / 14.1 | 284.7 / 13.1 | 0 | proved | 33b9c02 |
+| lbs_fab_tx | 55,200 | 102.8 / 12.5 | 294.8 / 9.7 | 0 | proved | 799112b |
 | lbs_voq | 106,793 | 305.7 / 25.2 | 360.8 / 6.2 | 0 | proved | 557029b |
 | lbs_pack | 122,901 | 198.4 / 37.0 | 345.2 / 11.0 | 0 | proved | c7aef9c |
 | lbs_reasm | 209,526 | 803.1 / 16.4 | 1,115.3 / 10.8 | 0 | proved | 8863a05 |
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
 
 
-The synthesized layout build of commit 557029b (651,152 cells) passes the power-on test and the
+The synthesized layout build of commit 18ef5fa (691,384 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
