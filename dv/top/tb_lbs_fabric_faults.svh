@@ -41,6 +41,11 @@ task automatic run_scenario();
     "ram_error": ram_error();
     "relock_count": relock_count();
     "egress_bound": egress_bound();
+    "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
+        "bvn_peer_dies":
+    bvn_scenario();
+    "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm",
+        "bvn_odd_sig": bvn_fault_run();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
@@ -106,6 +111,15 @@ task automatic quiesce(int unsigned limit, int flush_dst = -1);
     end
     if (waited > limit) begin
       report_node_status();
+      report_counters("at the quiesce time-out");
+      for (int i = 0; i < REAL_NODES; i++) begin
+        logic [31:0] voq_free;
+        logic [31:0] egress_free;
+        if (!live[i]) continue;
+        apb[i].read(lbs_reg_pkg::LBS_REG_VOQ_FREE, voq_free);
+        apb[i].read(lbs_reg_pkg::LBS_REG_EGRESS_FREE, egress_free);
+        $display("node %0d: VOQ_FREE %0d, EGRESS_FREE %0d", i, voq_free, egress_free);
+      end
       $fatal(1, "quiesce: buffers not empty after %0d cycles, %0d cells in flight", limit,
              fabmon.flights.size());
     end
