@@ -86,3 +86,69 @@ bind lbs_top lbs_cov_top cover_top (
     .out_valid(out_valid),
     .out_cell (out_cell)
 );
+
+bind lbs_bvn_sel lbs_cov_bvn_sel #(
+    .STRATA  (STRATA),
+    .CREDIT_W(CREDIT_W)
+) cover_bvn_sel (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .restart      (restart),
+    .plan_ok      (plan[step.bank].ok),
+    .step_valid   (step_valid),
+    .step_excluded(step.excluded),
+    .take         (take),
+    .win          (win),
+    .second       (second),
+    .gain         (gain_q),
+    .uses         (uses_q),
+    .steps        (sva_steps),
+    .frame_len    (sva_tb),
+    .fetch_req    (fetch_rd_req),
+    .fetch_gnt    (tbl_rd_gnt),
+    .fetch_denied (fetch_denied)
+);
+
+bind lbs_bvn_check lbs_cov_bvn_check cover_bvn_check (
+    .clk   (clk),
+    .rst_n (preset_n),
+    .finish(finish_now),
+    .result(result_q)
+);
+
+bind lbs_sched_tbl lbs_cov_sched_bvn cover_sched_bvn (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_time   (slot_time),
+    .frame_pick  (lookup_fire && ahead.frame_start && start_ok),
+    .start_table (start_table),
+    .start_bvn   (start_bvn),
+    .sel_valid   (sel_valid),
+    .sel_table   (sel_table),
+    .sel_bvn     (sel_bvn),
+    .mask_entry  (mask_valid && mask_bvn && mask_ok && entry_valid && in_service),
+    .out_up      (node_up[out_node]),
+    .out_state   (peer_state[out_node]),
+    .mid_up      (node_up[mid_node]),
+    .fence_report(fence_view[mid_node][out_node])
+);
+
+bind lbs_fab_rx_sig lbs_cov_fab_rx_sig cover_fab_rx_sig (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .sig_stop(sig_stop),
+    .sig_peer(sig_peer),
+    .majority(majority)
+);
+
+bind lbs_fab_rx_peer lbs_cov_fab_rx_peer #(
+    .N      (N),
+    .COUNT_W(COUNT_W)
+) cover_fab_rx_peer (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .state     (state_q),
+    .state_next(state_next),
+    .count     (count_q),
+    .timeout   (TIMEOUT)
+);
