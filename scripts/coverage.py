@@ -272,8 +272,18 @@ def report(passed, models, args):
                       "counts are not valid")
     if not expected:
         check(False, "cover", "no cover points found in dv/cover")
+    # A point listed as not hit must stay unhit, so the list cannot outlive its reason
+    not_hit = {name: reason for _, (name, reason) in listed(DV / "coverage_not_hit.txt", 2)}
+    for name in sorted(set(not_hit) - set(expected)):
+        check(False, f"not-hit.{name}", "listed as not hit but in no cover module")
     for name in expected:
         out.append(f"  {name:<56} {hits.get(name, 'missing')}")
+        if name in not_hit:
+            if hits.get(name):
+                check(False, f"cover.{name}", f"listed as not hit but hit {hits[name]} times")
+            else:
+                print(f"NOT HIT cover.{name}  {not_hit[name]}", flush=True)
+            continue
         check(bool(hits.get(name)), f"cover.{name}",
               "not in the coverage data" if name not in hits else f"{hits[name]} hits")
     for name in sorted(set(hits) - set(expected)):
