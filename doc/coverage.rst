@@ -26,7 +26,9 @@ ends with ``N passed, N failed``. The target fails when a figure is below 90%, a
 no hit, a covergroup instance is never sampled, a test fails, crashes or runs past
 ``TEST_TIMEOUT``, its model does not build, a data file is missing, an exclusion's text is not
 found or one of its points is reached, a line of the model list names no model, a tool cannot be
-started, or a line of Verilator's coverage output cannot be read. A test named under "Failing
+started, or a line of Verilator's coverage output cannot be read. A cover point listed in
+``dv/coverage_not_hit.txt`` with its reason is reported as ``NOT HIT`` instead, and fails the run
+once a test reaches it, so the list cannot outlive its reason. A test named under "Failing
 tests" in the known-issues list is reported as ``KNOWN`` and does not fail the run, as in
 ``make test``, but its data is not merged.
 
@@ -88,17 +90,33 @@ ends in ``_MIN``), and toward the default build otherwise. Tests of the shared m
 ``rtl/common/`` take no configuration and count toward both.
 
 In ``make coverage`` the default build is run as ``LBS_CFG_N4`` and the minimal build as
-``LBS_CFG_N4_MIN``, except in the register unit, whose minimal test runs ``LBS_CFG_MIN``.
+``LBS_CFG_N4_MIN``, with three exceptions. The register unit's minimal test and one model of the BvN
+table check run ``LBS_CFG_MIN``. The selector and check testbenches of the BvN mode run most of
+their tests at full size (``LBS_CFG_DEFAULT``), because their reference sequences are the model's
+tables at N = 32 and *T*\ :sub:`b` = 65,536, and those tests count toward the default build.
 ``make coverage-all`` adds the tests at ``LBS_CFG_N8``, ``LBS_CFG_DEFAULT`` and ``LBS_CFG_PNR``, which
 count toward the default build.
 
-==============  ======================================  ======================================
-Shipped build   Configurations in ``make coverage``     Difference from the shipped build
-==============  ======================================  ======================================
-Default         ``LBS_CFG_N4``                          N = 4, smaller buffers and frames
-Minimal         ``LBS_CFG_N4_MIN``, ``LBS_CFG_MIN``     N = 4, smaller buffers and frames,
-                                                        except in the register unit test
-==============  ======================================  ======================================
+==============  ==========================================  ======================================
+Shipped build   Configurations in ``make coverage``         Difference from the shipped build
+==============  ==========================================  ======================================
+Default         ``LBS_CFG_N4``, ``LBS_CFG_DEFAULT`` in the  N = 4, smaller buffers and frames,
+                BvN selector and check tests                except in the BvN unit tests
+Minimal         ``LBS_CFG_N4_MIN``, ``LBS_CFG_MIN``         N = 4, smaller buffers and frames,
+                                                            except in the register unit test and
+                                                            one BvN check model
+==============  ==========================================  ======================================
+
+The minimal build has no test of its own for the selector, so its lines of ``lbs_bvn_sel`` and the
+fetch and queue modules come from the schedule unit with the real selector
+(``sched_bvn_sel_min``) and from ``tb_lbs_top``.
+
+The BvN scenarios of the four-node fabric are not in ``make coverage``. Verilator cannot build
+``tb_lbs_fabric`` since its schedule reader (``read_schedule``) was widened for BvN frames. It
+now loads a dynamic array with ``$readmemh``, which Verilator only does for fixed unpacked and
+associative arrays. The
+cover points that only those scenarios reach are listed in ``dv/coverage_not_hit.txt`` (see
+`Cover points`_).
 
 A point is a line or branch of the RTL source, so its count adds up over every instance and
 parameter set that contains it. A line in a node of a four-node fabric and the same line in a unit
@@ -114,7 +132,43 @@ syncing, which is the one way from syncing back to unlocked.
 Results
 -------
 
-``make coverage`` ran to its end in the CI run of commit a6d31ad (``.ci/run`` on a clean clone,
+With the BvN mode, ``make coverage JOBS=3`` ran to its end on the RTL of commit e1eefab, on the
+shared build machine at load averages of 13 to 35 on eight cores. It took 62.3 minutes of wall
+time and 79.5 minutes of processor time in its own process, and ended on 393 passed and 26 failed.
+The model of ``tb_lbs_fabric`` with its seven BvN tests did not build (see `Shipped builds`_), and
+the two builds of ``tb_lbs_csr`` were stopped while Verilator was still translating them after 28
+and 12 minutes, which failed their six tests, so the register unit's own tests are missing from
+these figures. ``fabric_slip_min`` failed on an assertion of its testbench (a second-stage cell
+for match slot 267 seen in slot 280) and is not merged. The other nine failures are the cover
+points that are now listed as not hit. Both builds meet the 90% target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Build
+     - Tests merged
+     - Lines
+     - Branches
+   * - Default
+     - 209: the units at ``LBS_CFG_N4``, the BvN units at ``LBS_CFG_DEFAULT`` and
+       ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
+     - 99.5% (753/757)
+     - 97.9% (1142/1166)
+   * - Minimal
+     - 69: the units at ``LBS_CFG_N4_MIN``, the BvN check at ``LBS_CFG_MIN``,
+       ``tb_lbs_top`` and the shared modules
+     - 97.6% (721/739)
+     - 94.2% (1057/1122)
+
+In the BvN units every line is reached in both builds except line 213 of ``lbs_bvn_check``. The
+branches left open are in ``lbs_bvn_sel`` (lines 65, 66, 335, 339 and 470, and in the minimal build
+also 406, 408 and 468), in ``lbs_bvn_sel_fetch`` (line 166, minimal build) and in
+``lbs_fab_rx_sig`` (lines 75 and 104, minimal build). ``lbs_sched_tbl``, ``lbs_sched_tbl_ram``,
+``lbs_fab_rx_peer`` and the selector's queue have every line and branch reached. None of these
+points is excluded.
+
+The figures of release 1.0 follow. ``make coverage`` ran to its end in the CI run of commit a6d31ad (``.ci/run`` on a clean clone,
 eight cores): 23 models built, their 226 tests passed and were merged, both builds met the 90%
 target and all 60 cover points were hit (313 passed, 0 failed). The mutants ran beside it.
 
@@ -323,12 +377,83 @@ Cover point                                Hits
 ``voq_events.leaked``                      528
 =========================================  =========
 
+BvN cover points
+~~~~~~~~~~~~~~~~
+
+The cover points of the BvN mode sit in five more modules. ``lbs_cov_bvn_sel`` watches the select
+stage of ``lbs_bvn_sel``: a use won by each of the 16 strata, a second use of one entry, a stratum
+that loses a use while it holds more credit than one step adds (its credit carries over), a winner
+whose credit equals that of a lower stratum (the tie rule), a restart with a checked plan, a restart
+that cuts a frame short, an excluded slot, a fetch that the read port denies, and the next granted
+fetch after it. ``lbs_cov_bvn_check`` takes the cause of every refused table as the check
+finishes. ``lbs_cov_sched_bvn`` watches ``lbs_sched_tbl``: the bank picked at a frame start against
+the one in force before (frame to BvN, BvN to frame, and BvN to the other BvN bank), a BvN entry
+masked at its output because the output is down or joining or because the intermediate reports it
+fenced, and the marker lock and the input role coming back while a BvN table is in force.
+``lbs_cov_fab_rx_sig`` counts the start of a signature stop and a signature difference that is
+counted against one peer while the node keeps running. ``lbs_cov_fab_rx_peer`` counts a joining
+peer that had been heard and is then declared down by its liveness timeout.
+
+The strata cover points need tables with weights from 1 to at least 32,768. The selector tests at
+*T*\ :sub:`b` = 65,536 have them, the skewed table putting one entry of weight 32,768 in
+stratum 15.
+
+The hits below are summed over the tests that passed in the run of ``make coverage`` described
+under `Results`_. The points that no test of that run reaches are listed in
+``dv/coverage_not_hit.txt``. Six of them need the four-node fabric. Stratum 14 needs a table with a
+weight from 16,384 to 32,767, which none of the selector tests has, and a denied fetch needs a frame
+lookup that meets a selector fetch, which no unit test makes.
+
+====================================  =========
+Cover point                           Hits
+====================================  =========
+``table_refused.count``               22
+``table_refused.length``              60
+``table_refused.order``               5
+``table_refused.ecc``                 12
+``strata_used.stratum_0``             13,527
+``strata_used.stratum_1``             26,153
+``strata_used.stratum_2``             49,351
+``strata_used.stratum_3``             101,005
+``strata_used.stratum_4``             231,963
+``strata_used.stratum_5``             471,704
+``strata_used.stratum_6``             817,203
+``strata_used.stratum_7``             954,645
+``strata_used.stratum_8``             610,389
+``strata_used.stratum_9``             660,261
+``strata_used.stratum_10``            900,231
+``strata_used.stratum_11``            423,037
+``strata_used.stratum_12``            155,940
+``strata_used.stratum_13``            225,717
+``strata_used.stratum_14``            Not hit
+``strata_used.stratum_15``            1,743,641
+``selector_paths.second_use``         2,100,047
+``selector_paths.credit_carry``       6,457,322
+``selector_paths.tie``                1,491
+``selector_paths.frame_restart``      239
+``selector_paths.restart_after_cut``  60
+``selector_paths.excluded_slot``      9,129
+``selector_paths.fetch_denied``       Not hit
+``selector_paths.fetch_retried``      Not hit
+``joining_peer.timed_out``            7
+``signature_events.stop``             1
+``signature_events.one_peer``         101
+``mode_switch.frame_to_bvn``          12
+``mode_switch.bvn_to_frame``          6
+``mode_switch.bvn_to_bvn``            Not hit
+``bvn_masked.output_down``            Not hit
+``bvn_masked.output_joining``         Not hit
+``bvn_masked.fence_report``           Not hit
+``bvn_recovery.relock``               Not hit
+``bvn_recovery.rejoin``               Not hit
+====================================  =========
+
 Tests not run
 -------------
 
 ``dv/coverage_not_run.txt`` lists the tests that Verilator cannot run, with the reason for each. It
-is empty. ``make coverage`` leaves out 34 models and their 119 tests, which ``make coverage-all``
-runs: the four-node ``tb_lbs_fabric`` (35 tests in four define sets), ``tb_lbs_mixed`` (17),
-``tb_lbs_harness`` (18), ``tb_lbs_fabric_hooks`` (5), the unit tests at ``LBS_CFG_N8`` and
-``LBS_CFG_DEFAULT`` (30), ``top_reg_commands_pnr``, and 13 further parameter sets of the shared
-modules. ``make coverage-all`` has not been run to its end.
+is empty. ``make coverage`` leaves out 47 models and their 205 tests, which ``make coverage-all``
+runs: the other define sets of the four-node ``tb_lbs_fabric`` (73 tests in four), ``tb_lbs_mixed``
+(21), ``tb_lbs_harness`` (24), ``tb_lbs_fabric_hooks`` (6), the unit tests at ``LBS_CFG_N8`` and
+``LBS_CFG_DEFAULT`` and the other unit define sets (48), the further ``tb_lbs_top`` sets (14), and
+19 further parameter sets of the shared modules. ``make coverage-all`` has not been run to its end.
