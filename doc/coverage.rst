@@ -134,7 +134,7 @@ Results
 
 With the BvN mode, ``make coverage JOBS=3`` ran to its end on the RTL of commit e1eefab, on the
 shared build machine at load averages of 13 to 35 on eight cores. It took 62.3 minutes of wall
-time and 79.5 minutes of processor time in its own process, and ended on 393 passed and 26 failed.
+time and 79.5 minutes of user processor time, and ended on 393 passed and 26 failed.
 The model of ``tb_lbs_fabric`` with its seven BvN tests did not build (see `Shipped builds`_), and
 the two builds of ``tb_lbs_csr`` were stopped while Verilator was still translating them after 28
 and 12 minutes, which failed their six tests, so the register unit's own tests are missing from
