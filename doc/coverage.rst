@@ -139,7 +139,8 @@ The model of ``tb_lbs_fabric`` with its seven BvN tests did not build (see `Ship
 the two builds of ``tb_lbs_csr`` were stopped while Verilator was still translating them after 28
 and 12 minutes, which failed their six tests, so the register unit's own tests are missing from
 these figures. ``fabric_slip_min`` failed on an assertion of its testbench (a second-stage cell
-for match slot 267 seen in slot 280) and is not merged. The other nine failures are the cover
+for match slot 267 seen in slot 280) and is not merged. It passes in the simulator on the same
+seed. The other nine failures are the cover
 points that are now listed as not hit. Both builds meet the 90% target.
 
 .. list-table::
