@@ -10,7 +10,13 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-There are none at present.
+* ``mutants.m37``: the mutant ends a BvN run one cycle late after a clear or check start of the
+  running bank. Only a step in the very cycle of that clear could see it, the register file
+  refuses every write to the active BvN table, and no proof at one module can use that rule. It
+  survives ``bvn_sel_uniform``, and no waiver is left (``dv/mutants/README.rst``).
+* ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
+  always written before it is read. The equivalence proof at lbs_csr matches that register and
+  fails, and no test can see it. No waiver is left.
 
 Missed targets
 --------------
@@ -177,3 +183,8 @@ Weaknesses
   expected to be armed well ahead, and no test rearms in that window.
 * ``fabric_marker_twice`` passes on its listed seed, but fails on about half of the other seeds
   tried with the release 1.0 RTL and testbench as well, and has not been investigated.
+* Nine cover points of the BvN mode are not hit in ``make coverage`` and are listed with their
+  reasons in ``dv/coverage_not_hit.txt``. Six of them (BvN to BvN switch, the three masked-entry
+  points, relock and rejoin in BvN mode) are reached only by the four-node fabric tests, whose
+  testbench the open simulator cannot build. Stratum 14 has no table with a weight from 16,384 to
+  32,767, and no selector unit test denies a fetch, so the denied fetch and its retry are not hit.

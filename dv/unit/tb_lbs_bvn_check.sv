@@ -740,6 +740,28 @@ module tb_lbs_bvn_check;
     step(int'(tbl_cfg[0].entries) + 80);
     if (done_count[0] != done_before || bank_ready[0]) fail("a dropped check gave a result");
 
+    // READY falling on its own, with no clear pulse, ends the check as well
+    random_table(0, 0, MAX_ENTRIES / 8, frame);
+    done_before = done_count[0];
+    start_check(0);
+    step(int'(tbl_cfg[0].entries) / 2);
+    tbl_cfg[0].ready = 1'b0;
+    step(int'(tbl_cfg[0].entries) + 80);
+    if (done_count[0] != done_before || bank_ready[0] || bank_checking[0])
+      fail("a check ran on after READY fell without a clear");
+    tbl_cfg[0].ready = 1'b1;
+
+    // So does a switch to frame mode with no clear pulse
+    random_table(0, 0, MAX_ENTRIES / 8, frame);
+    done_before = done_count[0];
+    start_check(0);
+    step(3);
+    tbl_cfg[0].mode = LBS_TBL_FRAME;
+    step(int'(tbl_cfg[0].entries) + 80);
+    if (done_count[0] != done_before || bank_ready[0] || bank_checking[0])
+      fail("a check ran on in frame mode without a clear");
+    tbl_cfg[0].mode = LBS_TBL_BVN;
+
     // A switch to frame mode in mid-check does the same
     random_table(0, 0, MAX_ENTRIES / 8, frame);
     done_before = done_count[0];
