@@ -954,9 +954,11 @@ module tb_lbs_fab;
       end else if (h.is_data) begin
         longint t;
         t = full_slot(s, h.mslot);
-        if ((h.dst != p) || (s != t + offset_of(p))) begin
-          $error("node %0d: second-stage cell for %0d of match slot %0d in slot %0d", n, h.dst, t,
-                 s);
+        // As on the first stage, a slip moves the cells already in the pipeline
+        if (((h.dst != p) || (s != t + offset_of(p))) && (gc - slip_changed[n] > 12)) begin
+          $error(
+              "node %0d: second-stage cell for %0d of match slot %0d in slot %0d, cycle %0d, slip changed in cycle %0d",
+              n, h.dst, t, s, gc, slip_changed[n]);
           errors++;
         end
       end
