@@ -132,16 +132,14 @@ syncing, which is the one way from syncing back to unlocked.
 Results
 -------
 
-With the BvN mode, ``make coverage JOBS=3`` ran to its end on the RTL of commit e1eefab, on the
-shared build machine at load averages of 13 to 35 on eight cores. It took 62.3 minutes of wall
-time and 79.5 minutes of user processor time, and ended on 393 passed and 26 failed.
-The model of ``tb_lbs_fabric`` with its seven BvN tests did not build (see `Shipped builds`_), and
-the two builds of ``tb_lbs_csr`` were stopped while Verilator was still translating them after 28
-and 12 minutes, which failed their six tests, so the register unit's own tests are missing from
-these figures. ``fabric_slip_min`` failed on an assertion of its testbench (a second-stage cell
-for match slot 267 seen in slot 280) and is not merged. It passes in the simulator on the same
-seed. The other nine failures are the cover
-points that are now listed as not hit. Both builds meet the 90% target.
+With the BvN mode, ``make coverage`` ran to its end in ``.ci/run`` on a clean clone of commit
+9429916 on eight cores: 30 models built and 283 tests ran, all but one passed and were merged, both
+builds met the 90% target, and 90 of the 99 cover points were hit, the other nine being those listed
+as not hit (406 passed, 1 failed). The one failure was ``fabric_slip_min``, on a check of its own
+testbench that saw a second-stage cell moved by the injected slip in the cycle after it. The
+first-stage check already allowed for that, and the second-stage check now does as well, after which
+the test passes in both simulators. The two builds of ``tb_lbs_csr`` take Verilator about 28 minutes
+each to translate, which sets the length of the run.
 
 .. list-table::
    :header-rows: 1
@@ -152,15 +150,15 @@ points that are now listed as not hit. Both builds meet the 90% target.
      - Lines
      - Branches
    * - Default
-     - 209: the units at ``LBS_CFG_N4``, the BvN units at ``LBS_CFG_DEFAULT`` and
-       ``LBS_CFG_N4``, ``tb_lbs_top`` and the shared modules
-     - 99.5% (753/757)
-     - 97.9% (1142/1166)
+     - the units at ``LBS_CFG_N4``, the BvN units at ``LBS_CFG_DEFAULT`` and ``LBS_CFG_N4``,
+       ``tb_lbs_csr``, ``tb_lbs_top`` and the shared modules
+     - 99.5% (762/766)
+     - 98.1% (1150/1172)
    * - Minimal
-     - 69: the units at ``LBS_CFG_N4_MIN``, the BvN check at ``LBS_CFG_MIN``,
-       ``tb_lbs_top`` and the shared modules
-     - 97.6% (721/739)
-     - 94.2% (1057/1122)
+     - the units at ``LBS_CFG_N4_MIN``, the BvN check at ``LBS_CFG_MIN``, ``tb_lbs_csr`` at
+       ``LBS_CFG_MIN``, ``tb_lbs_top`` and the shared modules
+     - 97.6% (730/748)
+     - 94.4% (1065/1128)
 
 In the BvN units every line is reached in both builds except line 213 of ``lbs_bvn_check``. The
 branches left open are in ``lbs_bvn_sel`` (lines 65, 66, 335, 339 and 470, and in the minimal build

@@ -73,10 +73,10 @@ Weaknesses
   the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
-* ``.ci/run`` took 29.7 minutes on a clean clone of commit a6d31ad on eight cores, close to the
-  half-hour aim. On two cores it is estimated at about 70 minutes from the processor time of its
-  parts, and that has not been measured. The proof of mutant m27 takes about 10 minutes on one
-  core, so ``make ci`` runs the mutants beside the other checks.
+* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, well over the
+  half-hour aim. The two Verilator builds of ``tb_lbs_csr`` take about 28 minutes each, on one
+  processor each, and finish last. On two cores the run has not been measured. The proof of mutant
+  m27 takes about 10 minutes on one core, so ``make ci`` runs the mutants beside the other checks.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it

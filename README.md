@@ -81,7 +81,7 @@ This is version 1.1. The targets it misses and its known weaknesses are listed i
 
 ## Measured results
 
-Figures from `make test` (simulation) and `make coverage` in the CI run of commit a6d31ad. The
+Figures from `make test` (simulation) and `make coverage` in the CI run of commit 9429916. The
 four-node tests join four reduced nodes at N = 4 through a behavioral cyclic fabric with a fabric
 latency of one slot. Delay counts from a cell's
 append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
@@ -93,7 +93,7 @@ slots plus 32 cycles.
 | `top_n4_uniform_t16` | uniform, T = 16, load 0.9 | 66 cycles | 78 cycles |
 | `top_n4_diagonal_t8` | diagonal, T = 8, load 0.9 | 52 cycles | 62 cycles |
 | `top_n4_diagonal_t16` | diagonal, T = 16, load 0.9 | 66 cycles | 78 cycles |
-| `top_n4_min` | uniform, T = 16, minimal build | 67 cycles | 78 cycles |
+| `top_n4_min` | uniform, T = 16, minimal build | 66 cycles | 78 cycles |
 
 The full-size node (`LBS_CFG_DEFAULT`, N = 32) runs against 31 behavioral peers written from the
 specification's timing rules. Delay figures are for every cell of the run, the behavioral peers'
@@ -103,7 +103,7 @@ own cells included.
 |---|---|---|---|
 | `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
 | `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 251 cycles | 286 cycles |
-| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 774 cycles | 798 cycles |
+| `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 773 cycles | 798 cycles |
 | `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 641 cycles | 798 cycles |
 
 In every delay test each second-stage cell arrived at
@@ -151,21 +151,21 @@ the design review rows B1 to B5 in `doc/design_review.rst`.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,062 cells) | at least 95% | `make test T=top_efficiency_t64` |
-| The same without packing, to show the check can fail | 87.39% | must miss | `make test T=top_efficiency_nopack` |
+| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,065 cells) | at least 95% | `make test T=top_efficiency_t64` |
+| The same without packing, to show the check can fail | 87.57% | must miss | `make test T=top_efficiency_nopack` |
 | Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
 | The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
 | Backlogged pair served exactly ψ_ik cells in every frame after the first, queue kept backlogged from its first frame, N = 32, T = 64 | exact in 22 frames (ψ = 14) | exact | `make test T=top_backlog_t64` |
 | The same at T = 320 | exact in 17 frames (ψ = 72) | exact | `make test T=top_backlog_t320` |
-| Payload efficiency with the flush timeout at its reset value (256 cycles) | 98.12% (1,202 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
+| Payload efficiency with the flush timeout at its reset value (256 cycles) | 97.91% (1,504 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
-| Peer dying under full load, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
+| Peer dying under full load, N = 32 | g + 64 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
 | Egress buffer filled with the port stalled, one one-chunk packet per cell, N = 4 | no drop while more than 3B + 4 chunks were free, every drop counted | the specification's bound | `make test T=top_egress_fill_one_bank` |
 | Packets lost to 40 flushes under traffic, each counted once | 159 lost: 126 in `CNT_FLUSHED_PKTS`, 33 in `CNT_PURGED`, account exact | exact | `make test T=top_flush_sweep` |
-| Line and branch coverage of the RTL, default build (169 tests of 23 models) | 99.5% lines, 97.9% branches | at least 90% each | `make coverage` |
-| The same, minimal build (64 tests) | 97.0% lines, 93.8% branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | 60 of 60 hit | every one | `make coverage` |
+| Line and branch coverage of the RTL, default build (283 tests of 30 models in both builds) | 99.5% lines, 98.1% branches | at least 90% each | `make coverage` |
+| The same, minimal build | 97.6% lines, 94.4% branches | at least 90% each | `make coverage` |
+| Cover points of the test plan | 90 of 99 hit, the other nine listed with their reasons in `dv/coverage_not_hit.txt` | every one | `make coverage` |
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
@@ -211,8 +211,12 @@ make ci
 It runs `make lint schedules-check test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
 whose equivalence proofs take one processor each for several minutes.
 
-`.ci/run` installs what is missing and runs it. On a clean clone of commit a6d31ad with an empty
-home folder it passed 745 checks with none failed, in 29.7 minutes on eight cores.
+`.ci/run` installs what is missing and runs it. On a clean clone of commit 9429916 with an empty
+home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight cores. The failure was
+`fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
+injects on the second stage as it did on the first. The next commit fixes that check, and the test
+then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
+(m37 and m45) survive and are listed in `doc/known_issues.rst`.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
@@ -237,7 +241,10 @@ checks (with another seed, and with the service counts added). They stand in
 | `top_rejoin_frame` | `top_rejoin_frame_counts` |
 | `top_reset_twice` | `top_reset_twice_counts` |
 
-All seven passed with `make test NIGHTLY=1` on the RTL of commit a6d31ad.
+All seven passed with `make test NIGHTLY=1` on the RTL of commit a6d31ad, and they have not been
+run as a set on the RTL of release 1.1. `dv/unit/lbs_fabric.nightly` holds one more,
+`fabric_long_rejoin_n8`, the rejoin in a 65,536-slot frame at N = 8, whose N = 4 case
+`fabric_long_rejoin` runs in CI.
 
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
