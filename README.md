@@ -241,10 +241,11 @@ checks (with another seed, and with the service counts added). They stand in
 | `top_rejoin_frame` | `top_rejoin_frame_counts` |
 | `top_reset_twice` | `top_reset_twice_counts` |
 
-All seven passed with `make test NIGHTLY=1` on the RTL of commit a6d31ad, and they have not been
-run as a set on the RTL of release 1.1. `dv/unit/lbs_fabric.nightly` holds one more,
-`fabric_long_rejoin_n8`, the rejoin in a 65,536-slot frame at N = 8, whose N = 4 case
-`fabric_long_rejoin` runs in CI.
+`dv/unit/lbs_fabric.nightly` holds one more, `fabric_long_rejoin_n8`, the rejoin in a
+65,536-slot frame at N = 8, whose N = 4 case `fabric_long_rejoin` runs in CI. The eight nightly
+tests were run as a set on the RTL of release 1.1 (commit eb25184), with `make test NIGHTLY=1` and
+`T` naming the eight, and all eight passed. The longest were `top_rejoin_frame` (133 s) and
+`fabric_long_rejoin_n8` (89 s). The tests of the CI lists were not run again in that call.
 
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
