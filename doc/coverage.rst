@@ -13,8 +13,9 @@ Running it
 
 ``make coverage`` is the CI target. ``make coverage-all`` builds and runs every model of the test
 lists instead, the four-node fabrics and the full-size node included, and ``T=regex`` restricts
-either one to the tests whose names match. ``COVERAGE_BUILDS`` (2 by default) models are built at
-once, and each model's tests start as soon as it is built. The C++ compilers of every build and
+either one to the tests whose names match. ``COVERAGE_BUILDS`` models (half of ``JOBS`` by default) are
+built at once, because Verilator's front end runs on one processor, and each model's tests start as
+soon as it is built. The C++ compilers of every build and
 the tests share one make job server of ``JOBS`` jobs, so the whole run never keeps more than
 ``JOBS`` processes busy. Each model is built afresh in ``build/coverage/models/`` and each test
 runs in ``build/coverage/tests/<test-name>/``. The figures are written to

@@ -1,7 +1,8 @@
 # Line and branch coverage of rtl/ and the test plan's cover points, in Verilator
 
 VERILATOR_COVERAGE ?= verilator_coverage
-COVERAGE_BUILDS ?= 2
+# Models built at once; half of JOBS when left empty
+COVERAGE_BUILDS ?=
 
 # Clang compiles the generated C++ several times faster than GCC, so it is taken when installed.
 # The models' own code is compiled at -O0, because -O1 took Clang ten times as long on the largest
@@ -14,7 +15,7 @@ COVERAGE_CORO_CXX ?= g++
 
 .PHONY: coverage coverage-all
 
-COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --builds $(COVERAGE_BUILDS) \
+COVERAGE = $(PYTHON) scripts/coverage.py -j $(JOBS) --builds $(or $(COVERAGE_BUILDS),0) \
   --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR) \
   --verilator-coverage $(VERILATOR_COVERAGE) --cxx $(COVERAGE_CXX) \
   --coro-cxx $(COVERAGE_CORO_CXX) --opt=$(COVERAGE_OPT) $(if $(T),-k '$(T)')

@@ -297,7 +297,8 @@ def main():
     parser.add_argument("-k", "--filter", default="", help="run only tests matching this regex")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
                         help="compilers and tests at once, over every model")
-    parser.add_argument("--builds", type=int, default=2, help="models built at once")
+    parser.add_argument("--builds", type=int, default=0,
+                        help="models built at once (half of -j by default)")
     parser.add_argument("--timeout", type=float, default=900.0, help="limit of one test in s")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--cxx", default="c++", help="C++ compiler of the models")
@@ -350,7 +351,9 @@ def main():
         os.mkfifo(fifo)
         args.token_reader = os.open(fifo, os.O_RDWR)
         args.token_writer = os.open(fifo, os.O_WRONLY)
-        builds = max(1, min(args.builds, args.jobs - 1))
+        # A build spends much of its time in Verilator's front end, on one processor, so half of
+        # the jobs go to builds unless --builds says otherwise
+        builds = max(1, min(args.builds or args.jobs // 2, args.jobs - 1))
         os.write(args.token_writer, b"+" * max(1, args.jobs - builds))
         args.jobserver = f"-j{args.jobs} --jobserver-auth=fifo:{fifo}"
         passed, pending = [], []
