@@ -77,16 +77,24 @@ gate:
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants
 
-# The CI checks. The mutants run beside the other six, because their equivalence proofs take one
-# processor each for up to ten minutes. Their two jobs come on top of JOBS, and their log is
-# printed at the end.
+# The CI checks. The mutants run beside the other checks, because their equivalence proofs take
+# one processor each for up to ten minutes. On six or more processors the formal proofs run beside
+# them too, because their longest tasks would otherwise keep one or two processors busy while the
+# rest wait. Their jobs come on top of JOBS, and their logs are printed at the end.
 CI_MUTANTS_JOBS ?= 2
+CI_FORMAL_JOBS ?= 2
+CI_FORMAL_BESIDE ?= $(shell test $(JOBS) -ge 6 2>/dev/null && echo 1)
 
 ci:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory mutants-ci MUTANTS_JOBS=$(CI_MUTANTS_JOBS) \
 	  > $(BUILD)/ci-mutants.log 2>&1 & side=$$!; \
-	$(MAKE) --no-print-directory -k lint schedules-check test elab formal coverage; main=$$?; \
+	formal=0; \
+	$(if $(CI_FORMAL_BESIDE),$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) \
+	  > $(BUILD)/ci-formal.log 2>&1 & proofs=$$!;) \
+	$(MAKE) --no-print-directory -k lint schedules-check test elab $(if $(CI_FORMAL_BESIDE),,formal) \
+	  coverage; main=$$?; \
+	$(if $(CI_FORMAL_BESIDE),wait $$proofs; formal=$$?; echo "== make formal"; cat $(BUILD)/ci-formal.log;) \
 	wait $$side; mutants=$$?; \
 	echo "== make mutants-ci"; cat $(BUILD)/ci-mutants.log; \
-	test $$main -eq 0 && test $$mutants -eq 0
+	test $$main -eq 0 && test $$formal -eq 0 && test $$mutants -eq 0

@@ -208,15 +208,20 @@ The tools are those listed in `tools/README.rst`, on PATH. The test command, whi
 make ci
 ```
 
-It runs `make lint schedules-check test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
-whose equivalence proofs take one processor each for several minutes.
+It runs `make lint schedules-check test elab coverage` and, beside them, `make mutants-ci` and
+`make formal` on two more jobs each, because the mutants' equivalence proofs and the longest proof
+tasks take one processor each for several minutes. With fewer than six processors `make formal`
+runs in the sequence instead, after `elab`.
 
 `.ci/run` installs what is missing and runs it. On a clean clone of commit 9429916 with an empty
 home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight cores. The failure was
 `fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
 injects on the second stage as it did on the first. The next commit fixes that check, and the test
 then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
-(m37 and m45) survive and are listed in `doc/known_issues.rst`.
+(m37 and m45) survive and are listed in `doc/known_issues.rst`. Since that run the Verilator front
+end of `tb_lbs_csr` has gone from about 28 minutes of processor time per build to about one
+(`doc/coverage.rst`), half of `JOBS` coverage models are built at once, and the formal proofs run
+beside the other checks. The whole run has not been timed since.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
