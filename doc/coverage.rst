@@ -139,8 +139,16 @@ builds met the 90% target, and 90 of the 99 cover points were hit, the other nin
 as not hit (406 passed, 1 failed). The one failure was ``fabric_slip_min``, on a check of its own
 testbench that saw a second-stage cell moved by the injected slip in the cycle after it. The
 first-stage check already allowed for that, and the second-stage check now does as well, after which
-the test passes in both simulators. The two builds of ``tb_lbs_csr`` take Verilator about 28 minutes
-each to translate, which sets the length of the run.
+the test passes in both simulators. The two builds of ``tb_lbs_csr`` took Verilator about 28 minutes
+each to translate, which set the length of the run.
+
+Verilator copies every task and function into each of its call sites. The register checks of
+``tb_lbs_csr`` are called from tasks that the main block calls more than once, so its model held 627
+copies of the APB transfer, 306 of the read model and 10,224 of the field helper, and the front end
+spent nearly all of its time on them. The transfer and the read model now run in one process of
+the testbench, which leaves one copy of each and 769 of the field helper. The front end of the
+default build then takes 55 s of processor time, where before it had used 28.8 minutes and was
+still running when it was stopped. The unit's tests pass as before in both simulators.
 
 .. list-table::
    :header-rows: 1

@@ -653,9 +653,9 @@ module tb_lbs_csr;
   logic [LBS_NUM_CAUSES-1:0] status_snapshot;
   word_t slot_high_model;
 
-  task automatic apb(input logic [15:0] address, input logic write, input word_t data,
-                     input logic [3:0] strobe, output word_t read_data, output logic error,
-                     output int access_cycle);
+  task automatic transfer(input logic [15:0] address, input logic write, input word_t data,
+                          input logic [3:0] strobe, output word_t read_data, output logic error,
+                          output int access_cycle);
     int   waits;
     logic held;
     @(posedge clk);
@@ -697,6 +697,34 @@ module tb_lbs_csr;
     penable <= 1'b0;
   endtask
 
+  // Every transfer runs in the access process at the end of the module, which also takes the
+  // expected value of a read as the transfer ends. Verilator copies a task into each of its call
+  // sites, and with the transfer and the read model copied into every check of the tests, its
+  // front end took over 20 minutes on this testbench.
+  logic access_pending = 1'b0;
+  logic [15:0] access_address;
+  logic access_write;
+  word_t access_data;
+  logic [3:0] access_strobe;
+  word_t access_read_data;
+  logic access_error;
+  int access_end;
+  word_t access_expected;
+
+  task automatic apb(input logic [15:0] address, input logic write, input word_t data,
+                     input logic [3:0] strobe, output word_t read_data, output logic error,
+                     output int access_cycle);
+    access_address = address;
+    access_write = write;
+    access_data = data;
+    access_strobe = strobe;
+    access_pending = 1'b1;
+    wait (!access_pending);
+    read_data = access_read_data;
+    error = access_error;
+    access_cycle = access_end;
+  endtask
+
   task automatic write_reg(logic [15:0] address, word_t data, logic [3:0] strobe = 4'hf,
                            logic expect_error = 1'b0, logic refusal = 1'b0);
     word_t unused;
@@ -727,7 +755,7 @@ module tb_lbs_csr;
     word_t data;
     word_t expected;
     read_reg(address, data);
-    expected = expected_read(address, slot_high_model);
+    expected = access_expected;
     if (data !== expected) begin
       fail($sformatf("%s read of %h gave %h, expected %h", what, address, data, expected));
     end
@@ -1528,6 +1556,17 @@ module tb_lbs_csr;
     if (checks < 100) fail("too few checks ran");
     if (errors == 0) $display("TEST PASSED");
     $finish;
+  end
+
+  // Access process
+  initial begin
+    forever begin
+      wait (access_pending);
+      transfer(access_address, access_write, access_data, access_strobe, access_read_data,
+               access_error, access_end);
+      if (!access_write) access_expected = expected_read(access_address, slot_high_model);
+      access_pending = 1'b0;
+    end
   end
 
 endmodule
