@@ -73,10 +73,18 @@ Weaknesses
   the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
-* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, well over the
-  half-hour aim. The two Verilator builds of ``tb_lbs_csr`` take about 28 minutes each, on one
-  processor each, and finish last. On two cores the run has not been measured. The proof of mutant
-  m27 takes about 10 minutes on one core, so ``make ci`` runs the mutants beside the other checks.
+* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, and 92 minutes
+  in a later clean run, well over the half-hour aim. The Verilator front end of ``tb_lbs_csr``, which
+  took about 28 minutes per build, now takes about a minute, and on six or more processors the
+  coverage builds and the formal proofs are spread better over them. The whole run has not been
+  timed since, on eight cores or on two. The proof of mutant m27 takes about 10 minutes on one
+  core, so ``make ci`` runs the mutants beside the other checks.
+* The register model of ``tb_lbs_csr`` takes a check result that the selector stand-in gives in
+  the access cycle of a write that clears the same table, while the specification ends that check
+  without a result. The listed seeds never meet that cycle. Of 80 runs on other seeds (four
+  builds, four tests, five seeds each) 2 met it with the testbench of release 1.1 and 14 once its
+  accesses ran in a process of their own, and failed on a read of ``TABLE_STATUS``, ``TABLE_CAUSE``
+  or ``TABLEn_SIG``. The design follows the specification there.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
