@@ -77,7 +77,9 @@ Weaknesses
   in a later clean run, well over the half-hour aim. The Verilator front end of ``tb_lbs_csr``, which
   took about 28 minutes per build, now takes about a minute, and on six or more processors the
   coverage builds and the formal proofs are spread better over them. The whole run has not been
-  timed since, on eight cores or on two. The proof of mutant m27 takes about 10 minutes on one
+  timed since, on eight cores or on two. The longest unit front end is now that of ``tb_lbs_sched``,
+  with 5.0 minutes of processor time for each of its four coverage builds. Its tasks, copied into
+  every call site, come to about 80 times its source text, as those of ``tb_lbs_csr`` came to 100. The proof of mutant m27 takes about 10 minutes on one
   core, so ``make ci`` runs the mutants beside the other checks.
 * The register model of ``tb_lbs_csr`` takes a check result that the selector stand-in gives in
   the access cycle of a write that clears the same table, while the specification ends that check
