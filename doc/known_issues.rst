@@ -181,8 +181,11 @@ Weaknesses
 * A switch armed again between a node's entry to service and its rejoin frame can leave the node's
   announcement less than the specification's slot budget ahead of the rejoin frame. Switches are
   expected to be armed well ahead, and no test rearms in that window.
-* ``fabric_marker_twice`` passes on its listed seed, but fails on about half of the other seeds
-  tried with the release 1.0 RTL and testbench as well, and has not been investigated.
+* A syncing node can enter service several slots later than the end of the slot after the good
+  status cell that the node states of the specification give as the bound. The slot timer waits
+  N + 2 slots of syncing and then steps the loaded timing forward before the entry. In a trace of
+  ``fabric_marker_twice`` at N = 4 such a cell came in slot 293 and the node entered service in
+  slot 298. No test checks this bound.
 * Nine cover points of the BvN mode are not hit in ``make coverage`` and are listed with their
   reasons in ``dv/coverage_not_hit.txt``. Six of them (BvN to BvN switch, the three masked-entry
   points, relock and rejoin in BvN mode) are reached only by the four-node fabric tests, whose

@@ -1724,13 +1724,15 @@ module tb_lbs_fab;
     check_conservation(1'b0);
   endtask
 
-  // Wait for a node state, failing after the limit in cycles
+  // Wait for a node state, failing after the limit in cycles. The state is read at the falling
+  // edge, so that the caller's next change to the fabric lands between two rising edges.
   task automatic wait_node_state(int n, lbs_node_state_e state, int limit, output bit reached);
     int c;
     c = 0;
     reached = 1'b1;
+    @(negedge clk);
     while (tm_raw[n].node_state != state) begin
-      @(posedge clk);
+      @(negedge clk);
       c++;
       if (c > limit) begin
         $error("node %0d not %s within %0d cycles", n, state.name(), limit);
@@ -1742,23 +1744,60 @@ module tb_lbs_fab;
   endtask
 
   // The marker moves again while the node is syncing after its first loss: it drops back to
-  // unlocked, relocks and rejoins without being declared down
+  // unlocked, relocks and rejoins without being declared down. A peer that the two outages skip
+  // on consecutive visits goes 2N slots without a good cell and rightly declares the node down.
+  // The second move therefore waits until the node has sent a syncing status cell toward every
+  // peer, and the moves come with the traffic drained, because a data cell that arrives first
+  // after a relock does not give the slot phase and can stretch the second outage to N slots.
   task automatic test_marker_twice();
     int victim;
+    int c;
     bit reached;
+    bit told[N];
+    bit all_told;
     victim = 1;
     start_fabric();
     load_pct = 50;
     traffic  = 1'b1;
     wait_cycles(300);
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    @(negedge clk);
     rx_delay[victim] = 2;
     tx_delay[victim] = 0;
     wait_out_of_service(victim, 20);
     wait_node_state(victim, LBS_NODE_SYNCING, 2000, reached);
     if (!reached) return;
-    wait_cycles(4);
+
+    // Syncing status cells toward every peer
+    for (int q = 0; q < N; q++) told[q] = (q == victim);
+    all_told = 1'b0;
+    c = 0;
+    while (!all_told) begin
+      lbs_hdr_t h;
+      lbs_status_t st;
+      h  = tx_data[victim][LBS_HDR_W-1:0];
+      st = tx_data[victim][LBS_HDR_W+:$bits(lbs_status_t)];
+      if (tx_valid[victim] && !h.is_data && (st.node_state == LBS_NODE_SYNCING) && (h.dst < N))
+        told[h.dst] = 1'b1;
+      all_told = 1'b1;
+      for (int q = 0; q < N; q++) if (!told[q]) all_told = 1'b0;
+      if (!all_told) begin
+        @(negedge clk);
+        c++;
+        if (c > 4 * N) begin
+          $error("node %0d sent no syncing status cell to some peer in %0d cycles", victim, c);
+          errors++;
+          return;
+        end
+      end
+    end
+    @(negedge clk);
     expect_eq("still syncing", tm_raw[victim].node_state, LBS_NODE_SYNCING);
+
+    // Both legs go back together, because the fabric keeps every word's delay at 2λ cycles
     rx_delay[victim] = 1;
+    tx_delay[victim] = 1;
     wait_node_state(victim, LBS_NODE_UNLOCKED, 20, reached);
     if (!reached) return;
 
