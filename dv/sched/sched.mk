@@ -40,7 +40,8 @@ BVN_SETS := \
 	8:512:uniform:5:-:sched 8:512:diagonal:5:-:sched \
 	32:2048:uniform:-:-:sched 32:2048:diagonal:-:-:sched \
 	32:65536:uniform:-:-:- 32:65536:diagonal:-:-:- 32:65536:random:-:1:- \
-	32:65536:table-skewed:-:1:- 32:65536:table-full:-:1:- 32:65536:table-h1024:-:1:- \
+	32:65536:table-skewed:-:1:- 32:32768:table-skewed:-:1:- 32:65536:table-full:-:1:- \
+	32:65536:table-h1024:-:1:- \
 	32:65536:table-random:-:1:- 32:65536:table-random:-:2:- 32:65536:table-random:-:3:- \
 	32:4096:uniform:5:-:- 32:2048:table-random:3,17,30:4:-
 

@@ -103,7 +103,20 @@ module tb_lbs_bvn_sel;
   int run_bank;
   int fault_bank;
 
-  assign tbl_rd_gnt = 1'b1;
+  // With +deny=K the read port denies every K-th cycle in which no step is issued and no check
+  // runs, as the schedule table denies a fetch that meets a frame lookup. Without it every read is
+  // granted.
+  int deny_every = 0;
+  int denied_fetches = 0;
+  bit deny_now = 1'b0;
+
+  always @(negedge clk) begin
+    deny_now <= deny_every > 0 && (cycle % deny_every == 0) && bank_checking == '0;
+  end
+
+  assign tbl_rd_gnt = !(deny_now && !step_valid);
+
+  always @(posedge clk) if (tbl_rd_req && !tbl_rd_gnt && rst_n) denied_fetches++;
   assign tbl_rd_valid = read_stage_valid[1];
   assign tbl_rd_sec = read_stage_valid[1] && read_stage_fault[1][0];
   assign tbl_rd_ded = read_stage_valid[1] && read_stage_fault[1][1];
@@ -115,20 +128,20 @@ module tb_lbs_bvn_sel;
   always @(posedge clk) begin
     logic [1:0] fault;
     fault = 2'b00;
-    if (tbl_rd_req && fault_armed && !fault_done && last_step_pos >= fault_pos &&
+    if (tbl_rd_req && tbl_rd_gnt && fault_armed && !fault_done && last_step_pos >= fault_pos &&
         tbl_rd_addr[LBS_TBL_ADDR_W] == fault_bank[0]) begin
       fault = fault_kind == FAULT_DED ? 2'b10 : 2'b01;
       fault_done = 1'b1;
       fault_entry = int'(tbl_rd_addr[LBS_TBL_ADDR_W-1:0]);
       fault_step = last_step_pos;
     end
-    read_stage_valid[0] <= tbl_rd_req;
+    read_stage_valid[0] <= tbl_rd_req && tbl_rd_gnt;
     read_stage_addr[0]  <= tbl_rd_addr;
     read_stage_fault[0] <= fault;
     read_stage_valid[1] <= read_stage_valid[0];
     read_stage_addr[1]  <= read_stage_addr[0];
     read_stage_fault[1] <= read_stage_fault[0];
-    if (tbl_rd_req) begin
+    if (tbl_rd_req && tbl_rd_gnt) begin
       reads_of_bank[tbl_rd_addr[LBS_TBL_ADDR_W]]++;
       read_seen[tbl_rd_addr[LBS_TBL_ADDR_W]][tbl_rd_addr[LBS_TBL_ADDR_W-1:0]] = 1'b1;
     end
@@ -742,6 +755,7 @@ module tb_lbs_bvn_sel;
     if (!$value$plusargs("bank=%d", run_bank)) run_bank = 0;
     if (!$value$plusargs("spacing=%d", spacing_max)) spacing_max = 2;
     void'($value$plusargs("other_fault=%s", other_fault));
+    void'($value$plusargs("deny=%d", deny_every));
     if ($value$plusargs("fault=%s", fault_name)) begin
       fault_kind = fault_name == "ded" ? FAULT_DED : fault_name == "sec" ? FAULT_SEC : FAULT_NONE;
       if (fault_kind == FAULT_NONE) $fatal(1, "+fault=%s: sec or ded", fault_name);
@@ -885,6 +899,10 @@ module tb_lbs_bvn_sel;
            LAG_TARGET
            ));
     $display("%s: %0d picks checked in %0d cycles", run_table.name, picks_checked, cycle);
+    if (deny_every > 0) begin
+      $display("%0d table reads denied", denied_fetches);
+      if (denied_fetches == 0) fail("no table read was denied");
+    end
     $fclose(case_log);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
