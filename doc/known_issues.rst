@@ -172,8 +172,10 @@ Weaknesses
   table errors, denied reads and the second bank rest on simulation. The extended epoch proof uses a
   stand-in for the selector.
 * The table-RAM bit flips of the BvN fault tests reach the RAM through a probe bound into the RAM
-  wrapper, which registers in the simulator only. In the open simulator the probe compiles but
-  never registers, so those tests do not count toward coverage.
+  wrapper. The open simulator writes one class for all bound copies of the probe, whatever the
+  width of their RAM, and that C++ does not compile, so the probe is bound in the team's simulator
+  only. ``top_bvn_ram_sec`` and ``top_bvn_ram_ded`` are listed in ``dv/coverage_not_run.txt`` for
+  that reason.
 * The delay bound of a shaped BvN pair, ⌈(9m + 1)·T_b/ψ_ik⌉ slots for a pair served by m entries,
   follows from the 4-period lag target and is far above what the selector gives (the sequence's
   own wait is at most 887 slots against a bound of 11,159 in ``top_bvn_uniform_t2048``), so the

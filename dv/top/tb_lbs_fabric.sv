@@ -348,12 +348,14 @@ module `LBS_TB_MODULE;
 
   // A schedule file and its Psi, e.g. uniform at T = 16, or "uniform_x2" without node 2
   function automatic lbs_tb_schedule read_schedule(string pattern, int unsigned frame_len);
-    bit [5:0] rows[];
+    // A fixed array, because the open simulator loads no dynamic array from a file
+    localparam int unsigned MAX_FRAME = 4096;
+    bit [5:0] rows[N*MAX_FRAME];
     bit [15:0] psi_words[N*N];
     string stem;
     lbs_tb_schedule loaded;
     stem = $sformatf("n%0d_t%0d_%s", N, frame_len, pattern);
-    rows = new[N * frame_len];
+    if (frame_len > MAX_FRAME) $fatal(1, "%s: frame of %0d slots", stem, frame_len);
     $readmemh(case_file({"sched_", stem, ".hex"}), rows, 0, N * frame_len - 1);
     $readmemh(case_file({"psi_", stem, ".hex"}), psi_words);
     loaded = new(N, frame_len);

@@ -126,7 +126,12 @@ endtask
 // The table RAM of one node, found by its shape among the RAMs the probes report: both banks of
 // max_frame words, 32 data bits and the check bits of the build
 
+// The open simulator writes one class for every bound copy of the probe, whatever the width of
+// its RAM, and the C++ of that class does not compile. There the probe is left out, and the tests
+// that flip table bits find no RAM.
+`ifndef VERILATOR
 bind lbs_ram_1r1w lbs_tb_ram_probe ram_probe ();
+`endif
 
 function automatic lbs_tb_ram_pkg::lbs_tb_ram_handle table_ram(int unsigned node);
   lbs_tb_ram_pkg::lbs_tb_ram_handle found[$];
