@@ -81,6 +81,13 @@ about 40 s to compile for that reason alone. Verilator's ``--output-groups 8`` j
 into larger ones in ``tb_lbs_top`` but leaves those of the unit models apart, and we have not
 measured what it saves.
 
+In the four-node ``tb_lbs_fabric`` a group holds the testbench's coroutine files together with
+parts of ``lbs_top``, and Clang took that group as one file. It had used 6.6 GB and 100 s of
+processor time when we stopped it. The launcher therefore splits a group that includes a coroutine
+file in two, compiles the coroutine files with GCC and the rest with the compiler of
+``COVERAGE_CXX``, and joins the two objects with ``ld -r``. That group then took 170 s of processor
+time.
+
 Shipped builds
 --------------
 
@@ -111,12 +118,15 @@ The minimal build has no test of its own for the selector, so its lines of ``lbs
 fetch and queue modules come from the schedule unit with the real selector
 (``sched_bvn_sel_min``) and from ``tb_lbs_top``.
 
-The BvN scenarios of the four-node fabric are not in ``make coverage``. Verilator cannot build
-``tb_lbs_fabric`` since its schedule reader (``read_schedule``) was widened for BvN frames. It
-now loads a dynamic array with ``$readmemh``, which Verilator only does for fixed unpacked and
-associative arrays. The
-cover points that only those scenarios reach are listed in ``dv/coverage_not_hit.txt`` (see
-`Cover points`_).
+Three BvN scenarios of the four-node fabric are in ``make coverage``: the switch between the two
+BvN banks (``top_bvn_rebank``), a peer that dies (``top_bvn_peer_dies``) and a node that loses the
+marker and rejoins (``top_bvn_lock_short``), all in BvN mode. They are the only tests that reach
+six of the cover points. A line of ``dv/coverage_models.txt`` can end in ``tests=REGEX``, which
+keeps only the model's tests whose names match, and the ``tb_lbs_fabric`` line runs these three,
+because the model's other 57 tests at ``LBS_CFG_N4`` would take far longer than their share of the
+run. Verilator reads the schedule files of ``tb_lbs_fabric`` into fixed arrays, because it loads no
+dynamic array with ``$readmemh``, and the probe that flips table-RAM bits is not bound there (see
+`Tests not run`_).
 
 A point is a line or branch of the RTL source, so its count adds up over every instance and
 parameter set that contains it. A line in a node of a four-node fabric and the same line in a unit
@@ -394,14 +404,17 @@ counted against one peer while the node keeps running. ``lbs_cov_fab_rx_peer`` c
 peer that had been heard and is then declared down by its liveness timeout.
 
 The strata cover points need tables with weights from 1 to at least 32,768. The selector tests at
-*T*\ :sub:`b` = 65,536 have them, the skewed table putting one entry of weight 32,768 in
-stratum 15.
+*T*\ :sub:`b` = 65,536 have most of them, the skewed table putting one entry of weight 32,768 in
+stratum 15. The skewed table at *T*\ :sub:`b` = 32,768 (``bvn_sel_skewed_half``) puts its heaviest
+entry of 16,384 in stratum 14. In ``bvn_sel_denied`` the testbench's read port denies every fifth
+cycle in which no step is issued and no check runs, as the schedule table denies a fetch that meets
+a frame lookup, and every pick still equals the model's.
 
 The hits below are summed over the tests that passed in the run of ``make coverage`` described
-under `Results`_. The points that no test of that run reaches are listed in
-``dv/coverage_not_hit.txt``. Six of them need the four-node fabric. Stratum 14 needs a table with a
-weight from 16,384 to 32,767, which none of the selector tests has, and a denied fetch needs a frame
-lookup that meets a selector fetch, which no unit test makes.
+under `Results`_. Nine points were not hit in that run. Six needed the four-node fabric, which
+Verilator could not build then, stratum 14 needed a table with a weight from 16,384 to 32,767, and
+the denied fetch and its retry needed a test that denies table reads. The second table gives their
+hits in the later runs of ``make coverage`` restricted to the tests that reach them.
 
 ====================================  =========
 Cover point                           Hits
@@ -447,12 +460,47 @@ Cover point                           Hits
 ``bvn_recovery.rejoin``               Not hit
 ====================================  =========
 
+=====================================  =========  =============================================
+Cover point                            Hits       Test
+=====================================  =========  =============================================
+``strata_used.stratum_14``             113,224    ``bvn_sel_skewed_half``
+``selector_paths.fetch_denied``        3,520      ``bvn_sel_denied``
+``selector_paths.fetch_retried``       3,520      ``bvn_sel_denied``
+``mode_switch.bvn_to_bvn``             3          ``top_bvn_rebank``
+``bvn_masked.output_down``             468        ``top_bvn_peer_dies``
+``bvn_masked.output_joining``          79         ``top_bvn_lock_short``
+``bvn_masked.fence_report``            Not hit    ``top_bvn_peer_dies``
+``bvn_recovery.relock``                1          ``top_bvn_lock_short``
+``bvn_recovery.rejoin``                1          ``top_bvn_lock_short``
+=====================================  =========  =============================================
+
+``bvn_masked.fence_report`` stays listed in ``dv/coverage_not_hit.txt``. It needs a BvN entry whose
+output and intermediate are both up at the node while the intermediate's fence report already
+holds that output down. That is a window of a few slots around a peer's death, which
+``top_bvn_peer_dies`` does not reach in Verilator (its seed gives another run there than in
+``make test``), and no test aims at it.
+
+The four-node model took 10.0 minutes in the Verilator front end and 548 s of processor time
+(9.3 minutes on two jobs) in the C++ compilers, on a machine at a load average of about 22 on eight
+cores. Its tests then took 568 s (``top_bvn_rebank``), 773 s (``top_bvn_lock_short``) and 314 s
+(``top_bvn_peer_dies``), two at a time. In the selector model ``bvn_sel_denied`` took 22 s and
+``bvn_sel_skewed_half`` 112 s. The model starts first with the other top-level models, but its
+build and its longest test together come to about 30 minutes at that load, so it sets the length of
+``make coverage``. The whole target has not been run since these models and tests were added.
+
 Tests not run
 -------------
 
-``dv/coverage_not_run.txt`` lists the tests that Verilator cannot run, with the reason for each. It
-is empty. ``make coverage`` leaves out 47 models and their 205 tests, which ``make coverage-all``
-runs: the other define sets of the four-node ``tb_lbs_fabric`` (73 tests in four), ``tb_lbs_mixed``
-(21), ``tb_lbs_harness`` (24), ``tb_lbs_fabric_hooks`` (6), the unit tests at ``LBS_CFG_N8`` and
-``LBS_CFG_DEFAULT`` and the other unit define sets (48), the further ``tb_lbs_top`` sets (14), and
-19 further parameter sets of the shared modules. ``make coverage-all`` has not been run to its end.
+``dv/coverage_not_run.txt`` lists the tests that Verilator cannot run, with the reason for each.
+These are ``top_bvn_ram_sec`` and ``top_bvn_ram_ded``, which flip table-RAM bits through the probe
+that is not bound in Verilator. In the Verilator build of ``tb_lbs_fabric`` the assertions are
+switched off with ``$assertoff``. Verilator 5.052 writes one class for the four ``lbs_top`` nodes
+and keeps the sampled values of their assertions for the first node only, so in the other nodes the
+properties read stale values and fail as soon as traffic is delivered, and an ``$assertoff`` with a
+scope switches off every copy. The same tests run with every assertion in ``make test``.
+
+``make coverage`` runs 297 tests of 31 models and leaves out 202 tests, which ``make coverage-all``
+runs: 55 tests of the four-node ``tb_lbs_fabric`` at ``LBS_CFG_N4`` and its other define sets (13
+tests in three), ``tb_lbs_mixed`` (21), ``tb_lbs_harness`` (24), ``tb_lbs_fabric_hooks`` (6), the
+unit tests at ``LBS_CFG_N8`` and ``LBS_CFG_DEFAULT`` and the other unit define sets (48), the
+further ``tb_lbs_top`` sets (14), and 19 further parameter sets of the shared modules. ``make coverage-all`` has not been run to its end.

@@ -329,10 +329,18 @@ def main():
             chosen = {}
             for number, raw in enumerate((DV / "coverage_models.txt").read_text().splitlines(), 1):
                 words = raw.split("#", 1)[0].split()
+                # A word tests=REGEX keeps only the model's tests whose names match
+                only = next((w.split("=", 1)[1] for w in words if w.startswith("tests=")), None)
+                words = [w for w in words if not w.startswith("tests=")]
                 match = [k for k in models if words and (k[0], sorted(k[2])) == (words[0], sorted(words[1:]))]
+                for k in match:
+                    if only is not None:
+                        models[k].tests = [t for t in models[k].tests if re.search(only, t.name)]
+                match = [k for k in match if models[k].tests]
                 if words and not match and not args.filter:
                     check(False, f"models.dv/coverage_models.txt:{number}",
-                          f"no test of the lists runs {' '.join(words)}")
+                          f"no test of the lists runs {' '.join(words)}"
+                          + (f" with a name matching {only}" if only is not None else ""))
                 chosen.update((k, models[k]) for k in match)
             print(f"CI set: {len(chosen)} of {len(models)} models, "
                   f"{sum(len(m.tests) for m in chosen.values())} tests", flush=True)
