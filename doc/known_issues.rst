@@ -182,8 +182,10 @@ Weaknesses
   table errors, denied reads and the second bank rest on simulation. The extended epoch proof uses a
   stand-in for the selector.
 * The table-RAM bit flips of the BvN fault tests reach the RAM through a probe bound into the RAM
-  wrapper, which registers in the simulator only. In the open simulator the probe compiles but
-  never registers, so those tests do not count toward coverage.
+  wrapper. The open simulator writes one class for all bound copies of the probe, whatever the
+  width of their RAM, and that C++ does not compile, so the probe is bound in the team's simulator
+  only. ``top_bvn_ram_sec`` and ``top_bvn_ram_ded`` are listed in ``dv/coverage_not_run.txt`` for
+  that reason.
 * The delay bound of a shaped BvN pair, ⌈(9m + 1)·T_b/ψ_ik⌉ slots for a pair served by m entries,
   follows from the 4-period lag target and is far above what the selector gives (the sequence's
   own wait is at most 887 slots against a bound of 11,159 in ``top_bvn_uniform_t2048``), so the
@@ -191,10 +193,13 @@ Weaknesses
 * A switch armed again between a node's entry to service and its rejoin frame can leave the node's
   announcement less than the specification's slot budget ahead of the rejoin frame. Switches are
   expected to be armed well ahead, and no test rearms in that window.
-* ``fabric_marker_twice`` passes on its listed seed, but fails on about half of the other seeds
-  tried with the release 1.0 RTL and testbench as well, and has not been investigated.
-* Nine cover points of the BvN mode are not hit in ``make coverage`` and are listed with their
-  reasons in ``dv/coverage_not_hit.txt``. Six of them (BvN to BvN switch, the three masked-entry
-  points, relock and rejoin in BvN mode) are reached only by the four-node fabric tests, whose
-  testbench the open simulator cannot build. Stratum 14 has no table with a weight from 16,384 to
-  32,767, and no selector unit test denies a fetch, so the denied fetch and its retry are not hit.
+* A syncing node can enter service several slots later than the end of the slot after the good
+  status cell that the node states of the specification give as the bound. The slot timer waits
+  N + 2 slots of syncing and then steps the loaded timing forward before the entry. In a trace of
+  ``fabric_marker_twice`` at N = 4 such a cell came in slot 293 and the node entered service in
+  slot 298. No test checks this bound.
+* The cover point ``bvn_masked.fence_report`` is not hit in ``make coverage``. It needs a BvN entry
+  masked by an intermediate's fence report in the few slots around a peer's death, which
+  ``top_bvn_peer_dies`` does not reach in Verilator, and no test aims at it. The other 98 were
+  hit, 90 in the CI run of commit 9429916 and eight in runs of ``make coverage`` restricted to the
+  tests that reach them. The whole target has not been run since the four-node model was added.
