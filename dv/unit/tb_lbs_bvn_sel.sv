@@ -45,6 +45,7 @@ module tb_lbs_bvn_sel;
   logic                              tbl_rd_sec;
   logic                              tbl_rd_ded;
   lbs_bvn_ev_t                       ev;
+  logic                              step_must_err = 1'b0;
 
   lbs_bvn_sel #(
       .CFG(CFG)
@@ -224,6 +225,7 @@ module tb_lbs_bvn_sel;
     bit restart;
     int pos;
     bit excluded;
+    bit must_err;
     longint issued;
   } step_rec_t;
 
@@ -270,6 +272,7 @@ module tb_lbs_bvn_sel;
       rec.restart = step.restart;
       rec.pos = int'(step.pos);
       rec.excluded = step.excluded;
+      rec.must_err = step_must_err;
       rec.issued = cycle;
       in_flight.push_back(rec);
     end
@@ -295,6 +298,8 @@ module tb_lbs_bvn_sel;
   // After an uncorrectable error the picks may carry err, which then holds until the restart,
   // and must carry it by the first use of the damaged entry
   bit err_held = 1'b0;
+  bit cut_held = 1'b0;
+  int cut_err_picks = 0;
   int err_deadline = -1;
   int err_frame_picks = 0;
 
@@ -306,7 +311,16 @@ module tb_lbs_bvn_sel;
       err_picks++;
       return;
     end
-    if (rec.restart) err_held = 1'b0;
+    if (rec.restart) begin
+      err_held = 1'b0;
+      cut_held = 1'b0;
+    end
+    if (rec.must_err || cut_held) begin
+      if (!got.err) fail($sformatf("position %0d: no err after the run's plan was cut", rec.pos));
+      cut_held = 1'b1;
+      cut_err_picks++;
+      return;
+    end
     if (err_held && !got.err)
       fail($sformatf("position %0d: err dropped before a restart", rec.pos));
     if (got.err) begin
@@ -606,16 +620,30 @@ module tb_lbs_bvn_sel;
     end
   endfunction
 
-  task automatic issue_step(bit restart, int pos);
+  typedef enum int {
+    CUT_NONE,
+    CUT_CLEAR,
+    CUT_CHECK
+  } cut_e;
+
+  // A clear or a check start of the running bank can come in the cycle of the step. The step's
+  // pick must then carry err, as must its other picks up to the next restart.
+  task automatic issue_step(bit restart, int pos, cut_e cut = CUT_NONE, bit must_err = 1'b0);
     int gap;
     step_valid <= 1'b1;
     step.restart <= restart;
     step.bank <= run_bank[0];
     step.pos <= LBS_POS_W'(pos);
     step.excluded <= excluded_at(run_table, pos);
+    step_must_err <= must_err || cut != CUT_NONE;
+    if (cut == CUT_CLEAR) bank_clear[run_bank] <= 1'b1;
+    if (cut == CUT_CHECK) check_start[run_bank] <= 1'b1;
     last_step_pos = pos;
     @(posedge clk);
     step_valid <= 1'b0;
+    step_must_err <= 1'b0;
+    bank_clear[run_bank] <= 1'b0;
+    check_start[run_bank] <= 1'b0;
     gap = spacing_max > 2 ? $urandom_range(spacing_max, 2) : 2;
     wait_cycles(gap - 1);
   endtask
@@ -725,6 +753,48 @@ module tb_lbs_bvn_sel;
     join_none
   endtask
 
+  // The running bank cleared in the cycle of a step, and later its check started again in the
+  // cycle of a step. Either ends the run with that step, and the bank gives no frame until its
+  // next check has accepted it.
+  task automatic run_plan_cuts();
+    int at;
+    int err_start;
+    for (int c = 0; c < 2; c++) begin
+      cut_e cut = c == 0 ? CUT_CLEAR : CUT_CHECK;
+      string label = c == 0 ? "clear" : "check start";
+      at = $urandom_range(run_table.frame - 5, 1);
+      err_start = cut_err_picks;
+      run_frame(at, -1);
+      issue_step(1'b0, at, cut);
+      for (int p = at + 1; p <= at + 3; p++) issue_step(1'b0, p);
+      if (bank_ready[run_bank] || plan[run_bank].ok || bank_checking[run_bank] != (c == 1)) begin
+        fail($sformatf(
+             "bank %0d after the %s: ready %0d, plan ok %0d, checking %0d",
+             run_bank,
+             label,
+             bank_ready[run_bank],
+             plan[run_bank].ok,
+             bank_checking[run_bank]
+             ));
+      end
+
+      // A restart finds no plan to start from
+      issue_step(1'b1, 0, CUT_NONE, 1'b1);
+      wait_cycles(LBS_BVN_SEL_LAT + 1);
+      if (cut_err_picks - err_start != 5) begin
+        fail($sformatf("%0d err picks after the %s at position %0d, expected 5",
+                       cut_err_picks - err_start, label, at));
+      end
+      $display("%s: run ended by a %s in the cycle of the step of position %0d", run_table.name,
+               label, at);
+
+      if (c == 0) start_check(run_bank, run_table);
+      finish_check(run_bank, run_table);
+      run_frame(run_table.frame, -1);
+      end_frame($sformatf("frame after the %s", label));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------------------------
@@ -807,6 +877,8 @@ module tb_lbs_bvn_sel;
       end
     end
     check_plan(run_bank, run_table);
+
+    if ($test$plusargs("cut")) run_plan_cuts();
 
     // A frame cut short, then a new run from position 0
     interrupt_at = $urandom_range(run_table.frame - 1, 1);
