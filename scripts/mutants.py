@@ -11,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -231,79 +232,245 @@ def run_tests(args, names, work, rtl_root=None, jobs=1):
     return found
 
 
+# Cells that hold state. A cone proof stops at them, and shares their outputs between the designs.
+STATE_CELLS = ["$ff", "$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
+               "$sdffce", "$dffsr", "$dffsre", "$dlatch", "$adlatch", "$dlatchsr", "$mem",
+               "$mem_v2", "$memrd", "$memrd_v2", "$memwr", "$memwr_v2", "$meminit",
+               "$meminit_v2"]
+
+
+def run_step(command, cwd, log, deadline):
+    """Run one step of a proof in a session of its own, ended whole at the deadline. Returns its
+    output, or None if it failed or ran out of time."""
+    left = deadline - time.monotonic()
+    try:
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True,
+                                   env={**os.environ, "TMPDIR": "/tmp"}, start_new_session=True)
+        output, _ = process.communicate(timeout=max(left, 1))
+    except OSError as error:
+        log.write_text(f"{error}\n")
+        return None
+    except subprocess.TimeoutExpired:
+        # The solvers run in process groups of their own, so the whole session is ended
+        subprocess.run(["pkill", "-KILL", "-s", str(process.pid)])
+        output = process.communicate()[0] + "\nwall-clock limit of the proof reached\n"
+        process.returncode = 1
+    log.write_text(output)
+    return output if process.returncode == 0 else None
+
+
+def rtl_sources(root):
+    return [str(root / t) for name in ("lbs_common.f", "lbs.f")
+            for t in (ROOT / "rtl" / name).read_text().split()
+            if t.startswith("rtl/") and t.endswith(".sv")]
+
+
+def block_targets(text, number):
+    """Signals assigned by the always_comb block or assign statement of a line, or None where the
+    line is in neither. Every effect of the line leaves its block through these."""
+    lines = [l.split("//", 1)[0] for l in text.split("\n")]
+    index = number - 1
+    if re.match(r"\s*assign\b", lines[index]):
+        return re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", lines[index].split("=", 1)[0])[1:]
+    start = next((i for i in range(index, -1, -1)
+                  if re.match(r"\s*(always_comb|always_ff|always_latch|always|assign|initial)\b",
+                              lines[i])), None)
+    if start is None or not re.match(r"\s*always_comb\b", lines[start]):
+        return None
+    depth, end = 0, start
+    for end in range(start, len(lines)):
+        depth += len(re.findall(r"\bbegin\b", lines[end])) - len(re.findall(r"\bend\b", lines[end]))
+        if depth <= 0 and end > start:
+            break
+    if not start <= index <= end:
+        return None
+    # Every assignment of the block, compound ones included, whatever stands before it on the line
+    block = "\n".join(lines[start:end + 1])
+    names = set(re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)(?:\s*(?:\.\s*\w+|\[[^\]=]*\]))*"
+                           r"\s*(?:[-+*/%|&^]|<<|>>)?=(?!=)", block))
+    for group in re.findall(r"\{([^{}]*)\}\s*=(?!=)", block):
+        names |= set(re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", group))
+    return sorted(names - {"always_comb"})
+
+
+def read_script(root, top, config, models):
+    """The command that reads one side of a proof, as synthesis reads the RTL."""
+    return (f"read_slang -D SYNTHESIS {' '.join(rtl_sources(root) + models)} --top {top} "
+            f"-G CFG=lbs_pkg::LBS_CFG_{config}\n")
+
+
+def run_eqy(top, scripts, names, work, config, log, deadline):
+    # One partition, proved by SymbiYosys: the sat strategy of eqy passed a changed register input
+    # in a trial
+    job = work / f"{config.lower()}.eqy"
+    job.write_text(f"[gold]\n{scripts['gold']}\n[gate]\n{scripts['gate']}\n"
+                   f"[match {top}]\nnodefault\n" +
+                   "".join(f"gold-match /{re.escape(n)}/\n" for n in names) +
+                   f"\n[partition {top}]\nmerge *\n\n"
+                   "[strategy formal]\nuse sby\ndepth 1\nengine smtbmc bitwuzla\n")
+    return run_step(["eqy", "-f", "-k", "-j", "1", job.name], work, log, deadline) is not None
+
+
+def top_module(path):
+    return next(m for m in json.loads(path.read_text())["modules"].values()
+                if int(m.get("attributes", {}).get("top", "0"), 2))
+
+
+def cone_ends(module, targets):
+    """Names of the ports and state inputs that the targets reach through logic, followed bit by
+    bit in the netlist, so that wires joined by a plain connection count as one net. None where
+    a target is missing or an end has no name."""
+    # A name matches with any hierarchy before it and any array index after it
+    start = {b for n, net in module["netnames"].items()
+             if n.rsplit(".", 1)[-1].split("[")[0] in targets for b in net["bits"]}
+    start = {b for b in start if isinstance(b, int)}
+    if not start:
+        return None
+    readers = {}
+    for cell in module["cells"].values():
+        state = cell["type"] in STATE_CELLS
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"].get(port) == "input":
+                for b in bits:
+                    readers.setdefault(b, []).append((cell, state))
+    reach, ends, queue = set(start), set(), list(start)
+    while queue:
+        for cell, state in readers.get(queue.pop(), []):
+            if state:
+                ends.update(b for p, bits in cell["connections"].items()
+                            if cell["port_directions"].get(p) == "input"
+                            for b in bits if isinstance(b, int))
+                continue
+            for port, bits in cell["connections"].items():
+                if cell["port_directions"].get(port) == "output":
+                    fresh = [b for b in bits if isinstance(b, int) and b not in reach]
+                    reach.update(fresh)
+                    queue.extend(fresh)
+    ends |= {b for p in module["ports"].values() if p["direction"] == "output"
+             for b in p["bits"] if b in reach}
+    # Each end is named by an output port where it is one, else by its public names. A bit that
+    # has none, such as the data input of a register behind a multiplexer, is taken by its
+    # internal name, which the two sides share when their structure agrees (and the proof fails
+    # when it does not).
+    outputs = {n for n, p in module["ports"].items() if p["direction"] == "output"}
+    names, named = set(), set()
+    for choose in (lambda n, net: n in outputs, lambda n, net: not net.get("hide_name"),
+                   lambda n, net: True):
+        found = {n for n, net in module["netnames"].items()
+                 if choose(n, net) and (ends - named) & set(net["bits"])}
+        names |= found
+        named |= {b for n in found for b in module["netnames"][n]["bits"]}
+    return sorted(names) if ends <= named else None
+
+
+def prove_cone(row, top, config, models, folder, work, deadline):
+    """eqy on the cone of logic that the line drives: the outputs and state inputs that its block's
+    signals reach, back to the inputs and state outputs, which the two designs share by name."""
+    log = work / f"{config.lower()}.log"
+    targets = block_targets((folder / row["file"]).read_text(), int(row["line"]))
+    if not targets:
+        log.write_text("the line is in no always_comb block or assign statement\n")
+        return False
+    stops = ",".join(STATE_CELLS)
+    state = " ".join(f"t:{c}" for c in STATE_CELLS) + " %u" * (len(STATE_CELLS) - 1)
+    designs = {}
+    for side, root in (("gold", ROOT), ("gate", folder)):
+        name = f"{config.lower()}-{side}"
+        (work / f"{name}-flat.ys").write_text(
+            read_script(root, top, config, models) +
+            f"hierarchy -top {top}\nproc\nflatten\nopt_clean\n"
+            f"write_rtlil {work / name}-flat.il\nwrite_json {work / name}-flat.json\n")
+        if run_step(["yosys", "-q", "-s", f"{name}-flat.ys"], work, work / f"{name}-flat.log",
+                    deadline) is None:
+            log.write_text(f"{side} could not be read\n")
+            return False
+        ends = cone_ends(top_module(work / f"{name}-flat.json"), targets)
+        if not ends:
+            log.write_text(f"no cone of {', '.join(targets)} in {side}\n")
+            return False
+        # Internal names become public ones, because only those can be made ports
+        renames = "".join(f"cd {top}\nrename {n} end.{n[1:]}\ncd\n" for n in ends
+                          if n.startswith("$"))
+        ends = [f"end.{n[1:]}" if n.startswith("$") else n for n in ends]
+        designs[side] = work / f"{name}.il"
+        (work / f"{name}.ys").write_text(
+            f"read_rtlil {work / name}-flat.il\n{renames}"
+            f"select -set state {state}\n"
+            "select -set ends " + " ".join(f"w:{n}" for n in ends) + " %u" * (len(ends) - 1) +
+            f"\nexpose @ends\n"
+            f"select -set cone @ends %ci*:-{stops}\n"
+            f"select -set leaves @cone @state %co1 w:* %i %i\n"
+            f"expose -input @leaves\n"
+            f"select -set cone @ends %ci*:-{stops}\n"
+            f"delete @cone %n\nopt_clean\nstat\n"
+            f"write_rtlil {designs[side]}\nwrite_json {work / side}.json\n")
+        if run_step(["yosys", "-s", f"{name}.ys"], work, work / f"{name}.log", deadline) is None:
+            log.write_text(f"the cone of {side} could not be made\n")
+            return False
+    # The mutated line may drop or add a leaf of the cone, so each side gets the inputs of both
+    ports = {side: top_module(work / f"{side}.json")["ports"] for side in designs}
+    inputs = {n: len(p["bits"]) for side in ports for n, p in ports[side].items()
+              if p["direction"] == "input"}
+    scripts = {side: f"read_rtlil {designs[side]}\n" +
+               "".join(f"add -input {n} {w}\n" for n, w in sorted(inputs.items())
+                       if n not in ports[side]) for side in designs}
+    return run_eqy(top, scripts, sorted(set(ports["gold"]) | set(ports["gate"])), work, config, log,
+                   deadline)
+
+
+def prove_reset(row, top, config, models, folder, work, deadline):
+    """The original and the mutated module side by side in the proof's wrapper, which resets both
+    in the first cycle and asserts that their outputs agree. ABC proves the miter from there by
+    sequential equivalence (dprove)."""
+    log = work / f"{config.lower()}.log"
+    renamed = work / (Path(row["file"]).stem + "_mutant.sv")
+    renamed.write_text(re.sub(r"^(\s*module\s+)(\w+)", r"\1\2_mutant",
+                              (folder / row["file"]).read_text(), flags=re.M))
+    miter = work / f"{config.lower()}.aig"
+    script = (read_script(ROOT, top, config, models + [str(renamed)]) +
+              f"hierarchy -top {top}\nproc\nflatten\nmemory_map\nopt -fast\nasync2sync\n"
+              "setundef -undriven -anyseq\nopt_clean\ntechmap\nopt -fast\ndffunmap\n"
+              f"aigmap\nopt_clean\nstat\nwrite_aiger -zinit {miter}\n")
+    (work / f"{config.lower()}-miter.ys").write_text(script)
+    if run_step(["yosys", "-s", f"{config.lower()}-miter.ys"], work,
+                work / f"{config.lower()}-miter.log", deadline) is None:
+        log.write_text("the miter could not be made\n")
+        return False
+    output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; print_stats; dprove -v"],
+                      work, log, deadline)
+    return output is not None and "Networks are equivalent" in output
+
+
 def prove(row, folder, timeout):
-    """Prove the mutant equal to the RTL with eqy at the ports and registers of its proof's top
-    module, at each configuration of the proof. Returns the configurations that failed."""
+    """Prove the mutant equal to the RTL by the method of its row in proofs.tsv (a cone proof at
+    the unit's top module in both configurations for a row without one), at each configuration.
+    Returns the configurations that failed and the time of each proof."""
     entry = next((e for e in read_table(PROOFS) if e["id"] == row["id"]), None)
     top = entry["top"] if entry else f"lbs_{row['unit']}"
     configs = entry["configs"].split() if entry else list(PROOF_CONFIGS)
     extra = [str(ROOT / s) for s in entry["sources"].split() if s != "-"] if entry else []
-    cut = [m for m in entry.get("cut", "").split() if m != "-"] if entry else []
+    method = entry["method"] if entry else "cone"
+    folder = folder.resolve()
     work = folder / "eqy"
+    shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True, exist_ok=True)
-    mutated = (folder / row["file"]).read_text()
-    if any(re.search(rf"^\s*module\s+{m}\b", mutated, re.M) for m in cut):
-        return configs
     models = [str(p) for p in sorted((ROOT / "dv" / "models").glob("*.sv"))] + extra
-    failed = []
+    failed, times = [], {}
     for config in configs:
-        log = work / f"{config.lower()}.log"
-        scripts = {}
-        for side, root in (("gold", ROOT), ("gate", folder)):
-            sources = [str(root / t) for name in ("lbs_common.f", "lbs.f")
-                       for t in (ROOT / "rtl" / name).read_text().split()
-                       if t.startswith("rtl/") and t.endswith(".sv")]
-            # A cut module's instances are taken out: the nets they drive become shared inputs
-            # and the nets they read must match, which holds only where it is the same on both
-            cuts = "".join(f"expose -input t:{m} %co1 w:* %i\nexpose t:{m} %ci1 w:* %i\n"
-                           f"delete t:{m}\n" for m in cut)
-            scripts[side] = (
-                "read_slang -D SYNTHESIS " + "".join(f"--blackboxed-module {m} " for m in cut) +
-                f"{' '.join(sources + models)} --top {top} -G CFG=lbs_pkg::LBS_CFG_{config}\n"
-                f"prep -flatten -top {top}\n{cuts}"
-                f"{f'hierarchy -top {top} -purge_lib' if cut else ''}\nmemory_map\nopt_clean\n")
-        # Only ports and registers are matched, so a change that reaches neither is no difference
-        netlist = work / "gold.json"
-        read = subprocess.run(["yosys", "-q", "-p", scripts["gold"].replace("\n", "; ") +
-                               f"; write_json {netlist}"], cwd=work, capture_output=True,
-                              text=True, env={**os.environ, "TMPDIR": "/tmp"})
-        if read.returncode != 0:
-            log.write_text(read.stdout + read.stderr)
+        began = time.monotonic()
+        deadline = began + timeout
+        if method == "cone":
+            proved = prove_cone(row, top, config, models, folder, work, deadline)
+        elif method == "reset":
+            proved = prove_reset(row, top, config, models, folder, work, deadline)
+        else:
+            (work / f"{config.lower()}.log").write_text(f"unknown proof method '{method}'\n")
+            proved = False
+        times[config] = time.monotonic() - began
+        if not proved:
             failed.append(config)
-            continue
-        module = next(m for m in json.loads(netlist.read_text())["modules"].values()
-                      if int(m.get("attributes", {}).get("top", "0"), 2))
-        state = {b for c in module["cells"].values() if re.search(r"dff|ff$|latch", c["type"])
-                 for b in c["connections"]["Q"] if isinstance(b, int)}
-        names = sorted(set(module["ports"]) | {n for n, net in module["netnames"].items()
-                                               if not net.get("hide_name")
-                                               and state & set(net["bits"])})
-        # One partition for the unit, proved by SymbiYosys: the sat strategy of eqy passed a
-        # changed register input in a trial
-        job = work / f"{config.lower()}.eqy"
-        job.write_text(f"[gold]\n{scripts['gold']}\n[gate]\n{scripts['gate']}\n"
-                       f"[match {top}]\nnodefault\n" +
-                       "".join(f"gold-match /{re.escape(n)}/\n" for n in names) +
-                       f"\n[partition {top}]\nmerge *\n\n"
-                       "[strategy formal]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-        try:
-            process = subprocess.Popen(["eqy", "-f", "-k", "-j", "1", job.name], cwd=work,
-                                       stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                       text=True, env={**os.environ, "TMPDIR": "/tmp"},
-                                       start_new_session=True)
-            output, _ = process.communicate(timeout=timeout)
-        except OSError as error:
-            output, process = f"{error}\n", None
-        except subprocess.TimeoutExpired:
-            # The solvers of SymbiYosys run in process groups of their own, so the whole session
-            # of eqy is ended
-            subprocess.run(["pkill", "-KILL", "-s", str(process.pid)])
-            output = process.communicate()[0] + f"\nwall-clock limit of {timeout} s reached\n"
-            process.returncode = 1
-        log.write_text(output)
-        if process is None or process.returncode != 0:
-            failed.append(config)
-    return failed
+    return failed, times
 
 
 def run(args):
@@ -360,10 +527,12 @@ def run(args):
             return ("TIMEOUT" if reason.startswith("time-out") else "KILLED"), reason
         status = row["status"].split(None, 1)
         if status and status[0].rstrip(":").lower() == "equivalent":
-            failed = prove(row, folder, args.proof_timeout)
+            failed, times = prove(row, folder, args.proof_timeout)
+            spent = ", ".join(f"{c} {t:.0f} s" for c, t in times.items())
             if failed:
-                return "SURVIVED", f"no proof of equivalence at {', '.join(failed)} ({folder / 'eqy'})"
-            return "EQUIVALENT", "proved again"
+                return "SURVIVED", (f"no proof of equivalence at {', '.join(failed)} ({spent}, "
+                                    f"{folder / 'eqy'})")
+            return "EQUIVALENT", f"proved again ({spent})"
         if status and status[0].rstrip(":").lower() == "waived":
             return "WAIVED", status[1]
         return "SURVIVED", "the test passed with the mutant in"
