@@ -421,8 +421,8 @@ def prove_cone(row, top, config, models, folder, work, deadline):
 
 def prove_reset(row, top, config, models, folder, work, deadline):
     """The original and the mutated module side by side in the proof's wrapper, which resets both
-    in the first cycle and asserts that their outputs agree. ABC proves the miter from there by
-    sequential equivalence (dprove)."""
+    in the first cycle and asserts that their outputs agree. ABC proves the miter from there, by
+    signal correspondence and then property directed reachability."""
     log = work / f"{config.lower()}.log"
     renamed = work / (Path(row["file"]).stem + "_mutant.sv")
     renamed.write_text(re.sub(r"^(\s*module\s+)(\w+)", r"\1\2_mutant",
@@ -437,9 +437,11 @@ def prove_reset(row, top, config, models, folder, work, deadline):
                 work / f"{config.lower()}-miter.log", deadline) is None:
         log.write_text("the miter could not be made\n")
         return False
-    output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; print_stats; dprove -v"],
-                      work, log, deadline)
-    return output is not None and "Networks are equivalent" in output
+    # Register pairs that stay equal from the initial state are merged first, which halves the
+    # miter and leaves PDR only the registers that the change touches
+    output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; &get; &scorr; &put; "
+                       "scleanup; print_stats; pdr"], work, log, deadline)
+    return output is not None and "Property proved" in output
 
 
 def prove(row, folder, timeout):
