@@ -10,13 +10,7 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``mutants.m37``: the mutant ends a BvN run one cycle late after a clear or check start of the
-  running bank. Only a step in the very cycle of that clear could see it, the register file
-  refuses every write to the active BvN table, and no proof at one module can use that rule. It
-  survives ``bvn_sel_uniform``, and no waiver is left (``dv/mutants/README.rst``).
-* ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
-  always written before it is read. The equivalence proof at lbs_csr matches that register and
-  fails, and no test can see it. No waiver is left.
+There are none at present.
 
 Missed targets
 --------------
@@ -75,8 +69,8 @@ Weaknesses
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
 * ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, well over the
   half-hour aim. The two Verilator builds of ``tb_lbs_csr`` take about 28 minutes each, on one
-  processor each, and finish last. On two cores the run has not been measured. The proof of mutant
-  m27 takes about 10 minutes on one core, so ``make ci`` runs the mutants beside the other checks.
+  processor each, and finish last. On two cores the run has not been measured. ``make ci`` runs the mutants beside the other
+  checks.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
@@ -143,9 +137,10 @@ Weaknesses
   reassembly proofs.
 * The intermediate-store proof follows one symbolic entry, so a stale drop counted twice is found
   only by the same properties in simulation, where every entry is followed.
-* Mutant m27 is proved equivalent in the build without SECDED (``LBS_CFG_N4_MIN``) only. The proof
-  at ``LBS_CFG_N4`` ran past its 1,800 s limit, and the one at ``LBS_CFG_N4_MIN`` took 1,033 s on a
-  loaded machine.
+* The cone proofs of the mutant table find the signals of the mutated line's block from its text:
+  the targets of its assignments, concatenations included. A block that passed a value on in
+  another way, such as a task writing a module variable, would not be followed. No line of the
+  table is in such a block, and a line outside an ``always_comb`` block or an ``assign`` is refused.
 * The simulator sometimes restarts a run at a slower level after an internal fault ("a turn of
   policy did not end"), which made one run of ``top_ram_ded_voq_free`` pass the old 900 s
   wall-clock limit on a loaded machine. The limit is now 1,800 s. At load averages of 50 to 100 on
