@@ -77,8 +77,8 @@ gate:
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants
 
-# The CI checks. The mutants run beside the other six, because their equivalence proofs take one
-# processor each for up to ten minutes. Their two jobs come on top of JOBS, and their log is
+# The CI checks. The mutants run beside the other six, because their tests and proofs take one
+# processor each for several minutes. Their two jobs come on top of JOBS, and their log is
 # printed at the end.
 CI_MUTANTS_JOBS ?= 2
 

@@ -209,14 +209,15 @@ make ci
 ```
 
 It runs `make lint schedules-check test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
-whose equivalence proofs take one processor each for several minutes.
+one mutant or proof on each processor.
 
 `.ci/run` installs what is missing and runs it. On a clean clone of commit 9429916 with an empty
 home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight cores. The failure was
 `fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
 injects on the second stage as it did on the first. The next commit fixes that check, and the test
 then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
-(m37 and m45) survive and are listed in `doc/known_issues.rst`.
+(m37 and m45) survived in that run as listed failures. Since then m37 is killed by a selector unit
+test and m45 is proved equivalent from a reset, as `dv/mutants/README.rst` describes.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
