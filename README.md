@@ -218,10 +218,11 @@ home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight core
 `fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
 injects on the second stage as it did on the first. The next commit fixes that check, and the test
 then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
-(m37 and m45) survive and are listed in `doc/known_issues.rst`. Since that run the Verilator front
-end of `tb_lbs_csr` has gone from about 28 minutes of processor time per build to about one
+(m37 and m45) survived in that run as listed failures. Since then m37 is killed by a selector unit
+test and m45 is proved equivalent from a reset, as `dv/mutants/README.rst` describes. The Verilator
+front end of `tb_lbs_csr` has gone from about 28 minutes of processor time per build to about one
 (`doc/coverage.rst`), half of `JOBS` coverage models are built at once, and the formal proofs run
-beside the other checks. The whole run has not been timed since.
+beside the other checks.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
