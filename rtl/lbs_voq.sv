@@ -258,6 +258,8 @@ module lbs_voq #(
   // Flush commands
   logic   [  NodeW-1:0]             detach_dst;
   logic   [  Nodes-1:0]             detach_onehot;
+  logic   [Classes-1:0][ Nodes-1:0] count_select;
+  logic   [Classes-1:0][ Nodes-1:0] pointer_select;
   logic   [Classes-1:0][CountW-1:0] class_count;
   logic   [Classes-1:0][ EndsW-1:0] class_ends;
   logic   [Classes-1:0][  PtrW-1:0] class_head;
@@ -591,41 +593,57 @@ module lbs_voq #(
   // that cell leaves in this cycle (dequeued, flushed or cut off) the entry is dead anyway, and
   // the write enable stays clear of the late dequeue decision.
   assign append_link = append_q && nonempty_q[append_queue_q];
+
+  // The detached destination's queues, picked by the flush unit's one-hot copies of its choice
   for (genvar c = 0; c < Classes; c++) begin : gen_class
-    assign class_count[c] = count_live[queue_of_class(detach_dst, queue_t'(c))];
-    assign class_ends[c]  = ends_live[queue_of_class(detach_dst, queue_t'(c))];
-    assign class_head[c]  = head_live[queue_of_class(detach_dst, queue_t'(c))];
-    assign class_tail[c]  = tail_q[queue_of_class(detach_dst, queue_t'(c))];
+    always_comb begin
+      class_count[c] = '0;
+      class_ends[c]  = '0;
+      class_head[c]  = '0;
+      class_tail[c]  = '0;
+      for (int n = 0; n < Nodes; n++) begin
+        if (count_select[c][n]) begin
+          class_count[c] = class_count[c] | count_live[queue_of_class(NodeW'(n), queue_t'(c))];
+          class_ends[c]  = class_ends[c] | ends_live[queue_of_class(NodeW'(n), queue_t'(c))];
+        end
+        if (pointer_select[c][n]) begin
+          class_head[c] = class_head[c] | head_live[queue_of_class(NodeW'(n), queue_t'(c))];
+          class_tail[c] = class_tail[c] | tail_q[queue_of_class(NodeW'(n), queue_t'(c))];
+        end
+      end
+    end
   end
 
   lbs_voq_flush #(
       .CFG    (CFG),
       .SkipGap(SkipGap)
   ) u_flush (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (ctrl.voq_flush),
-      .flush_dst    (ctrl.voq_flush_dst[NodeW-1:0]),
-      .deq_valid    (deq_valid),
-      .deq_dst      (dst_of(deq_queue)),
-      .detach_dst   (detach_dst),
-      .detach_onehot(detach_onehot),
-      .class_count  (class_count),
-      .class_ends   (class_ends),
-      .class_head   (class_head),
-      .class_tail   (class_tail),
-      .splice_valid (splice_valid),
-      .splice_head  (splice_head),
-      .splice_tail  (splice_tail),
-      .splice_count (splice_count),
-      .splice_ends  (splice_ends),
-      .splice_ready (splice_ready),
-      .busy         (flush_busy),
-      .skip_valid   (flush_skip_valid),
-      .skip_dst     (flush_skip_dst),
-      .skip_cells   (flush_skip_cells),
-      .skip_ends    (flush_skip_ends),
-      .skip_ready   (flush_skip_ready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (ctrl.voq_flush),
+      .flush_dst     (ctrl.voq_flush_dst[NodeW-1:0]),
+      .deq_valid     (deq_valid),
+      .deq_dst       (dst_of(deq_queue)),
+      .detach_dst    (detach_dst),
+      .detach_onehot (detach_onehot),
+      .count_select  (count_select),
+      .pointer_select(pointer_select),
+      .class_count   (class_count),
+      .class_ends    (class_ends),
+      .class_head    (class_head),
+      .class_tail    (class_tail),
+      .splice_valid  (splice_valid),
+      .splice_head   (splice_head),
+      .splice_tail   (splice_tail),
+      .splice_count  (splice_count),
+      .splice_ends   (splice_ends),
+      .splice_ready  (splice_ready),
+      .busy          (flush_busy),
+      .skip_valid    (flush_skip_valid),
+      .skip_dst      (flush_skip_dst),
+      .skip_cells    (flush_skip_cells),
+      .skip_ends     (flush_skip_ends),
+      .skip_ready    (flush_skip_ready)
   );
 
   // Reclaim chain
@@ -805,6 +823,11 @@ module lbs_voq #(
   assert property (@(posedge clk) disable iff (!rst_n) !(step_trunc && link_walk_ded));
   a_ok_visible :
   assert property (@(posedge clk) disable iff (!rst_n) deq_ok |-> count_live[deq_queue] != '0);
+  for (genvar c = 0; c < Classes; c++) begin : gen_select_assert
+    a_class_select :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_select[c] == Nodes'(1) << detach_dst && pointer_select[c] == count_select[c]);
+  end
   for (genvar q = 0; q < Queues; q++) begin : gen_assert
     a_multi_count :
     assert property (@(posedge clk) disable iff (!rst_n) multi_q[q] == (count_now[q] > count_t'(1)));

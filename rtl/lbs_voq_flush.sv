@@ -28,6 +28,8 @@ module lbs_voq_flush #(
     // Detach in this cycle, and what it takes from each class of the destination
     output logic [  NodeW-1:0]             detach_dst,
     output logic [  Nodes-1:0]             detach_onehot,
+    output logic [Classes-1:0][ Nodes-1:0] count_select,
+    output logic [Classes-1:0][ Nodes-1:0] pointer_select,
     input  logic [Classes-1:0][CountW-1:0] class_count,
     input  logic [Classes-1:0][ EndsW-1:0] class_ends,
     input  logic [Classes-1:0][  PtrW-1:0] class_head,
@@ -102,14 +104,32 @@ module lbs_voq_flush #(
   assign detach_next = (|pending_next) && !next_wait && !(|segment_valid_q) && (gap_q == '0) &&
       skip_ready;
 
+  // Copies of the detach and of its destination, one-hot, for the class selects and the segment
+  // and skip registers. Each class has its own, one for the counts and one for the pointers, so
+  // that no select net carries the fields of all classes and the selects need no decode. Like
+  // detach_dst_q, the selects follow the candidate in every cycle, because the class values are
+  // only taken in a detach cycle. The dont_touch attribute keeps synthesis from merging the copies
+  // with detach_q and each other, and the kept wires let all of them load from one decode.
+  (* keep = "true" *) logic take_next;
+  (* keep = "true" *) logic [Nodes-1:0] select_next;
+  (* dont_touch = "true" *) logic [Classes-1:0] take_q;
+  (* dont_touch = "true" *) logic [Classes-1:0][Nodes-1:0] count_select_q;
+  (* dont_touch = "true" *) logic [Classes-1:0][Nodes-1:0] pointer_select_q;
+
+  assign take_next   = detach_next;
+  assign select_next = Nodes'(1) << next_dst;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q       <= '0;
-      detach_q        <= 1'b0;
-      detach_dst_q    <= '0;
-      detach_onehot_q <= '0;
-      gap_q           <= '0;
-      served_q        <= '1;
+      pending_q        <= '0;
+      detach_q         <= 1'b0;
+      detach_dst_q     <= '0;
+      detach_onehot_q  <= '0;
+      take_q           <= '0;
+      count_select_q   <= {Classes{Nodes'(1)}};
+      pointer_select_q <= {Classes{Nodes'(1)}};
+      gap_q            <= '0;
+      served_q         <= '1;
     end else begin
       if (detach_next) begin
         gap_q    <= GapW'(SkipGap - 1);
@@ -118,14 +138,21 @@ module lbs_voq_flush #(
         gap_q <= gap_q - 1'b1;
       end
       pending_q       <= pending_next;
-      detach_q        <= detach_next;
+      detach_q        <= take_next;
       detach_dst_q    <= next_dst;
       detach_onehot_q <= detach_next ? Nodes'(1) << next_dst : '0;
+      for (int c = 0; c < Classes; c++) begin
+        take_q[c]           <= take_next;
+        count_select_q[c]   <= select_next;
+        pointer_select_q[c] <= select_next;
+      end
     end
   end
 
-  assign detach_dst    = detach_dst_q;
-  assign detach_onehot = detach_onehot_q;
+  assign detach_dst     = detach_dst_q;
+  assign detach_onehot  = detach_onehot_q;
+  assign count_select   = count_select_q;
+  assign pointer_select = pointer_select_q;
 
   // Detached segments, one per class, spliced lowest class first
   logic [Classes-1:0][  PtrW-1:0] segment_head_q;
@@ -172,11 +199,13 @@ module lbs_voq_flush #(
   end
 
   always_ff @(posedge clk) begin
-    if (detach_q) begin
-      segment_head_q  <= class_head;
-      segment_tail_q  <= class_tail;
-      segment_count_q <= class_count;
-      segment_ends_q  <= class_ends;
+    for (int c = 0; c < Classes; c++) begin
+      if (take_q[c]) begin
+        segment_head_q[c]  <= class_head[c];
+        segment_tail_q[c]  <= class_tail[c];
+        segment_count_q[c] <= class_count[c];
+        segment_ends_q[c]  <= class_ends[c];
+      end
     end
   end
 
@@ -199,7 +228,9 @@ module lbs_voq_flush #(
       skip_dst_q   <= LBS_NODE_W'(detach_dst_q);
       skip_cells_q <= '0;
       skip_ends_q  <= '0;
-      for (int c = 0; c < Classes; c++) begin
+    end
+    for (int c = 0; c < Classes; c++) begin
+      if (take_q[c]) begin
         skip_cells_q[c] <= seq_skip(class_count[c]);
         skip_ends_q[c]  <= LBS_ENDS_W'(class_ends[c]);
       end
@@ -228,6 +259,12 @@ module lbs_voq_flush #(
   a_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
       detach_onehot_q == (detach_q ? Nodes'(1) << detach_dst_q : '0));
+  for (genvar c = 0; c < Classes; c++) begin : gen_copy_checks
+    a_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_q[c] == detach_q && count_select_q[c] == Nodes'(1) << detach_dst_q &&
+        pointer_select_q[c] == count_select_q[c]);
+  end
 `endif
 
 endmodule
