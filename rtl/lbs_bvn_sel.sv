@@ -120,8 +120,9 @@ module lbs_bvn_sel
 
   assign check_rd_valid = tbl_rd_valid && check_rd_pending[LBS_TBL_RD_LAT-1];
 
-  // Run state. The uses less W are worked out in the cycle after the restart step, in time for
-  // the next step, which is the first to need them.
+  // Run state. The uses and the uses less W are loaded in the cycle after the restart step, from
+  // the run's bank, in time for the next step, which is the first to need them. This keeps the
+  // step's late bank and valid off their 300 enables.
   logic                         restart;
   logic                         restart_q;
   logic                         run_bank_q;
@@ -160,15 +161,12 @@ module lbs_bvn_sel
       end
     end else begin
       restart_q <= restart;
-      if (restart) begin
-        wsum_q <= CREDIT_W'(plan[step.bank].wsum);
-        for (int s = 0; s < STRATA; s++) begin
-          uses_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-        end
-      end
+      if (restart) wsum_q <= CREDIT_W'(plan[step.bank].wsum);
       if (restart_q) begin
         for (int s = 0; s < STRATA; s++) begin
-          uses_less_w_q[s] <= uses_q[s] - wsum_q;
+          uses_q[s] <= CREDIT_W'(plan[run_bank_q].stratum[s].uses);
+          uses_less_w_q[s] <= CREDIT_W'(plan[run_bank_q].stratum[s].uses) -
+              CREDIT_W'(plan[run_bank_q].wsum);
         end
       end
     end
@@ -188,7 +186,8 @@ module lbs_bvn_sel
   credit_t              base_q         [STRATA];
   logic    [STRATA-1:0] charge_q;
 
-  // Step stage: every credit after this step's add
+  // Step stage: every credit after this step's add. The credits load in every cycle, which keeps
+  // the step's late valid off their enables, and only the select stage of a step reads them.
   logic                 select_valid_q;
   logic                 select_used_q;
   credit_t              gain_q         [STRATA];
@@ -202,12 +201,10 @@ module lbs_bvn_sel
       end
     end else begin
       select_valid_q <= step_valid;
-      if (step_valid) begin
-        select_used_q <= !step.excluded;
-        for (int s = 0; s < STRATA; s++) begin
-          if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-          else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
-        end
+      if (step_valid) select_used_q <= !step.excluded;
+      for (int s = 0; s < STRATA; s++) begin
+        if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
+        else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
       end
     end
   end
