@@ -17,11 +17,13 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/lbs_synth.sdc
 SYNTH_FILES ?= rtl/lbs.f
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_SEED ?= 0
 SYNTH_UNITS := lbs_pack lbs_voq lbs_sched_tbl lbs_bvn_sel lbs_slot_sel lbs_fab_tx lbs_fab_rx lbs_mid \
   lbs_slot_timer lbs_reasm lbs_egress lbs_csr
 
 SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-  SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS=$(SYNTH_THREADS)
+  SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS=$(SYNTH_THREADS) \
+  SYNTH_SEED=$(SYNTH_SEED)
 
 # One module: its report, log and netlist in build/synth/<module>/, and its summary line. The
 # summary fails the target if the run failed or a report section is missing.

@@ -17,6 +17,7 @@ foreach key {top files sdc out} {
   }
 }
 set threads [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 4}]
+set seed [expr {[info exists env(SYNTH_SEED)] ? $env(SYNTH_SEED) : 0}]
 
 # File list, in the format of rtl/*.f, with paths from the repository root
 proc read_file_list {path} {
@@ -49,10 +50,11 @@ set_layout_estimate -figures {pin_trees 4}
 set_thread_count $threads
 
 read_sdc $opt(sdc)
+# The netlist depends on the seed and the inputs alone, not on the thread count
 if {[info exists opt(stages)]} {
-  synthesize -stages $opt(stages)
+  synthesize -seed $seed -stages $opt(stages)
 } else {
-  synthesize
+  synthesize -seed $seed
 }
 
 # Reports, each under a line that starts with "=="

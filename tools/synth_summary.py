@@ -2,6 +2,7 @@
 """Summary of a gatesyn run made by tools/synth.tcl: figures, worst paths and their depth."""
 
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -101,7 +102,8 @@ def summarize(module, folder):
     for key in ("cells", "area", "worst slack"):
         if key not in figures:
             problems.append(f"no '{key}' figure in the report")
-    if not (folder / f"{module}.v").exists():
+    netlist = folder / f"{module}.v"
+    if not netlist.exists():
         problems.append("no netlist written")
     log = log_file.read_text() if log_file.exists() else ""
     return {
@@ -113,6 +115,8 @@ def summarize(module, folder):
         "paths": parse_paths(sections.get("paths", [])),
         "estimate": parse_estimate(log),
         "period": parse_period(log),
+        # Two runs built the same netlist exactly when these sums agree
+        "netlist_sum": hashlib.sha256(netlist.read_bytes()).hexdigest() if netlist.exists() else "",
     }
 
 
@@ -131,6 +135,7 @@ def write_summary(summary, folder):
              f"Worst slack   {figures.get('worst slack', 0):.1f} ps, total negative "
              f"{figures.get('total negative slack', 0):.1f} ps (ideal clock, unbuffered nets)",
              f"Estimate      {summary['estimate']} (layout estimate)",
+             f"Netlist       SHA-256 {summary['netlist_sum']}",
              "",
              "Worst path of each endpoint group (slack, cells on the path, start -> end):"]
     lines += ["  " + path_line(path) for path in summary["paths"]]
@@ -186,6 +191,7 @@ def main():
         print(f"  {len(failing)} endpoint groups fail; worst paths:")
         for path in summary["paths"][:5]:
             print("  " + path_line(path))
+    print(f"  netlist SHA-256 {summary['netlist_sum']}")
     print(f"  report {folder}/report.txt, summary {folder}/summary.txt")
     return 0
 
