@@ -240,14 +240,33 @@ module lbs_bvn_sel
           visit: fetch_push_visit
       };
 
-  // The queues take the head visit with the restart step, for its own use, and the other prime
-  // visits in the next cycle, which keeps most of the queue load off the step's input paths.
+  // The queues take all their prime visits in the cycle after the restart step. The restart
+  // step's own select sees the head visit from a register that takes it from the step's bank in
+  // every cycle, so that the step's late valid drives no queue load. Each stratum has its own
+  // copy of the restart flag for the load and that select, and the attribute keeps synthesis from
+  // merging the copies.
+  (* dont_touch = "true" *) logic [STRATA-1:0] fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= '0;
+    else fresh_q <= {STRATA{restart}};
+  end
+
   for (genvar s = 0; s < STRATA; s++) begin : gen_queue
-    queued_t prime_head;
-    queued_t prime_rest [1:DEPTH-1];
+    lbs_bvn_visit_t prime_visit_q;
+    logic           prime_full_q;
+    queued_t        prime_head;
+    queued_t        prime_rest    [1:DEPTH-1];
+    queued_t        fifo_head;
+    logic           fifo_empty;
+
+    always_ff @(posedge clk) begin
+      prime_visit_q <= plan[step.bank].prime[s][0];
+      prime_full_q  <= plan[step.bank].stratum[s].count != '0;
+    end
 
     always_comb begin
-      prime_head = '{bad: 1'b0, offset: '0, visit: plan[step.bank].prime[s][0]};
+      prime_head = '{bad: 1'b0, offset: '0, visit: prime_visit_q};
       for (int k = 1; k < DEPTH; k++) begin
         prime_rest[k].bad    = 1'b0;
         prime_rest[k].offset = prime_offset(k, plan[run_bank_q].stratum[s].count);
@@ -261,17 +280,20 @@ module lbs_bvn_sel
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
-        .load      (restart),
-        .load_full (plan[step.bank].stratum[s].count != '0),
+        .load      (fresh_q[s]),
+        .load_full (prime_full_q),
         .load_head (prime_head),
-        .fill      (restart_q),
+        .fill      (fresh_q[s]),
         .fill_visit(prime_rest),
         .push      (fetch_push && (fetch_push_stratum == STRATUM_W'(s))),
         .push_visit(fetch_push_item),
         .pop       (pop_q[s]),
-        .head      (head[s]),
-        .empty     (empty[s])
+        .head      (fifo_head),
+        .empty     (fifo_empty)
     );
+
+    assign head[s]  = fresh_q[s] ? prime_head : fifo_head;
+    assign empty[s] = fresh_q[s] ? !prime_full_q : fifo_empty;
   end
 
   // Select stage: the winner's head visit becomes the pick. Its entry number is added up in every
@@ -430,6 +452,8 @@ module lbs_bvn_sel
   ));
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) select_valid_q |-> $onehot(win));
+  a_fresh_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_q == {STRATA{restart_q}});
   a_err_until_restart :
   assert property (@(posedge clk) disable iff (!rst_n) run_err_q && !restart |=> run_err_q);
   a_fetch_port_first :

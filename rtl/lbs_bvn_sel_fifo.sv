@@ -6,7 +6,7 @@ module lbs_bvn_sel_fifo #(
 ) (
     input  logic   clk,
     input  logic   rst_n,
-    // A load sets the head and the count, and a fill the entries behind the head a cycle later
+    // A load sets the head and the count, and a fill the entries behind the head
     input  logic   load,
     input  logic   load_full,
     input  visit_t load_head,
@@ -81,7 +81,7 @@ module lbs_bvn_sel_fifo #(
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop && !load |-> count_q < Full);
   a_fill_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) fill |-> !pop && !push && !load);
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> !pop && !push);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= Full);
 `endif
