@@ -21,14 +21,15 @@ Failing tests
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
-  the layout estimate meets the clock in each of seven runs, but the timing report, with an ideal
-  clock and no buffering of wide nets, is negative in six of them. The best figure was that of
-  commit 8c451af, with no negative slack and +40.0 ps at worst. The run of commit 33b9c02, which
-  only adds a change to the receiver's signature check, has -65.5 ps into the gain registers of
-  lbs_bvn_sel through unbuffered nets of 31 to 33 loads. The last run (commit 18ef5fa), which adds
-  the register reset of lbs_top, has -82.0 ps in the flush stage of lbs_voq, whose RTL did not
-  change, with a total of -1,054 ps. Groups of unchanged RTL moved by up to 560 ps between runs.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). The layout estimate
+  meets the clock in every run, but the timing report, with an ideal clock and no buffering of wide
+  nets, is negative in most. The flush stage of lbs_voq and the gain registers of lbs_bvn_sel, which
+  had -82.0 ps and -65.5 ps, have more than +500 ps in the run of commit 805aaae. That run has
+  -108.3 ps from ``ctl`` of the packer's queue-state stage to ``written_q`` of its partial-cell RAM,
+  through seven nets of 27 to 32 loads with x1 and x2 drivers, on RTL unchanged since release 1.0.
+  Synthesis gives the same netlist for the same RTL, but an edit in one unit redraws the cells of
+  the others, and such paths move by up to 560 ps (see "Synthesis and timing", section "Spread
+  between runs"). The best figure is still +40.0 ps at worst (commit 8c451af).
 
 Features not yet built
 ----------------------

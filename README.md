@@ -169,14 +169,15 @@ the design review rows B1 to B5 in `doc/design_review.rst`.
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
-nets) and 53 ps in the layout estimate. The two runs after it, on commits 33b9c02 and 18ef5fa, which
-change only the receiver's signature check and the top's register reset, have -65.5 ps into the
-selector's gain registers and -82.0 ps in the flush stage of lbs_voq, with the estimate met by 6 and
-21 ps. Groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
-target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-691,384 cells (`make pnr-synth-lbs_top`, commit 18ef5fa). Every unit passes layout at both corners
-at 2,350 ps with every net routed and no router violation, and every routed unit is proved equal to
-its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
+nets) and 53 ps in the layout estimate. Two later runs had -65.5 ps into the selector's gain
+registers and -82.0 ps in the flush stage of lbs_voq. Both paths now have more than 500 ps to spare
+(commit 805aaae), but that run has -108.3 ps into the packer's partial-cell RAM, whose RTL did not
+change, with the estimate met by 92 ps. Synthesis gives the same netlist for the same RTL, but an
+edit in one unit redraws the cells of the others, and paths through wide nets move by up to 560 ps
+in the report. This is listed as a missed target. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
+18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
