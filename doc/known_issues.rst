@@ -29,7 +29,9 @@ Missed targets
   through seven nets of 27 to 32 loads with x1 and x2 drivers, on RTL unchanged since release 1.0.
   Synthesis gives the same netlist for the same RTL, but an edit in one unit redraws the cells of
   the others, and such paths move by up to 560 ps (see "Synthesis and timing", section "Spread
-  between runs"). The best figure is still +40.0 ps at worst (commit 8c451af).
+  between runs"). With a fan-out limit of 16 added to the synthesis constraints, which would also
+  change the layout build's netlists and is therefore not adopted, the same RTL met the clock with
+  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af).
 
 Features not yet built
 ----------------------
