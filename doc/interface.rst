@@ -9,7 +9,8 @@ which one is fixed. The architecture page explains the design and the reasons be
 The block is built from one configuration struct (``lbs_cfg_t``). In the tables below *N* is the
 number of nodes (a power of two from 4 to 32), *C* the number of classes (1 or 8) and *T* the frame
 length in slots. In BvN mode (see `BvN schedules`_) the frame is the BvN frame of *T*\ :sub:`b`
-slots. Sizes are given for the default build, and the reduced builds scale them.
+slots, and in CIOQ mode (see `CIOQ mode`_) a CIOQ frame of *T* slots. Sizes are given for the
+default build, and the reduced builds scale them.
 
 Ports
 -----
@@ -211,7 +212,8 @@ Header
      - CRC-32 of the cell, bit 96 being its least significant bit.
 
 Fields that the table marks for data cells are zero in status cells, and the end offsets of a status
-cell are all 8'hFF. Payload bytes past ``valid_bytes`` are zero. When ``aborted`` is set, the last
+cell are all 8'hFF. Payload bytes past ``valid_bytes`` are zero, except the request block that
+first-stage cells carry in CIOQ mode (see `Request blocks`_). Receivers ignore them. When ``aborted`` is set, the last
 used end offset is ``valid_bytes`` − 1, because an abort closes the cell. A data cell's header field
 values satisfy valid_bytes ≥ end_off[last] + 1, and if ``aborted`` is set at least one end offset is
 used.
@@ -224,7 +226,7 @@ word. The intermediate forwards a first-stage cell unchanged, so the CRC is chec
 Status-cell payload
 ~~~~~~~~~~~~~~~~~~~
 
-A status cell carries its sender's view of the fabric in the low 324 bits of its payload. Payload
+A status cell carries its sender's view of the fabric in the low 325 bits of its payload. Payload
 bit *p* is bit 128 + *p* of the cell, and the rest of the payload is zero.
 
 .. list-table::
@@ -289,6 +291,9 @@ bit *p* is bit 128 + *p* of the cell, and the rest of the payload is zero.
      - bvn_valid
      - The sender's table in force for this cell's slot is a ready BvN table (see `Signature
        exchange`_).
+   * - 324
+     - cioq_on
+     - The sender has ``CIOQ_CTRL.EN`` in effect (see `CIOQ mode`_).
 
 While the sender is syncing only ``node_state``, ``reset_flag`` and ``fence_vec`` are meaningful,
 and the other fields, ``bvn_valid`` included, are zero.
@@ -577,6 +582,8 @@ nothing is served, when any of these holds:
 - the entry is not valid, or no table is in use for the frame of *t*;
 - with a BvN table, the intermediate j(*t*) is excluded, or the input stage is stopped for the
   epoch (see `Signature exchange`_ and `Errors in BvN tables`_);
+- with a CIOQ bank, this node is not a voter for the match round of *t* (see `Voters and staying in
+  step`_);
 - the input role is disabled (the node has not reached its rejoin frame, see `Node states`_);
 - output *k* or intermediate j(*t*) is not up at this node (this node and its own role are always
   up);
@@ -1662,6 +1669,267 @@ the selector fetches during a BvN frame, after the check, stops the input stage 
 epoch, as a differing signature does, counted once in ``CNT_TABLE_DED`` and raising ``BVN_STOP``. An
 uncorrectable error in a frame word makes its position match nothing and is counted in
 ``CNT_TABLE_DED`` too. A stopped input stage starts again with the next epoch.
+
+CIOQ mode
+---------
+
+A table bank can also be a CIOQ bank (``TABLEn_CFG.MODE`` = 2). A frame that uses one has no table
+words. Its matchings are computed online, one per match slot, by a scheduler of which every node
+runs an identical copy over the whole *N* × *N* request matrix, and each node acts on its own row.
+The fabric then emulates a combined input-output queued crossbar with speedup two, as in Section
+III-B of "The Interleaved Matching Switch Architecture". The shadow crossbar's time slot is two
+match slots, so match slot *t* is phase *t* mod 2 of shadow slot ⌊*t* / 2⌋. Every cell of match
+slot *t* still passes through intermediate j(*t*) = (−*t*) mod *N* and reaches output *k* at
+*t* + D(*k*), so launch, the intermediate store, the output stage and the delivery offsets are those
+of frame mode. Because each link carries one first-stage cell per slot and the scheduler needs two
+matchings per shadow slot, the mode carries at most half of the host rate of frame mode.
+
+The matchings stay identical at every node because they depend only on values that every node
+holds alike. These are the request blocks that every node sends in its first-stage cells, the
+agreement on which of them count, and the node's own earlier matchings. Local peer states, fences
+and fence reports never change the request matrix. They only mask the node's own launches.
+
+Constants
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - λ\ :sub:`max`
+     - 15 slots
+     - Largest fabric latency the mode supports, the whole ``LAMBDA`` range.
+   * - A
+     - 3 + ⌈(λ\ :sub:`max` + 13) / N⌉
+     - Rounds from a capture to the match round that applies it: 4 at *N* = 32, 5 at 16, 7 at 8
+       and 10 at 4.
+   * - K
+     - max(⌈N / 8⌉, A)
+     - Rounds between two captures of one destination slice: 4 at *N* = 32, 5 at 16, 7 at 8 and
+       10 at 4. Only slices below ⌈N / 8⌉ hold destinations.
+   * - W
+     - 8 slots
+     - Lead of a window, from the end of its round to its first slot.
+   * - *T*
+     - multiple of *N*, 64 · *N* to 65,536
+     - Length of a CIOQ frame (``TABLEn_BVN.FRAME`` of the bank).
+
+A round *r* is match slots *rN* to *rN* + *N* − 1. Slice *s* holds destinations 8\ *s* to
+8\ *s* + 7. The slice of round *r* is *r* mod K. K ≥ A, so a pair's count has at most one capture in
+flight. The counts are 8 bits and saturate at 255, which covers the (A − 1 + K) · N matches that a
+pair matched in every slot gets between a capture and the next apply of its slice (224 at *N* = 32,
+144 at 16, 104 at 8 and 76 at 4), so a backlogged queue never reads as empty.
+
+Turning the mode on
+~~~~~~~~~~~~~~~~~~~
+
+``CIOQ_CTRL.EN`` asks for the mode. While it is set the packer closes every data cell at 229
+payload bytes, the last 11 bytes being kept for the request block. The bit takes effect once the
+packer holds no open cell of more than 229 bytes and the cell buffer holds no such cell.
+``CIOQ_STATUS.ACTIVE`` shows that it is in effect, and ``CIOQ_STATUS.LONG_CELLS`` counts the long
+cells still queued. Clearing ``EN`` takes effect at once. Until the bit is in effect the node sends
+no blocks, is not a voter, and a CIOQ bank is not ready for it, so a frame that picks a CIOQ bank is
+a frame without a table (``CNT_TABLE_MISS``). Frame and BvN frames run as before with the bit in
+effect.
+
+The long cells drain only while the input stage serves them, so software sets ``EN`` while a frame
+or BvN table is in use and switches to a CIOQ bank once ``ACTIVE`` reads 1 at every node. For
+example, software that sets ``EN`` while 40 cells of 240 bytes sit in the VOQs of node 2 reads
+``LONG_CELLS`` = 40, which falls as frame mode serves them. ``ACTIVE`` reads 1 only after the last one
+has been dequeued and every open cell longer than 229 bytes has been closed and sent. No byte of a
+packet is ever overwritten by a block.
+
+Request blocks
+~~~~~~~~~~~~~~
+
+While the bit is in effect and the node is in service, every first-stage cell that it sends, data
+or status, carries a request block in payload bytes 229 to 239. A data cell's ``valid_bytes`` is then
+at most 229, and a status cell's payload is unchanged below byte 229. Second-stage cells are
+forwarded as they arrived, and status cells in odd cycles carry no block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Payload bytes
+     - Field
+     - Meaning
+   * - 229 to 236
+     - count[0..7]
+     - Byte 229 + *b* is Q\ :sub:`i`\ (*r*)[8\ *s* + *b*], the sender's cells for destination
+       8\ *s* + *b* captured for round *r*, where *s* = *r* mod K. Zero for a destination that does
+       not exist.
+   * - 237, bits 5:0
+     - missed
+     - The sender's missed list for the previous window: the peer whose block it did not receive
+       (0 to 31), 62 for none, 63 for more than one.
+   * - 237, bit 6
+     - voter
+     - The sender is a voter for this window.
+   * - 237, bit 7
+     - present
+     - 1 in every block.
+   * - 238, 239
+     - sig
+     - Signature of the sender's matchings of round *r*, byte 238 its low byte.
+
+Block *r* of a node goes out in every first-stage cell of its window *r*, the transmit slots
+(*r* + 1)\ *N* + W to (*r* + 2)\ *N* + W − 1. In *N* consecutive slots a node sends once to every
+node, itself included, so every node receives block *r* of every peer exactly once, unless the cell
+is lost, fails a receive check or is not sent (toward a peer the sender holds down). A receiver
+takes a block from a good first-stage cell (see `Receive checks`_) whose ``valid_bytes`` is at most
+229 and whose ``present`` bit is 1. It places the block by the cell's receive slot. A node uses its
+own block directly, so it never misses it.
+
+Capture. Q\ :sub:`i`\ (*r*)[*k*] counts the cells for *k*, over all classes, whose append happened in
+transmit slot (*r* + 1)\ *N* − 2 or earlier, less the cells dequeued for match slots up to
+(*r* + 1)\ *N* − 1 and the cells removed by flushes and truncations that took effect by the even
+cycle of transmit slot (*r* + 1)\ *N* − 1. It saturates at 255. It is 0 when the sender holds *k*
+down at that cycle, when *k* is excluded for round *r*, and when the sender is not a voter for window
+*r*. Every cell counted in a capture is eligible for every match slot from (*r* + 1)\ *N* on.
+
+Missed list. The missed list in block *r* + 1 names the nodes, other than the sender and those
+excluded for round *r*, whose block *r* the sender did not receive.
+
+Signature. The signature of round *r* is the CRC-16 with polynomial 0x1021, initial value 0xFFFF, no
+reflection and no final XOR, over 6 · *N* bits for each match slot *t* = *rN* to *rN* + *N* − 1 in
+order. For each *t* they are, for *i* = 0 to *N* − 1 in order, the bit g and the 5 bits of o, most
+significant first, where g is 1 when input *i* is granted in the matching of *t* and o is its output
+(0 when g is 0).
+
+The agreement
+~~~~~~~~~~~~~
+
+Each node decides at the decision point D(*r*), before it computes match round *r* + A, whether the
+rows of block *r* count, using the blocks of windows *r* and *r* + 1. The last block of window *r* + 1
+arrives in receive slot (*r* + 3)\ *N* + W − 1, and with λ ≤ λ\ :sub:`max` it is in time at every
+node.
+
+1. The vetoing lists are those of the blocks of window *r* + 1 whose ``voter`` bit is 1, this
+   node's own block included. If none of the received blocks of window *r* + 1 has ``voter`` set,
+   the lists of all of them veto instead, which is how a fabric in which no node is a voter yet
+   gets started.
+2. A list that names node *p* vetoes the row of *p*. A list of 63 vetoes every row of round *r*.
+3. The applied count of pair (*i*, *k*) for *k* in slice *r* mod K is Q\ :sub:`i`\ (*r*)[*k*] when
+   this node received block *r* of *i* and the row of *i* is not vetoed, and 0 otherwise. Rows of
+   excluded nodes are 0.
+4. At match slot (*r* + A)\ *N* the count of every pair of the slice becomes the applied count less
+   the grants of the pair in match slots (*r* + 1)\ *N* to (*r* + A)\ *N* − 1, floored at 0.
+   ``CNT_CIOQ_VETOED`` counts the rows that a veto zeroed (a list of 63 counts every row that was
+   received).
+
+A missing list is no veto, so a dead voter vetoes nothing, and a peer that dies has its rows zeroed
+because every voter misses its blocks. Only a second fault in the same window, such as a voter
+that missed a block and also lost its list to one node, can split the nodes, and the signature rule
+below catches that.
+
+Requests and the arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every node keeps a count c(*i*, *k*) for every pair. At the first slot of every frame, whatever its
+table, all counts are set to 0, and no block *r* of an earlier round than that slot's is applied
+afterwards. Between applies a count falls by one with every grant of its pair. The request of
+pair (*i*, *k*) for match slot *t* is 1 when c(*i*, *k*) > 0 before the grants of *t*, neither *i*
+nor *k* is excluded and intermediate j(*t*) is not excluded. In a slot whose intermediate is
+excluded the matching is empty.
+
+The matching of slot *t* is the wrapped wavefront over the requests with starting diagonal
+d = *t* mod *N*. For step *x* = 0, 1, ..., *N* − 1 in order and for every input *i* at once, let
+*k* = (*i* + d + *x*) mod *N*. Pair (*i*, *k*) is granted when it requests and neither input *i* nor
+output *k* has been granted in an earlier step. The matching is maximal: no requesting pair has
+both its input and its output free at the end.
+
+Take *N* = 4 and *t* = 9, so d = 1, with requests (0, 1), (0, 2), (1, 2), (2, 2), (3, 0) and
+(3, 1). Step 0 takes the pairs (0, 1), (1, 2), (2, 3) and (3, 0), and grants (0, 1), (1, 2) and
+(3, 0). Step 1 takes (0, 2), (1, 3), (2, 0) and (3, 1), and grants nothing, because output 2 and
+inputs 0 and 3 are taken. Steps 2 and 3 grant nothing either, and input 2 stays unmatched because
+its only request is for output 2.
+
+The match of this node *i* for slot *t* is its granted output. It is served like a frame-table
+entry, masked as described in `Class selection`_, and not served at all while the node is not a
+voter. A grant that is not masked and finds no eligible cell of any class is counted in
+``CNT_CIOQ_EMPTY_GRANT``. Such a grant still lowers the count, and the next capture corrects it.
+
+Voters and staying in step
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A node is a voter, waiting or holding. After a datapath reset, on entering service, whenever the bit
+is not in effect and after leaving service it is waiting. Its state is decided at the decision
+points, and a change decided at D(*r*) applies to block *r* + A (its ``voter`` bit and counts) and to
+its launches from match round *r* + A on. At D(*r*) a node takes its own signature of round
+*r* + 1, and counts h, the blocks of window *r* + 1 with ``voter`` set that it received from other
+nodes, and m, those among them whose signature differs from its own.
+
+- A voter with 2m > h is out of step. It becomes waiting, ``CNT_CIOQ_OUT_OF_STEP`` counts one and
+  the ``CIOQ`` cause is raised. ``CNT_CIOQ_SIG`` counts m at every decision point of a voter.
+- A waiting node whose round *r* is the first round of a frame starts holding, and is then judged
+  as holding at the same decision point.
+- A holding node has held round *r* when it received block *r* of every node whose row it applied,
+  that is, of every node that is not excluded, not vetoed and not itself. If it has not, it is
+  waiting again. If it has, and it has now held K + A rounds in a row, from the first round of the
+  frame, and 2m ≤ h, it is a voter.
+
+The counts rebuild from the first captures after a frame start, so after K + A rounds every count
+is again a function of agreed blocks and of matchings made since the frame start. A node that
+joins holds a frame's first K + A rounds and so computes the same matchings as every voter.
+``CIOQ_STATUS.VOTER`` and ``CIOQ_STATUS.HOLDING`` show the state. A node that missed a voter's list cannot see it, can hold its
+round all the same and enter with a count that differs, and then leaves again at the first decision
+point at which its signature differs from most voters.
+
+Excluded nodes and fences
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CIOQ bank's ``TABLEn_EXCL`` names excluded nodes, the same at every node. An excluded node has no
+row and no column, the matching is empty in the slots whose intermediate it is, its blocks are not
+expected and its lists are ignored. A frame that does not use a CIOQ bank excludes no node. A round
+belongs to the frame that holds its first slot.
+
+A node holds fenced destinations at zero in its own counts, which is its own data and so the same
+everywhere. A one-way link failure between nodes *a* and *b* makes *a* miss *b*'s blocks and *b*
+miss *a*'s, so both rows are vetoed at every node alike until software loads a degraded CIOQ bank
+that excludes one of them. Grants toward an intermediate or output that this node does not hold
+up, or that the intermediate reports fenced, are masked and not served. Nothing is dequeued, and
+the count is corrected at the next capture.
+
+Status cells carry ``cioq_on`` (payload bit 324), the bit in effect. A good status cell from an up
+peer other than this node whose ``cioq_on`` differs from this node's is counted in
+``CNT_CIOQ_SIG``.
+
+Delay
+~~~~~
+
+The match round of a cell appended in transmit slot *a* to an empty queue is at most the round that
+applies the first capture that counts it. With the fabric otherwise idle such a cell is delivered
+within (K + A) · N + 2N − 1 slots plus 32 cycles of its append (319 slots at *N* = 32, 127 at 8 and
+87 at 4, with λ = 1).
+
+Counters of the mode
+~~~~~~~~~~~~~~~~~~~~
+
+Each counter below raises the interrupt cause of the same name whenever it counts. They count only
+while the bit is in effect and the node is in service.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts
+   * - ``CNT_CIOQ_MISSED``
+     - At the end of every window, each node other than this one and not excluded whose block this
+       node did not receive.
+   * - ``CNT_CIOQ_VETOED``
+     - At every decision point, the rows zeroed by a veto.
+   * - ``CNT_CIOQ_OUT_OF_STEP``
+     - Entries of a voter into waiting by the signature rule.
+   * - ``CNT_CIOQ_SIG``
+     - Voters' blocks whose signature differs from this node's, and status cells whose ``cioq_on``
+       differs.
+   * - ``CNT_CIOQ_EMPTY_GRANT``
+     - Grants of this node that were not masked and found no eligible cell.
 
 Errors
 ------

@@ -152,6 +152,20 @@ package lbs_pkg;
   localparam int unsigned LBS_BVN_ROUND_W = 15;
   localparam int unsigned LBS_BVN_SIG_W = 32;
 
+  // CIOQ mode
+  localparam int unsigned LBS_CIOQ_SLICE = 8;  // destinations per request block
+  localparam int unsigned LBS_CIOQ_CNT_W = 8;
+  localparam int unsigned LBS_CIOQ_SIG_W = 16;
+  localparam int unsigned LBS_CIOQ_MISS_W = 6;
+  localparam logic [LBS_CIOQ_MISS_W-1:0] LBS_CIOQ_MISS_NONE = 6'd62;
+  localparam logic [LBS_CIOQ_MISS_W-1:0] LBS_CIOQ_MISS_MANY = 6'd63;
+  localparam int unsigned LBS_CIOQ_BLOCK_BYTES = 11;
+  localparam int unsigned LBS_CIOQ_PAYLOAD_BYTES = LBS_PAYLOAD_BYTES - LBS_CIOQ_BLOCK_BYTES;
+  localparam int unsigned LBS_CIOQ_LAMBDA_MAX = 15;
+  localparam int unsigned LBS_CIOQ_WINDOW_LEAD = 8;  // W, slots from a round's end to its window
+  localparam int unsigned LBS_CIOQ_DECIDE_SLOTS = 6;  // decision budget inside A
+  localparam int unsigned LBS_CIOQ_MIN_ROUNDS = 64;  // shortest CIOQ frame in rounds
+
   localparam int unsigned LBS_APB_ADDR_W = 16;
   localparam int unsigned LBS_APB_DATA_W = 32;
 
@@ -193,6 +207,25 @@ package lbs_pkg;
 
   function automatic int unsigned cell_ptr_bits(lbs_cfg_t cfg);
     return $clog2(cfg.voq_cells);
+  endfunction
+
+  // A = 3 + ceil((lambda_max + W - 1 + decision budget) / N), rounds from a capture to its apply
+  function automatic int unsigned cioq_apply_rounds(lbs_cfg_t cfg);
+    int unsigned lead;
+    lead = LBS_CIOQ_LAMBDA_MAX + LBS_CIOQ_WINDOW_LEAD - 1 + LBS_CIOQ_DECIDE_SLOTS;
+    return 3 + (lead + cfg.nodes - 1) / cfg.nodes;
+  endfunction
+
+  // K = max(ceil(N / 8), A), rounds between two captures of one slice
+  function automatic int unsigned cioq_slice_rounds(lbs_cfg_t cfg);
+    int unsigned slices;
+    slices = (cfg.nodes + LBS_CIOQ_SLICE - 1) / LBS_CIOQ_SLICE;
+    return (slices > cioq_apply_rounds(cfg)) ? slices : cioq_apply_rounds(cfg);
+  endfunction
+
+  // Slices that hold destinations, ceil(N / 8)
+  function automatic int unsigned cioq_slices(lbs_cfg_t cfg);
+    return (cfg.nodes + LBS_CIOQ_SLICE - 1) / LBS_CIOQ_SLICE;
   endfunction
 
   // Check bits of an extended Hamming code over data_w bits
@@ -279,6 +312,7 @@ package lbs_pkg;
 
   // Status-cell payload, in the low bits of the payload field; the rest of the payload is zero
   typedef struct packed {
+    logic                     cioq_on;       // CIOQ_CTRL.EN in effect
     logic                     bvn_valid;     // table in force is a ready BvN table
     logic [LBS_BVN_SIG_W-1:0] bvn_sig;       // its signature
     logic [LBS_MAX_NODES-1:0] fence_vec;     // peers this node holds down
@@ -334,9 +368,10 @@ package lbs_pkg;
   // Configuration and commands from lbs_csr
   // ---------------------------------------------------------------------------------------------
 
-  typedef enum logic {
-    LBS_TBL_FRAME = 1'b0,
-    LBS_TBL_BVN   = 1'b1
+  typedef enum logic [1:0] {
+    LBS_TBL_FRAME = 2'd0,
+    LBS_TBL_BVN   = 2'd1,
+    LBS_TBL_CIOQ  = 2'd2
   } lbs_tbl_mode_e;
 
   // One schedule table bank as software configured it
@@ -345,8 +380,8 @@ package lbs_pkg;
     logic [LBS_EPOCH_W-1:0]   epoch;
     lbs_tbl_mode_e            mode;
     logic [LBS_BVN_CNT_W-1:0] entries;   // BvN entries H
-    logic [LBS_FLEN_W-1:0]    bvn_len;   // BvN frame T_b
-    logic [LBS_MAX_NODES-1:0] excluded;  // BvN excluded intermediates
+    logic [LBS_FLEN_W-1:0]    bvn_len;   // BvN frame T_b, or the CIOQ frame T
+    logic [LBS_MAX_NODES-1:0] excluded;  // BvN excluded intermediates, or CIOQ excluded nodes
   } lbs_tbl_cfg_t;
 
   typedef struct packed {
@@ -373,6 +408,7 @@ package lbs_pkg;
     logic [LBS_NODE_W-1:0] voq_flush_dst;
     logic [LBS_MAX_NODES-1:0] fence_clear;  // pulses
     logic [LBS_MAX_NODES-1:0] fence_set;  // pulses
+    logic cioq_en;  // CIOQ_CTRL.EN, the mode asked for
   } lbs_ctrl_t;
 
   // Switch fields of the configuration, compared as one value to see an arm or a drop
@@ -481,6 +517,7 @@ package lbs_pkg;
     logic [LBS_SLOT_W-1:0]  mslot;
     logic [LBS_EPOCH_W-1:0] epoch;
     logic                   valid;  // entry valid and not masked
+    logic                   cioq;   // a grant of the CIOQ scheduler
     logic [LBS_NODE_W-1:0]  out;
   } lbs_match_t;
 
@@ -568,6 +605,57 @@ package lbs_pkg;
   } lbs_chunk_t;
 
   // ---------------------------------------------------------------------------------------------
+  // CIOQ mode
+  // ---------------------------------------------------------------------------------------------
+
+  // Request block, payload bytes 229 to 239 of a first-stage cell; count[0] is byte 229
+  typedef struct packed {
+    logic [LBS_CIOQ_SIG_W-1:0]                      sig;      // bytes 238 and 239
+    logic                                           present;  // byte 237 bit 7
+    logic                                           voter;    // byte 237 bit 6
+    logic [LBS_CIOQ_MISS_W-1:0]                     missed;   // byte 237 bits 5:0
+    logic [LBS_CIOQ_SLICE-1:0][LBS_CIOQ_CNT_W-1:0] count;    // bytes 229 to 236
+  } lbs_cioq_block_t;
+
+  // lbs_fab_rx to lbs_cioq_sched: the block of a good first-stage cell, LBS_RX_LAT cycles after
+  // the port
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0] slot;  // receive slot
+    logic [LBS_NODE_W-1:0] src;
+    lbs_cioq_block_t       block;
+  } lbs_cioq_rx_t;
+
+  // lbs_sched_tbl to lbs_cioq_sched, with the lookup of match slot t (odd cycle of slot t-3)
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0]    mslot;
+    logic                     frame_start;
+    logic                     active;    // the frame's table is a CIOQ bank in use
+    logic [LBS_MAX_NODES-1:0] excluded;  // excluded nodes of that bank, 0 otherwise
+  } lbs_cioq_step_t;
+
+  // lbs_cioq_sched to lbs_sched_tbl, this node's grant for match slot t in the odd cycle of slot
+  // t-2
+  typedef struct packed {
+    logic [LBS_SLOT_W-1:0] mslot;
+    logic                  valid;  // granted, and this node is a voter for the round
+    logic [LBS_NODE_W-1:0] out;
+  } lbs_cioq_pick_t;
+
+  // lbs_cioq_sched to lbs_fab_tx: the block for the window that holds the transmit slot
+  typedef struct packed {
+    logic                  valid;  // the bit in effect and the node in service
+    logic [LBS_SLOT_W-1:0] window;  // round r of block r
+    lbs_cioq_block_t       block;
+  } lbs_cioq_tx_t;
+
+  typedef struct packed {
+    logic [LBS_NODE_W:0] missed;       // blocks missed at a window end
+    logic [LBS_NODE_W:0] vetoed;       // rows zeroed at a decision point
+    logic                out_of_step;
+    logic [LBS_NODE_W:0] sig;          // voters' blocks whose signature differs
+  } lbs_cioq_ev_t;
+
+  // ---------------------------------------------------------------------------------------------
   // Events to lbs_csr, each field a count for this cycle
   // ---------------------------------------------------------------------------------------------
 
@@ -633,6 +721,7 @@ package lbs_pkg;
     logic data_s2;
     logic not_in_service;
     logic sig_peer;  // a peer's BvN signature differs from this node's
+    logic cioq_on_peer;  // a peer's CIOQ_CTRL.EN in effect differs from this node's
   } lbs_rx_ev_t;
 
   typedef struct packed {
