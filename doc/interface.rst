@@ -1703,13 +1703,13 @@ Constants
      - 15 slots
      - Largest fabric latency the mode supports, the whole ``LAMBDA`` range.
    * - A
-     - 3 + ⌈(λ\ :sub:`max` + 13) / N⌉
+     - 3 + ⌈(λ\ :sub:`max` + W + 9) / N⌉
      - Rounds from a capture to the match round that applies it: 4 at *N* = 32, 5 at 16, 7 at 8
-       and 10 at 4.
+       and 11 at 4.
    * - K
      - max(⌈N / 8⌉, A)
      - Rounds between two captures of one destination slice: 4 at *N* = 32, 5 at 16, 7 at 8 and
-       10 at 4. Only slices below ⌈N / 8⌉ hold destinations.
+       11 at 4. Only slices below ⌈N / 8⌉ hold destinations.
    * - W
      - 8 slots
      - Lead of a window, from the end of its round to its first slot.
@@ -1721,7 +1721,9 @@ A round *r* is match slots *rN* to *rN* + *N* − 1. Slice *s* holds destination
 8\ *s* + 7. The slice of round *r* is *r* mod K. K ≥ A, so a pair's count has at most one capture in
 flight. The counts are 8 bits and saturate at 255, which covers the (A − 1 + K) · N matches that a
 pair matched in every slot gets between a capture and the next apply of its slice (224 at *N* = 32,
-144 at 16, 104 at 8 and 76 at 4), so a backlogged queue never reads as empty.
+144 at 16, 104 at 8 and 84 at 4), so a backlogged queue never reads as empty. The term W + 9 of A is
+the slot the last block takes through the receive checks, the decision (at most 6 slots) and the
+arbiter's lead of 3 slots, less the slot that the window's own end accounts for.
 
 Turning the mode on
 ~~~~~~~~~~~~~~~~~~~
@@ -1904,7 +1906,7 @@ Delay
 The match round of a cell appended in transmit slot *a* to an empty queue is at most the round that
 applies the first capture that counts it. With the fabric otherwise idle such a cell is delivered
 within (K + A) · N + 2N − 1 slots plus 32 cycles of its append (319 slots at *N* = 32, 127 at 8 and
-87 at 4, with λ = 1).
+95 at 4).
 
 Counters of the mode
 ~~~~~~~~~~~~~~~~~~~~

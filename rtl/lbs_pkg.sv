@@ -163,7 +163,7 @@ package lbs_pkg;
   localparam int unsigned LBS_CIOQ_PAYLOAD_BYTES = LBS_PAYLOAD_BYTES - LBS_CIOQ_BLOCK_BYTES;
   localparam int unsigned LBS_CIOQ_LAMBDA_MAX = 15;
   localparam int unsigned LBS_CIOQ_WINDOW_LEAD = 8;  // W, slots from a round's end to its window
-  localparam int unsigned LBS_CIOQ_DECIDE_SLOTS = 6;  // decision budget inside A
+  localparam int unsigned LBS_CIOQ_DECIDE_SLOTS = 10;  // receive, decision and arbiter lead
   localparam int unsigned LBS_CIOQ_MIN_ROUNDS = 64;  // shortest CIOQ frame in rounds
 
   localparam int unsigned LBS_APB_ADDR_W = 16;
@@ -629,6 +629,7 @@ package lbs_pkg;
   typedef struct packed {
     logic [LBS_SLOT_W-1:0]    mslot;
     logic                     frame_start;
+    logic                     frame_end;  // mslot is the last slot of its frame
     logic                     active;    // the frame's table is a CIOQ bank in use
     logic [LBS_MAX_NODES-1:0] excluded;  // excluded nodes of that bank, 0 otherwise
   } lbs_cioq_step_t;
