@@ -1700,42 +1700,50 @@ Constants
      - Value
      - Meaning
    * - λ\ :sub:`max`
-     - 15 slots
-     - Largest fabric latency the mode supports, the whole ``LAMBDA`` range.
+     - 6 slots
+     - Largest fabric latency the mode supports. With a larger ``LAMBDA`` the mode does not take
+       effect.
+   * - W
+     - 6 slots
+     - Lead of a count window, from the end of its round to its first slot.
+   * - Δ
+     - λ\ :sub:`max` + 6 = 12 slots
+     - Lag of a list window behind the next count window.
    * - A
-     - 3 + ⌈(λ\ :sub:`max` + W + 9) / N⌉
+     - 3 + ⌈(W + Δ + λ\ :sub:`max` + 8) / N⌉
      - Rounds from a capture to the match round that applies it: 4 at *N* = 32, 5 at 16, 7 at 8
        and 11 at 4.
    * - K
      - max(⌈N / 8⌉, A)
      - Rounds between two captures of one destination slice: 4 at *N* = 32, 5 at 16, 7 at 8 and
        11 at 4. Only slices below ⌈N / 8⌉ hold destinations.
-   * - W
-     - 8 slots
-     - Lead of a window, from the end of its round to its first slot.
    * - *T*
      - multiple of *N*, 64 · *N* to 65,536
      - Length of a CIOQ frame (``TABLEn_BVN.FRAME`` of the bank).
 
 A round *r* is match slots *rN* to *rN* + *N* − 1. Slice *s* holds destinations 8\ *s* to
-8\ *s* + 7. The slice of round *r* is *r* mod K. K ≥ A, so a pair's count has at most one capture in
-flight. The counts are 8 bits and saturate at 255, which covers the (A − 1 + K) · N matches that a
-pair matched in every slot gets between a capture and the next apply of its slice (224 at *N* = 32,
-144 at 16, 104 at 8 and 84 at 4), so a backlogged queue never reads as empty. The term W + 9 of A is
-the slot the last block takes through the receive checks, the decision (at most 6 slots) and the
-arbiter's lead of 3 slots, less the slot that the window's own end accounts for.
+8\ *s* + 7, and the slice of round *r* is *r* mod K. K ≥ A, so a pair's count has at most one
+capture in flight. The counts are 8 bits and saturate at 255, which covers the (A − 1 + K) · N
+matches that a pair matched in every slot gets between a capture and the next apply of its slice
+(224 at *N* = 32, 144 at 16, 104 at 8 and 84 at 4), so a backlogged queue never reads as empty.
+
+Δ is the time a receiver needs to close its missed list after the last block of a count window
+reaches it (λ, the receive checks and the four slots in which a cell is built ahead of its slot).
+The term W + Δ + λ\ :sub:`max` + 8 of A is the time from the end of a round to the last list that
+decides on its capture (W + Δ + N − 1 slots, counted in A's first three rounds), plus λ, the receive
+checks, a decision of at most 5 slots and the arbiter's lead of 3 slots.
 
 Turning the mode on
 ~~~~~~~~~~~~~~~~~~~
 
 ``CIOQ_CTRL.EN`` asks for the mode. While it is set the packer closes every data cell at 229
 payload bytes, the last 11 bytes being kept for the request block. The bit takes effect once the
-packer holds no open cell of more than 229 bytes and the cell buffer holds no such cell.
-``CIOQ_STATUS.ACTIVE`` shows that it is in effect, and ``CIOQ_STATUS.LONG_CELLS`` counts the long
-cells still queued. Clearing ``EN`` takes effect at once. Until the bit is in effect the node sends
-no blocks, is not a voter, and a CIOQ bank is not ready for it, so a frame that picks a CIOQ bank is
-a frame without a table (``CNT_TABLE_MISS``). Frame and BvN frames run as before with the bit in
-effect.
+packer holds no open cell of more than 229 bytes and the cell buffer holds no such cell, and only
+while ``LAMBDA`` is at most λ\ :sub:`max`. ``CIOQ_STATUS.ACTIVE`` shows that it is in effect, and
+``CIOQ_STATUS.LONG_CELLS`` counts the long cells still queued. Clearing ``EN`` takes effect at once.
+Until the bit is in effect the node sends no blocks, is not a voter, and a CIOQ bank is not ready
+for it, so a frame that picks a CIOQ bank is a frame without a table (``CNT_TABLE_MISS``). Frame and
+BvN frames run as before with the bit in effect.
 
 The long cells drain only while the input stage serves them, so software sets ``EN`` while a frame
 or BvN table is in use and switches to a CIOQ bank once ``ACTIVE`` reads 1 at every node. For
@@ -1752,6 +1760,14 @@ or status, carries a request block in payload bytes 229 to 239. A data cell's ``
 at most 229, and a status cell's payload is unchanged below byte 229. Second-stage cells are
 forwarded as they arrived, and status cells in odd cycles carry no block.
 
+A block has two parts that belong to two windows. The count part of the cell sent in transmit slot
+*s* belongs to the count window C(*r*) that holds *s*, transmit slots (*r* + 1)\ *N* + W to
+(*r* + 2)\ *N* + W − 1. The list part belongs to the list window L(*r*′) that holds *s*, transmit
+slots (*r*′ + 2)\ *N* + W + Δ to (*r*′ + 3)\ *N* + W + Δ − 1. In *N* consecutive slots a node sends
+once to every node, itself included, so every node receives each part of every peer once per
+window, unless the cell is lost, fails a receive check or is not sent (toward a peer the sender
+holds down). A node uses its own parts directly, so it never misses them.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 16 66
@@ -1761,40 +1777,37 @@ forwarded as they arrived, and status cells in odd cycles carry no block.
      - Meaning
    * - 229 to 236
      - count[0..7]
-     - Byte 229 + *b* is Q\ :sub:`i`\ (*r*)[8\ *s* + *b*], the sender's cells for destination
-       8\ *s* + *b* captured for round *r*, where *s* = *r* mod K. Zero for a destination that does
-       not exist.
+     - Count part of C(*r*). Byte 229 + *b* is Q\ :sub:`i`\ (*r*)[8\ *s* + *b*], the sender's cells
+       for destination 8\ *s* + *b* captured for round *r*, where *s* = *r* mod K. Zero for a
+       destination that does not exist.
+   * - 238, 239
+     - sig
+     - Count part of C(*r*). Signature of the sender's matchings of round *r*, byte 238 its low
+       byte.
    * - 237, bits 5:0
      - missed
-     - The sender's missed list for the previous window: the peer whose block it did not receive
-       (0 to 31), 62 for none, 63 for more than one.
+     - List part of L(*r*′). The sender's missed list for C(*r*′): the node whose count part of
+       C(*r*′) it did not receive (0 to 31), 62 for none, 63 for more than one.
    * - 237, bit 6
      - voter
-     - The sender is a voter for this window.
+     - List part of L(*r*′). The sender is a voter for L(*r*′).
    * - 237, bit 7
      - present
      - 1 in every block.
-   * - 238, 239
-     - sig
-     - Signature of the sender's matchings of round *r*, byte 238 its low byte.
 
-Block *r* of a node goes out in every first-stage cell of its window *r*, the transmit slots
-(*r* + 1)\ *N* + W to (*r* + 2)\ *N* + W − 1. In *N* consecutive slots a node sends once to every
-node, itself included, so every node receives block *r* of every peer exactly once, unless the cell
-is lost, fails a receive check or is not sent (toward a peer the sender holds down). A receiver
-takes a block from a good first-stage cell (see `Receive checks`_) whose ``valid_bytes`` is at most
-229 and whose ``present`` bit is 1. It places the block by the cell's receive slot. A node uses its
-own block directly, so it never misses it.
+A receiver takes a block from a good first-stage cell (see `Receive checks`_) whose ``valid_bytes``
+is at most 229 and whose ``present`` bit is 1. It places both parts by the cell's receive slot, which
+is the sender's transmit slot. The missed list names the nodes, other than the sender and those
+excluded for round *r*′, whose count part of C(*r*′) the sender did not receive. Every node closes
+its list of C(*r*′) before L(*r*′) begins, because the last count part of C(*r*′) has passed its
+receive checks at least Δ − λ\ :sub:`max` − 4 = 2 slots before the first cell of L(*r*′) is built.
 
 Capture. Q\ :sub:`i`\ (*r*)[*k*] counts the cells for *k*, over all classes, whose append happened in
 transmit slot (*r* + 1)\ *N* − 2 or earlier, less the cells dequeued for match slots up to
 (*r* + 1)\ *N* − 1 and the cells removed by flushes and truncations that took effect by the even
 cycle of transmit slot (*r* + 1)\ *N* − 1. It saturates at 255. It is 0 when the sender holds *k*
-down at that cycle, when *k* is excluded for round *r*, and when the sender is not a voter for window
-*r*. Every cell counted in a capture is eligible for every match slot from (*r* + 1)\ *N* on.
-
-Missed list. The missed list in block *r* + 1 names the nodes, other than the sender and those
-excluded for round *r*, whose block *r* the sender did not receive.
+down at that cycle, when *k* is excluded for round *r*, and when the sender is not a voter for
+L(*r*). Every cell counted in a capture is eligible for every match slot from (*r* + 1)\ *N* on.
 
 Signature. The signature of round *r* is the CRC-16 with polynomial 0x1021, initial value 0xFFFF, no
 reflection and no final XOR, over 6 · *N* bits for each match slot *t* = *rN* to *rN* + *N* − 1 in
@@ -1805,34 +1818,39 @@ significant first, where g is 1 when input *i* is granted in the matching of *t*
 The agreement
 ~~~~~~~~~~~~~
 
-Each node decides at the decision point D(*r*), before it computes match round *r* + A, whether the
-rows of block *r* count, using the blocks of windows *r* and *r* + 1. The last block of window *r* + 1
-arrives in receive slot (*r* + 3)\ *N* + W − 1, and with λ ≤ λ\ :sub:`max` it is in time at every
-node.
+Each node decides at the decision point D(*r*), after L(*r*) ends and before it computes match round
+*r* + A, whether the rows captured for round *r* count. It uses the count parts of C(*r*) and the list
+parts of L(*r*). The last list part of L(*r*) arrives in receive slot (*r* + 3)\ *N* + W + Δ − 1,
+which with λ ≤ λ\ :sub:`max` leaves the decision at least 5 slots.
 
-1. The vetoing lists are those of the blocks of window *r* + 1 whose ``voter`` bit is 1, this
-   node's own block included. If none of the received blocks of window *r* + 1 has ``voter`` set,
-   the lists of all of them veto instead, which is how a fabric in which no node is a voter yet
-   gets started.
+1. The vetoing lists are those of L(*r*) whose ``voter`` bit is 1, this node's own included. If no
+   received list part of L(*r*) has ``voter`` set, every received list of L(*r*) vetoes instead,
+   which is how a fabric in which no node is a voter yet gets started.
 2. A list that names node *p* vetoes the row of *p*. A list of 63 vetoes every row of round *r*.
 3. The applied count of pair (*i*, *k*) for *k* in slice *r* mod K is Q\ :sub:`i`\ (*r*)[*k*] when
-   this node received block *r* of *i* and the row of *i* is not vetoed, and 0 otherwise. Rows of
-   excluded nodes are 0.
+   this node received the count part of C(*r*) from *i* and the row of *i* is not vetoed, and 0
+   otherwise. Rows of excluded nodes are 0.
 4. At match slot (*r* + A)\ *N* the count of every pair of the slice becomes the applied count less
    the grants of the pair in match slots (*r* + 1)\ *N* to (*r* + A)\ *N* − 1, floored at 0.
-   ``CNT_CIOQ_VETOED`` counts the rows that a veto zeroed (a list of 63 counts every row that was
-   received).
+   ``CNT_CIOQ_VETOED`` counts the rows that a veto zeroed, among the rows whose count part this
+   node received.
 
 A missing list is no veto, so a dead voter vetoes nothing, and a peer that dies has its rows zeroed
 because every voter misses its blocks. Only a second fault in the same window, such as a voter
-that missed a block and also lost its list to one node, can split the nodes, and the signature rule
-below catches that.
+that missed a count part and also lost its list to one node, can split the nodes, and the signature
+rule below catches that.
+
+For example, at *N* = 4 node 2's cell to node 1 in C(7) fails its CRC. Node 1's list in L(7) is 2,
+every node receives it, node 1 being a voter, and every node applies 0 for the row of node 2 at
+match round 7 + A. Had node 1's cell to node 3 in L(7) been lost as well, node 3 would apply node 2's
+counts while nodes 0, 1 and 2 apply 0, and the first signature that node 3 compares after the
+difference shows in a matching puts it out of step.
 
 Requests and the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every node keeps a count c(*i*, *k*) for every pair. At the first slot of every frame, whatever its
-table, all counts are set to 0, and no block *r* of an earlier round than that slot's is applied
+table, all counts are set to 0, and no capture of an earlier round than that slot's is applied
 afterwards. Between applies a count falls by one with every grant of its pair. The request of
 pair (*i*, *k*) for match slot *t* is 1 when c(*i*, *k*) > 0 before the grants of *t*, neither *i*
 nor *k* is excluded and intermediate j(*t*) is not excluded. In a slot whose intermediate is
@@ -1860,26 +1878,27 @@ Voters and staying in step
 
 A node is a voter, waiting or holding. After a datapath reset, on entering service, whenever the bit
 is not in effect and after leaving service it is waiting. Its state is decided at the decision
-points, and a change decided at D(*r*) applies to block *r* + A (its ``voter`` bit and counts) and to
-its launches from match round *r* + A on. At D(*r*) a node takes its own signature of round
-*r* + 1, and counts h, the blocks of window *r* + 1 with ``voter`` set that it received from other
-nodes, and m, those among them whose signature differs from its own.
+points, and a change decided at D(*r*) applies to its list parts of L(*r* + A) and later, to its
+captures from round *r* + A on and to its launches from match round *r* + A on. At D(*r*) a node
+takes its own signature of round *r* and counts h, the other nodes from which it received the count
+part of C(*r*) and a list part of L(*r*) with ``voter`` set, and m, those among them whose signature
+differs from its own.
 
-- A voter with 2m > h is out of step. It becomes waiting, ``CNT_CIOQ_OUT_OF_STEP`` counts one and
-  the ``CIOQ`` cause is raised. ``CNT_CIOQ_SIG`` counts m at every decision point of a voter.
+- A voter with 2m > h is out of step. It becomes waiting and ``CNT_CIOQ_OUT_OF_STEP`` counts one.
+  ``CNT_CIOQ_SIG`` counts m at every decision point of a voter.
 - A waiting node whose round *r* is the first round of a frame starts holding, and is then judged
   as holding at the same decision point.
-- A holding node has held round *r* when it received block *r* of every node whose row it applied,
-  that is, of every node that is not excluded, not vetoed and not itself. If it has not, it is
-  waiting again. If it has, and it has now held K + A rounds in a row, from the first round of the
-  frame, and 2m ≤ h, it is a voter.
+- A holding node has held round *r* when it received the count part of C(*r*) from every node whose
+  row it applied, that is, from every node that is not excluded, not vetoed and not itself. If it
+  has not, it is waiting again. If it has, and it has now held K + A rounds in a row from the first
+  round of the frame, and 2m ≤ h, it is a voter.
 
 The counts rebuild from the first captures after a frame start, so after K + A rounds every count
 is again a function of agreed blocks and of matchings made since the frame start. A node that
 joins holds a frame's first K + A rounds and so computes the same matchings as every voter.
-``CIOQ_STATUS.VOTER`` and ``CIOQ_STATUS.HOLDING`` show the state. A node that missed a voter's list cannot see it, can hold its
-round all the same and enter with a count that differs, and then leaves again at the first decision
-point at which its signature differs from most voters.
+``CIOQ_STATUS.VOTER`` and ``CIOQ_STATUS.HOLDING`` show the state. A node that missed a voter's list
+cannot see it, can hold its round all the same and enter with a count that differs, and then leaves
+again at the first decision point at which its signature differs from most voters.
 
 Excluded nodes and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1903,10 +1922,10 @@ peer other than this node whose ``cioq_on`` differs from this node's is counted 
 Delay
 ~~~~~
 
-The match round of a cell appended in transmit slot *a* to an empty queue is at most the round that
-applies the first capture that counts it. With the fabric otherwise idle such a cell is delivered
-within (K + A) · N + 2N − 1 slots plus 32 cycles of its append (319 slots at *N* = 32, 127 at 8 and
-95 at 4).
+A cell appended to an empty queue is counted by the next capture of its slice, at most K rounds
+later, and requested from the apply of that capture A rounds after it. With the fabric otherwise
+idle such a cell is delivered within (K + A) · N + 2N − 1 slots plus 32 cycles of its append (319
+slots at *N* = 32, 127 at 8 and 95 at 4).
 
 Counters of the mode
 ~~~~~~~~~~~~~~~~~~~~
@@ -1921,8 +1940,8 @@ while the bit is in effect and the node is in service.
    * - Counter
      - Counts
    * - ``CNT_CIOQ_MISSED``
-     - At the end of every window, each node other than this one and not excluded whose block this
-       node did not receive.
+     - At the end of every count window, each node other than this one and not excluded whose count
+       part this node did not receive.
    * - ``CNT_CIOQ_VETOED``
      - At every decision point, the rows zeroed by a veto.
    * - ``CNT_CIOQ_OUT_OF_STEP``

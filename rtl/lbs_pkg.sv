@@ -161,9 +161,10 @@ package lbs_pkg;
   localparam logic [LBS_CIOQ_MISS_W-1:0] LBS_CIOQ_MISS_MANY = 6'd63;
   localparam int unsigned LBS_CIOQ_BLOCK_BYTES = 11;
   localparam int unsigned LBS_CIOQ_PAYLOAD_BYTES = LBS_PAYLOAD_BYTES - LBS_CIOQ_BLOCK_BYTES;
-  localparam int unsigned LBS_CIOQ_LAMBDA_MAX = 15;
-  localparam int unsigned LBS_CIOQ_WINDOW_LEAD = 8;  // W, slots from a round's end to its window
-  localparam int unsigned LBS_CIOQ_DECIDE_SLOTS = 10;  // receive, decision and arbiter lead
+  localparam int unsigned LBS_CIOQ_LAMBDA_MAX = 6;
+  localparam int unsigned LBS_CIOQ_WINDOW_LEAD = 6;  // W, slots from a round's end to its window
+  localparam int unsigned LBS_CIOQ_LIST_LAG = LBS_CIOQ_LAMBDA_MAX + 6;  // Delta, list behind count
+  localparam int unsigned LBS_CIOQ_DECIDE_SLOTS = 8;  // receive checks, decision, arbiter lead
   localparam int unsigned LBS_CIOQ_MIN_ROUNDS = 64;  // shortest CIOQ frame in rounds
 
   localparam int unsigned LBS_APB_ADDR_W = 16;
@@ -209,10 +210,10 @@ package lbs_pkg;
     return $clog2(cfg.voq_cells);
   endfunction
 
-  // A = 3 + ceil((lambda_max + W - 1 + decision budget) / N), rounds from a capture to its apply
+  // A = 3 + ceil((W + Delta + lambda_max + 8) / N), rounds from a capture to its apply
   function automatic int unsigned cioq_apply_rounds(lbs_cfg_t cfg);
     int unsigned lead;
-    lead = LBS_CIOQ_LAMBDA_MAX + LBS_CIOQ_WINDOW_LEAD - 1 + LBS_CIOQ_DECIDE_SLOTS;
+    lead = LBS_CIOQ_WINDOW_LEAD + LBS_CIOQ_LIST_LAG + LBS_CIOQ_LAMBDA_MAX + LBS_CIOQ_DECIDE_SLOTS;
     return 3 + (lead + cfg.nodes - 1) / cfg.nodes;
   endfunction
 
@@ -642,10 +643,11 @@ package lbs_pkg;
     logic [LBS_NODE_W-1:0] out;
   } lbs_cioq_pick_t;
 
-  // lbs_cioq_sched to lbs_fab_tx: the block for the window that holds the transmit slot
+  // lbs_cioq_sched to lbs_fab_tx: the block for a cell built for transmit slot slot, which holds
+  // the count part of its count window and the list part of its list window
   typedef struct packed {
     logic                  valid;  // the bit in effect and the node in service
-    logic [LBS_SLOT_W-1:0] window;  // round r of block r
+    logic [LBS_SLOT_W-1:0] slot;
     lbs_cioq_block_t       block;
   } lbs_cioq_tx_t;
 
