@@ -1247,8 +1247,9 @@ length differs, the input stage matches nothing for the whole frame, counts one 
 ``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once per frame and
 only while the node is in service. The picked table is the active table, shown in
 ``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active table. Its window
-cannot be written, and neither can the configuration of an active BvN table (see `Concurrent
-requests`_). The pick is made 3 slots before the frame starts, so clearing a ready bit or changing
+cannot be written, and neither can the configuration of an active BvN table or CIOQ bank (see
+`Concurrent requests`_). A picked CIOQ bank, like a BvN table, is used only if its
+``TABLEn_BVN.FRAME`` equals the frame length in force. The pick is made 3 slots before the frame starts, so clearing a ready bit or changing
 an epoch applies from the next pick.
 
 Neither reset initializes the table words. A register reset clears the ready bits and the results
@@ -1621,8 +1622,8 @@ switch may go from either mode to either mode, always at a frame boundary.
 
 An arm with ``LEN`` up to the largest frame table is judged as in release 1.0. An arm with a longer
 ``LEN``, a multiple of *N* up to 65,536, is accepted only if, in the wait cycle of its access, a bank
-has ``MODE`` = 1, its ``READY`` bit set in ``TABLE_STATUS``, the ``EPOCH`` of the arm and
-``TABLEn_BVN.FRAME`` equal to ``LEN``. Otherwise it is refused with ``PSLVERR`` and counted in
+has ``MODE`` = 1 or 2 (BvN or CIOQ), its ``READY`` bit set in ``TABLE_STATUS``, the ``EPOCH`` of the
+arm and ``TABLEn_BVN.FRAME`` equal to ``LEN``. Otherwise it is refused with ``PSLVERR`` and counted in
 ``CNT_WRITE_REFUSED``, like any refused arm, and nothing changes. The bank is looked at only at the
 arm, so a bank that is cleared after the arm gives frames without a table once the switch happens.
 
@@ -2255,9 +2256,13 @@ Concurrent requests
    * - APB write to the active table's window
      - Refused with ``PSLVERR``, the table is unchanged and ``CNT_WRITE_REFUSED`` counts it.
    * - APB write of ``TABLEn_CFG``, ``TABLEn_BVN`` or ``TABLEn_EXCL`` while table *n* is the active
-       table and ``TABLE_STATUS.MODE`` is 1
+       table and ``TABLE_STATUS.MODE`` is 1 or 2
      - Refused with ``PSLVERR``, nothing changes and ``CNT_WRITE_REFUSED`` counts it. The same
        write to an active frame table is accepted and applies from the next pick.
+   * - ``CIOQ_CTRL.EN`` cleared while a CIOQ bank is in use
+     - Takes effect at once. The bank is not ready from the cycle after the access, so ``READY``
+       reads 0 and the next frame that picks it is a frame without a table. An arm of its length
+       is refused from then on.
    * - APB write to a BvN table, or of its configuration, while its check runs
      - The write takes effect and the check ends without a result. The table stays not ready
        until ``READY`` is written 1 again.

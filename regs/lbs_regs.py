@@ -30,6 +30,11 @@ CAUSES = [
     ("TABLE_REFUSED", "A BvN table check refused its table"),
     ("BVN_STOP", "Uncorrectable schedule-table error, or the input stage stopped for a BvN "
      "signature"),
+    ("CIOQ_MISSED", "A count part of a CIOQ count window was not received"),
+    ("CIOQ_VETOED", "A CIOQ row was zeroed by a veto"),
+    ("CIOQ_OUT_OF_STEP", "A CIOQ voter fell out of step by the signature rule"),
+    ("CIOQ_SIG", "A CIOQ signature or a peer's CIOQ_CTRL.EN in effect differs from this node's"),
+    ("CIOQ_EMPTY_GRANT", "A CIOQ grant found no eligible cell"),
 ]
 CAUSE_COUNT = len(CAUSES)
 
@@ -82,15 +87,16 @@ REGISTERS = [
         ("EPOCH", 0, 4, 0, f"Epoch of table {t}"),
         ("READY", 8, 1, 0, f"Table {t} is loaded and may be used; in BvN mode, writing 1 starts "
          "its check"),
-        ("MODE", 12, 1, 0, "0 frame table, 1 BvN table"),
+        ("MODE", 12, 2, 0, "0 frame table, 1 BvN table, 2 CIOQ bank, 3 never ready"),
         ("ENTRIES", 16, 11, 0, "Entries H of a BvN table"),
     ]) for t in range(2)
 ] + [
     ("TABLE_STATUS", 0x040, "ro", "Active table, table checks and epoch in force", [
         ("ACTIVE", 0, 1, 0, "Table picked at the last frame start"),
         ("ACTIVE_VALID", 1, 1, 0, "A table was picked at the last frame start"),
-        ("MODE", 2, 1, 0, "MODE of the active table while ACTIVE_VALID is set"),
-        ("READY", 4, 2, 0, "Bit n: table n may be picked (a BvN table only once checked)"),
+        ("MODE", 2, 2, 0, "MODE of the active table while ACTIVE_VALID is set, else 0"),
+        ("READY", 4, 2, 0, "Bit n: table n may be picked (a BvN table only once checked, a CIOQ "
+         "bank only while CIOQ_STATUS.ACTIVE is set and its FRAME is a valid CIOQ length)"),
         ("CHECKING", 6, 2, 0, "Bit n: the check of table n is running"),
         ("EPOCH", 8, 4, 0, "Epoch in force"),
         ("FRAME_LEN", 12, 17, 0, "Frame length in force"),
@@ -142,12 +148,23 @@ REGISTERS = [
     ]),
 ] + [
     (f"TABLE{t}_BVN", 0x0D0 + 4 * t, "rw", f"BvN frame of table {t}", [
-        ("FRAME", 0, 17, 0, "BvN frame length T_b in slots"),
+        ("FRAME", 0, 17, 0, "BvN frame length T_b, or the CIOQ frame length T, in slots"),
     ]) for t in range(2)
 ] + [
     (f"TABLE{t}_EXCL", 0x0D8 + 4 * t, "rw", f"Excluded intermediates of table {t}", [
-        ("NODES", 0, 32, 0, "Bit j: node j is never an intermediate of a BvN table"),
+        ("NODES", 0, 32, 0, "Bit j: node j is never an intermediate of a BvN table, or is "
+         "excluded from a CIOQ bank"),
     ]) for t in range(2)
+] + [
+    ("CIOQ_CTRL", 0x0E0, "rw", "CIOQ mode control", [
+        ("EN", 0, 1, 0, "Ask for the CIOQ mode; cells close at 229 payload bytes while set"),
+    ]),
+    ("CIOQ_STATUS", 0x0E4, "ro", "CIOQ mode status", [
+        ("ACTIVE", 0, 1, 0, "CIOQ_CTRL.EN is in effect"),
+        ("VOTER", 1, 1, 0, "This node is a CIOQ voter"),
+        ("HOLDING", 2, 1, 0, "This node is holding, on its way to becoming a voter"),
+        ("LONG_CELLS", 8, 17, 0, "Cells of more than 229 payload bytes still queued"),
+    ]),
 ] + [
     ("NODE_STATUS", 0x100, "ro", "Node state", [
         ("STATE", 0, 2, 0, "0 unlocked, 1 syncing, 2 in service"),
@@ -259,6 +276,14 @@ COUNTERS = [
      "uncorrectable error in a BvN table"),
     ("SIG_PEER", "rx_ev.sig_peer", "Status cells whose BvN signature differs from this node's"),
     ("SIG_STOP", "sched_ev.sig_stop", "Input-stage stops for a signature that differs from most peers"),
+    ("CIOQ_MISSED", "cioq_ev.missed", "CIOQ count parts not received by the end of their window"),
+    ("CIOQ_VETOED", "cioq_ev.vetoed", "CIOQ rows zeroed by a veto"),
+    ("CIOQ_OUT_OF_STEP", "cioq_ev.out_of_step", "CIOQ voters that became waiting by the "
+     "signature rule"),
+    ("CIOQ_SIG", "cioq_ev.sig and rx_ev.cioq_on_peer", "Voters' blocks whose CIOQ signature "
+     "differs, and status cells whose cioq_on differs from this node's"),
+    ("CIOQ_EMPTY_GRANT", "slot_sel cioq_empty", "CIOQ grants not masked that found no eligible "
+     "cell"),
 ]
 
 
@@ -402,7 +427,7 @@ def rst_doc():
            "* a write to the window of the table that ``TABLE_STATUS`` shows as active, while "
            "``ACTIVE_VALID`` is set;",
            "* a write of ``TABLEn_CFG``, ``TABLEn_BVN`` or ``TABLEn_EXCL`` of that table, while "
-           "``ACTIVE_VALID`` and ``TABLE_STATUS.MODE`` are set;",
+           "``ACTIVE_VALID`` is set and ``TABLE_STATUS.MODE`` is 1 (BvN) or 2 (CIOQ);",
            "* ``VOQ_FLUSH``, ``FENCE_SET`` and ``FENCE_CLEAR`` while ``NODE_STATUS.INIT_DONE`` "
            "is 0;",
            "* an arm, that is a write of ``SWITCH_CFG`` with byte 3 enabled and ``ARMED`` set, "
@@ -411,13 +436,15 @@ def rst_doc():
            "ahead of the current frame in the modular comparison of frame numbers. ``LEN`` is "
            "allowed when it is a multiple of N from N to the largest frame, or a multiple of N "
            "above the largest frame and at most 65,536 that equals ``TABLEn_BVN.FRAME`` of a "
-           "table n with ``MODE`` = 1, its ``READY`` bit set in ``TABLE_STATUS`` and the arm's "
-           "``EPOCH``.", "",
+           "table n with ``MODE`` = 1 or 2, its ``READY`` bit set in ``TABLE_STATUS`` and the "
+           "arm's ``EPOCH``.", "",
            "An accepted write to the window of table n, and every write of ``TABLEn_CFG``, "
            "``TABLEn_BVN`` or ``TABLEn_EXCL``, clears the check of table n, and a write of "
            "``TABLEn_CFG`` with ``READY`` = 1 and ``MODE`` = 1 starts it (see `BvN tables`_). "
-           "The table windows take the whole written word in both modes, and the fields of both "
-           "word formats are listed below.", "",
+           "The table windows take the whole written word in every mode, and the fields of both "
+           "word formats are listed below. A CIOQ bank uses no words. It is ready while its "
+           "``READY`` bit is set, ``CIOQ_STATUS.ACTIVE`` reads 1 and ``TABLEn_BVN.FRAME`` is a "
+           "multiple of N from 64 N to 65,536. A bank with ``MODE`` = 3 is never ready.", "",
            "A write of ``SWITCH_CFG`` without an arm only stores ``LEN`` and ``EPOCH``. An "
            "accepted arm hands ``SWITCH_FRAME``, ``EPOCH`` and ``LEN`` to the datapath. "
            "``CTRL.MASTER`` reads 0 while the node is in service, so it is cleared when the node "

@@ -18,7 +18,8 @@ module lbs_csr
     parameter type      mid_ev_t    = lbs_mid_ev_t,
     parameter type      timer_ev_t  = lbs_timer_ev_t,
     parameter type      reasm_ev_t  = lbs_reasm_ev_t,
-    parameter type      egress_ev_t = lbs_egress_ev_t
+    parameter type      egress_ev_t = lbs_egress_ev_t,
+    parameter type      cioq_ev_t   = lbs_cioq_ev_t
 ) (
     input  logic                                  clk,
     input  logic                                  preset_n,
@@ -52,12 +53,18 @@ module lbs_csr
     input  timer_ev_t                             timer_ev,
     input  reasm_ev_t                             reasm_ev,
     input  egress_ev_t                            egress_ev,
+    input  cioq_ev_t                              cioq_ev,
+    input  logic                                  cioq_empty,
     input  time_t                                 slot_time,
     input  lbs_peer_state_e                       peer_state  [LBS_MAX_NODES],
     input  logic            [  LBS_MAX_NODES-1:0] fence_vec,
     input  logic            [ LBS_CELL_CNT_W-1:0] voq_free,
     input  logic            [LBS_CHUNK_PTR_W-1:0] egress_free,
     input  logic                                  init_done,
+    input  logic                                  cioq_on,
+    input  logic                                  cioq_voter,
+    input  logic                                  cioq_holding,
+    input  logic            [ LBS_CELL_CNT_W-1:0] long_cells,
     output logic                                  irq
 );
 
@@ -69,6 +76,7 @@ module lbs_csr
   localparam logic [15:0] TableWindow = 16'(4 * CFG.max_frame);
   localparam int unsigned ClearHold = 4;
   localparam int unsigned FrameHalfW = LBS_FRAME_W / 2;
+  localparam int unsigned CioqMinFrame = LBS_CIOQ_MIN_ROUNDS * CFG.nodes;
 
   typedef logic [$clog2(ClearHold+1)-1:0] hold_t;
 
@@ -216,7 +224,8 @@ module lbs_csr
       LBS_REG_CTRL, LBS_REG_NODE_ID, LBS_REG_LAMBDA, LBS_REG_COLD_FRAME, LBS_REG_SWITCH_FRAME,
       LBS_REG_SWITCH_CFG, LBS_REG_TABLE0_CFG, LBS_REG_TABLE1_CFG, LBS_REG_TABLE_STATUS,
       LBS_REG_TABLE_CAUSE, LBS_REG_TABLE0_BVN, LBS_REG_TABLE1_BVN, LBS_REG_TABLE0_EXCL,
-      LBS_REG_TABLE1_EXCL, LBS_REG_TABLE0_SIG, LBS_REG_TABLE1_SIG,
+      LBS_REG_TABLE1_EXCL, LBS_REG_TABLE0_SIG, LBS_REG_TABLE1_SIG, LBS_REG_CIOQ_CTRL,
+      LBS_REG_CIOQ_STATUS,
       LBS_REG_THRESH0, LBS_REG_THRESH1, LBS_REG_THRESH2, LBS_REG_THRESH3, LBS_REG_THRESH4,
       LBS_REG_THRESH5, LBS_REG_THRESH6, LBS_REG_THRESH7, LBS_REG_RESERVE, LBS_REG_FLUSH_TIMEOUT,
       LBS_REG_MAX_PKT, LBS_REG_CLASS_STRICT, LBS_REG_QUANTUM_LO, LBS_REG_QUANTUM_HI,
@@ -234,8 +243,11 @@ module lbs_csr
   // Register value after a write with byte strobes
   assign write_word = merge(reg_value, wdata_q, strb_q);
 
+  lbs_tbl_mode_e write_mode;
+
+  assign write_mode = lbs_tbl_mode_e'(write_word[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W]);
   assign check_write = ((addr_q == LBS_REG_TABLE0_CFG) || (addr_q == LBS_REG_TABLE1_CFG)) &&
-      write_word[LBS_TABLE0_CFG_READY_LSB] && write_word[LBS_TABLE0_CFG_MODE_LSB];
+      write_word[LBS_TABLE0_CFG_READY_LSB] && (write_mode == LBS_TBL_BVN);
 
   // ---------------------------------------------------------------------------------------------
   // Refused writes
@@ -243,8 +255,8 @@ module lbs_csr
 
   // A switch may be armed in service, with no switch pending here or in the datapath, for a frame
   // length that is a multiple of N within the build's range, and at least two frames ahead. A
-  // longer frame needs a checked BvN table of the switch epoch with that length. ARMED reads the
-  // datapath's pending switch, so an arm needs its own byte lane written.
+  // longer frame needs a checked BvN table or a ready CIOQ bank of the switch epoch with that
+  // length. ARMED reads the datapath's pending switch, so an arm needs its own byte lane written.
   assign arm_request = (addr_q == LBS_REG_SWITCH_CFG) && strb_q[LBS_SWITCH_CFG_ARMED_LSB/8] &&
       wdata_q[LBS_SWITCH_CFG_ARMED_LSB];
   assign arm_len = get(
@@ -276,8 +288,9 @@ module lbs_csr
   always_comb begin
     long_ok = 1'b0;
     for (int unsigned b = 0; b < 2; b++) begin
-      if (bank_ready[b] && (ctrl.tbl[b].mode == LBS_TBL_BVN) &&
-          (word_t'(ctrl.tbl[b].epoch) == arm_epoch) && (word_t'(tbl_len[b]) == arm_len)) begin
+      if (bank_ready[b] && (word_t'(ctrl.tbl[b].epoch) == arm_epoch) &&
+          (((ctrl.tbl[b].mode == LBS_TBL_BVN) && (word_t'(tbl_len[b]) == arm_len)) ||
+           ((ctrl.tbl[b].mode == LBS_TBL_CIOQ) && (word_t'(ctrl.tbl[b].bvn_len) == arm_len)))) begin
         long_ok = 1'b1;
       end
     end
@@ -289,10 +302,12 @@ module lbs_csr
       ((arm_len <= CFG.max_frame) || ((arm_len <= LBS_BVN_MAX_FRAME) && long_ok)) &&
       (frame_ahead >= 2) && !frame_ahead[31];
 
-  // The configuration of a BvN table in use is locked with its window, because a write would
-  // clear its check and stop the selector in mid-frame
+  // The configuration of a BvN table or CIOQ bank in use is locked with its window, because a
+  // write would clear its check and stop the selector, or change the scheduler's frame, in
+  // mid-frame
   assign config_locked = config_hit && active_valid && (config_sel == active_table) &&
-      (ctrl.tbl[active_table].mode == LBS_TBL_BVN);
+      ((ctrl.tbl[active_table].mode == LBS_TBL_BVN) ||
+       (ctrl.tbl[active_table].mode == LBS_TBL_CIOQ));
 
   assign dp_command = (addr_q == LBS_REG_VOQ_FLUSH) || (addr_q == LBS_REG_FENCE_SET) ||
       (addr_q == LBS_REG_FENCE_CLEAR);
@@ -406,7 +421,7 @@ module lbs_csr
                 write_word, LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W
             ));
             ctrl.tbl[config_sel].ready <= write_word[LBS_TABLE0_CFG_READY_LSB];
-            ctrl.tbl[config_sel].mode <= lbs_tbl_mode_e'(write_word[LBS_TABLE0_CFG_MODE_LSB]);
+            ctrl.tbl[config_sel].mode <= write_mode;
             ctrl.tbl[config_sel].entries <= LBS_BVN_CNT_W'(get(
                 write_word, LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W
             ));
@@ -458,6 +473,9 @@ module lbs_csr
           end
           LBS_REG_IRQ_ENABLE: begin
             irq_enable_q <= LBS_NUM_CAUSES'(write_word);
+          end
+          LBS_REG_CIOQ_CTRL: begin
+            ctrl.cioq_en <= write_word[LBS_CIOQ_CTRL_EN_LSB];
           end
           default: ;
         endcase
@@ -526,20 +544,33 @@ module lbs_csr
   lbs_bvn_cause_e cause_view[2];
   word_t sig_view[2];
 
+  // A CIOQ bank is ready by the same rule as at the schedule table, taken from this block's own
+  // configuration so that a write that changes it shows from the cycle after its access
+  logic cioq_view;
+  logic [1:0] cioq_len_ok;
+
+  assign cioq_view = ctrl.cioq_en && cioq_on;
+
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
+      cioq_len_ok[b] = ((32'(ctrl.tbl[b].bvn_len) & NodeMask) == 0) &&
+          (32'(ctrl.tbl[b].bvn_len) >= CioqMinFrame) &&
+          (32'(ctrl.tbl[b].bvn_len) <= LBS_BVN_MAX_FRAME);
       bank_hold[b] = hold_q[b] != 0;
       checking_view[b] = 1'b0;
       cause_view[b] = LBS_BVN_OK;
       sig_view[b] = '0;
-      if (ctrl.tbl[b].mode == LBS_TBL_BVN) begin
-        bank_ready[b] = tbl_ready[b] && !bank_hold[b];
-        checking_view[b] = bank_hold[b] ? check_started_q[b] : tbl_checking[b];
-        if (!bank_hold[b]) cause_view[b] = tbl_cause[b];
-        if (bank_ready[b]) sig_view[b] = word_t'(tbl_sig[b]);
-      end else begin
-        bank_ready[b] = ctrl.tbl[b].ready;
-      end
+      case (ctrl.tbl[b].mode)
+        LBS_TBL_FRAME: bank_ready[b] = ctrl.tbl[b].ready;
+        LBS_TBL_BVN: begin
+          bank_ready[b] = tbl_ready[b] && !bank_hold[b];
+          checking_view[b] = bank_hold[b] ? check_started_q[b] : tbl_checking[b];
+          if (!bank_hold[b]) cause_view[b] = tbl_cause[b];
+          if (bank_ready[b]) sig_view[b] = word_t'(tbl_sig[b]);
+        end
+        LBS_TBL_CIOQ: bank_ready[b] = ctrl.tbl[b].ready && cioq_view && cioq_len_ok[b];
+        default: bank_ready[b] = 1'b0;
+      endcase
     end
   end
 
@@ -628,7 +659,7 @@ module lbs_csr
         ) | field(
           LBS_TABLE_STATUS_MODE_LSB,
           LBS_TABLE_STATUS_MODE_W,
-          word_t'(active_valid && (ctrl.tbl[active_table].mode == LBS_TBL_BVN))
+          active_valid ? word_t'(ctrl.tbl[active_table].mode) : '0
         ) | field(
           LBS_TABLE_STATUS_READY_LSB, LBS_TABLE_STATUS_READY_W, word_t'(bank_ready)
         ) | field(
@@ -686,6 +717,15 @@ module lbs_csr
       LBS_REG_FENCE_VEC: reg_value = word_t'(fence_vec) & field(0, CFG.nodes, '1);
       LBS_REG_VOQ_FREE: reg_value = word_t'(voq_free);
       LBS_REG_EGRESS_FREE: reg_value = word_t'(egress_free);
+      LBS_REG_CIOQ_CTRL:
+      reg_value = field(LBS_CIOQ_CTRL_EN_LSB, LBS_CIOQ_CTRL_EN_W, word_t'(ctrl.cioq_en));
+      LBS_REG_CIOQ_STATUS: begin
+        reg_value = field(LBS_CIOQ_STATUS_ACTIVE_LSB, LBS_CIOQ_STATUS_ACTIVE_W, word_t'(cioq_view))
+            | field(LBS_CIOQ_STATUS_VOTER_LSB, LBS_CIOQ_STATUS_VOTER_W, word_t'(cioq_voter)) |
+            field(LBS_CIOQ_STATUS_HOLDING_LSB, LBS_CIOQ_STATUS_HOLDING_W, word_t'(cioq_holding)) |
+            field(LBS_CIOQ_STATUS_LONG_CELLS_LSB, LBS_CIOQ_STATUS_LONG_CELLS_W,
+                  word_t'(long_cells));
+      end
       default: reg_value = '0;
     endcase
   end
@@ -728,7 +768,8 @@ module lbs_csr
       .mid_ev_t   (mid_ev_t),
       .timer_ev_t (timer_ev_t),
       .reasm_ev_t (reasm_ev_t),
-      .egress_ev_t(egress_ev_t)
+      .egress_ev_t(egress_ev_t),
+      .cioq_ev_t  (cioq_ev_t)
   ) u_counters (
       .clk          (clk),
       .rst_n        (preset_n),
@@ -741,6 +782,8 @@ module lbs_csr
       .timer_ev     (timer_ev),
       .reasm_ev     (reasm_ev),
       .egress_ev    (egress_ev),
+      .cioq_ev      (cioq_ev),
+      .cioq_empty   (cioq_empty),
       .write_refused(access && refused_q),
       .clear        (counter_clear),
       .read_index   (counter_index),
@@ -798,7 +841,7 @@ module lbs_csr
   ) |-> (32'(ctrl.switch_len) <= CFG.max_frame) || $past(
       long_ok, 2
   ))
-  else $error("long frame armed without a checked BvN table");
+  else $error("long frame armed without a checked BvN table or a ready CIOQ bank");
 
   assert property (@(posedge clk) disable iff (!preset_n) access && refused_q |-> pslverr)
   else $error("refused write answered without PSLVERR");

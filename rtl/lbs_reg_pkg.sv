@@ -41,6 +41,8 @@ package lbs_reg_pkg;
   localparam logic [15:0] LBS_REG_TABLE1_BVN = 16'h00d4;
   localparam logic [15:0] LBS_REG_TABLE0_EXCL = 16'h00d8;
   localparam logic [15:0] LBS_REG_TABLE1_EXCL = 16'h00dc;
+  localparam logic [15:0] LBS_REG_CIOQ_CTRL = 16'h00e0;
+  localparam logic [15:0] LBS_REG_CIOQ_STATUS = 16'h00e4;
   localparam logic [15:0] LBS_REG_NODE_STATUS = 16'h0100;
   localparam logic [15:0] LBS_REG_SLOT_LO = 16'h0104;
   localparam logic [15:0] LBS_REG_SLOT_HI = 16'h0108;
@@ -90,6 +92,8 @@ package lbs_reg_pkg;
   localparam logic [31:0] LBS_RST_TABLE1_BVN = 32'h00000000;
   localparam logic [31:0] LBS_RST_TABLE0_EXCL = 32'h00000000;
   localparam logic [31:0] LBS_RST_TABLE1_EXCL = 32'h00000000;
+  localparam logic [31:0] LBS_RST_CIOQ_CTRL = 32'h00000000;
+  localparam logic [31:0] LBS_RST_CIOQ_STATUS = 32'h00000000;
   localparam logic [31:0] LBS_RST_NODE_STATUS = 32'h00000000;
   localparam logic [31:0] LBS_RST_SLOT_LO = 32'h00000000;
   localparam logic [31:0] LBS_RST_SLOT_HI = 32'h00000000;
@@ -148,7 +152,7 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE0_CFG_READY_LSB = 8;
   localparam int unsigned LBS_TABLE0_CFG_READY_W = 1;
   localparam int unsigned LBS_TABLE0_CFG_MODE_LSB = 12;
-  localparam int unsigned LBS_TABLE0_CFG_MODE_W = 1;
+  localparam int unsigned LBS_TABLE0_CFG_MODE_W = 2;
   localparam int unsigned LBS_TABLE0_CFG_ENTRIES_LSB = 16;
   localparam int unsigned LBS_TABLE0_CFG_ENTRIES_W = 11;
   localparam int unsigned LBS_TABLE1_CFG_EPOCH_LSB = 0;
@@ -156,7 +160,7 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE1_CFG_READY_LSB = 8;
   localparam int unsigned LBS_TABLE1_CFG_READY_W = 1;
   localparam int unsigned LBS_TABLE1_CFG_MODE_LSB = 12;
-  localparam int unsigned LBS_TABLE1_CFG_MODE_W = 1;
+  localparam int unsigned LBS_TABLE1_CFG_MODE_W = 2;
   localparam int unsigned LBS_TABLE1_CFG_ENTRIES_LSB = 16;
   localparam int unsigned LBS_TABLE1_CFG_ENTRIES_W = 11;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_LSB = 0;
@@ -164,7 +168,7 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_VALID_LSB = 1;
   localparam int unsigned LBS_TABLE_STATUS_ACTIVE_VALID_W = 1;
   localparam int unsigned LBS_TABLE_STATUS_MODE_LSB = 2;
-  localparam int unsigned LBS_TABLE_STATUS_MODE_W = 1;
+  localparam int unsigned LBS_TABLE_STATUS_MODE_W = 2;
   localparam int unsigned LBS_TABLE_STATUS_READY_LSB = 4;
   localparam int unsigned LBS_TABLE_STATUS_READY_W = 2;
   localparam int unsigned LBS_TABLE_STATUS_CHECKING_LSB = 6;
@@ -226,9 +230,9 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_COUNTER_CLEAR_CLEAR_LSB = 0;
   localparam int unsigned LBS_COUNTER_CLEAR_CLEAR_W = 1;
   localparam int unsigned LBS_IRQ_STATUS_CAUSES_LSB = 0;
-  localparam int unsigned LBS_IRQ_STATUS_CAUSES_W = 18;
+  localparam int unsigned LBS_IRQ_STATUS_CAUSES_W = 23;
   localparam int unsigned LBS_IRQ_ENABLE_CAUSES_LSB = 0;
-  localparam int unsigned LBS_IRQ_ENABLE_CAUSES_W = 18;
+  localparam int unsigned LBS_IRQ_ENABLE_CAUSES_W = 23;
   localparam int unsigned LBS_TABLE0_BVN_FRAME_LSB = 0;
   localparam int unsigned LBS_TABLE0_BVN_FRAME_W = 17;
   localparam int unsigned LBS_TABLE1_BVN_FRAME_LSB = 0;
@@ -237,6 +241,16 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_TABLE0_EXCL_NODES_W = 32;
   localparam int unsigned LBS_TABLE1_EXCL_NODES_LSB = 0;
   localparam int unsigned LBS_TABLE1_EXCL_NODES_W = 32;
+  localparam int unsigned LBS_CIOQ_CTRL_EN_LSB = 0;
+  localparam int unsigned LBS_CIOQ_CTRL_EN_W = 1;
+  localparam int unsigned LBS_CIOQ_STATUS_ACTIVE_LSB = 0;
+  localparam int unsigned LBS_CIOQ_STATUS_ACTIVE_W = 1;
+  localparam int unsigned LBS_CIOQ_STATUS_VOTER_LSB = 1;
+  localparam int unsigned LBS_CIOQ_STATUS_VOTER_W = 1;
+  localparam int unsigned LBS_CIOQ_STATUS_HOLDING_LSB = 2;
+  localparam int unsigned LBS_CIOQ_STATUS_HOLDING_W = 1;
+  localparam int unsigned LBS_CIOQ_STATUS_LONG_CELLS_LSB = 8;
+  localparam int unsigned LBS_CIOQ_STATUS_LONG_CELLS_W = 17;
   localparam int unsigned LBS_NODE_STATUS_STATE_LSB = 0;
   localparam int unsigned LBS_NODE_STATUS_STATE_W = 2;
   localparam int unsigned LBS_NODE_STATUS_LOCKED_LSB = 2;
@@ -278,8 +292,8 @@ package lbs_reg_pkg;
 
   // Register list: kind 0 RO, 1 RW, 2 WO, 3 W1C; mask of the defined bits; reset
   // value and whether it depends on the build
-  localparam int unsigned LBS_NUM_REGS = 52;
-  localparam logic [15:0] LBS_REG_ADDRS[52] = '{
+  localparam int unsigned LBS_NUM_REGS = 54;
+  localparam logic [15:0] LBS_REG_ADDRS[54] = '{
       16'h0000,
       16'h0004,
       16'h0008,
@@ -319,6 +333,8 @@ package lbs_reg_pkg;
       16'h00d4,
       16'h00d8,
       16'h00dc,
+      16'h00e0,
+      16'h00e4,
       16'h0100,
       16'h0104,
       16'h0108,
@@ -333,7 +349,7 @@ package lbs_reg_pkg;
       16'h012c,
       16'h0130
   };
-  localparam int unsigned LBS_REG_KINDS[52] = '{
+  localparam int unsigned LBS_REG_KINDS[54] = '{
       0,
       0,
       0,
@@ -373,6 +389,8 @@ package lbs_reg_pkg;
       1,
       1,
       1,
+      1,
+      0,
       0,
       0,
       0,
@@ -387,7 +405,7 @@ package lbs_reg_pkg;
       0,
       0
   };
-  localparam logic [31:0] LBS_REG_MASKS[52] = '{
+  localparam logic [31:0] LBS_REG_MASKS[54] = '{
       32'hffffffff,
       32'h7ff30f3f,
       32'h0001ffff,
@@ -399,9 +417,9 @@ package lbs_reg_pkg;
       32'h00f1ffff,
       32'hffffffff,
       32'h80f1ffff,
-      32'h07ff110f,
-      32'h07ff110f,
-      32'h1ffffff7,
+      32'h07ff310f,
+      32'h07ff310f,
+      32'h1fffffff,
       32'h00000077,
       32'h0000ffff,
       32'h0000ffff,
@@ -421,12 +439,14 @@ package lbs_reg_pkg;
       32'hffffffff,
       32'hffffffff,
       32'h00000001,
-      32'h0003ffff,
-      32'h0003ffff,
+      32'h007fffff,
+      32'h007fffff,
       32'h0001ffff,
       32'h0001ffff,
       32'hffffffff,
       32'hffffffff,
+      32'h00000001,
+      32'h01ffff07,
       32'h0000003f,
       32'hffffffff,
       32'h0000ffff,
@@ -441,7 +461,7 @@ package lbs_reg_pkg;
       32'hffffffff,
       32'hffffffff
   };
-  localparam logic [31:0] LBS_REG_RESETS[52] = '{
+  localparam logic [31:0] LBS_REG_RESETS[54] = '{
       32'h4c425301,
       32'h00000000,
       32'h00000000,
@@ -493,9 +513,11 @@ package lbs_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
-  localparam bit LBS_REG_BUILD_DEP[52] = '{
+  localparam bit LBS_REG_BUILD_DEP[54] = '{
       1'b0,
       1'b1,
       1'b1,
@@ -522,6 +544,8 @@ package lbs_reg_pkg;
       1'b0,
       1'b0,
       1'b1,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -552,7 +576,7 @@ package lbs_reg_pkg;
 
   // Counters, one word each from LBS_CNT_BASE
   localparam logic [15:0] LBS_CNT_BASE = 16'h0400;
-  localparam int unsigned LBS_NUM_COUNTERS = 67;
+  localparam int unsigned LBS_NUM_COUNTERS = 72;
   localparam int unsigned LBS_CNT_PKT_ACCEPTED = 0;
   localparam int unsigned LBS_CNT_DROP_THRESH = 1;
   localparam int unsigned LBS_CNT_DROP_RESERVE = 2;
@@ -620,9 +644,14 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_CNT_TABLE_DED = 64;
   localparam int unsigned LBS_CNT_SIG_PEER = 65;
   localparam int unsigned LBS_CNT_SIG_STOP = 66;
+  localparam int unsigned LBS_CNT_CIOQ_MISSED = 67;
+  localparam int unsigned LBS_CNT_CIOQ_VETOED = 68;
+  localparam int unsigned LBS_CNT_CIOQ_OUT_OF_STEP = 69;
+  localparam int unsigned LBS_CNT_CIOQ_SIG = 70;
+  localparam int unsigned LBS_CNT_CIOQ_EMPTY_GRANT = 71;
 
   // Interrupt causes
-  localparam int unsigned LBS_NUM_CAUSES = 18;
+  localparam int unsigned LBS_NUM_CAUSES = 23;
   localparam int unsigned LBS_IRQ_PEER_DOWN = 0;
   localparam int unsigned LBS_IRQ_PEER_UP = 1;
   localparam int unsigned LBS_IRQ_LOCK_LOST = 2;
@@ -641,6 +670,11 @@ package lbs_reg_pkg;
   localparam int unsigned LBS_IRQ_WRITE_REFUSED = 15;
   localparam int unsigned LBS_IRQ_TABLE_REFUSED = 16;
   localparam int unsigned LBS_IRQ_BVN_STOP = 17;
+  localparam int unsigned LBS_IRQ_CIOQ_MISSED = 18;
+  localparam int unsigned LBS_IRQ_CIOQ_VETOED = 19;
+  localparam int unsigned LBS_IRQ_CIOQ_OUT_OF_STEP = 20;
+  localparam int unsigned LBS_IRQ_CIOQ_SIG = 21;
+  localparam int unsigned LBS_IRQ_CIOQ_EMPTY_GRANT = 22;
 
   // Schedule table windows
   localparam logic [15:0] LBS_TABLE0_BASE = 16'h2000;

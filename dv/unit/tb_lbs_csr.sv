@@ -60,6 +60,12 @@ module tb_lbs_csr;
   logic [LBS_CHUNK_PTR_W-1:0] egress_free;
   logic init_done;
   logic irq;
+  lbs_cioq_ev_t cioq_ev;
+  logic cioq_empty;
+  logic cioq_on;
+  logic cioq_voter;
+  logic cioq_holding;
+  logic [LBS_CELL_CNT_W-1:0] long_cells;
 
   lbs_csr #(
       .CFG(CFG)
@@ -96,12 +102,18 @@ module tb_lbs_csr;
       .timer_ev    (timer_ev),
       .reasm_ev    (reasm_ev),
       .egress_ev   (egress_ev),
+      .cioq_ev     (cioq_ev),
+      .cioq_empty  (cioq_empty),
       .slot_time   (slot_time),
       .peer_state  (peer_state),
       .fence_vec   (fence_vec),
       .voq_free    (voq_free),
       .egress_free (egress_free),
       .init_done   (init_done),
+      .cioq_on     (cioq_on),
+      .cioq_voter  (cioq_voter),
+      .cioq_holding(cioq_holding),
+      .long_cells  (long_cells),
       .irq         (irq)
   );
 
@@ -192,12 +204,30 @@ module tb_lbs_csr;
   int unsigned check_results;
   int last_access;
 
+  function automatic int mode_of(int b);
+    return int'(model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)] >>
+                LBS_TABLE0_CFG_MODE_LSB) % (1 << LBS_TABLE0_CFG_MODE_W);
+  endfunction
+
+  // A BvN table, whose ready bit, cause and signature come from its check
   function automatic bit table_mode(int b);
-    return model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)][LBS_TABLE0_CFG_MODE_LSB];
+    return mode_of(b) == 1;
+  endfunction
+
+  // A CIOQ bank is ready with READY set, the mode in effect and a frame of 64 N to 65,536 slots
+  // in steps of N
+  function automatic bit cioq_ready_view(int b);
+    longint len;
+    len = model_rw[int'(b?LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN)] % (1 << LBS_TABLE0_BVN_FRAME_W);
+    return model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)][LBS_TABLE0_CFG_READY_LSB] &&
+        model_rw[int'(LBS_REG_CIOQ_CTRL)][LBS_CIOQ_CTRL_EN_LSB] && cioq_on &&
+        len % CFG.nodes == 0 && len >= 64 * CFG.nodes && len <= 65536;
   endfunction
 
   function automatic bit table_ready_view(int b);
-    if (table_mode(b)) return check_seen[b].ready;
+    if (mode_of(b) == 1) return check_seen[b].ready;
+    if (mode_of(b) == 2) return cioq_ready_view(b);
+    if (mode_of(b) == 3) return 0;
     return model_rw[int'(b?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)][LBS_TABLE0_CFG_READY_LSB];
   endfunction
 
@@ -240,7 +270,8 @@ module tb_lbs_csr;
       end
       check_now[b] = '{
           0,
-          merged[LBS_TABLE0_CFG_READY_LSB] && merged[LBS_TABLE0_CFG_MODE_LSB],
+          merged[LBS_TABLE0_CFG_READY_LSB] &&
+              merged[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] == 1,
           0,
           '0
       };
@@ -319,7 +350,7 @@ module tb_lbs_csr;
       ) | field(
           LBS_TABLE_STATUS_ACTIVE_VALID_LSB, 1, active_valid
       ) | field(
-          LBS_TABLE_STATUS_MODE_LSB, 1, active_valid && table_mode(active_table)
+          LBS_TABLE_STATUS_MODE_LSB, 2, active_valid ? mode_of(active_table) : 0
       ) | field(
           LBS_TABLE_STATUS_READY_LSB, 2, {table_ready_view(1), table_ready_view(0)}
       ) | field(
@@ -372,6 +403,16 @@ module tb_lbs_csr;
       LBS_REG_FENCE_VEC: return fence_vec & field(0, CFG.nodes, 64'hffff_ffff);
       LBS_REG_VOQ_FREE: return field(0, LBS_VOQ_FREE_CELLS_W, voq_free);
       LBS_REG_EGRESS_FREE: return field(0, LBS_EGRESS_FREE_CHUNKS_W, egress_free);
+      LBS_REG_CIOQ_STATUS:
+      return field(
+          LBS_CIOQ_STATUS_ACTIVE_LSB, 1, cioq_on && model_rw[int'(LBS_REG_CIOQ_CTRL)][0]
+      ) | field(
+          LBS_CIOQ_STATUS_VOTER_LSB, 1, cioq_voter
+      ) | field(
+          LBS_CIOQ_STATUS_HOLDING_LSB, 1, cioq_holding
+      ) | field(
+          LBS_CIOQ_STATUS_LONG_CELLS_LSB, LBS_CIOQ_STATUS_LONG_CELLS_W, long_cells
+      );
       default: ;
     endcase
     case (LBS_REG_KINDS[index])
@@ -419,6 +460,11 @@ module tb_lbs_csr;
     causes[LBS_IRQ_WRITE_REFUSED] = amounts[LBS_CNT_WRITE_REFUSED] != 0;
     causes[LBS_IRQ_TABLE_REFUSED] = amounts[LBS_CNT_TABLE_REFUSED] != 0;
     causes[LBS_IRQ_BVN_STOP] = amounts[LBS_CNT_TABLE_DED] + amounts[LBS_CNT_SIG_STOP] != 0;
+    causes[LBS_IRQ_CIOQ_MISSED] = amounts[LBS_CNT_CIOQ_MISSED] != 0;
+    causes[LBS_IRQ_CIOQ_VETOED] = amounts[LBS_CNT_CIOQ_VETOED] != 0;
+    causes[LBS_IRQ_CIOQ_OUT_OF_STEP] = amounts[LBS_CNT_CIOQ_OUT_OF_STEP] != 0;
+    causes[LBS_IRQ_CIOQ_SIG] = amounts[LBS_CNT_CIOQ_SIG] != 0;
+    causes[LBS_IRQ_CIOQ_EMPTY_GRANT] = amounts[LBS_CNT_CIOQ_EMPTY_GRANT] != 0;
     return causes;
   endfunction
 
@@ -434,6 +480,8 @@ module tb_lbs_csr;
   // Draw the events of one cycle, drive them and record their amounts
   task automatic drive_events(int slot);
     longint unsigned a[LBS_NUM_COUNTERS];
+    longint unsigned sig_blocks;
+    logic on_peer;
     foreach (a[i]) a[i] = 0;
     a[LBS_CNT_PKT_ACCEPTED] = random_bit();
     a[LBS_CNT_DROP_THRESH] = random_bit();
@@ -503,6 +551,13 @@ module tb_lbs_csr;
     a[LBS_CNT_TABLE_DED] = random_bit();
     a[LBS_CNT_SIG_PEER] = random_bit();
     a[LBS_CNT_SIG_STOP] = random_bit();
+    a[LBS_CNT_CIOQ_MISSED] = random_amount(LBS_NODE_W + 1);
+    a[LBS_CNT_CIOQ_VETOED] = random_amount(LBS_NODE_W + 1);
+    a[LBS_CNT_CIOQ_OUT_OF_STEP] = random_bit();
+    sig_blocks = random_amount(LBS_NODE_W + 1);
+    on_peer = random_bit();
+    a[LBS_CNT_CIOQ_SIG] = sig_blocks + on_peer;
+    a[LBS_CNT_CIOQ_EMPTY_GRANT] = random_bit();
 
     pack_ev <= '{
         pkt_accepted: a[LBS_CNT_PKT_ACCEPTED],
@@ -554,8 +609,16 @@ module tb_lbs_csr;
         data_s1: a[LBS_CNT_DATA_S1],
         data_s2: a[LBS_CNT_DATA_S2],
         not_in_service: a[LBS_CNT_NOT_IN_SERVICE],
-        sig_peer: a[LBS_CNT_SIG_PEER]
+        sig_peer: a[LBS_CNT_SIG_PEER],
+        cioq_on_peer: on_peer
     };
+    cioq_ev <= '{
+        missed: a[LBS_CNT_CIOQ_MISSED],
+        vetoed: a[LBS_CNT_CIOQ_VETOED],
+        out_of_step: a[LBS_CNT_CIOQ_OUT_OF_STEP],
+        sig: sig_blocks
+    };
+    cioq_empty <= a[LBS_CNT_CIOQ_EMPTY_GRANT];
     mid_ev <= '{
         conflict: a[LBS_CNT_CONFLICT],
         sec: a[LBS_CNT_MID_SEC],
@@ -777,6 +840,8 @@ module tb_lbs_csr;
             LBS_REG_MAX_PKT, 0, LBS_MAX_PKT_BYTES_W
         ) || ctrl.class_strict !== reg_field(
             LBS_REG_CLASS_STRICT, 0, LBS_CLASS_STRICT_MASK_W
+        ) || ctrl.cioq_en !== reg_field(
+            LBS_REG_CIOQ_CTRL, LBS_CIOQ_CTRL_EN_LSB, 1
         )) begin
       fail("configuration output differs from the registers");
     end
@@ -788,7 +853,7 @@ module tb_lbs_csr;
           ) || ctrl.tbl[t].ready !== reg_field(
               address, LBS_TABLE0_CFG_READY_LSB, 1
           ) || ctrl.tbl[t].mode !== reg_field(
-              address, LBS_TABLE0_CFG_MODE_LSB, 1
+              address, LBS_TABLE0_CFG_MODE_LSB, LBS_TABLE0_CFG_MODE_W
           ) || ctrl.tbl[t].entries !== reg_field(
               address, LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W
           ) || ctrl.tbl[t].bvn_len !== reg_field(
@@ -1027,9 +1092,10 @@ module tb_lbs_csr;
     endcase
   endfunction
 
-  function automatic word_t table_cfg(int epoch, bit ready, bit mode, int entries);
+  function automatic word_t table_cfg(int epoch, bit ready, int mode, int entries);
     return field(LBS_TABLE0_CFG_EPOCH_LSB, LBS_TABLE0_CFG_EPOCH_W, epoch) |
-        field(LBS_TABLE0_CFG_READY_LSB, 1, ready) | field(LBS_TABLE0_CFG_MODE_LSB, 1, mode) |
+        field(LBS_TABLE0_CFG_READY_LSB, 1, ready) |
+        field(LBS_TABLE0_CFG_MODE_LSB, LBS_TABLE0_CFG_MODE_W, mode) |
         field(LBS_TABLE0_CFG_ENTRIES_LSB, LBS_TABLE0_CFG_ENTRIES_W, entries);
   endfunction
 
@@ -1116,7 +1182,8 @@ module tb_lbs_csr;
         word_t merged;
         merged = model_rw[int'(table_reg(kind, b))];
         for (int k = 0; k < 4; k++) if (strobe[k]) merged[8*k+:8] = data[8*k+:8];
-        starts = merged[LBS_TABLE0_CFG_READY_LSB] && merged[LBS_TABLE0_CFG_MODE_LSB];
+        starts = merged[LBS_TABLE0_CFG_READY_LSB] &&
+            merged[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] == 1;
       end
       clear_pulses();
       write_model(table_reg(kind, b), data, strobe);
@@ -1424,6 +1491,10 @@ module tb_lbs_csr;
     egress_free = LBS_CHUNK_PTR_W'($urandom);
     active_table = 1'($urandom);
     active_valid = 1'($urandom);
+    cioq_on = 1'($urandom);
+    cioq_voter = 1'($urandom);
+    cioq_holding = 1'($urandom);
+    long_cells = LBS_CELL_CNT_W'($urandom);
   endtask
 
   task automatic test_status();
@@ -1439,6 +1510,133 @@ module tb_lbs_csr;
       check_reg(LBS_REG_SLOT_HI, "captured slot high");
     end
     init_done = 1'b1;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // CIOQ mode
+  // -----------------------------------------------------------------------------------------------
+
+  task automatic cioq_bank(int b, int epoch, bit ready, int mode, int unsigned length);
+    clear_pulses();
+    write_model(table_reg("bvn", b), field(0, LBS_TABLE0_BVN_FRAME_W, length));
+    write_model(table_reg("cfg", b), table_cfg(epoch, ready, mode, $urandom_range(15)));
+    repeat (2) @(posedge clk);
+    checks++;
+    if (pulse_tbl_clear[b] != 2 || pulse_tbl_check[b] != 0) begin
+      fail($sformatf("mode %0d write of table %0d: %0d clears, %0d checks", mode, b,
+                     pulse_tbl_clear[b], pulse_tbl_check[b]));
+    end
+  endtask
+
+  // CIOQ_CTRL and CIOQ_STATUS, the ready rule of CIOQ banks, their lock while in use and the arm
+  // of their long frames, then the mode's counters and causes
+  task automatic test_cioq();
+    int unsigned lengths[$];
+    int unsigned length;
+    int epoch;
+    word_t data;
+    init_done = 1'b1;
+    active_valid = 1'b0;
+    slot_time.node_state = LBS_NODE_IN_SERVICE;
+    slot_time.switch_armed = 1'b0;
+    slot_time.frame = $urandom;
+    write_model(LBS_REG_SWITCH_FRAME, slot_time.frame + 2);
+
+    // EN reaches the configuration, the status comes from its inputs
+    for (int n = 0; n < 16; n++) begin
+      cioq_on = 1'($urandom);
+      cioq_voter = 1'($urandom);
+      cioq_holding = 1'($urandom);
+      long_cells = LBS_CELL_CNT_W'($urandom);
+      write_model(LBS_REG_CIOQ_CTRL, $urandom, 4'($urandom_range(15)));
+      check_ctrl();
+      check_reg(LBS_REG_CIOQ_CTRL, "CIOQ_CTRL");
+      check_reg(LBS_REG_CIOQ_STATUS, "CIOQ_STATUS");
+    end
+
+    // Ready only with READY, EN in effect and a frame of 64 N to 65,536 in steps of N. Neither
+    // a CIOQ bank nor a bank of mode 3 starts a check.
+    lengths = '{64 * CFG.nodes, 65536, 63 * CFG.nodes, 64 * CFG.nodes + 1, 65536 + CFG.nodes,
+                0, CFG.nodes * $urandom_range(2047, 65), CFG.max_frame};
+    foreach (lengths[i]) begin
+      for (int k = 0; k < 8; k++) begin
+        int b;
+        b = $urandom_range(1);
+        cioq_on = k[0];
+        write_model(LBS_REG_CIOQ_CTRL, word_t'(k[1]));
+        cioq_bank(b, $urandom_range(15), k[2] || k == 0, (i % 4 == 3 && k == 7) ? 3 : 2,
+                  lengths[i]);
+        check_tables("CIOQ bank");
+      end
+    end
+
+    // The configuration of a CIOQ bank in use is locked with its window
+    cioq_on = 1'b1;
+    write_model(LBS_REG_CIOQ_CTRL, 1);
+    for (int b = 0; b < 2; b++) begin
+      cioq_bank(b, 4, 1, 2, 64 * CFG.nodes);
+      active_table = 1'(b);
+      active_valid = 1'b1;
+      check_tables("CIOQ bank active");
+      write_model(table_reg("cfg", b), table_cfg(4, 0, 2, 0), 4'hf, 1'b1);
+      write_model(table_reg("bvn", b), 128 * CFG.nodes, 4'hf, 1'b1);
+      write_model(table_reg("excl", b), $urandom, 4'hf, 1'b1);
+      write_reg((b ? LBS_TABLE1_BASE : LBS_TABLE0_BASE) + 16'(4 * $urandom_range(CFG.max_frame - 1)),
+                $urandom, 4'hf, 1'b1, 1'b1);
+      write_model(table_reg("excl", 1 - b), $urandom);
+      write_model(LBS_REG_CIOQ_CTRL, 0);
+      check_tables("CIOQ bank active with EN cleared");
+      write_model(table_reg("bvn", b), 128 * CFG.nodes, 4'hf, 1'b1);
+      write_model(LBS_REG_CIOQ_CTRL, 1);
+      check_ctrl();
+    end
+    active_valid = 1'b0;
+    check_tables("CIOQ bank not active");
+
+    // Arms of long frames on a ready CIOQ bank of the arm's epoch and length
+    epoch = 11;
+    length = CFG.nodes * $urandom_range(1024, 64);
+    write_model(table_reg("cfg", 1), table_cfg(epoch + 1, 1, 0, 0));
+    cioq_bank(0, epoch, 1, 2, length);
+    check_tables("CIOQ bank for the arm");
+    arm(epoch, length, 0);
+    arm(epoch, length + CFG.nodes, 1);
+    arm(epoch + 1, length, 1);
+    cioq_on = 1'b0;
+    arm(epoch, length, 1);
+    cioq_on = 1'b1;
+    arm(epoch, length, 0);
+    write_model(LBS_REG_CIOQ_CTRL, 0);
+    arm(epoch, length, 1);
+    write_model(LBS_REG_CIOQ_CTRL, 1);
+    cioq_bank(0, epoch, 0, 2, length);
+    arm(epoch, length, 1);
+    cioq_bank(0, epoch, 1, 3, length);
+    arm(epoch, length, 1);
+    cioq_bank(1, epoch, 1, 2, length);
+    arm(epoch, length, 0);
+    cioq_bank(1, epoch, 1, 2, 65536);
+    arm(epoch, 65536, 0);
+    write_model(LBS_REG_SWITCH_FRAME, 0);
+
+    // Counters and causes of the mode
+    write_reg(LBS_REG_COUNTER_CLEAR, 1);
+    write_reg(LBS_REG_IRQ_STATUS, '1);
+    event_percent = 40;
+    repeat (300) @(posedge clk);
+    quiet();
+    for (int i = LBS_CNT_CIOQ_MISSED; i <= LBS_CNT_CIOQ_EMPTY_GRANT; i++) begin
+      check_counter(i);
+      if (snapshot[i] == 0) fail($sformatf("counter %0d never counted", i));
+    end
+    read_reg(LBS_REG_IRQ_STATUS, data);
+    if (data !== word_t'(status_snapshot)) begin
+      fail($sformatf("IRQ_STATUS %h, expected %h", data, status_snapshot));
+    end
+    for (int c = LBS_IRQ_CIOQ_MISSED; c <= LBS_IRQ_CIOQ_EMPTY_GRANT; c++) begin
+      if (!data[c]) fail($sformatf("cause %0d not raised", c));
+    end
+    slot_time.node_state = LBS_NODE_UNLOCKED;
   endtask
 
   initial begin
@@ -1494,6 +1692,11 @@ module tb_lbs_csr;
         test_bvn();
         test_masks();
         test_bvn();
+      end
+      "cioq": begin
+        test_cioq();
+        test_masks();
+        test_cioq();
       end
       "counters": begin
         test_counters(4000);
