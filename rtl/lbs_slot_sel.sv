@@ -34,7 +34,10 @@ module lbs_slot_sel
     input deq_rsp_t deq_rsp,
 
     output logic    launch_valid,
-    output launch_t launch
+    output launch_t launch,
+
+    // A CIOQ grant that found no eligible class, one pulse in cycle 2t
+    output logic cioq_empty
 );
 
   localparam int unsigned N = CFG.nodes;
@@ -44,6 +47,7 @@ module lbs_slot_sel
 
   // Match of the coming slot
   logic                   pick_valid;
+  logic                   pick_cioq;
   logic [ LBS_SLOT_W-1:0] pick_mslot;
   logic [LBS_EPOCH_W-1:0] pick_epoch;
   logic [  NODE_BITS-1:0] pick_out;
@@ -55,12 +59,14 @@ module lbs_slot_sel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
+      pick_cioq  <= 1'b0;
       pick_mslot <= '0;
       pick_epoch <= '0;
       pick_out   <= '0;
       pick_hot   <= '0;
     end else begin
       pick_valid <= match_valid && match.valid;
+      pick_cioq  <= match_valid && match.valid && match.cioq;
       if (match_valid) begin
         pick_mslot <= match.mslot;
         pick_epoch <= match.epoch;
@@ -206,8 +212,10 @@ module lbs_slot_sel
       deq_epoch   <= '0;
       deq_out     <= '0;
       deq_class   <= '0;
+      cioq_empty  <= 1'b0;
     end else begin
       deq_q_valid <= serve;
+      cioq_empty  <= pick_cioq && !serve;
       if (serve) begin
         deq_mslot <= pick_mslot;
         deq_epoch <= pick_epoch;
@@ -284,6 +292,10 @@ module lbs_slot_sel
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |=> !deq_valid);
   a_pick_hot :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_hot == N'(1) << pick_out);
+  a_cioq_empty_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cioq_empty && deq_valid));
+  a_cioq_empty_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_empty |=> !cioq_empty);
 `endif
 
 endmodule
