@@ -235,6 +235,8 @@ module lbs_epoch_formal
   logic            [    LBS_FLEN_W-1:0] tbl_len      [            2];
   lbs_bvn_sig_t                         bvn_sig;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 cioq_step_valid;
+  lbs_cioq_step_t                       cioq_step;
   lbs_bvn_cause_e                       bank_cause   [            2];
 
   // BvN selector stand-in. A bank passes its check at any time while software has it ready in BvN
@@ -318,6 +320,11 @@ module lbs_epoch_formal
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
       .sig_stop     (1'b0),
+      .cioq_on      (1'b0),
+      .cioq_step_valid(cioq_step_valid),
+      .cioq_step    (cioq_step),
+      .cioq_pick_valid(1'b0),
+      .cioq_pick    ('0),
       .match_valid  (match_valid),
       .match        (match),
       .active_table (active_table),
@@ -347,7 +354,12 @@ module lbs_epoch_formal
       .pick_valid (pick_valid),
       .pick       (pick_in),
       .frame_read (u_sched.frame_read),
-      .frame_bank (u_sched.frame_addr[$clog2(CFG.max_frame)])
+      .frame_bank (u_sched.frame_addr[$clog2(CFG.max_frame)]),
+      .cioq_ready (u_sched.tbl_ready & u_sched.bank_cioq),
+      .cioq_step_valid(cioq_step_valid),
+      .cioq_step  (cioq_step),
+      .cioq_pick_valid(1'b0),
+      .cioq_pick  ('0)
   );
 
   // Reachability of the cases the properties speak about
@@ -368,13 +380,13 @@ module lbs_epoch_formal
   // other
   c_frame_to_bvn :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
-                  !u_props.last_bvn && u_props.wait_bvn);
+                  !u_props.last_mode[0] && u_props.wait_mode[0]);
   c_bvn_to_frame :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
-                  u_props.last_bvn && !u_props.wait_bvn);
+                  u_props.last_mode[0] && !u_props.wait_mode[0]);
   c_bvn_to_bvn :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
-                  u_props.last_bvn && u_props.wait_bvn && (slot_time.frame != u_props.last_frame) &&
+                  u_props.last_mode[0] && u_props.wait_mode[0] && (slot_time.frame != u_props.last_frame) &&
                   (u_props.wait_bank != u_props.last_bank));
   c_bvn_match :
   cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].bvn);

@@ -24,7 +24,15 @@ module lbs_epoch_props
     input logic          pick_valid,
     input lbs_bvn_pick_t pick,
     input logic          frame_read,
-    input logic          frame_bank
+    input logic          frame_bank,
+
+    // CIOQ banks: which are ready (the mode in effect and a valid length, by the unit's own
+    // rule), the steps to the scheduler and its grants
+    input logic           [1:0] cioq_ready,
+    input logic                 cioq_step_valid,
+    input lbs_cioq_step_t       cioq_step,
+    input logic                 cioq_pick_valid,
+    input lbs_cioq_pick_t       cioq_pick
 );
 
   typedef logic [LBS_SLOT_W-1:0] slot_t;
@@ -46,12 +54,13 @@ module lbs_epoch_props
   assign looked_in_service = in_service && (service_cycles >= 3'd3);
 
   // Table of each frame, picked at the lookup of its first slot: the ready bank whose epoch is
-  // the frame's, bank 0 first, and a BvN bank only when its T_b is the frame length
+  // the frame's, bank 0 first, and a BvN or CIOQ bank only when its length is the frame length
   typedef struct packed {
     logic                   valid;
     logic [LBS_FRAME_W-1:0] frame;
     logic                   used;
     logic                   bvn;
+    logic                   cioq;
     logic                   bank;
   } frame_table_t;
 
@@ -63,15 +72,18 @@ module lbs_epoch_props
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_usable[b] = ctrl.tbl[b].ready && ((ctrl.tbl[b].mode == LBS_TBL_FRAME) || bank_ready[b]);
+      bank_usable[b] = ctrl.tbl[b].ready && ((ctrl.tbl[b].mode == LBS_TBL_FRAME) || bank_ready[b] ||
+          ((ctrl.tbl[b].mode == LBS_TBL_CIOQ) && cioq_ready[b]));
       bank_hit[b] = bank_usable[b] && (ctrl.tbl[b].epoch == ahead.epoch);
     end
     picked.valid = 1'b1;
     picked.frame = ahead.frame;
-    picked.bank  = !bank_hit[0];
-    picked.bvn   = ctrl.tbl[picked.bank].mode == LBS_TBL_BVN;
-    picked.used  = (|bank_hit) && (!picked.bvn || (plan[picked.bank].tb == ahead.frame_len));
-    table_now    = ahead.frame_start ? picked : picked_q;
+    picked.bank = !bank_hit[0];
+    picked.bvn = ctrl.tbl[picked.bank].mode == LBS_TBL_BVN;
+    picked.cioq = ctrl.tbl[picked.bank].mode == LBS_TBL_CIOQ;
+    picked.used  = (|bank_hit) && (!picked.bvn || (plan[picked.bank].tb == ahead.frame_len)) &&
+        (!picked.cioq || (ctrl.tbl[picked.bank].bvn_len == ahead.frame_len));
+    table_now = ahead.frame_start ? picked : picked_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,8 +92,8 @@ module lbs_epoch_props
   end
 
   // Every lookup of a picked frame takes its entry from that table's mode: a step to the selector
-  // in a BvN frame, a RAM read of the picked bank in a frame-table frame, and neither without a
-  // table
+  // in a BvN frame, a RAM read of the picked bank in a frame-table frame, an active step to the
+  // scheduler in a CIOQ frame, and none of them without a table
   logic table_known;
   logic lookup_wrong;
 
@@ -89,7 +101,9 @@ module lbs_epoch_props
   assign lookup_wrong = table_known && (
       (step_valid != (table_now.used && table_now.bvn)) ||
       (step_valid && (step.bank != table_now.bank)) ||
-      (frame_read && !(table_now.used && !table_now.bvn && (frame_bank == table_now.bank))));
+      ((cioq_step_valid && cioq_step.active) != (table_now.used && table_now.cioq)) ||
+      (frame_read && !(table_now.used && !table_now.bvn && !table_now.cioq &&
+                       (frame_bank == table_now.bank))));
 
   // Lookups on their way to their matches, three cycles later. A match of a lookup made before
   // our reset ended is not judged.
@@ -97,6 +111,7 @@ module lbs_epoch_props
     logic known;
     logic fire;
     logic bvn;
+    logic cioq;
     logic frame;
     logic bank;
   } lookup_t;
@@ -111,6 +126,7 @@ module lbs_epoch_props
           known: 1'b1,
           fire: lookup_fire,
           bvn: step_valid,
+          cioq: cioq_step_valid && cioq_step.active,
           frame: frame_read,
           bank: step_valid ? step.bank : frame_bank
       };
@@ -119,34 +135,42 @@ module lbs_epoch_props
     end
   end
 
-  // A valid match of a BvN lookup is the selector's pick, presented the cycle before, and one of
-  // any other lookup is a RAM word and never a pick
+  // A valid match of a BvN lookup is the selector's pick and one of a CIOQ lookup the
+  // scheduler's grant, each presented the cycle before, and one of any other lookup is a RAM word
+  // and never a pick
   logic                  pick_q_valid;
   logic                  pick_q_usable;
   logic [LBS_NODE_W-1:0] pick_q_out;
+  logic                  grant_q_usable;
+  logic [LBS_NODE_W-1:0] grant_q_out;
   logic                  source_wrong;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_q_valid  <= 1'b0;
-      pick_q_usable <= 1'b0;
-      pick_q_out    <= '0;
+      pick_q_valid   <= 1'b0;
+      pick_q_usable  <= 1'b0;
+      pick_q_out     <= '0;
+      grant_q_usable <= 1'b0;
+      grant_q_out    <= '0;
     end else begin
-      pick_q_valid  <= pick_valid;
-      pick_q_usable <= pick_valid && pick.used && pick.valid && !pick.err;
-      pick_q_out    <= pick.out;
+      pick_q_valid   <= pick_valid;
+      pick_q_usable  <= pick_valid && pick.used && pick.valid && !pick.err;
+      pick_q_out     <= pick.out;
+      grant_q_usable <= cioq_pick_valid && cioq_pick.valid;
+      grant_q_out    <= cioq_pick.out;
     end
   end
 
   assign source_wrong = match_valid && match.valid && lookup_q[2].known && (!lookup_q[2].fire ||
       (lookup_q[2].bvn ? !(pick_q_usable && (pick_q_out == match.out)) :
+      lookup_q[2].cioq ? !(grant_q_usable && (grant_q_out == match.out) && !pick_q_valid) :
       (!lookup_q[2].frame || pick_q_valid)));
 
   // Matches waiting for their slot
   logic                    wait_valid;
   slot_t                   wait_slot;
   logic  [LBS_EPOCH_W-1:0] wait_epoch;
-  logic                    wait_bvn;
+  logic  [            1:0] wait_mode;
   logic                    wait_bank;
   logic                    at_slot;
 
@@ -155,14 +179,14 @@ module lbs_epoch_props
       wait_valid <= 1'b0;
       wait_slot  <= '0;
       wait_epoch <= '0;
-      wait_bvn   <= 1'b0;
+      wait_mode  <= '0;
       wait_bank  <= 1'b0;
     end else begin
       if (match_valid && looked_in_service) begin
         wait_valid <= 1'b1;
         wait_slot  <= match.mslot;
         wait_epoch <= match.epoch;
-        wait_bvn   <= lookup_q[2].bvn;
+        wait_mode  <= {lookup_q[2].cioq, lookup_q[2].bvn};
         wait_bank  <= lookup_q[2].bank;
       end else if (at_slot || !in_service) begin
         wait_valid <= 1'b0;
@@ -176,7 +200,7 @@ module lbs_epoch_props
   logic                   last_valid;
   logic [LBS_FRAME_W-1:0] last_frame;
   logic [LBS_EPOCH_W-1:0] last_epoch;
-  logic                   last_bvn;
+  logic [            1:0] last_mode;
   logic                   last_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,7 +208,7 @@ module lbs_epoch_props
       last_valid <= 1'b0;
       last_frame <= '0;
       last_epoch <= '0;
-      last_bvn   <= 1'b0;
+      last_mode  <= '0;
       last_bank  <= 1'b0;
     end else if (!in_service) begin
       last_valid <= 1'b0;
@@ -192,7 +216,7 @@ module lbs_epoch_props
       last_valid <= 1'b1;
       last_frame <= slot_time.frame;
       last_epoch <= wait_epoch;
-      last_bvn   <= wait_bvn;
+      last_mode  <= wait_mode;
       last_bank  <= wait_bank;
     end
   end
@@ -227,7 +251,7 @@ module lbs_epoch_props
   assign mixed_frame = at_slot && in_service && last_valid && (slot_time.frame == last_frame) &&
       (wait_epoch != last_epoch);
   assign mixed_mode = at_slot && in_service && last_valid && (slot_time.frame == last_frame) &&
-      (wait_bvn != last_bvn);
+      (wait_mode != last_mode);
   assign epoch_moved = stepped && !slot_time.frame_start && (slot_time.epoch != prev_epoch);
 
 `ifdef FORMAL
@@ -259,16 +283,20 @@ module lbs_epoch_props
   a_frame_one_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_slot && in_service && last_valid && slot_time.frame == last_frame |->
-      wait_bvn == last_bvn);
+      wait_mode == last_mode);
   a_lookup_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
       table_known |-> step_valid == (table_now.used && table_now.bvn) &&
       (!step_valid || step.bank == table_now.bank) &&
-      (!frame_read || (table_now.used && !table_now.bvn && frame_bank == table_now.bank)));
+      ((cioq_step_valid && cioq_step.active) == (table_now.used && table_now.cioq)) &&
+      (!frame_read || (table_now.used && !table_now.bvn && !table_now.cioq &&
+                       frame_bank == table_now.bank)));
   a_match_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       match_valid && match.valid && lookup_q[2].known |-> lookup_q[2].fire && (lookup_q[2].bvn ?
-      (pick_q_usable && pick_q_out == match.out) : (lookup_q[2].frame && !pick_q_valid)));
+      (pick_q_usable && pick_q_out == match.out) : lookup_q[2].cioq ?
+      (grant_q_usable && grant_q_out == match.out && !pick_q_valid) :
+      (lookup_q[2].frame && !pick_q_valid)));
 `endif
 
 `ifndef FORMAL
@@ -278,7 +306,7 @@ module lbs_epoch_props
 
   always_ff @(posedge clk) begin
     if (rst_n && (at_slot && in_service)) checks <= checks + 1;
-    if (rst_n && (at_slot && in_service && wait_bvn)) bvn_checks <= bvn_checks + 1;
+    if (rst_n && (at_slot && in_service && wait_mode[0])) bvn_checks <= bvn_checks + 1;
   end
 
   final $display("SVA %m: %0d checks, %0d of them in BvN frames", checks, bvn_checks);
@@ -289,21 +317,26 @@ endmodule
 
 `ifndef FORMAL
 bind lbs_sched_tbl lbs_epoch_props u_epoch_props (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .slot_time  (slot_time),
-    .match_valid(match_valid),
-    .match      (match),
-    .ctrl       (ctrl),
-    .bank_ready (bank_ready),
-    .plan       (plan),
-    .lookup_fire(lookup_fire),
-    .ahead      (ahead),
-    .step_valid (step_valid),
-    .step       (step),
-    .pick_valid (pick_valid),
-    .pick       (pick),
-    .frame_read (frame_read),
-    .frame_bank (frame_addr[ADDR_W])
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_time      (slot_time),
+    .match_valid    (match_valid),
+    .match          (match),
+    .ctrl           (ctrl),
+    .bank_ready     (bank_ready),
+    .plan           (plan),
+    .lookup_fire    (lookup_fire),
+    .ahead          (ahead),
+    .step_valid     (step_valid),
+    .step           (step),
+    .pick_valid     (pick_valid),
+    .pick           (pick),
+    .frame_read     (frame_read),
+    .frame_bank     (frame_addr[ADDR_W]),
+    .cioq_ready     (tbl_ready & bank_cioq),
+    .cioq_step_valid(cioq_step_valid),
+    .cioq_step      (cioq_step),
+    .cioq_pick_valid(cioq_pick_valid),
+    .cioq_pick      (cioq_pick)
 );
 `endif

@@ -2,8 +2,10 @@
 // A lookup runs three slots ahead of its match slot: the time of match slot t is stepped forward in
 // the even cycle of slot t-3 and the lookup is made in its odd cycle, as a RAM read for a frame
 // bank or as a step to the BvN selector for a BvN bank. Both answer two cycles later, and the
-// masked match is presented in the even cycle of slot t-1. A bank is picked at each frame start by
-// its epoch number, so a node that relearns its timing after a switch still finds the right table.
+// masked match is presented in the even cycle of slot t-1. A CIOQ bank has no words: every lookup
+// is a step to the CIOQ scheduler, whose grant comes back in the same cycle as a BvN pick and is
+// masked like a frame word. A bank is picked at each frame start by its epoch number, so a node
+// that relearns its timing after a switch still finds the right table.
 module lbs_sched_tbl
   import lbs_pkg::*;
 #(
@@ -17,6 +19,8 @@ module lbs_sched_tbl
     parameter type pick_t = lbs_bvn_pick_t,
     parameter type sig_t = lbs_bvn_sig_t,
     parameter type bvn_ev_t = lbs_bvn_ev_t,
+    parameter type cioq_step_t = lbs_cioq_step_t,
+    parameter type cioq_pick_t = lbs_cioq_pick_t,
     parameter type ev_t = lbs_sched_ev_t
 ) (
     input logic clk,
@@ -71,6 +75,13 @@ module lbs_sched_tbl
 
     // Peers' signatures differ from this node's
     input logic sig_stop,
+
+    // CIOQ scheduler: the mode in effect, a step at every lookup and this node's grant
+    input  logic       cioq_on,
+    output logic       cioq_step_valid,
+    output cioq_step_t cioq_step,
+    input  logic       cioq_pick_valid,
+    input  cioq_pick_t cioq_pick,
 
     output logic   match_valid,
     output match_t match,
@@ -180,30 +191,42 @@ module lbs_sched_tbl
     lookup_fire = slot_time.odd && slot_time.locked;
   end
 
-  // Bank mode and effective ready: the software bit for a frame bank, and for a BvN bank also
-  // the selector's check
+  // Bank mode and effective ready: the software bit for a frame bank, for a BvN bank also the
+  // selector's check, and for a CIOQ bank also the mode in effect and a valid frame length. A
+  // bank of mode 3 is never ready.
   logic [1:0] bank_bvn;
+  logic [1:0] bank_cioq;
+  logic [1:0] bank_frame;
+  logic [1:0] cioq_len_ok;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_bvn[b]     = ctrl.tbl[b].mode == LBS_TBL_BVN;
-      tbl_ready[b]    = ctrl.tbl[b].ready && (!bank_bvn[b] || bank_ready[b]);
+      bank_bvn[b] = ctrl.tbl[b].mode == LBS_TBL_BVN;
+      bank_cioq[b] = ctrl.tbl[b].mode == LBS_TBL_CIOQ;
+      bank_frame[b] = ctrl.tbl[b].mode == LBS_TBL_FRAME;
+      cioq_len_ok[b] = (ctrl.tbl[b].bvn_len[NODE_BITS-1:0] == '0) &&
+          (32'(ctrl.tbl[b].bvn_len) >= LBS_CIOQ_MIN_ROUNDS * N) &&
+          (32'(ctrl.tbl[b].bvn_len) <= LBS_BVN_MAX_FRAME);
+      tbl_ready[b] = ctrl.tbl[b].ready && (bank_frame[b] || (bank_bvn[b] && bank_ready[b]) ||
+          (bank_cioq[b] && cioq_on && cioq_len_ok[b]));
       tbl_checking[b] = bank_checking[b];
-      tbl_cause[b]    = bank_cause[b];
-      tbl_sig[b]      = plan[b].sig;
-      tbl_len[b]      = plan[b].tb;
+      tbl_cause[b] = bank_cause[b];
+      tbl_sig[b] = plan[b].sig;
+      tbl_len[b] = plan[b].tb;
     end
   end
 
-  // Bank choice by epoch at every frame start, bank 0 when both qualify. A BvN bank whose T_b is
-  // not the frame length in force leaves the frame without a table.
+  // Bank choice by epoch at every frame start, bank 0 when both qualify. A BvN or CIOQ bank whose
+  // frame length is not the one in force leaves the frame without a table.
   logic       sel_valid;
   logic       sel_table;
   logic       sel_bvn;
+  logic       sel_cioq;
   logic [1:0] epoch_hit;
   logic       start_valid;
   logic       start_table;
   logic       start_bvn;
+  logic       start_cioq;
   logic       start_ok;
 
   always_comb begin
@@ -212,8 +235,10 @@ module lbs_sched_tbl
     end
     start_valid = |epoch_hit;
     start_table = !epoch_hit[0];
-    start_bvn   = bank_bvn[start_table];
-    start_ok    = start_valid && (!start_bvn || (plan[start_table].tb == ahead.frame_len));
+    start_bvn = bank_bvn[start_table];
+    start_cioq = bank_cioq[start_table];
+    start_ok    = start_valid && (!start_bvn || (plan[start_table].tb == ahead.frame_len)) &&
+        (!start_cioq || (ctrl.tbl[start_table].bvn_len == ahead.frame_len));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,11 +246,13 @@ module lbs_sched_tbl
       sel_valid <= 1'b0;
       sel_table <= 1'b0;
       sel_bvn   <= 1'b0;
+      sel_cioq  <= 1'b0;
     end else if (lookup_fire && ahead.frame_start) begin
       sel_valid <= start_ok;
       if (start_ok) begin
         sel_table <= start_table;
         sel_bvn   <= start_bvn;
+        sel_cioq  <= start_cioq;
       end
     end
   end
@@ -244,12 +271,13 @@ module lbs_sched_tbl
   assign stopped = (ded_stop_q && (ded_stop_slot_q == ahead.epoch_slot)) ||
       (sig_stop_q && (sig_stop_slot_q == ahead.epoch_slot));
 
-  // Lookup: a frame bank's word is read from the RAM, a BvN bank's entry comes from the selector.
-  // The frame read claims the port from the pick and the mode alone, which keeps the role and
-  // stop checks off the RAM address path.
+  // Lookup: a frame bank's word is read from the RAM, a BvN bank's entry comes from the selector
+  // and a CIOQ bank's from the scheduler. The frame read claims the port from the pick and the
+  // mode alone, which keeps the role and stop checks off the RAM address path.
   logic                 use_valid;
   logic                 use_table;
   logic                 use_bvn;
+  logic                 use_cioq;
   logic [NODE_BITS-1:0] ahead_mid;
   logic                 frame_read;
   logic [     ADDR_W:0] frame_addr;
@@ -259,12 +287,15 @@ module lbs_sched_tbl
     use_valid = ahead.frame_start ? start_ok : sel_valid;
     use_table = ahead.frame_start ? start_table : sel_table;
     use_bvn = ahead.frame_start ? start_bvn : sel_bvn;
+    use_cioq = ahead.frame_start ? start_cioq : sel_cioq;
     ahead_mid = NODE_BITS'(-ahead.slot[NODE_BITS-1:0]);
 
     frame_read = lookup_fire && (32'(ahead.pos) < DEPTH) &&
-        (ahead.frame_start ? (start_valid && !start_bvn) : (sel_valid && !sel_bvn));
+        (ahead.frame_start ? (start_valid && bank_frame[start_table]) : (sel_valid && !sel_bvn &&
+        !sel_cioq));
     frame_addr = {use_table, ahead.pos[ADDR_W-1:0]};
-    lookup_ok = use_valid && role_ahead && !stopped && (use_bvn || (32'(ahead.pos) < DEPTH));
+    lookup_ok = use_valid && role_ahead && !stopped &&
+        (use_bvn || use_cioq || (32'(ahead.pos) < DEPTH));
 
     step_valid = lookup_fire && use_valid && use_bvn;
     step = '0;
@@ -272,6 +303,15 @@ module lbs_sched_tbl
     step.bank = use_table;
     step.pos = ahead.pos;
     step.excluded = plan[use_table].excluded[ahead_mid];
+
+    // Every lookup steps the CIOQ scheduler, which keeps its counts across frames of any mode
+    cioq_step_valid = lookup_fire;
+    cioq_step = '0;
+    cioq_step.mslot = ahead.slot;
+    cioq_step.frame_start = ahead.frame_start;
+    cioq_step.frame_end = 32'(ahead.pos) + 1 == 32'(ahead.frame_len);
+    cioq_step.active = use_valid && use_cioq;
+    cioq_step.excluded = (use_valid && use_cioq) ? ctrl.tbl[use_table].excluded : '0;
   end
 
   // Lookup pipeline. A pick error stops the lookup made in its own cycle too, which would
@@ -283,6 +323,7 @@ module lbs_sched_tbl
   logic [ LBS_SLOT_W-1:0] read_epoch_slot;
   logic                   read_ok;
   logic                   read_bvn;
+  logic                   read_cioq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,6 +333,7 @@ module lbs_sched_tbl
       read_epoch_slot <= '0;
       read_ok         <= 1'b0;
       read_bvn        <= 1'b0;
+      read_cioq       <= 1'b0;
     end else begin
       read_valid <= lookup_fire;
       if (lookup_fire) begin
@@ -300,6 +342,7 @@ module lbs_sched_tbl
         read_epoch_slot <= ahead.epoch_slot;
         read_ok <= lookup_ok && !stop_now;
         read_bvn <= use_bvn;
+        read_cioq <= use_cioq;
       end
     end
   end
@@ -360,6 +403,7 @@ module lbs_sched_tbl
   logic [ LBS_SLOT_W-1:0] mask_epoch_slot;
   logic                   mask_ok;
   logic                   mask_bvn;
+  logic                   mask_cioq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,6 +413,7 @@ module lbs_sched_tbl
       mask_epoch_slot <= '0;
       mask_ok         <= 1'b0;
       mask_bvn        <= 1'b0;
+      mask_cioq       <= 1'b0;
     end else begin
       mask_valid <= read_valid && slot_time.locked;
       if (read_valid) begin
@@ -377,11 +422,13 @@ module lbs_sched_tbl
         mask_epoch_slot <= read_epoch_slot;
         mask_ok         <= read_ok;
         mask_bvn        <= read_bvn;
+        mask_cioq       <= read_cioq;
       end
     end
   end
 
-  // Entry of the slot: the selector's pick, or the frame word unless it is uncorrectable
+  // Entry of the slot: the selector's pick, the scheduler's grant for this very slot, or the
+  // frame word unless it is uncorrectable
   logic                  entry_valid;
   logic [LBS_NODE_W-1:0] entry_out;
 
@@ -389,6 +436,9 @@ module lbs_sched_tbl
     if (mask_bvn) begin
       entry_valid = pick_valid && pick.used && pick.valid && !pick.err;
       entry_out   = pick.out;
+    end else if (mask_cioq) begin
+      entry_valid = cioq_pick_valid && cioq_pick.valid && (cioq_pick.mslot == mask_slot);
+      entry_out   = cioq_pick.out;
     end else begin
       entry_valid = frame_word_valid && frame_word.valid && !word_ded;
       entry_out   = frame_word.out;
@@ -427,6 +477,7 @@ module lbs_sched_tbl
         match_q.mslot <= mask_slot;
         match_q.epoch <= mask_epoch;
         match_q.valid <= entry_ok;
+        match_q.cioq  <= mask_cioq;
         match_q.out   <= entry_out;
       end
     end
@@ -619,6 +670,23 @@ module lbs_sched_tbl
       frame_ded && !mask_bvn |=> !(match_valid && match.valid));
   a_ded_pending_drains :
   assert property (@(posedge clk) disable iff (!rst_n) ded_pending_q |-> !(frame_ded && ded_new));
+
+  // CIOQ steps and grants
+  a_cioq_step_every_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_step_valid == lookup_fire);
+  a_cioq_active_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cioq_step_valid && cioq_step.active |-> !step_valid && !frame_read);
+  a_cioq_pick_for_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_valid && mask_cioq && cioq_pick_valid |-> cioq_pick.mslot == mask_slot);
+  a_cioq_match_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && match.valid && match.cioq |-> $past(
+      cioq_pick_valid && cioq_pick.valid, 1
+  ));
+  a_cioq_ready_on :
+  assert property (@(posedge clk) disable iff (!rst_n) (tbl_ready & bank_cioq) != '0 |-> cioq_on);
 `endif
 
 endmodule

@@ -178,6 +178,7 @@ module lbs_top
   lbs_deq_rsp_t deq_rsp;
   logic launch_valid;
   lbs_launch_t launch;
+  logic cioq_empty;
 
   logic flush_skip_valid;
   logic [LBS_NODE_W-1:0] flush_skip_dst;
@@ -309,45 +310,50 @@ module lbs_top
   lbs_sched_tbl #(
       .CFG(CFG)
   ) u_sched_tbl (
-      .clk          (clk),
-      .rst_n        (dp_rst_n),
-      .preset_n     (reg_rst_n),
-      .slot_time    (slot_time),
-      .ctrl         (ctrl),
-      .peer_state   (peer_state),
-      .fence_view   (fence_view),
-      .tbl_wr_valid (tbl_wr_valid_csr && !reg_iso),
-      .tbl_wr       (tbl_wr),
-      .tbl_clear    (reg_iso ? 2'b00 : csr_ctrl.tbl_clear),
-      .bank_clear   (bank_clear),
-      .bank_ready   (bank_ready),
-      .bank_checking(bank_checking),
-      .bank_cause   (bank_cause),
-      .plan         (plan),
-      .bvn_ev       (bvn_ev),
-      .step_valid   (step_valid),
-      .step         (step),
-      .pick_valid   (pick_valid),
-      .pick         (pick),
-      .tbl_rd_req   (tbl_rd_req),
-      .tbl_rd_addr  (tbl_rd_addr),
-      .tbl_rd_gnt   (tbl_rd_gnt),
-      .tbl_rd_valid (tbl_rd_valid),
-      .tbl_rd_data  (tbl_rd_data),
-      .tbl_rd_sec   (tbl_rd_sec),
-      .tbl_rd_ded   (tbl_rd_ded),
-      .sig_stop     (sig_stop),
-      .match_valid  (match_valid),
-      .match        (match),
-      .active_table (active_table),
-      .active_valid (active_valid),
-      .tbl_ready    (tbl_ready),
-      .tbl_checking (tbl_checking),
-      .tbl_cause    (tbl_cause),
-      .tbl_sig      (tbl_sig),
-      .tbl_len      (tbl_len),
-      .bvn_sig      (bvn_sig),
-      .ev           (sched_ev)
+      .clk            (clk),
+      .rst_n          (dp_rst_n),
+      .preset_n       (reg_rst_n),
+      .slot_time      (slot_time),
+      .ctrl           (ctrl),
+      .peer_state     (peer_state),
+      .fence_view     (fence_view),
+      .tbl_wr_valid   (tbl_wr_valid_csr && !reg_iso),
+      .tbl_wr         (tbl_wr),
+      .tbl_clear      (reg_iso ? 2'b00 : csr_ctrl.tbl_clear),
+      .bank_clear     (bank_clear),
+      .bank_ready     (bank_ready),
+      .bank_checking  (bank_checking),
+      .bank_cause     (bank_cause),
+      .plan           (plan),
+      .bvn_ev         (bvn_ev),
+      .step_valid     (step_valid),
+      .step           (step),
+      .pick_valid     (pick_valid),
+      .pick           (pick),
+      .tbl_rd_req     (tbl_rd_req),
+      .tbl_rd_addr    (tbl_rd_addr),
+      .tbl_rd_gnt     (tbl_rd_gnt),
+      .tbl_rd_valid   (tbl_rd_valid),
+      .tbl_rd_data    (tbl_rd_data),
+      .tbl_rd_sec     (tbl_rd_sec),
+      .tbl_rd_ded     (tbl_rd_ded),
+      .sig_stop       (sig_stop),
+      .cioq_on        (1'b0),
+      .cioq_step_valid(),
+      .cioq_step      (),
+      .cioq_pick_valid(1'b0),
+      .cioq_pick      ('0),
+      .match_valid    (match_valid),
+      .match          (match),
+      .active_table   (active_table),
+      .active_valid   (active_valid),
+      .tbl_ready      (tbl_ready),
+      .tbl_checking   (tbl_checking),
+      .tbl_cause      (tbl_cause),
+      .tbl_sig        (tbl_sig),
+      .tbl_len        (tbl_len),
+      .bvn_sig        (bvn_sig),
+      .ev             (sched_ev)
   );
 
   // The table check and its plans are in the register domain and survive a datapath reset, so
@@ -397,7 +403,8 @@ module lbs_top
       .deq_rsp_valid (deq_rsp_valid),
       .deq_rsp       (deq_rsp),
       .launch_valid  (launch_valid),
-      .launch        (launch)
+      .launch        (launch),
+      .cioq_empty    (cioq_empty)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -586,12 +593,18 @@ module lbs_top
       .timer_ev    (dp_iso ? '0 : timer_ev),
       .reasm_ev    (dp_iso ? '0 : reasm_ev),
       .egress_ev   (dp_iso ? '0 : egress_ev),
+      .cioq_ev     ('0),
+      .cioq_empty  (dp_iso ? 1'b0 : cioq_empty),
       .slot_time   (csr_time),
       .peer_state  (peer_state),
       .fence_vec   (fence_vec),
       .voq_free    (voq_free),
       .egress_free (egress_free),
       .init_done   (init_done),
+      .cioq_on     (1'b0),
+      .cioq_voter  (1'b0),
+      .cioq_holding(1'b0),
+      .long_cells  ('0),
       .irq         (irq)
   );
 

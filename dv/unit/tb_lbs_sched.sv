@@ -69,6 +69,12 @@ module tb_lbs_sched;
   logic            [ LBS_BVN_SIG_W-1:0] tbl_sig        [            2];
   logic            [    LBS_FLEN_W-1:0] tbl_len        [            2];
   lbs_bvn_sig_t                         bvn_sig;
+  logic                                 cioq_on;
+  logic                                 cioq_step_valid;
+  lbs_cioq_step_t                       cioq_step;
+  logic                                 cioq_pick_valid;
+  lbs_cioq_pick_t                       cioq_pick;
+  logic                                 cioq_empty;
 
   lbs_sched_tbl #(
       .CFG(CFG)
@@ -100,7 +106,12 @@ module tb_lbs_sched;
       .tbl_rd_data  (tbl_rd_data),
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
-      .sig_stop     (sig_stop),
+      .sig_stop       (sig_stop),
+      .cioq_on        (cioq_on),
+      .cioq_step_valid(cioq_step_valid),
+      .cioq_step      (cioq_step),
+      .cioq_pick_valid(cioq_pick_valid),
+      .cioq_pick      (cioq_pick),
       .match_valid  (match_valid),
       .match        (match),
       .active_table (active_table),
@@ -162,7 +173,8 @@ module tb_lbs_sched;
       .deq_rsp_valid (deq_rsp_valid),
       .deq_rsp       (deq_rsp),
       .launch_valid  (launch_valid),
-      .launch        (launch)
+      .launch        (launch),
+      .cioq_empty    (cioq_empty)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -219,9 +231,11 @@ module tb_lbs_sched;
   bit pick_valid[longint];  // by first slot of a frame
   int pick_table[longint];
   bit pick_bvn[longint];
+  bit pick_cioq[longint];
   bit sel_valid;
   int sel_table;
   bit sel_bvn;
+  bit sel_cioq;
 
   // Table words as written, for the selector's reads, and the errors put into the RAM (1 for a
   // single flipped bit, 2 for two)
@@ -274,6 +288,21 @@ module tb_lbs_sched;
   bit refused_request;
   bit exp_frame_read;
   bit exp_step;
+
+  // CIOQ scheduler stand-in: a grant or none for every step, given two cycles later, and the
+  // mode in effect as the schedule table sees it
+  typedef struct {
+    bit             valid;
+    lbs_cioq_pick_t pick;
+  } cioq_slot_t;
+  cioq_slot_t cioq_pipe[2];
+  int cioq_grant[longint];  // by match slot: output granted, or -1
+  bit cioq_on_next;
+  bit exp_cioq_active;
+  logic [N-1:0] exp_cioq_excl;
+  bit want_empty[longint];  // by cycle
+  int cioq_grant_rate = 70;
+  int cioq_steps_active, cioq_matches, cioq_empties;
   lbs_time_t ahead_now;
 
   // Input-stage stops of the model: first slot of the stopped epoch, and first stopped slot
@@ -397,6 +426,11 @@ module tb_lbs_sched;
     return is_origin(slot) || jump_to.exists(slot) || jump_to.exists(slot - 1);
   endfunction
 
+  function automatic bit frame_is_cioq(longint t);
+    longint first = frame_first_slot(t);
+    return pick_valid.exists(first) && pick_valid[first] && pick_cioq[first];
+  endfunction
+
   function automatic void drop_after(longint slot);
     longint keys[$];
     foreach (timeline[x]) if (x > slot) keys.push_back(x);
@@ -415,8 +449,21 @@ module tb_lbs_sched;
     return ctrl.tbl[b].mode == LBS_TBL_BVN;
   endfunction
 
+  function automatic bit bank_is_cioq(int b);
+    return ctrl.tbl[b].mode == LBS_TBL_CIOQ;
+  endfunction
+
+  // A CIOQ bank is ready while the mode is in effect and its frame is 64 N to 65,536 slots in
+  // steps of N. A bank of mode 3 never is.
   function automatic bit eff_ready(int b);
-    return ctrl.tbl[b].ready && (!bank_is_bvn(b) || bvn_ready[b]);
+    int len = int'(ctrl.tbl[b].bvn_len);
+    case (ctrl.tbl[b].mode)
+      LBS_TBL_FRAME: return ctrl.tbl[b].ready;
+      LBS_TBL_BVN: return ctrl.tbl[b].ready && bvn_ready[b];
+      LBS_TBL_CIOQ:
+      return ctrl.tbl[b].ready && cioq_on && len % N == 0 && len >= 64 * N && len <= 65536;
+      default: return 0;
+    endcase
   endfunction
 
   function automatic void pick_for(longint first, int epoch, int frame_len);
@@ -425,7 +472,10 @@ module tb_lbs_sched;
     pick_valid[first] = hit0 || hit1;
     pick_table[first] = hit0 ? 0 : 1;
     pick_bvn[first]   = bank_is_bvn(pick_table[first]);
+    pick_cioq[first]  = bank_is_cioq(pick_table[first]);
     if (pick_bvn[first] && bvn_len[pick_table[first]] != frame_len) pick_valid[first] = 0;
+    if (pick_cioq[first] && int'(ctrl.tbl[pick_table[first]].bvn_len) != frame_len)
+      pick_valid[first] = 0;
   endfunction
 
   function automatic bit stopped_at(longint t);
@@ -465,6 +515,8 @@ module tb_lbs_sched;
       int h = bvn_seq[pick_table[first]][tt.pos];
       if (h < 0) return r;
       k = bvn_out[pick_table[first]][h];
+    end else if (pick_cioq[first]) begin
+      k = cioq_grant.exists(t) ? cioq_grant[t] : -1;
     end else begin
       if (tt.pos >= DEPTH) return r;
       if (word_error[pick_table[first]][tt.pos] == 2) return r;
@@ -689,6 +741,9 @@ module tb_lbs_sched;
       end
     end
 `endif
+    cioq_on = cioq_on_next;
+    cioq_pick_valid = cioq_pipe[1].valid;
+    cioq_pick = cioq_pipe[1].pick;
     // The word a read of this cycle returns, before this cycle's write
     read_word_before  = word_image;
     read_error_before = word_error;
@@ -773,6 +828,34 @@ module tb_lbs_sched;
     if (pick_in_valid && pick_in.used && !pick_in.err) picks_checked++;
     pick_pipe[1] = pick_pipe[0];
     pick_pipe[0] = '{default: 0};
+
+    // CIOQ steps at every lookup, each answered with a grant or none, in frames of every mode
+    if (rst_n && cioq_step_valid !== (slot_time.odd && slot_time.locked))
+      fail($sformatf("slot %0d: CIOQ step %0b", slot, cioq_step_valid));
+    cioq_pipe[1] = cioq_pipe[0];
+    cioq_pipe[0] = '{default: 0};
+    if (rst_n && cioq_step_valid) begin
+      lbs_cioq_pick_t p = '0;
+      if (cioq_step.mslot !== ahead_now.slot || cioq_step.frame_start !== ahead_now.frame_start ||
+          cioq_step.frame_end !== (32'(ahead_now.pos) + 1 == 32'(ahead_now.frame_len)) ||
+          cioq_step.active !== exp_cioq_active ||
+          cioq_step.excluded !== LBS_MAX_NODES'(exp_cioq_excl))
+        fail($sformatf(
+             "slot %0d: CIOQ step slot %0d start %0b end %0b active %0b excluded %b wrong",
+             ahead_now.slot,
+             cioq_step.mslot,
+             cioq_step.frame_start,
+             cioq_step.frame_end,
+             cioq_step.active,
+             cioq_step.excluded
+             ));
+      if (cioq_step.active) cioq_steps_active++;
+      p.mslot = cioq_step.mslot;
+      p.valid = int'(noise() % 100) < cioq_grant_rate;
+      p.out = LBS_NODE_W'(noise() % N);
+      cioq_grant[longint'(cioq_step.mslot)] = p.valid ? int'(p.out) : -1;
+      cioq_pipe[0] = '{1, p};
+    end
     if (step_valid) begin
       lbs_bvn_pick_t p = '0;
       int b = int'(bvn_step.bank);
@@ -1050,11 +1133,14 @@ module tb_lbs_sched;
     pick_now = 0;
     exp_frame_read = 0;
     exp_step = 0;
+    exp_cioq_active = 0;
+    exp_cioq_excl = '0;
     if (odd && rst_n && tt.locked) begin
       lbs_time_t ahead = next_slot_time(next_slot_time(next_slot_time(tt)));
       bit use_valid = sel_valid;
       int use_table = sel_table;
       bit use_bvn = sel_bvn;
+      bit use_cioq = sel_cioq;
       ahead_now = ahead;
       if (ahead.frame_start) begin
         pick_now = 1;
@@ -1062,6 +1148,7 @@ module tb_lbs_sched;
         use_valid = pick_valid[ahead.slot];
         use_table = pick_table[ahead.slot];
         use_bvn   = pick_bvn[ahead.slot];
+        use_cioq  = pick_cioq[ahead.slot];
         if ($test$plusargs("debug"))
           $display(
               "pick slot %0d epoch %0d ready %b ep %h -> %0d %0d",
@@ -1080,8 +1167,10 @@ module tb_lbs_sched;
           if (!pick_valid[ahead.slot]) want_miss++;
         end
       end
-      exp_frame_read = use_valid && !use_bvn && (ahead.pos < DEPTH);
+      exp_frame_read = use_valid && !use_bvn && !use_cioq && (ahead.pos < DEPTH);
       exp_step = use_valid && use_bvn;
+      exp_cioq_active = use_valid && use_cioq;
+      if (exp_cioq_active) exp_cioq_excl = ctrl.tbl[use_table].excluded[N-1:0];
       if (exp_frame_read) begin
         if (word_error[use_table][ahead.pos] == 1) sec_due[3]++;
         if (word_error[use_table][ahead.pos] == 2) ded_due[3]++;
@@ -1119,11 +1208,15 @@ module tb_lbs_sched;
       if (sel_valid) begin
         sel_table = pick_table[ahead_slot(tt)];
         sel_bvn   = pick_bvn[ahead_slot(tt)];
+        sel_cioq  = pick_cioq[ahead_slot(tt)];
       end
     end
     if (odd && rst_n && !near_jump(slot)) begin
       m = expected_match(slot + 1);
       want_deq[cycle+1] = choose_class(m, ne, ctrl);
+      if (m.valid && frame_is_cioq(slot + 1) && !want_deq[cycle+1].valid) begin
+        want_empty[cycle+1] = 1;
+      end
     end
 
     #1;
@@ -1210,7 +1303,8 @@ module tb_lbs_sched;
              m.out
              ));
       end else if (m.valid && (match.out !== LBS_NODE_W'(m.out) ||
-                               match.epoch !== LBS_EPOCH_W'(m.epoch))) begin
+                               match.epoch !== LBS_EPOCH_W'(m.epoch) ||
+                               match.cioq !== frame_is_cioq(slot + 1))) begin
         fail($sformatf(
              "match slot %0d: out %0d epoch %0d, expected %0d %0d",
              slot + 1,
@@ -1226,8 +1320,17 @@ module tb_lbs_sched;
         if (pick_bvn.exists(frame_first_slot(slot + 1))) begin
           if (pick_bvn[frame_first_slot(slot+1)]) bvn_matches++;
         end
+        if (frame_is_cioq(slot + 1)) cioq_matches++;
       end
     end
+
+    // A CIOQ grant with no eligible class in cycle 2t
+    if (cioq_empty !== want_empty.exists(cycle)) begin
+      fail($sformatf("cycle %0d: CIOQ empty grant %0b, expected %0b", cycle, cioq_empty,
+                     want_empty.exists(cycle)));
+    end
+    if (cioq_empty) cioq_empties++;
+    want_empty.delete(cycle);
 
     // Dequeue in cycle 2t
     d = want_deq.exists(cycle) ? want_deq[cycle] : '{default: 0};
@@ -1297,6 +1400,11 @@ module tb_lbs_sched;
     pick_valid.delete();
     pick_table.delete();
     pick_bvn.delete();
+    pick_cioq.delete();
+    cioq_grant.delete();
+    want_empty.delete();
+    sel_cioq = 0;
+    for (int i = 0; i < 2; i++) cioq_pipe[i] = '{default: 0};
     sel_valid = 0;
     sel_table = 0;
     sel_bvn   = 0;
@@ -1795,6 +1903,99 @@ module tb_lbs_sched;
     if (want_sec == 0 || want_ded == 0 || reads_checked == 0) fail("errors not exercised");
   endtask
 
+  // Random masks now and then, with traffic light enough to leave queues empty
+  task automatic run_traffic(int slots);
+    for (int r = 0; r < slots; r++) begin
+      if (r % 16 == 0) random_masks();
+      if ($urandom_range(99) < 40) enqueue($urandom_range(QUEUES - 1), 1);
+      step();
+      step();
+    end
+  endtask
+
+  // Switch at the frame two ahead and run into it
+  task automatic switch_to(int epoch, int frame_len);
+    longint s = cycle >> 1;
+    int f = time_of(s).frame + 2;
+    arm_switch(s, f, epoch, frame_len);
+    while (time_of(cycle >> 1).frame != f) step();
+  endtask
+
+  // A CIOQ bank beside frame and BvN banks, with a scheduler stand-in that grants in every slot
+  // of every frame: its grants are used only in CIOQ frames and masked there like frame words,
+  // switches go frame, CIOQ, BvN, CIOQ and frame at frame boundaries, and the CIOQ bank is not
+  // ready while the mode is not in effect or its length is not the frame length
+  task automatic test_cioq();
+    int e0[];
+    int len;
+    int cioq_len = 64 * N;
+    int mark;
+    start(2 * N, 3, 40 * N + 5);
+    random_classes();
+    random_entries(e0, 2 * N, 90);
+    load_table(0, 3, e0);
+    ctrl_next.tbl[1].mode = LBS_TBL_CIOQ;
+    ctrl_next.tbl[1].epoch = 4;
+    ctrl_next.tbl[1].bvn_len = LBS_FLEN_W'(cioq_len);
+    ctrl_next.tbl[1].excluded = '0;
+    if (noise() % 2 == 0) ctrl_next.tbl[1].excluded[noise()%N] = 1'b1;
+    ctrl_next.tbl[1].ready = 1'b1;
+    config_clear[1] = 1'b1;
+    cioq_on_next = 1;
+    run_traffic(4 * N);
+
+    // Frame to CIOQ, then the mode leaves effect for two frames: misses, and grants ignored
+    switch_to(4, cioq_len);
+    run_traffic(2 * cioq_len);
+    if (cioq_matches == 0) fail("no match from the CIOQ bank");
+    cioq_on_next = 0;
+    mark = want_miss;
+    run_traffic(2 * cioq_len);
+    if (want_miss == mark) fail("no miss while the mode was not in effect");
+    cioq_on_next = 1;
+    run_traffic(cioq_len);
+
+    // CIOQ to BvN, loaded into the idle bank, and back to CIOQ
+    load_bvn(0, 5);
+    len = bvn_len[0];
+    switch_to(5, len);
+    run_traffic(2 * len);
+    if (bvn_matches == 0) fail("no match from the BvN bank");
+    mark = cioq_matches;
+    switch_to(4, cioq_len);
+    run_traffic(2 * cioq_len);
+    if (cioq_matches == mark) fail("no match from the CIOQ bank after BvN");
+
+    // A CIOQ frame of another length has no table
+    mark = want_miss;
+    switch_to(4, cioq_len + N);
+    run_traffic(2 * (cioq_len + N));
+    if (want_miss < mark + 2) fail("CIOQ bank used in frames of another length");
+
+    // Back to a frame table in bank 0, loaded while the CIOQ bank runs, then mode 3 is never ready
+    switch_to(4, cioq_len);
+    ctrl_next.tbl[0].ready = 1'b0;
+    ctrl_next.tbl[0].mode  = LBS_TBL_FRAME;
+    step();
+    random_entries(e0, 2 * N, 90);
+    load_table(0, 6, e0);
+    run_traffic(cioq_len);
+    switch_to(6, 2 * N);
+    run_traffic(8 * N);
+    ctrl_next.tbl[1].mode = lbs_tbl_mode_e'(2'd3);
+    mark = want_miss;
+    switch_to(4, cioq_len);
+    run_traffic(2 * cioq_len);
+    if (want_miss < mark + 2) fail("bank of mode 3 used");
+
+    $display("cioq: %0d active steps, %0d CIOQ matches, %0d empty grants", cioq_steps_active,
+             cioq_matches, cioq_empties);
+    if (matches_epoch[3] == 0 || matches_epoch[4] == 0 || matches_epoch[5] == 0 ||
+        matches_epoch[6] == 0)
+      fail("an epoch was never matched");
+    if (cioq_empties == 0) fail("no empty CIOQ grant");
+  endtask
+
   initial begin
     #(10 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: test did not finish");
@@ -1821,6 +2022,15 @@ module tb_lbs_sched;
     config_check = '0;
     refused_now = '0;
     sig_stop = 1'b0;
+    cioq_on_next = 0;
+    cioq_on = 1'b0;
+    cioq_pick_valid = 1'b0;
+    cioq_pick = '0;
+    sel_cioq = 0;
+    cioq_steps_active = 0;
+    cioq_matches = 0;
+    cioq_empties = 0;
+    for (int i = 0; i < 2; i++) cioq_pipe[i] = '{default: 0};
 `ifndef LBS_TB_REAL_SEL
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
@@ -1879,6 +2089,7 @@ module tb_lbs_sched;
       "phase": test_phase();
       "bvn": test_bvn();
       "ecc": test_ecc();
+      "cioq": test_cioq();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
