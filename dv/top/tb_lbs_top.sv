@@ -1045,7 +1045,8 @@ module tb_lbs_top;
     for (int t = 0; t < 2; t++) begin
       logic [31:0] table_cfg;
       table_cfg = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
-      if (!table_cfg[LBS_TABLE0_CFG_MODE_LSB] && table_cfg[LBS_TABLE0_CFG_READY_LSB]) begin
+      if (table_cfg[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] == 0 &&
+          table_cfg[LBS_TABLE0_CFG_READY_LSB]) begin
         expected[LBS_TABLE_STATUS_READY_LSB+t] = 1'b1;
       end
     end
@@ -1935,7 +1936,9 @@ module tb_lbs_top;
     int unsigned expected_cause;
     table_cfg  = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
     frame_word = shadow[reg_index(t?LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN)];
-    if (!table_cfg[LBS_TABLE0_CFG_READY_LSB] || !table_cfg[LBS_TABLE0_CFG_MODE_LSB]) return;
+    if (!table_cfg[LBS_TABLE0_CFG_READY_LSB] ||
+        table_cfg[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] != 1)
+      return;
     if (frame_word != 0) fail("reg_check_table", "BvN frame not at its reset value");
     entries = (table_cfg >> LBS_TABLE0_CFG_ENTRIES_LSB) & ((1 << LBS_TABLE0_CFG_ENTRIES_W) - 1);
     expected_cause = (entries == 0 || entries > CFG.bvn_entries) ? 1 : 2;
