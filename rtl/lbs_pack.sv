@@ -1,6 +1,7 @@
 // Host ingress packer. Packets from the AXI4-Stream port are admitted or dropped whole at
 // their first beat, cut at the length limit, and packed back to back into the 240-byte
 // payloads of their queue ({destination, class}); closed cells go to the VOQ one per cycle.
+// While cioq_req is set the cells close at 229 bytes, leaving room for a request block.
 // The pipeline runs register, packet checks, queue state with rotation, and merge, so a cell
 // closed by the beat accepted in cycle c is offered to the VOQ in cycle c + 4 when nothing
 // stalls.
@@ -14,6 +15,7 @@ module lbs_pack
     input  logic                               clk,
     input  logic                               rst_n,
     input  lbs_ctrl_t                          ctrl,
+    input  logic                               cioq_req,
     input  logic         [     LBS_BEAT_W-1:0] s_axis_tdata,
     input  logic         [     LBS_KEEP_W-1:0] s_axis_tkeep,
     input  logic                               s_axis_tlast,
@@ -26,7 +28,8 @@ module lbs_pack
     output logic                               enq_valid,
     input  logic                               enq_ready,
     output enq_req_t                           enq,
-    output lbs_pack_ev_t                       ev
+    output lbs_pack_ev_t                       ev,
+    output logic                               long_open
 );
 
   localparam int unsigned Queues = num_queues(CFG);
@@ -54,6 +57,7 @@ module lbs_pack
   logic flush_req;
   logic [LBS_QUEUE_W-1:0] flush_qid;
   logic accept;
+  logic short_cells;
 
   // ---------------------------------------------------------------------------------------------
   // Ingress register
@@ -176,6 +180,7 @@ module lbs_pack
 
   always_comb begin
     beat_next.first = first;
+    beat_next.short_cell = short_cells;
     beat_next.last = in_last || cut_broken || cut_oversize;
     beat_next.abort_end = cut_broken || cut_oversize;
     if (cut_broken) beat_next.nbytes = PACK_NBYTES_W'(1);
@@ -183,16 +188,20 @@ module lbs_pack
     else beat_next.nbytes = keep_bytes;
   end
 
-  // Fill at which the beat reaches the end of a cell (240 - nbytes), formed beside each byte
-  // count rather than after the selection so that it adds no subtract to the cut decision
+  // Fill at which the beat reaches the end of a cell (240 or 229, less nbytes), formed beside
+  // each byte count rather than after the selection so that it adds no subtract to the cut
+  // decision
   logic [PACK_FILL_W-1:0] full_at_next;
+  logic [PACK_FILL_W-1:0] last_byte;
+
+  assign last_byte = short_cells ? PACK_FILL_W'(LBS_CIOQ_PAYLOAD_BYTES - 1) :
+      PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1);
 
   always_comb begin
-    if (cut_broken) full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1);
+    if (cut_broken) full_at_next = last_byte;
     else if (cut_oversize)
-      full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1) - PACK_FILL_W'(limit) +
-          PACK_FILL_W'(len_before);
-    else full_at_next = PACK_FILL_W'(LBS_PAYLOAD_BYTES - 1) - PACK_FILL_W'(keep_top);
+      full_at_next = last_byte - PACK_FILL_W'(limit) + PACK_FILL_W'(len_before);
+    else full_at_next = last_byte - PACK_FILL_W'(keep_top);
   end
 
   always_comb begin
@@ -249,6 +258,8 @@ module lbs_pack
   logic [1:0] skip_valid;
   logic [1:0][LBS_QUEUE_W-1:0] skip_qid;
   logic enq_flushed;
+  logic long_any;
+  logic long_queued;
 
   // The open cell is read for a packet's first beat and for a flush, two stages before the
   // merge, and captured when the op moves on to the merge stage.
@@ -273,6 +284,7 @@ module lbs_pack
       .op_qid         (op_qid),
       .op_qid_next    (op_qid_next),
       .op_beat        (op_beat),
+      .op_short_next  (beat_next.short_cell),
       .op_full_at_next(full_at_next),
       .op_data        (op_data),
       .skip_valid     (skip_valid),
@@ -282,7 +294,8 @@ module lbs_pack
       .ctl            (ctl),
       .ctl_rot        (ctl_rot),
       .ctl_cell_mask  (ctl_cell_mask),
-      .ctl_spill_mask (ctl_spill_mask)
+      .ctl_spill_mask (ctl_spill_mask),
+      .long_any       (long_any)
   );
 
   lbs_pack_data #(
@@ -306,8 +319,30 @@ module lbs_pack
       .enq           (enq),
       .enq_flushed   (enq_flushed),
       .ev_sec        (ev_sec),
-      .ev_ded        (ev_ded)
+      .ev_ded        (ev_ded),
+      .long_queued   (long_queued)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Short cells
+  // ---------------------------------------------------------------------------------------------
+
+  // A beat takes the rule in force when it enters the op register. long_open also stays set
+  // while the request is low and while an op taken before it rose is still to be decided,
+  // because either may still make a long cell.
+  logic stale_op;
+
+  assign stale_op = (op_kind == PACK_OP_BEAT) && !op_beat.short_cell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_cells <= 1'b0;
+      long_open   <= 1'b1;
+    end else begin
+      short_cells <= cioq_req;
+      long_open   <= !short_cells || stale_op || long_any || long_queued;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Events

@@ -1,6 +1,8 @@
 // Queue-state stage of the packer. It holds the fill, end count and opening time of every
 // queue's open cell in flops and turns each beat or flush into a control decision for the
-// merge stage, one per cycle, with the beat rotated to its byte offset. A scanner walks the
+// merge stage, one per cycle, with the beat rotated to its byte offset. Cells close at 240
+// bytes, or at 229 for a beat taken while short cells are asked for, and such a beat first
+// closes an open cell that already holds more than 229 bytes. A scanner walks the
 // queues one per cycle and asks for a reserved ingress cycle to flush a cell older than the
 // flush timeout. After an uncorrectable open cell the merge stage asks for its beat to be
 // decided again as the first beat of an empty queue (replay).
@@ -20,6 +22,7 @@ module lbs_pack_ctl
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid,
     input  logic       [      LBS_QUEUE_W-1:0]                  op_qid_next,
     input  pack_beat_t                                          op_beat,
+    input  logic                                                op_short_next,
     input  logic       [      PACK_FILL_W-1:0]                  op_full_at_next,
     input  logic       [       LBS_BEAT_W-1:0]                  op_data,
     input  logic       [                  1:0]                  skip_valid,
@@ -29,7 +32,8 @@ module lbs_pack_ctl
     output pack_ctl_t                                           ctl,
     output logic       [       LBS_BEAT_W-1:0]                  ctl_rot,
     output logic       [LBS_PAYLOAD_BYTES-1:0]                  ctl_cell_mask,
-    output logic       [   LBS_BEAT_BYTES-1:0]                  ctl_spill_mask
+    output logic       [   LBS_BEAT_BYTES-1:0]                  ctl_spill_mask,
+    output logic                                                long_any
 );
 
   localparam bit Packing = CFG.packing;
@@ -37,6 +41,8 @@ module lbs_pack_ctl
   localparam int unsigned QueueW = $clog2(Queues);
   localparam int unsigned StampW = LBS_TIMEOUT_W + 1;
   localparam logic [PACK_POS_W-1:0] CellBytes = PACK_POS_W'(LBS_PAYLOAD_BYTES);
+  localparam logic [PACK_POS_W-1:0] ShortBytes = PACK_POS_W'(LBS_CIOQ_PAYLOAD_BYTES);
+  localparam logic [PACK_FILL_W-1:0] ShortFill = PACK_FILL_W'(LBS_CIOQ_PAYLOAD_BYTES);
   localparam int unsigned RotW = $clog2(LBS_BEAT_BYTES);
 
   // Rotate a beat left by whole bytes, one mux level per bit of the amount
@@ -107,6 +113,11 @@ module lbs_pack_ctl
   logic keep_open;
   logic [PACK_FILL_W-1:0] fill_next;
   logic [PACK_END_IDX_W-1:0] nends_next;
+  logic short_cell;
+  logic [PACK_POS_W-1:0] cap;
+  logic long_cell;
+  logic at_cap;
+  logic long_next;
   logic open_new;
   logic state_write;
   pack_base_e base;
@@ -131,7 +142,15 @@ module lbs_pack_ctl
   assign full_at = replay ? ctl_full_at : op_full_at;
   assign full = (fill >= full_at);
   assign spill = (fill > full_at);
-  assign spill_bytes = PACK_SPILL_W'(end_pos - CellBytes);
+
+  // Short cells
+  assign short_cell = eff_beat.short_cell;
+  assign cap = short_cell ? ShortBytes : CellBytes;
+  assign at_cap = short_cell && (fill >= ShortFill);
+  assign long_cell = short_cell && (fill > ShortFill);
+
+  // A long cell closes as it is and the whole beat moves to the next cell, from byte 0
+  assign spill_bytes = long_cell ? PACK_SPILL_W'(eff_beat.nbytes) : PACK_SPILL_W'(end_pos - cap);
   assign end_here = eff_beat.last && !spill;
   assign end_spill = eff_beat.last && spill;
   assign ends_here = 3'(nends) + 3'(end_here);
@@ -159,7 +178,10 @@ module lbs_pack_ctl
     end
   end
 
-  assign open_new = op_beat_valid && (((fill == '0) && !complete) || (spill && !spill_close));
+  assign open_new  = op_beat_valid && (((fill == '0) && !complete) || (spill && !spill_close));
+
+  // Stands for fill_next > 229, which only a beat that leaves its cell open can reach
+  assign long_next = op_beat_valid && !full && !close_early && (end_pos > ShortBytes);
 
   // The open cell is in the working register when the last beat op left it there
   always_comb begin
@@ -193,8 +215,14 @@ module lbs_pack_ctl
       ctl_next.end_here = end_here;
       ctl_next.end_spill = end_spill;
       ctl_next.abort_end = eff_beat.abort_end;
-      ctl_next.close_bytes = full ? LBS_BYTE_IDX_W'(LBS_PAYLOAD_BYTES) : LBS_BYTE_IDX_W'(end_pos);
       ctl_next.close_ends = ends_here;
+      ctl_next.short_cell = short_cell;
+      ctl_next.long_close = long_cell;
+      ctl_next.next_starts = eff_beat.first && at_cap;
+      ctl_next.spill_bytes = spill_bytes;
+      if (!full) ctl_next.close_bytes = LBS_BYTE_IDX_W'(end_pos);
+      else if (long_cell) ctl_next.close_bytes = fill;
+      else ctl_next.close_bytes = LBS_BYTE_IDX_W'(cap);
     end else if (op_flush_valid) begin
       ctl_next.kind = PACK_OP_FLUSH;
       ctl_next.close_bytes = fill;
@@ -231,17 +259,21 @@ module lbs_pack_ctl
     else if (advance) op_full_at <= op_full_at_next;
   end
 
-  // Beat placement: byte i of the beat goes to cell byte fill + i, or to byte fill + i - 240 of
-  // the next cell, and both are byte (fill + i) mod 128 of the rotated beat.
+  // Beat placement: byte i of the beat goes to cell byte fill + i, or to byte fill + i - cap of
+  // the next cell, and both are byte (fill + i) mod 128 of the rotated beat. A beat behind a
+  // long cell is not rotated and goes to byte i of the next cell.
   logic [LBS_PAYLOAD_BYTES-1:0] cell_mask;
   logic [LBS_BEAT_BYTES-1:0] spill_mask;
 
   always_comb begin
     for (int p = 0; p < LBS_PAYLOAD_BYTES; p++) begin
-      cell_mask[p] = (PACK_POS_W'(p) >= PACK_POS_W'(fill)) && (PACK_POS_W'(p) < end_pos);
+      cell_mask[p] = (PACK_POS_W'(p) >= PACK_POS_W'(fill)) && (PACK_POS_W'(p) < end_pos) &&
+          (p < LBS_CIOQ_PAYLOAD_BYTES || !short_cell);
     end
     for (int p = 0; p < LBS_BEAT_BYTES; p++) begin
-      spill_mask[p] = (PACK_POS_W'(p + LBS_PAYLOAD_BYTES) < end_pos);
+      if (long_cell) spill_mask[p] = (PACK_NBYTES_W'(p) < eff_beat.nbytes);
+      else if (short_cell) spill_mask[p] = (PACK_POS_W'(p + LBS_CIOQ_PAYLOAD_BYTES) < end_pos);
+      else spill_mask[p] = (PACK_POS_W'(p + LBS_PAYLOAD_BYTES) < end_pos);
     end
   end
 
@@ -267,6 +299,7 @@ module lbs_pack_ctl
     logic [Queues-1:0] starts_q;
     logic [Queues-1:0][StampW-1:0] stamp_q;
     logic [Queues-1:0] expired_q;
+    logic [Queues-1:0] long_q;
     logic [StampW-1:0] now;
 
     // A new cell clears its queue's mark one cycle late, which takes the 256-way write enable
@@ -300,20 +333,34 @@ module lbs_pack_ctl
     (* dont_touch = "true" *) logic [RotW-1:0] op_rot;
     logic forward;
 
-    assign next_q  = advance ? op_qid_next[QueueW-1:0] : read_q;
+    // A short beat behind a long cell is not rotated. The mask is looked up with the fill, so
+    // that the rotator's selects come straight from a register.
+    logic op_long;
+    logic next_short;
+    logic next_long;
+    logic [RotW-1:0] next_rot;
+
+    assign next_q = advance ? op_qid_next[QueueW-1:0] : read_q;
     assign forward = state_write && (op_q == next_q);
+    assign next_short = advance ? op_short_next : op_beat.short_cell;
+    assign next_long = forward ? long_next : long_q[next_q];
+    assign next_rot = forward ? fill_next[RotW-1:0] : fill_q[next_q][RotW-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         op_fill  <= '0;
         op_nends <= '0;
         op_rot   <= '0;
+        op_long  <= 1'b0;
       end else begin
         op_fill  <= forward ? fill_next : fill_q[next_q];
         op_nends <= forward ? nends_next : nends_q[next_q];
-        op_rot   <= forward ? fill_next[RotW-1:0] : fill_q[next_q][RotW-1:0];
+        op_rot   <= next_rot & ~{RotW{next_short && next_long}};
+        op_long  <= next_long;
       end
     end
+
+    assign long_any = |long_q;
 
     assign fill = replay ? '0 : op_fill;
     assign rot_fill = op_rot;
@@ -338,6 +385,7 @@ module lbs_pack_ctl
         fill_q <= '0;
         nends_q <= '0;
         expired_q <= '0;
+        long_q <= '0;
         now <= '0;
         clear_valid <= 1'b0;
         clear_q <= '0;
@@ -383,6 +431,7 @@ module lbs_pack_ctl
         if (state_write) begin
           fill_q[op_q]  <= fill_next;
           nends_q[op_q] <= nends_next;
+          long_q[op_q]  <= long_next;
         end
       end
     end
@@ -391,16 +440,18 @@ module lbs_pack_ctl
     always_ff @(posedge clk) begin
       if (state_write && open_new) begin
         stamp_q[op_q]  <= now;
-        starts_q[op_q] <= eff_beat.first && !spill;
+        starts_q[op_q] <= eff_beat.first && (!spill || at_cap);
       end
     end
 
   end else begin : g_single
     // Every packet starts a new cell, so only the streaming packet has a fill
     logic [PACK_FILL_W-1:0] fill_cur;
+    logic long_cur;
 
     assign fill = eff_beat.first ? '0 : fill_cur;
-    assign rot_fill = fill[RotW-1:0];
+    assign rot_fill = (short_cell && !eff_beat.first && long_cur) ? '0 : fill[RotW-1:0];
+    assign long_any = long_cur;
     assign nends = '0;
     assign open_starts = 1'b0;
     assign expired = 1'b0;
@@ -408,13 +459,25 @@ module lbs_pack_ctl
     assign flush_qid = '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) fill_cur <= '0;
-      else if (step && op_beat_valid) fill_cur <= fill_next;
+      if (!rst_n) begin
+        fill_cur <= '0;
+        long_cur <= 1'b0;
+      end else if (step && op_beat_valid) begin
+        fill_cur <= fill_next;
+        long_cur <= long_next;
+      end
     end
 
     logic unused_single;
     assign unused_single = ^{
-        skip_valid, skip_qid, flush_timeout, open_new, state_write, nends_next, op_qid_next
+        skip_valid,
+        skip_qid,
+        flush_timeout,
+        open_new,
+        state_write,
+        nends_next,
+        op_qid_next,
+        op_short_next
     };
   end
 
@@ -445,7 +508,11 @@ module lbs_pack_ctl
     assert property (@(posedge clk) disable iff (!rst_n)
         g_queues.op_fill == g_queues.fill_q[read_q] && g_queues.op_nends == g_queues.nends_q[read_q]);
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_queues.op_rot == g_queues.op_fill[RotW-1:0]);
+        g_queues.op_rot == ((op_beat.short_cell && g_queues.op_long) ? '0 :
+                            g_queues.op_fill[RotW-1:0]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_queues.op_long == g_queues.long_q[read_q] &&
+        g_queues.long_q[read_q] == (g_queues.fill_q[read_q] > ShortFill));
     assert property (@(posedge clk) disable iff (!rst_n)
         g_queues.scan_next == g_queues.scan_q + 1'b1);
     // The scanner never marks a queue whose mark is still to be cleared
@@ -458,9 +525,17 @@ module lbs_pack_ctl
   assert property (@(posedge clk) disable iff (!rst_n)
       op_beat_valid |-> keep_open == (fill_next != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_beat_valid |-> full == (end_pos >= CellBytes) && spill == (end_pos > CellBytes));
+      op_beat_valid |-> full == (end_pos >= cap) && spill == (end_pos > cap));
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_kind == PACK_OP_BEAT |-> op_full_at == CellBytes[PACK_FILL_W-1:0] - op_beat.nbytes);
+      op_kind == PACK_OP_BEAT |-> op_full_at ==
+      (op_beat.short_cell ? ShortFill : CellBytes[PACK_FILL_W-1:0]) - op_beat.nbytes);
+  // Short cells: no open cell grows past 229 bytes, and the long flag follows the fill
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid |-> long_next == (fill_next > ShortFill));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_beat_valid && short_cell |-> fill_next <= ShortFill);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_cell |-> full && spill && !end_here && !close_early);
   if (!Packing) begin : g_single_check
     assert property (@(posedge clk) disable iff (!rst_n)
         op_beat_valid && eff_beat.last |-> fill_next == '0);

@@ -29,13 +29,15 @@ module lbs_pack_data
     output enq_req_t                          enq,
     output logic                              enq_flushed,
     output logic                              ev_sec,
-    output logic                              ev_ded
+    output logic                              ev_ded,
+    output logic                              long_queued
 );
 
   localparam bit Packing = CFG.packing;
   localparam int unsigned Queues = num_queues(CFG);
   localparam int unsigned QueueW = $clog2(Queues);
   localparam int unsigned CellBytes = LBS_PAYLOAD_BYTES;
+  localparam int unsigned ShortBytes = LBS_CIOQ_PAYLOAD_BYTES;
   localparam int unsigned BeatBytes = LBS_BEAT_BYTES;
   localparam int unsigned OpenW = $bits(pack_open_desc_t) + LBS_PAYLOAD_W;
   localparam int unsigned CodeW = CFG.secded ? OpenW + secded_check_bits(OpenW) : OpenW;
@@ -210,15 +212,19 @@ module lbs_pack_data
     for (int p = 0; p < CellBytes; p++) begin
       merged[8*p+:8] = dat_cell_mask[p] ? dat_rot[8*(p%BeatBytes)+:8] : base_data[8*p+:8];
     end
-    // Cell byte p of the next cell is byte p + 240 of the shifted beat
+    // Cell byte p of the next cell is byte p + 240 of the shifted beat, p + 229 for a short
+    // cell, and byte p of the beat behind a long cell, which is not shifted
     spill_data = '0;
     for (int p = 0; p < BeatBytes; p++) begin
-      spill_data[8*p+:8] = dat_spill_mask[p] ? dat_rot[8*((p+CellBytes)%BeatBytes)+:8] : 8'h00;
+      if (!dat_spill_mask[p]) spill_data[8*p+:8] = 8'h00;
+      else if (dat.long_close) spill_data[8*p+:8] = dat_rot[8*p+:8];
+      else if (dat.short_cell) spill_data[8*p+:8] = dat_rot[8*((p+ShortBytes)%BeatBytes)+:8];
+      else spill_data[8*p+:8] = dat_rot[8*((p+CellBytes)%BeatBytes)+:8];
     end
   end
 
   assign end_val = LBS_BYTE_IDX_W'(dat.end_pos - 1'b1);
-  assign spill_end_val = LBS_BYTE_IDX_W'(dat.end_pos - PACK_POS_W'(CellBytes + 1));
+  assign spill_end_val = LBS_BYTE_IDX_W'(dat.spill_bytes) - 1'b1;
 
   always_comb begin
     merged_desc = base_desc;
@@ -245,7 +251,8 @@ module lbs_pack_data
     end
 
     spill_desc = '0;
-    spill_desc.valid_bytes = LBS_BYTE_IDX_W'(dat.end_pos - PACK_POS_W'(CellBytes));
+    spill_desc.valid_bytes = LBS_BYTE_IDX_W'(dat.spill_bytes);
+    spill_desc.starts_pkt = dat.next_starts;
     spill_desc.nends = 3'd1;
     spill_desc.aborted = dat.abort_end;
     spill_desc.end_off = {LBS_MAX_ENDS{NoEnd}};
@@ -258,7 +265,7 @@ module lbs_pack_data
     work_desc_next = merged_desc;
     if (dat.spill) begin
       work_data_next = spill_data;
-      work_desc_next.starts_pkt = 1'b0;
+      work_desc_next.starts_pkt = dat.next_starts;
       work_desc_next.end_off = {PACK_OPEN_ENDS{NoEnd}};
       if (dat.end_spill) work_desc_next.end_off[0] = spill_end_val;
     end
@@ -415,6 +422,23 @@ module lbs_pack_data
   assign ev_sec = advance && ram_sec;
   assign ev_ded = repair_start;
 
+  // Long cells on their way to the VOQ: the one this op closes and those in the FIFO
+  logic long_close_now;
+  logic long_push;
+  logic long_pop;
+  logic [1:0] long_fifo;
+
+  assign long_close_now = emit && (dat.close_bytes > LBS_BYTE_IDX_W'(ShortBytes));
+  assign long_push = advance && long_close_now;
+  assign long_pop = enq_valid && enq_ready && (enq.desc.valid_bytes > LBS_BYTE_IDX_W'(ShortBytes));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) long_fifo <= '0;
+    else long_fifo <= long_fifo + 2'(long_push) - 2'(long_pop);
+  end
+
+  assign long_queued = long_close_now || (long_fifo != '0);
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && enq_valid && !enq_ready |=> enq_valid && $stable(
@@ -443,6 +467,10 @@ module lbs_pack_data
   assert property (@(posedge clk) disable iff (!rst_n) repair_start |-> dat.end_idx != '0);
   assert property (@(posedge clk) disable iff (!rst_n) repair |-> !pending && !advance);
   assert property (@(posedge clk) disable iff (!rst_n) replay |-> repair && repair_left == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) long_fifo <= out_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat.kind == PACK_OP_BEAT && dat.spill |-> dat.spill_bytes != '0 &&
+      dat.spill_bytes <= PACK_SPILL_W'(BeatBytes));
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ package lbs_pack_pkg;
   localparam int unsigned PACK_NBYTES_W = 8;  // bytes of a beat, 1 to 128
   localparam int unsigned PACK_OPEN_ENDS = LBS_MAX_ENDS - 1;  // a fourth end closes the cell
   localparam int unsigned PACK_END_IDX_W = $clog2(LBS_MAX_ENDS);
-  localparam int unsigned PACK_SPILL_W = 7;  // bytes carried into the next cell, 0 to 127
+  localparam int unsigned PACK_SPILL_W = 8;  // bytes carried into the next cell, 0 to 128
 
   typedef enum logic [1:0] {
     PACK_OP_NONE  = 2'd0,
@@ -28,6 +28,7 @@ package lbs_pack_pkg;
     logic                     first;
     logic                     last;
     logic                     abort_end;
+    logic                     short_cell;  // cells close at 229 bytes
     logic [PACK_NBYTES_W-1:0] nbytes;
   } pack_beat_t;
 
@@ -56,6 +57,10 @@ package lbs_pack_pkg;
     logic                      abort_end;
     logic [LBS_BYTE_IDX_W-1:0] close_bytes;  // valid bytes of the closing cell
     logic [2:0]                close_ends;
+    logic                      short_cell;   // the cell closes at 229 bytes
+    logic                      long_close;   // a long cell closes and the beat starts the next
+    logic                      next_starts;  // the next cell starts with a packet
+    logic [PACK_SPILL_W-1:0]   spill_bytes;  // bytes of the next cell
   } pack_ctl_t;
 
 endpackage

@@ -10,6 +10,7 @@ module tb_lbs_pack;
   localparam lbs_cfg_t CFG = lbs_pkg::`LBS_TB_CFG;
   localparam int Q = num_queues(CFG);
   localparam int CELL = LBS_PAYLOAD_BYTES;
+  localparam int SHORT = LBS_CIOQ_PAYLOAD_BYTES;  // cell end while short cells are asked for
   localparam int BEAT = LBS_BEAT_BYTES;
   localparam bit PACKING = CFG.packing;
   localparam int LATENCY = 4;  // accept to enq when nothing stalls
@@ -39,6 +40,8 @@ module tb_lbs_pack;
   logic enq_ready;
   lbs_enq_req_t enq;
   lbs_pack_ev_t ev;
+  logic cioq_req = 1'b0;
+  logic long_open;
 
   always #1 clk = ~clk;
 
@@ -48,6 +51,7 @@ module tb_lbs_pack;
       .clk          (clk),
       .rst_n        (rst_n),
       .ctrl         (ctrl),
+      .cioq_req     (cioq_req),
       .s_axis_tdata (tdata),
       .s_axis_tkeep (tkeep),
       .s_axis_tlast (tlast),
@@ -60,7 +64,8 @@ module tb_lbs_pack;
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
       .enq          (enq),
-      .ev           (ev)
+      .ev           (ev),
+      .long_open    (long_open)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -270,6 +275,7 @@ module tb_lbs_pack;
     bit start;
     bit endp;
     bit aborted;
+    bit short_mode;  // taken while cioq_req was high
     longint acc;
     longint stalls;
   } sbyte_t;
@@ -295,6 +301,18 @@ module tb_lbs_pack;
   drv_t acc_beat;
   longint acc_cycle;
   longint acc_stalls;
+  bit acc_short;
+
+  // Short cells. The request only moves while ingress is idle, so every byte has one rule.
+  // A queue whose open cell held more than 229 bytes when the request rose is pending until
+  // that cell is enqueued.
+  int short_age;  // consecutive edges with cioq_req high
+  int low_age;  // consecutive edges with cioq_req low
+  bit long_pending[Q];
+  bit clear_seen;  // long_open seen low since the request rose
+  int clear_run;  // edges with the request settled and no long cell pending
+  bit track_pending = 1'b1;  // the open cells are known when the request rises
+  longint cells_grown, cells_long_closed, cells_cap_moved, cells_short_full;
 
   // Expected and observed counts
   int exp_accepted, exp_thresh, exp_reserve, exp_malformed, exp_oversize, exp_flushed, exp_cells;
@@ -341,7 +359,10 @@ module tb_lbs_pack;
       lost_start[q] = 0;
       last_close_acc[q] = -1;
       last_close_cyc[q] = -1;
+      long_pending[q] = 0;
     end
+    clear_seen = 0;
+    clear_run = 0;
     {double_closes, rate_stalls} = '0;
     stall_total = 0;
   endfunction
@@ -374,7 +395,7 @@ module tb_lbs_pack;
   endfunction
 
   function automatic void model_beat(drv_t b, longint acc, longint stalls, logic [Q-1:0] over,
-                                     logic low);
+                                     logic low, bit short_mode);
     int n;
     bit contig;
     bit bad;
@@ -427,6 +448,7 @@ module tb_lbs_pack;
         s.start = first && (i == 0);
         s.endp = endp && (i == take - 1);
         s.aborted = ab;
+        s.short_mode = short_mode;
         s.acc = acc;
         s.stalls = stalls;
         stream[m_q].push_back(s);
@@ -451,6 +473,10 @@ module tb_lbs_pack;
     bit last_abort;
     bit forced;
     bit second;
+    int cap;
+    bit switch_close;
+    bit by_next;
+    longint close_acc;
     // The VOQ numbers queues {destination, class}
     q = (CFG.classes > 1) ? int'(c.qid) : int'(c.qid >> 3);
     if (CFG.classes == 1 && c.qid[2:0] != 3'd0) fail($sformatf("qid %0d has a class", c.qid));
@@ -472,6 +498,17 @@ module tb_lbs_pack;
       fail($sformatf("queue %0d: cell of %0d bytes, only %0d expected", q, vb, stream[q].size()));
       return;
     end
+
+    // The beat that wrote the last byte set the cell's end. A cell of more than 228 bytes of
+    // the long rule is closed by the next beat if that one is short.
+    cap = stream[q][vb-1].short_mode ? SHORT : CELL;
+    switch_close = !stream[q][vb-1].short_mode && vb >= SHORT && stream[q].size() > vb &&
+        stream[q][vb].short_mode;
+    if (vb > cap) fail($sformatf("queue %0d: cell of %0d bytes under the 229-byte rule", q, vb));
+    if (clear_seen && vb > SHORT) begin
+      fail($sformatf("queue %0d: cell of %0d bytes after long_open fell", q, vb));
+    end
+    if (!stream[q][vb-1].short_mode && vb > SHORT) long_pending[q] = 0;
 
     for (int i = 0; i < vb; i++) begin
       if (c.payload[8*i+:8] !== stream[q][i].data) begin
@@ -522,15 +559,23 @@ module tb_lbs_pack;
     end
 
     // Close rule
-    forced = 1;
-    if (vb < CELL) begin
-      if (!stream[q][vb-1].endp) begin
+    forced  = 1;
+    by_next = 0;
+    if (vb < cap) begin
+      forced = stream[q][vb-1].endp && (!PACKING || k == LBS_MAX_ENDS || last_abort);
+      if (!forced && switch_close) begin
+        forced  = 1;
+        by_next = 1;
+      end else if (!stream[q][vb-1].endp) begin
         fail($sformatf("queue %0d: partial cell of %0d bytes not at a packet end", q, vb));
       end
-      forced = !PACKING || k == LBS_MAX_ENDS || last_abort;
     end
     if (!PACKING && k > 1) fail($sformatf("queue %0d: two packets in one cell", q));
-    if (vb == CELL) cells_full++;
+    if (by_next && vb > SHORT) cells_long_closed++;
+    if (by_next && vb == SHORT) cells_cap_moved++;
+    if (vb == SHORT && cap == SHORT) cells_short_full++;
+    if (vb == SHORT && cap == SHORT && !stream[q][0].short_mode) cells_grown++;
+    if (vb == cap || by_next) cells_full++;
     else if (last_abort) cells_abort++;
     else if (!PACKING) cells_end++;
     else if (k == LBS_MAX_ENDS) cells_four++;
@@ -565,14 +610,15 @@ module tb_lbs_pack;
     // A cell closed by a beat reaches the VOQ LATENCY cycles after that beat, and may come one
     // cycle later for each cycle in between with tready low, since the packer may have stood still
     // then. When one beat closes two cells, the second follows the first in the next cycle.
-    second = forced && (last_close_acc[q] == stream[q][vb-1].acc);
+    close_acc = by_next ? stream[q][vb].acc : stream[q][vb-1].acc;
+    second = forced && (last_close_acc[q] == close_acc);
     if (second) double_closes++;
-    last_close_acc[q] = stream[q][vb-1].acc;
+    last_close_acc[q] = close_acc;
     if (forced && check_latency) begin
       longint earliest;
       longint latest;
-      earliest = stream[q][vb-1].acc + LATENCY;
-      latest   = earliest + (stall_total - stream[q][vb-1].stalls);
+      earliest = close_acc + LATENCY;
+      latest = earliest + (stall_total - (by_next ? stream[q][vb].stalls : stream[q][vb-1].stalls));
       if (second && cyc != last_close_cyc[q] + 1) begin
         fail($sformatf(
              "queue %0d: second cell of the beat of cycle %0d enqueued in cycle %0d, the first in %0d",
@@ -585,7 +631,7 @@ module tb_lbs_pack;
         fail($sformatf(
              "queue %0d: cell closed by the beat of cycle %0d enqueued in cycle %0d, not in [%0d, %0d]",
              q,
-             stream[q][vb-1].acc,
+             close_acc,
              cyc,
              earliest,
              latest
@@ -617,7 +663,7 @@ module tb_lbs_pack;
     end else begin
       cyc++;
       if (acc_valid) begin
-        model_beat(acc_beat, acc_cycle, acc_stalls, queue_over, free_low);
+        model_beat(acc_beat, acc_cycle, acc_stalls, queue_over, free_low, acc_short);
         acc_valid = 0;
       end
       if (tvalid && tready) begin
@@ -625,6 +671,35 @@ module tb_lbs_pack;
         acc_beat   = '{idle: 0, idle_cycles: 0, data: tdata, keep: tkeep, last: tlast, user: tuser};
         acc_cycle  = cyc;
         acc_stalls = stall_total;
+        acc_short  = cioq_req;
+      end
+
+      // long_open: high while the request is low or has just risen, and while a long cell is
+      // pending; low soon after the last one is enqueued
+      if (cioq_req) begin
+        short_age++;
+        low_age = 0;
+      end else begin
+        low_age++;
+        short_age  = 0;
+        clear_seen = 0;
+      end
+      if ((low_age >= 3 || (short_age >= 1 && short_age <= 2)) && !long_open) begin
+        fail("long_open low while short cells are not yet in force");
+      end
+      if (short_age > 2) begin
+        bit pending;
+        pending = 0;
+        for (int q = 0; q < Q; q++) pending |= long_pending[q];
+        if (pending && !long_open) fail("long_open low with a long open cell");
+        if (!long_open) clear_seen = 1;
+        clear_run = pending ? 0 : clear_run + 1;
+        if (track_pending && clear_run > 6 && long_open) begin
+          fail("long_open still high with no long cell left");
+          clear_run = 0;
+        end
+      end else begin
+        clear_run = 0;
       end
       if (held_valid && !(enq_valid && enq == held_enq)) begin
         fail("cell withdrawn or changed while the VOQ side was not ready");
@@ -1099,6 +1174,116 @@ module tb_lbs_pack;
       fail("secded cases not all exercised");
   endtask
 
+  // Short cells from the start, with random traffic, flushes and backpressure
+  task automatic test_cioq_random();
+    @(negedge clk) cioq_req = 1'b1;
+    wait_cycles(4);
+    ctrl.flush_timeout = 16'd300;
+    race_timeout = 300;
+    gap_pct = 20;
+    bp_pct = 30;
+    traffic(PACKING ? 1500 : 1200, 1, int'(CFG.max_packet));
+    traffic(400, 1, 200);
+    wait_ingress_idle();
+    if (cells_short_full == 0) fail("no cell closed at 229 bytes");
+  endtask
+
+  // Wait until ingress is idle and every closed cell is enqueued
+  task automatic settle();
+    int quiet;
+    wait_ingress_idle();
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      quiet = enq_valid ? 0 : quiet + 1;
+    end
+  endtask
+
+  // Open cells of 221 to 239 bytes are left on some queues with the long rule, and the request
+  // rises with ingress idle. Short beats then close the long cells before adding to them and fill
+  // the others to 229 bytes; some packets are cut at the length limit, so that a beat closes a
+  // long cell and an aborted one. The request falls again with short cells open.
+  task automatic test_cioq_switch();
+    int qs[$];
+    ctrl.flush_timeout = 16'd0;
+    bp_pct = 20;
+    for (int r = 0; r < 40; r++) begin
+      int nq;
+      settle();
+      @(negedge clk) cioq_req = 1'b0;
+      ctrl.max_pkt_bytes = '0;
+      traffic(20, 1, 600);
+      settle();
+
+      // Open cells near the end
+      qs.delete();
+      nq = $urandom_range(Q < 8 ? Q : 8, 1);
+      while (qs.size() < nq) begin
+        int q;
+        q = $urandom_range(Q - 1);
+        if (!(q inside {qs})) qs.push_back(q);
+      end
+      foreach (qs[i]) begin
+        int f;
+        int e;
+        int t;
+        f = stream[qs[i]].size();
+        e = count_ends(qs[i], f);
+        t = $urandom_range(CELL - 1, SHORT - 8);
+        if (!PACKING) gen_to_queue(qs[i], t);
+        else if (e < LBS_MAX_ENDS - 1 && t > f) gen_to_queue(qs[i], t - f);
+        else gen_to_queue(qs[i], CELL - f + t);
+      end
+      settle();
+
+      // The request rises with the cells open
+      @(negedge clk) cioq_req = 1'b1;
+      for (int q = 0; q < Q; q++) long_pending[q] = (stream[q].size() > SHORT);
+      wait_cycles($urandom_range(40, 1));
+      if ($urandom_range(1) == 0) ctrl.max_pkt_bytes = 14'($urandom_range(300, 100));
+      foreach (qs[i]) begin
+        for (int p = 0; p < $urandom_range(3, 1); p++) gen_to_queue(qs[i], rand_len(1, 400));
+      end
+      traffic(20, 1, 600);
+      settle();
+    end
+    @(negedge clk) cioq_req = 1'b0;
+    ctrl.max_pkt_bytes = '0;
+    $display("short cells: %0d long cells closed, %0d at 229 moved, %0d grown to 229, %0d full",
+             cells_long_closed, cells_cap_moved, cells_grown, cells_short_full);
+    if (PACKING && (cells_long_closed == 0 || cells_grown == 0 || cells_cap_moved == 0))
+      fail("switch cases not all exercised");
+  endtask
+
+  // The request moves at random cycles under traffic. The VOQ side is always ready and no
+  // packet is cut, so the packer never stands still and a beat takes the rule in force when it
+  // is accepted. Beats taken just before a rise may still make long cells, and long_open must
+  // cover them.
+  task automatic test_cioq_toggle();
+    int rises;
+    check_latency = 1'b1;
+    track_pending = 1'b0;
+    ctrl.flush_timeout = 16'd300;
+    race_timeout = 300;
+    gap_pct = 20;
+    rises = 0;
+    fork
+      traffic(4000, 1, 600);
+      begin
+        while (drv_q.size() > 0 || tvalid) begin
+          wait_cycles($urandom_range(120, 8));
+          @(negedge clk) cioq_req = !cioq_req;
+          if (cioq_req) rises++;
+        end
+      end
+    join
+    wait_ingress_idle();
+    @(negedge clk) cioq_req = 1'b0;
+    $display("short cells: %0d rises, %0d long cells closed, %0d grown to 229, %0d full", rises,
+             cells_long_closed, cells_grown, cells_short_full);
+    if (cells_long_closed == 0 || cells_grown == 0) fail("switch cases not all exercised");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -1112,6 +1297,9 @@ module tb_lbs_pack;
     {stat_cells, stat_bytes, stall_cycles} = '0;
     {race_join, race_flush, race_timeout} = '0;
     lost_cells = 0;
+    {cells_grown, cells_long_closed, cells_cap_moved, cells_short_full} = '0;
+    short_age = 0;
+    low_age = 0;
     model_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("test %s, %0d queues, packing %0b", test_name, Q, PACKING);
@@ -1132,6 +1320,9 @@ module tb_lbs_pack;
       "reset": test_reset();
       "secded": test_secded();
       "voq_hold": test_voq_hold();
+      "cioq_random": test_cioq_random();
+      "cioq_switch": test_cioq_switch();
+      "cioq_toggle": test_cioq_toggle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
