@@ -223,22 +223,25 @@ module lbs_sched_tbl
   logic       sel_bvn;
   logic       sel_cioq;
   logic [1:0] epoch_hit;
+  logic [1:0] length_fit;
   logic       start_valid;
   logic       start_table;
   logic       start_bvn;
   logic       start_cioq;
   logic       start_ok;
 
+  // Each bank's length is compared before the choice, off the path through the bank select
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       epoch_hit[b] = tbl_ready[b] && (ctrl.tbl[b].epoch == ahead.epoch);
+      length_fit[b] = bank_frame[b] || (bank_bvn[b] && (plan[b].tb == ahead.frame_len)) ||
+          (bank_cioq[b] && (ctrl.tbl[b].bvn_len == ahead.frame_len));
     end
     start_valid = |epoch_hit;
     start_table = !epoch_hit[0];
-    start_bvn = bank_bvn[start_table];
-    start_cioq = bank_cioq[start_table];
-    start_ok    = start_valid && (!start_bvn || (plan[start_table].tb == ahead.frame_len)) &&
-        (!start_cioq || (ctrl.tbl[start_table].bvn_len == ahead.frame_len));
+    start_bvn   = bank_bvn[start_table];
+    start_cioq  = bank_cioq[start_table];
+    start_ok    = start_valid && length_fit[start_table];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
