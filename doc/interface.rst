@@ -2402,8 +2402,9 @@ Counters and interrupts
 
 Every event named in this specification has a 32-bit counter that saturates at its maximum. Counters
 that count amounts (``CNT_LOST_CELLS``, ``CNT_LOST_PKTS``, ``CNT_LEAKED``, ``CNT_FLUSHED``,
-``CNT_FLUSHED_PKTS``, ``CNT_EGRESS_LEAKED``) and the error counters, several of whose events can
-meet in one cycle, add the amount. ``COUNTER_CLEAR`` clears all of them.
+``CNT_FLUSHED_PKTS``, ``CNT_EGRESS_LEAKED``, ``CNT_CIOQ_MISSED``, ``CNT_CIOQ_VETOED``,
+``CNT_CIOQ_SIG``) and the error counters, several of whose events can meet in one cycle, add the
+amount. ``COUNTER_CLEAR`` clears all of them.
 
 Besides the error counters there are counters of normal traffic: ``CNT_PKT_ACCEPTED``,
 ``CNT_CELL_CLOSED``, ``CNT_CELL_FLUSHED``, ``CNT_DATA_SENT``, ``CNT_MID_SENT``, ``CNT_STATUS_SENT``,
