@@ -58,6 +58,10 @@ module lbs_voq #(
     output logic [lbs_pkg::LBS_ENDS_W-1:0] trunc_skip_ends,
     input logic trunc_skip_ready,
 
+    // Cells per destination and long cells, for the CIOQ capture
+    output logic [lbs_pkg::LBS_MAX_NODES-1:0][lbs_pkg::LBS_CELL_CNT_W-1:0] dst_cells,
+    output logic [lbs_pkg::LBS_CELL_CNT_W-1:0] long_cells,
+
     // Status and events
     output logic                 [lbs_pkg::LBS_CELL_CNT_W-1:0] free_count,
     output lbs_pkg::lbs_voq_ev_t                               ev
@@ -74,7 +78,7 @@ module lbs_voq #(
   localparam int unsigned IdxW = PtrW - 1;
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned EndsW = CountW + 2;
-  localparam int unsigned LinkW = PtrW + 3;
+  localparam int unsigned LinkW = PtrW + 4;
   localparam int unsigned DataW = LBS_PAYLOAD_W + $bits(lbs_desc_t);
 
   // Cycles between two flow skips of one kind. The transmitter keeps one pending flush
@@ -252,6 +256,20 @@ module lbs_voq #(
         append_ptr_q   <= alloc_ptr;
         append_nends_q <= enq.desc.nends;
       end
+    end
+  end
+
+  // Long flag of the appended cell, for the CIOQ counts below
+  logic             append_long_q;
+  logic [LinkW-1:0] append_word;
+
+  assign append_word = {append_long_q, append_ptr_q, append_nends_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_long_q <= 1'b0;
+    end else if (enq_fire) begin
+      append_long_q <= enq.desc.valid_bytes > LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES);
     end
   end
 
@@ -667,7 +685,7 @@ module lbs_voq #(
   assign read_issue = read_q && !(read_forward_q && link_ded);
   assign link_we    = append_link || (reclaim_wr_req && !append_q);
   assign link_waddr = append_q ? tail_q[append_queue_q] : reclaim_wr_addr;
-  assign link_wdata = append_q ? {append_ptr_q, append_nends_q} : {reclaim_wr_ptr, 3'b000};
+  assign link_wdata = append_q ? append_word : {1'b0, reclaim_wr_ptr, 3'b000};
   assign link_re    = read_issue || (reclaim_rd_req && !read_q);
   assign link_raddr = !read_q ? reclaim_rd_addr : read_forward_q ? link_next_ptr : read_addr_q;
 
@@ -679,6 +697,147 @@ module lbs_voq #(
       hold_q <= flush_busy;
     end
   end
+
+  // -----------------------------------------------------------------------------------------------
+  // CIOQ counts
+  // -----------------------------------------------------------------------------------------------
+
+  // Cells per destination. Each count is the sum of its queues' counts as the next cycle will
+  // see them, so it takes this cycle's dequeue. That decision comes late, and it only picks
+  // between two values formed beforehand.
+  localparam int unsigned DstW = LBS_CELL_CNT_W;
+
+  logic [Nodes-1:0][DstW-1:0] dst_cells_q;
+  logic [Nodes-1:0][DstW-1:0] dst_base;
+  logic [NodeW-1:0]           trunc_dst;
+  logic [ DstW-1:0]           trunc_value;
+
+  assign trunc_dst   = dst_of(arrive_queue_q);
+  assign trunc_value = dst_base[trunc_dst] - DstW'(count_now[arrive_queue_q]);
+
+  for (genvar k = 0; k < Nodes; k++) begin : gen_dst
+    logic append_here;
+    logic deq_here;
+
+    assign append_here = append_q && (dst_of(append_queue_q) == NodeW'(k));
+    assign deq_here = deq_ok && (dst_of(deq_queue) == NodeW'(k));
+    assign dst_base[k] = dst_cells_q[k] + DstW'(append_here);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dst_cells_q[k] <= '0;
+      end else if (detach_onehot[k]) begin
+        dst_cells_q[k] <= DstW'(append_here);
+      end else if (step_trunc && trunc_dst == NodeW'(k)) begin
+        dst_cells_q[k] <= trunc_value;
+      end else if (deq_here) begin
+        dst_cells_q[k] <= dst_base[k] - 1'b1;
+      end else begin
+        dst_cells_q[k] <= dst_base[k];
+      end
+    end
+  end
+
+  always_comb begin
+    dst_cells = '0;
+    for (int k = 0; k < Nodes; k++) dst_cells[k] = dst_cells_q[k];
+  end
+
+  // Long cells, of more than 229 bytes. A cell's long flag travels with its end count, in the
+  // link word and in head and second flags beside head_nends_q and second_nends_q, and every
+  // queue counts its long cells. The total takes a cell from the cycle after its handshake and
+  // lets it go two cycles after its dequeue or removal, so every term is registered.
+  logic                        link_next_long;
+  logic   [        Queues-1:0] head_long_q;
+  logic   [        Queues-1:0] second_long_q;
+  count_t [        Queues-1:0] long_count_q;
+  logic                        deq_long_q;
+  count_t                      flush_long;
+  count_t                      flush_long_q;
+  count_t                      trunc_long_q;
+  logic   [LBS_CELL_CNT_W-1:0] long_total_q;
+
+  assign link_next_long = link_rdata[PtrW+3];
+
+  for (genvar q = 0; q < Queues; q++) begin : gen_long
+    logic   deq_hit;
+    logic   arrive_hit;
+    logic   clear;
+    logic   append_long;
+    count_t long_kept;
+
+    assign deq_hit = gen_queue[q].deq_hit;
+    assign arrive_hit = gen_queue[q].arrive_hit;
+    assign clear = gen_queue[q].clear;
+    assign append_long = append_hit[q] && append_long_q;
+    assign long_kept = clear ? count_t'(append_long) : long_count_q[q] + count_t'(append_long);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        long_count_q[q] <= '0;
+      end else if (deq_hit) begin
+        long_count_q[q] <= long_kept - count_t'(head_long_q[q]);
+      end else begin
+        long_count_q[q] <= long_kept;
+      end
+    end
+
+    // Same choices as the head and second cell above
+    always_ff @(posedge clk) begin
+      if (deq_hit) begin
+        if (append_hit[q] && !multi_q[q]) begin
+          head_long_q[q] <= append_long_q;
+        end else begin
+          head_long_q[q] <= arrive_hit ? link_next_long : second_long_q[q];
+        end
+      end else if (append_hit[q] && (clear || !nonempty_q[q])) begin
+        head_long_q[q] <= append_long_q;
+      end else if (arrive_hit && taken_q[q]) begin
+        head_long_q[q] <= link_next_long;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (deq_hit) begin
+        if (append_hit[q] && multi_q[q] && !three_q[q]) begin
+          second_long_q[q] <= append_long_q;
+        end
+      end else if (append_hit[q] && !clear && nonempty_q[q] && !multi_q[q]) begin
+        second_long_q[q] <= append_long_q;
+      end else if (arrive_hit && !taken_q[q]) begin
+        second_long_q[q] <= link_next_long;
+      end
+    end
+  end
+
+  always_comb begin
+    flush_long = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (detach_hit[queue_of_class(detach_dst, queue_t'(c))]) begin
+        flush_long = flush_long + long_count_q[queue_of_class(detach_dst, queue_t'(c))];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_long_q   <= 1'b0;
+      flush_long_q <= '0;
+      trunc_long_q <= '0;
+      long_total_q <= '0;
+    end else begin
+      deq_long_q <= deq_ok && head_long_q[deq_queue];
+      flush_long_q <= flush_long;
+      trunc_long_q <= (step_trunc && !detach_hit[arrive_queue_q]) ?
+          long_count_q[arrive_queue_q] : '0;
+      long_total_q <= long_total_q + LBS_CELL_CNT_W'(enq_fire &&
+          enq.desc.valid_bytes > LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES)) -
+          LBS_CELL_CNT_W'(deq_long_q) - LBS_CELL_CNT_W'(flush_long_q) -
+          LBS_CELL_CNT_W'(trunc_long_q);
+    end
+  end
+
+  assign long_cells = long_total_q;
 
   // -----------------------------------------------------------------------------------------------
   // Outputs
@@ -771,6 +930,15 @@ module lbs_voq #(
   assign unused_ctrl = ^ctrl;
 
 `ifndef SYNTHESIS
+  // Sum of one destination's queue counts. The counts are an argument, so that the assertion
+  // samples them.
+  function automatic logic [DstW-1:0] dst_sum(count_t [Queues-1:0] counts, logic [NodeW-1:0] k);
+    logic [DstW-1:0] sum;
+    sum = '0;
+    for (int c = 0; c < Classes; c++) sum = sum + DstW'(counts[queue_of_class(k, queue_t'(c))]);
+    return sum;
+  endfunction
+
   a_enq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && enq_valid && !enq_ready |=> enq_valid);
@@ -814,6 +982,14 @@ module lbs_voq #(
     assert property (@(posedge clk) disable iff (!rst_n) nonempty_q[q] == (count_now[q] != '0));
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n) count_now[q] <= count_t'(CFG.voq_cells));
+    a_long_count :
+    assert property (@(posedge clk) disable iff (!rst_n) long_count_q[q] <= count_now[q]);
+  end
+  for (genvar k = 0; k < Nodes; k++) begin : gen_dst_assert
+    a_dst_cells :
+    assert property (@(posedge clk) disable iff (!rst_n) dst_cells_q[k] == dst_sum(
+        count_now, NodeW'(k)
+    ));
   end
 `endif
 

@@ -1,10 +1,10 @@
-// Link RAM of the VOQ: entry p holds the pointer and end count of the cell after p. The decoded
+// Link RAM of the VOQ: entry p holds the pointer, end count and long flag of the cell after p. The
 // word is registered, so read data comes two cycles after the read; the RAM's output mux and the
 // decoder take most of a cycle at full size and must not feed the queue logic directly.
 module lbs_voq_link #(
     parameter lbs_pkg::lbs_cfg_t CFG = lbs_pkg::LBS_CFG_DEFAULT,
     localparam int unsigned PtrW = lbs_pkg::cell_ptr_bits(CFG),
-    localparam int unsigned LinkW = PtrW + 3
+    localparam int unsigned LinkW = PtrW + 4
 ) (
     input logic clk,
     input logic rst_n,

@@ -48,7 +48,7 @@ module tb_lbs_voq;
   localparam int DescW = $bits(lbs_desc_t);
   localparam int SubDataW = 246;
   localparam int SubCodeW = 255;
-  localparam int LinkCodeW = PtrW + 3 + (CFG.secded ? secded_check_bits(PtrW + 3) : 0);
+  localparam int LinkCodeW = PtrW + 4 + (CFG.secded ? secded_check_bits(PtrW + 4) : 0);
   localparam int RingCodeW = PtrW - 1 + (CFG.secded ? secded_check_bits(PtrW - 1) : 0);
 
   // A cell may be read E + L slots after its handshake at the earliest
@@ -94,6 +94,8 @@ module tb_lbs_voq;
   logic                                                flush_skip_ready;
   logic                                                trunc_skip_ready;
   lbs_voq_ev_t                                         ev;
+  logic          [  LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
+  logic          [ LBS_CELL_CNT_W-1:0]                 long_cells;
 
   // Numbering unit of the transmitter
   localparam int NodeBits = node_bits(CFG);
@@ -141,6 +143,8 @@ module tb_lbs_voq;
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
       .trunc_skip_ready(trunc_skip_ready),
+      .dst_cells       (dst_cells),
+      .long_cells      (long_cells),
       .free_count      (free_count),
       .ev              (ev)
   );
@@ -260,6 +264,16 @@ module tb_lbs_voq;
   longint ev_flushed;
   longint ev_flushed_pkts;
 
+  // Long cells (more than 229 bytes): handshakes, and dequeues and removals, since reset. The
+  // count is due to take a cell in the cycle after its handshake and to let it go two cycles
+  // after it leaves.
+  longint long_in;
+  longint long_out;
+  longint long_out_prev;
+  longint n_dst_checks;
+  longint dst_cells_max;
+  longint long_cells_max;
+
   // ---------------------------------------------------------------------------------------------
   // Driver knobs, set by the tests
   // ---------------------------------------------------------------------------------------------
@@ -340,6 +354,17 @@ module tb_lbs_voq;
     int n;
     n = 0;
     for (int i = 0; i < vis[q].size(); i++) n += int'(cells[vis[q][i]].desc.nends);
+    return n;
+  endfunction
+
+  function automatic bit is_long(int id);
+    return int'(cells[id].desc.valid_bytes) > LBS_CIOQ_PAYLOAD_BYTES;
+  endfunction
+
+  function automatic int long_of(int q);
+    int n;
+    n = 0;
+    foreach (vis[q][i]) n += is_long(vis[q][i]);
     return n;
   endfunction
 
@@ -440,9 +465,31 @@ module tb_lbs_voq;
     end
     launch_next.delete();
     count_exp.delete();
+    long_in = 0;
+    long_out = 0;
+    long_out_prev = 0;
   endtask
 
   task automatic check_outputs();
+    // Cells per destination: those visible now, which are the ones handshaken two cycles ago or
+    // earlier less every dequeue and removal up to the last cycle
+    for (int k = 0; k < LBS_MAX_NODES; k++) begin
+      int n;
+      n = 0;
+      if (k < Nodes) for (int c = 0; c < Classes; c++) n += vis[k*Classes+c].size();
+      if (int'(dst_cells[k]) != n) begin
+        tb_error($sformatf("cycle %0d: dst_cells[%0d] %0d, model %0d", cyc, k, dst_cells[k], n));
+      end
+      if (n > dst_cells_max) dst_cells_max = n;
+    end
+    n_dst_checks++;
+    if (longint'(long_cells) != long_in - long_out_prev) begin
+      tb_error($sformatf(
+               "cycle %0d: long_cells %0d, model %0d", cyc, long_cells, long_in - long_out_prev));
+    end
+    if (longint'(long_cells) > long_cells_max) long_cells_max = longint'(long_cells);
+    long_out_prev = long_out;
+
     // Dequeue responses
     if (deq_exp.size() > 0 && deq_exp[0].due == cyc) begin
       deq_exp_t e;
@@ -623,6 +670,7 @@ module tb_lbs_voq;
         e.ends[0] = ends_of(q) % 64;
         trunc_skip_exp.push_back(e);
         n_leaked_model += vis[q].size();
+        long_out += long_of(q);
         vis[q].delete();
         trunc_at[q] = -1;
         last_trunc  = cyc;
@@ -646,6 +694,7 @@ module tb_lbs_voq;
         if (vis[q].size() >= 4096) tb_error("a flush of 4,096 cells is outside the model");
         n_flushed_model += vis[q].size();
         n_flushed_ends_model += ends_of(q);
+        long_out += long_of(q);
         vis[q].delete();
       end
       flush_skip_exp.push_back(e);
@@ -700,6 +749,7 @@ module tb_lbs_voq;
         e.id = -1;
         if (e.ok) begin
           e.id = vis[q].pop_front();
+          long_out += is_long(e.id);
           n_deq_ok++;
           // That entry was written when the cell after the new head was appended
           if (vis[q].size() >= 2 && cells[vis[q][1]].hs + 1 < flip_time) n_link_flipped++;
@@ -904,6 +954,7 @@ module tb_lbs_voq;
       appended_ends[offer_q] += int'(offer_desc.nends);
       cells[next_id] = c;
       pending.push_back(next_id);
+      long_in += is_long(next_id);
       next_id++;
       n_enq++;
       offer = 1'b0;
@@ -1846,6 +1897,9 @@ module tb_lbs_voq;
              n_deq_ok, n_deq_empty, n_read, ev_flushed, ev_leaked);
     $display("events: cell %0d/%0d, link %0d/%0d, free %0d/%0d", ev_cbuf_sec, ev_cbuf_ded,
              ev_link_sec, ev_link_ded, ev_free_sec, ev_free_ded);
+    $display("CIOQ counts: %0d cycles checked, most cells of one destination %0d, most long cells %0d",
+             n_dst_checks, dst_cells_max, long_cells_max);
+    if (n_dst_checks == 0) tb_error("dst_cells never checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
