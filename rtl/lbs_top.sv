@@ -178,6 +178,11 @@ module lbs_top
   lbs_deq_rsp_t deq_rsp;
   logic launch_valid;
   lbs_launch_t launch;
+
+  // Queue totals for the CIOQ scheduler
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cioq_empty;
 
   logic flush_skip_valid;
@@ -240,6 +245,40 @@ module lbs_top
 
   // No port takes a transfer while the logic behind it is in reset or initializing
   assign init_done = voq_init_done && tx_init_done && egress_init_done && !dp_iso;
+
+  // ---------------------------------------------------------------------------------------------
+  // CIOQ_CTRL.EN in effect
+  // ---------------------------------------------------------------------------------------------
+
+  // The bit takes effect once no cell of more than 229 bytes is open in the packer or queued in
+  // the VOQs, and leaves it at once with EN or with a LAMBDA above the mode's limit. The packer
+  // counts a long cell as open until its append handshake and the VOQ counts it from a later
+  // cycle, so we ask for both to read clear over CioqSettle cycles in a row before the bit rises.
+  localparam int unsigned CioqSettle = LBS_APPEND_LAT + 1;
+
+  logic long_open;
+  logic [LBS_CELL_CNT_W-1:0] long_cells;
+  logic cioq_drained;
+  logic [CioqSettle-1:0] cioq_clear_q;
+  logic cioq_held_q;
+  logic cioq_on;
+
+  assign cioq_drained = !long_open && (long_cells == '0);
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      cioq_clear_q <= '0;
+      cioq_held_q  <= 1'b0;
+    end else if (!ctrl.cioq_en) begin
+      cioq_clear_q <= '0;
+      cioq_held_q  <= 1'b0;
+    end else begin
+      cioq_clear_q <= {cioq_clear_q[CioqSettle-2:0], cioq_drained};
+      if ((&cioq_clear_q) && cioq_drained) cioq_held_q <= 1'b1;
+    end
+  end
+
+  assign cioq_on = ctrl.cioq_en && cioq_held_q && (32'(ctrl.lambda) <= LBS_CIOQ_LAMBDA_MAX);
   assign m_axis_tvalid = egress_tvalid && !dp_iso;
   assign egress_tready = m_axis_tready && !dp_iso;
   assign fab_tx_valid = tx_valid && !dp_iso;
@@ -269,7 +308,9 @@ module lbs_top
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
       .enq          (enq),
-      .ev           (pack_ev)
+      .ev           (pack_ev),
+      .cioq_req     (ctrl.cioq_en),
+      .long_open    (long_open)
   );
 
   lbs_voq #(
@@ -304,7 +345,9 @@ module lbs_top
       .trunc_skip_cells(trunc_skip_cells),
       .trunc_skip_ends (trunc_skip_ends),
       .trunc_skip_ready(trunc_skip_ready),
-      .ev              (voq_ev)
+      .ev              (voq_ev),
+      .dst_cells       (dst_cells),
+      .long_cells      (long_cells)
   );
 
   lbs_sched_tbl #(
@@ -338,7 +381,7 @@ module lbs_top
       .tbl_rd_sec     (tbl_rd_sec),
       .tbl_rd_ded     (tbl_rd_ded),
       .sig_stop       (sig_stop),
-      .cioq_on        (1'b0),
+      .cioq_on        (cioq_on),
       .cioq_step_valid(),
       .cioq_step      (),
       .cioq_pick_valid(1'b0),
@@ -601,10 +644,10 @@ module lbs_top
       .voq_free    (voq_free),
       .egress_free (egress_free),
       .init_done   (init_done),
-      .cioq_on     (1'b0),
+      .cioq_on     (cioq_on),
       .cioq_voter  (1'b0),
       .cioq_holding(1'b0),
-      .long_cells  ('0),
+      .long_cells  (long_cells),
       .irq         (irq)
   );
 
