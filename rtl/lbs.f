@@ -28,7 +28,11 @@ rtl/lbs_sched_tbl.sv
 rtl/lbs_bvn_sel_fifo.sv
 rtl/lbs_bvn_sel_fetch.sv
 rtl/lbs_bvn_sel.sv
+rtl/lbs_cioq_round.sv
+rtl/lbs_cioq_counts.sv
+rtl/lbs_cioq_agree.sv
 rtl/lbs_cioq_arb.sv
+rtl/lbs_cioq_sched.sv
 rtl/lbs_slot_sel.sv
 rtl/lbs_slot_timer.sv
 rtl/lbs_slot_timer_step.sv
