@@ -29,7 +29,7 @@ module lbs_cioq_agree
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t slot_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [LBS_NODE_W-1:0] node_id,
+    input logic [NODE_BITS-1:0] self_id,
     input logic cioq_on,
     input logic [SLICE_W-1:0] rx_slice,  // slice of the receive slot's round
 
@@ -122,7 +122,7 @@ module lbs_cioq_agree
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     force_wait = !cioq_on || !in_service || !slot_time.locked;
     self = '0;
-    self[node_id[NODE_BITS-1:0]] = 1'b1;
+    self[self_id] = 1'b1;
     even = !slot_time.odd && slot_time.locked;
   end
 

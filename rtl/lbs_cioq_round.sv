@@ -25,6 +25,32 @@ module lbs_cioq_round
   localparam int unsigned CHUNKS = (ROUND_W + CHUNK_W - 1) / CHUNK_W;
   localparam int unsigned SUM_W = $clog2(CHUNKS * (K - 1) + 2);
 
+  // Share of chunk j with value v: v * 2^(4j) mod K
+  function automatic logic [CHUNKS*16*SLICE_W-1:0] share_table();
+    logic [CHUNKS*16*SLICE_W-1:0] table_bits;
+    int unsigned weight;
+    weight = 1;
+    for (int unsigned j = 0; j < CHUNKS; j++) begin
+      for (int unsigned v = 0; v < 16; v++) begin
+        table_bits[(j*16+v)*SLICE_W+:SLICE_W] = SLICE_W'((v * weight) % K);
+      end
+      weight = (weight * 16) % K;
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [CHUNKS*16*SLICE_W-1:0] SHARES = share_table();
+
+  // Residue of a small sum, as a constant table
+  function automatic logic [SLICE_W-1:0] reduce(logic [SUM_W-1:0] value);
+    logic [SLICE_W-1:0] residue;
+    residue = '0;
+    for (int unsigned m = 0; m < (1 << SUM_W); m++) begin
+      if (value == SUM_W'(m)) residue = SLICE_W'(m % K);
+    end
+    return residue;
+  endfunction
+
   // With K a power of two only the low bits of the round are used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ROUND_W-1:0] round;
@@ -44,32 +70,6 @@ module lbs_cioq_round
 
     assign slice = slice_q;
   end else begin : gen_residue
-    // Share of chunk j with value v: v * 2^(4j) mod K
-    function automatic logic [CHUNKS*16*SLICE_W-1:0] share_table();
-      logic [CHUNKS*16*SLICE_W-1:0] table_bits;
-      int unsigned weight;
-      weight = 1;
-      for (int unsigned j = 0; j < CHUNKS; j++) begin
-        for (int unsigned v = 0; v < 16; v++) begin
-          table_bits[(j*16+v)*SLICE_W+:SLICE_W] = SLICE_W'((v * weight) % K);
-        end
-        weight = (weight * 16) % K;
-      end
-      return table_bits;
-    endfunction
-
-    localparam logic [CHUNKS*16*SLICE_W-1:0] SHARES = share_table();
-
-    // Residue of a small sum, as a constant table
-    function automatic logic [SLICE_W-1:0] reduce(logic [SUM_W-1:0] value);
-      logic [SLICE_W-1:0] residue;
-      residue = '0;
-      for (int unsigned m = 0; m < (1 << SUM_W); m++) begin
-        if (value == SUM_W'(m)) residue = SLICE_W'(m % K);
-      end
-      return residue;
-    endfunction
-
     logic [CHUNKS*CHUNK_W-1:0] padded;
     logic [         SUM_W-1:0] sum;
     logic [         SUM_W-1:0] sum_q;

@@ -349,7 +349,7 @@ module lbs_cioq_sched
       .clk              (clk),
       .rst_n            (rst_n),
       .slot_time        (slot_time),
-      .node_id          (node_id),
+      .self_id          (self_id),
       .cioq_on          (cioq_on),
       .rx_slice         (rx_slice),
       .step_valid       (step_valid),
@@ -531,19 +531,19 @@ module lbs_cioq_sched
   // window, round (s - W - Delta) / N - 2.
   logic [       LBS_SLOT_W-1:0] block_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NODE_BITS+INDEX_W-1:0] tx_count_shift;
+  logic [ NODE_BITS+RING_W-1:0] tx_count_shift;
   logic [NODE_BITS+INDEX_W-1:0] tx_list_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [          INDEX_W-1:0] tx_count_round;
+  logic [           RING_W-1:0] tx_count_round;
   logic [          INDEX_W-1:0] tx_list_round;
   tx_t                          tx_next;
   tx_t                          tx_q;
 
   always_comb begin
     block_slot = slot_plus(slot_time.slot, slot_time.odd ? 3'd5 : 3'd4);
-    tx_count_shift = block_slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(COUNT_OFFSET);
+    tx_count_shift = block_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET);
     tx_list_shift = block_slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(LIST_OFFSET);
-    tx_count_round = tx_count_shift[NODE_BITS+:INDEX_W];
+    tx_count_round = tx_count_shift[NODE_BITS+:RING_W];
     tx_list_round = tx_list_shift[NODE_BITS+:INDEX_W];
     tx_list_index = tx_list_round[RING_W-1:0];
 
@@ -551,7 +551,7 @@ module lbs_cioq_sched
     tx_next.valid = cioq_on && in_service;
     tx_next.slot = block_slot;
     tx_next.block.count = own_counts[tx_count_round[0]];
-    tx_next.block.sig = sig_ring[tx_count_round[RING_W-1:0]];
+    tx_next.block.sig = sig_ring[tx_count_round];
     tx_next.block.missed = tx_missed;
     tx_next.block.voter = voter_round[tx_list_round[VOTE_W-1:0]];
     tx_next.block.present = 1'b1;
@@ -588,8 +588,8 @@ module lbs_cioq_sched
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !slot_time.odd);
   a_pick_is_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && pick.valid |-> obs_grant_valid[self_id] &&
-      obs_grant_out[self_id] == pick.out && obs_mslot == pick.mslot);
+      pick_valid && pick.valid |-> obs_granted_q[self_id] &&
+      LBS_NODE_W'(obs_out_q[self_id]) == pick.out && obs_mslot == pick.mslot);
   a_empty_when_mid_excluded :
   assert property (@(posedge clk) disable iff (!rst_n)
       tick && step_fresh_q && excl[mid] |=> ##1 grant == '0);
