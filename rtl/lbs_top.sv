@@ -179,10 +179,21 @@ module lbs_top
   logic launch_valid;
   lbs_launch_t launch;
 
-  // Queue totals for the CIOQ scheduler
+  // CIOQ scheduler: steps and grants, request blocks both ways, queue totals and its state
+  logic cioq_step_valid;
+  lbs_cioq_step_t cioq_step;
+  logic cioq_pick_valid;
+  lbs_cioq_pick_t cioq_pick;
+  logic cioq_rx_valid;
+  lbs_cioq_rx_t cioq_rx;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
+  lbs_cioq_tx_t cioq_block;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
+  logic [LBS_MAX_NODES-1:0] dst_down;
+  logic cioq_voter;
+  logic cioq_holding;
+  lbs_cioq_ev_t cioq_ev;
   logic cioq_empty;
 
   logic flush_skip_valid;
@@ -382,10 +393,10 @@ module lbs_top
       .tbl_rd_ded     (tbl_rd_ded),
       .sig_stop       (sig_stop),
       .cioq_on        (cioq_on),
-      .cioq_step_valid(),
-      .cioq_step      (),
-      .cioq_pick_valid(1'b0),
-      .cioq_pick      ('0),
+      .cioq_step_valid(cioq_step_valid),
+      .cioq_step      (cioq_step),
+      .cioq_pick_valid(cioq_pick_valid),
+      .cioq_pick      (cioq_pick),
       .match_valid    (match_valid),
       .match          (match),
       .active_table   (active_table),
@@ -430,6 +441,44 @@ module lbs_top
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
       .ev           (bvn_ev)
+  );
+
+  assign cioq_rx_valid = 1'b0;
+  assign cioq_rx = '0;
+
+  // The scheduler's rows hold down only the peers this node holds down
+  always_comb begin
+    for (int k = 0; k < LBS_MAX_NODES; k++) dst_down[k] = peer_state[k] == LBS_PEER_DOWN;
+  end
+
+  // The observation ports serve the testbenches alone
+  lbs_cioq_sched #(
+      .CFG(CFG)
+  ) u_cioq_sched (
+      .clk            (clk),
+      .rst_n          (dp_rst_n),
+      .slot_time      (slot_time),
+      .node_id        (ctrl.node_id),
+      .cioq_on        (cioq_on),
+      .dst_cells      (dst_cells),
+      .dst_down       (dst_down),
+      .step_valid     (cioq_step_valid),
+      .step           (cioq_step),
+      .pick_valid     (cioq_pick_valid),
+      .pick           (cioq_pick),
+      .rx_valid       (cioq_rx_valid),
+      .rx             (cioq_rx),
+      .tx_block       (cioq_block),
+      .voter          (cioq_voter),
+      .holding        (cioq_holding),
+      .ev             (cioq_ev),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .obs_valid      (),
+      .obs_mslot      (),
+      .obs_req        (),
+      .obs_grant_valid(),
+      .obs_grant_out  ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   lbs_slot_sel #(
@@ -636,7 +685,7 @@ module lbs_top
       .timer_ev    (dp_iso ? '0 : timer_ev),
       .reasm_ev    (dp_iso ? '0 : reasm_ev),
       .egress_ev   (dp_iso ? '0 : egress_ev),
-      .cioq_ev     ('0),
+      .cioq_ev     (dp_iso ? '0 : cioq_ev),
       .cioq_empty  (dp_iso ? 1'b0 : cioq_empty),
       .slot_time   (csr_time),
       .peer_state  (peer_state),
@@ -645,8 +694,8 @@ module lbs_top
       .egress_free (egress_free),
       .init_done   (init_done),
       .cioq_on     (cioq_on),
-      .cioq_voter  (1'b0),
-      .cioq_holding(1'b0),
+      .cioq_voter  (cioq_voter),
+      .cioq_holding(cioq_holding),
       .long_cells  (long_cells),
       .irq         (irq)
   );
