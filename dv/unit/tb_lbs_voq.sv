@@ -65,37 +65,39 @@ module tb_lbs_voq;
 
   always #1 clk = ~clk;
 
-  // DUT ports
-  lbs_ctrl_t                                           ctrl;
-  logic                                                init_done;
-  logic                                                enq_valid;
-  logic                                                enq_ready;
-  lbs_enq_req_t                                        enq;
-  logic          [         Queues-1:0]                 queue_over;
-  logic                                                free_low;
-  logic          [         Queues-1:0]                 queue_nonempty;
-  logic                                                deq_valid;
-  lbs_deq_req_t                                        deq;
-  logic                                                deq_rsp_valid;
-  lbs_deq_rsp_t                                        deq_rsp;
-  logic                                                cbuf_req_valid;
-  lbs_cbuf_req_t                                       cbuf_req;
-  logic                                                cbuf_rsp_valid;
-  lbs_cbuf_rsp_t                                       cbuf_rsp;
-  logic          [ LBS_CELL_CNT_W-1:0]                 free_count;
-  logic                                                flush_skip_valid;
-  logic          [     LBS_NODE_W-1:0]                 flush_skip_dst;
-  logic          [LBS_MAX_CLASSES-1:0][ LBS_SEQ_W-1:0] flush_skip_cells;
-  logic          [LBS_MAX_CLASSES-1:0][LBS_ENDS_W-1:0] flush_skip_ends;
-  logic                                                trunc_skip_valid;
-  logic          [    LBS_QUEUE_W-1:0]                 trunc_skip_queue;
-  logic          [      LBS_SEQ_W-1:0]                 trunc_skip_cells;
-  logic          [     LBS_ENDS_W-1:0]                 trunc_skip_ends;
-  logic                                                flush_skip_ready;
-  logic                                                trunc_skip_ready;
-  lbs_voq_ev_t                                         ev;
+  // CIOQ counts of the DUT
   logic          [  LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
-  logic          [ LBS_CELL_CNT_W-1:0]                 long_cells;
+  logic          [ LBS_CELL_CNT_W-1:0]                     long_cells;
+
+  // DUT ports
+  lbs_ctrl_t                                               ctrl;
+  logic                                                    init_done;
+  logic                                                    enq_valid;
+  logic                                                    enq_ready;
+  lbs_enq_req_t                                            enq;
+  logic          [         Queues-1:0]                     queue_over;
+  logic                                                    free_low;
+  logic          [         Queues-1:0]                     queue_nonempty;
+  logic                                                    deq_valid;
+  lbs_deq_req_t                                            deq;
+  logic                                                    deq_rsp_valid;
+  lbs_deq_rsp_t                                            deq_rsp;
+  logic                                                    cbuf_req_valid;
+  lbs_cbuf_req_t                                           cbuf_req;
+  logic                                                    cbuf_rsp_valid;
+  lbs_cbuf_rsp_t                                           cbuf_rsp;
+  logic          [ LBS_CELL_CNT_W-1:0]                     free_count;
+  logic                                                    flush_skip_valid;
+  logic          [     LBS_NODE_W-1:0]                     flush_skip_dst;
+  logic          [LBS_MAX_CLASSES-1:0][     LBS_SEQ_W-1:0] flush_skip_cells;
+  logic          [LBS_MAX_CLASSES-1:0][    LBS_ENDS_W-1:0] flush_skip_ends;
+  logic                                                    trunc_skip_valid;
+  logic          [    LBS_QUEUE_W-1:0]                     trunc_skip_queue;
+  logic          [      LBS_SEQ_W-1:0]                     trunc_skip_cells;
+  logic          [     LBS_ENDS_W-1:0]                     trunc_skip_ends;
+  logic                                                    flush_skip_ready;
+  logic                                                    trunc_skip_ready;
+  lbs_voq_ev_t                                             ev;
 
   // Numbering unit of the transmitter
   localparam int NodeBits = node_bits(CFG);
@@ -1897,8 +1899,9 @@ module tb_lbs_voq;
              n_deq_ok, n_deq_empty, n_read, ev_flushed, ev_leaked);
     $display("events: cell %0d/%0d, link %0d/%0d, free %0d/%0d", ev_cbuf_sec, ev_cbuf_ded,
              ev_link_sec, ev_link_ded, ev_free_sec, ev_free_ded);
-    $display("CIOQ counts: %0d cycles checked, most cells of one destination %0d, most long cells %0d",
-             n_dst_checks, dst_cells_max, long_cells_max);
+    $display(
+        "CIOQ counts: %0d cycles checked, most cells of one destination %0d, most long cells %0d",
+        n_dst_checks, dst_cells_max, long_cells_max);
     if (n_dst_checks == 0) tb_error("dst_cells never checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
