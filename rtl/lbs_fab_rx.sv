@@ -2,7 +2,8 @@
 // is computed, checked against the cyclic connection, the stage timing and the epoch in the next
 // cycle, and steered to the intermediate store, to reassembly and to the slot timer. A round of
 // mismatching visits from most peers is this node's own loss of alignment, and only a cell that
-// passes every check keeps its sender alive.
+// passes every check keeps its sender alive. Good first-stage cells also hand their CIOQ request
+// blocks to the scheduler.
 module lbs_fab_rx
   import lbs_pkg::*;
 #(
@@ -16,6 +17,7 @@ module lbs_fab_rx
     parameter type rx_good_t = lbs_rx_good_t,
     parameter type purge_t = lbs_purge_t,
     parameter type bvn_sig_t = lbs_bvn_sig_t,
+    parameter type cioq_rx_t = lbs_cioq_rx_t,
     parameter type ev_t = lbs_rx_ev_t
 ) (
     input logic clk,
@@ -24,6 +26,7 @@ module lbs_fab_rx
     input ctrl_t    ctrl,
     input time_t    slot_time,
     input bvn_sig_t bvn_sig,
+    input logic     cioq_on,
 
     input logic [LBS_CELL_W-1:0] fab_rx_data,
     input logic                  fab_rx_valid,
@@ -39,6 +42,9 @@ module lbs_fab_rx
 
     output logic   purge_valid,
     output purge_t purge,
+
+    output logic     cioq_rx_valid,
+    output cioq_rx_t cioq_rx,
 
     output logic misalign,
     output logic sig_stop,
@@ -259,6 +265,35 @@ module lbs_fab_rx
     end
   end
 
+  // Request blocks of good first-stage cells, and status cells whose CIOQ bit differs from ours
+  localparam int unsigned BlockW = $bits(lbs_cioq_block_t);
+  localparam int unsigned BlockLsb = LBS_HDR_W + 8 * LBS_CIOQ_PAYLOAD_BYTES;
+
+  lbs_cioq_block_t block;
+  logic            block_valid;
+  logic            cioq_differs;
+
+  always_comb begin
+    block = lbs_cioq_block_t'(word_q[BlockLsb+:BlockW]);
+    block_valid = in_service && good_full && !odd_q && block.present &&
+        (hdr.valid_bytes <= LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES));
+    cioq_differs = in_service && good_full && is_status && status_in_service &&
+        (sender != node_q) && (peer_state[sender] == LBS_PEER_UP) && (status.cioq_on != cioq_on);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cioq_rx_valid <= 1'b0;
+    else cioq_rx_valid <= block_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!odd_q) begin
+      cioq_rx.slot  <= rx_slot_q;
+      cioq_rx.src   <= LBS_NODE_W'(sender);
+      cioq_rx.block <= block;
+    end
+  end
+
   // Outputs, cycle c + 2
   logic                                  good_q;
   logic            [      NODE_BITS-1:0] good_id_q;
@@ -351,6 +386,7 @@ module lbs_fab_rx
       ev.peer_down <= peer_down;
       ev.peer_up <= peer_up;
       ev.sig_peer <= sig_peer;
+      ev.cioq_on_peer <= cioq_differs;
 
       good_q <= in_service && good_full;
       good_id_q <= sender;
@@ -476,6 +512,10 @@ module lbs_fab_rx
       valid_q |-> s2_mslot_q == rx_slot_q[LBS_MSLOT_W-1:0] - $past(
       offset_d(CFG, ctrl.lambda, ctrl.node_id)
   ));
+  // Request blocks come from even-cycle cells only
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |=> !cioq_rx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> cioq_rx.block.present);
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> $past(good_q));
   // Rejoin window against the whole subtraction
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q |-> rejoin_close == ((status.rejoin_frame - slot_time.frame) >> (LBS_REJOIN_WAIT_W + 1) == '0));

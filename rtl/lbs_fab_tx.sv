@@ -3,7 +3,8 @@
 // four slots before its launch slot, given its header and CRC, and sent in the even cycle. The
 // odd cycle carries the intermediate store's cell, and a status cell fills either cycle when
 // there is nothing else toward a peer that is not down. In-service status cells are built two
-// slots ahead; syncing ones are built a cycle ahead, so that they follow a relock closely.
+// slots ahead; syncing ones are built a cycle ahead, so that they follow a relock closely. In CIOQ
+// mode every even-cycle cell carries the scheduler's request block in payload bytes 229 to 239.
 module lbs_fab_tx
   import lbs_pkg::*;
 #(
@@ -17,6 +18,7 @@ module lbs_fab_tx
     parameter type cbuf_rsp_t = lbs_cbuf_rsp_t,
     parameter type mid_rd_t = lbs_mid_rd_t,
     parameter type bvn_sig_t = lbs_bvn_sig_t,
+    parameter type cioq_tx_t = lbs_cioq_tx_t,
     parameter type ev_t = lbs_tx_ev_t
 ) (
     input logic clk,
@@ -31,6 +33,11 @@ module lbs_fab_tx
 
     // Signature of the BvN table in force, for status cells
     input bvn_sig_t bvn_sig,
+
+    // Request block of the first-stage cell of slot cioq_block.slot (this slot plus 4), and the
+    // CIOQ bit in effect for status cells
+    input cioq_tx_t cioq_block,
+    input logic     cioq_on,
 
     input logic    launch_valid,
     input launch_t launch,
@@ -261,6 +268,26 @@ module lbs_fab_tx
   end
 
   // -----------------------------------------------------------------------------------------
+  // Request blocks, delayed to the builds: one slot for data cells, two for status cells
+  // -----------------------------------------------------------------------------------------
+
+  localparam int unsigned BlockW = $bits(lbs_cioq_block_t);
+  localparam int unsigned BlockLsb = LBS_HDR_W + 8 * LBS_CIOQ_PAYLOAD_BYTES;
+
+  cioq_tx_t data_block_q;
+  cioq_tx_t status_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_block_q   <= '0;
+      status_block_q <= '0;
+    end else if (slot_time.odd) begin
+      data_block_q   <= cioq_block;
+      status_block_q <= data_block_q;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
   // Data cell build, odd cycle of slot s - 3
   // -----------------------------------------------------------------------------------------
 
@@ -273,6 +300,9 @@ module lbs_fab_tx
   logic  [LBS_CELL_W-1:0] data_hold_q;
   logic                   data_hold_valid_q;
   logic  [          31:0] data_crc_q;
+  logic                   data_block_due;
+  logic                   data_block_on;
+  logic  [LBS_CELL_W-1:0] data_word;
 
   always_comb begin
     rsp_meta = meta_q[LBS_CBUF_RD_LAT-1];
@@ -296,6 +326,13 @@ module lbs_fab_tx
 
     data_ok = rsp_meta.read && cbuf_rsp_valid && !cbuf_rsp.ded;
     ded_drop = rsp_meta.read && cbuf_rsp_valid && cbuf_rsp.ded;
+
+    // A cell longer than 229 bytes keeps its bytes, and the assertion below reports it
+    data_block_due = data_block_q.valid && (data_block_q.slot[LBS_MSLOT_W-1:0] == rsp_meta.slot);
+    data_block_on = data_block_due &&
+        (cbuf_rsp.desc.valid_bytes <= LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES));
+    data_word = {cbuf_rsp.payload, data_hdr};
+    if (data_block_on) data_word[BlockLsb+:BlockW] = data_block_q.block;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -358,6 +395,7 @@ module lbs_fab_tx
       status.slot         = ahead.slot;
       status.bvn_valid    = bvn_sig.valid && (bvn_sig.epoch == ahead.epoch);
       status.bvn_sig      = bvn_sig.sig;
+      status.cioq_on      = cioq_on;
     end
 
     status_hdr = '0;
@@ -368,6 +406,64 @@ module lbs_fab_tx
     status_hdr.end_off = {LBS_MAX_ENDS{LBS_NO_END}};
     {status_hdr.fence_bits, status_hdr.fence_pair} =
         fence_report(ahead.slot[NODE_BITS+:PAIR_BITS], report_vec);
+  end
+
+  // Status blocks. The CRC unit sees the word with its block, for the even cycle. The odd cycle
+  // sends the same cell without it, and its CRC is corrected by the CRC of the block alone at
+  // its place in a zero word, less that of the zero word. Both fold to short XOR trees.
+  logic                  status_block_on;
+  logic [LBS_CELL_W-1:0] status_word;
+  logic [    BlockW-1:0] status_block_bits_q;
+  logic [    BlockW-1:0] status_hold_bits_q;
+  logic [LBS_CELL_W-1:0] block_word;
+  logic [          31:0] block_crc;
+  logic [          31:0] zero_crc;
+  logic [          31:0] block_delta_q;
+  logic                  unused_block_valid;
+  logic                  unused_zero_valid;
+
+  always_comb begin
+    status_block_on = in_service && status_block_q.valid && (status_block_q.slot == ahead.slot);
+    status_word = {(LBS_PAYLOAD_W - STATUS_W)'(0), status, status_hdr};
+    if (status_block_on) status_word[BlockLsb+:BlockW] = status_block_q.block;
+    block_word = '0;
+    block_word[BlockLsb+:BlockW] = status_block_bits_q;
+  end
+
+  lbs_crc32 #(
+      .DATA_W(LBS_CELL_W),
+      .STAGES(1)
+  ) u_block_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .data     (block_word),
+      .out_valid(unused_block_valid),
+      .crc      (block_crc)
+  );
+
+  lbs_crc32 #(
+      .DATA_W(LBS_CELL_W),
+      .STAGES(1)
+  ) u_zero_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .data     ('0),
+      .out_valid(unused_zero_valid),
+      .crc      (zero_crc)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_block_bits_q <= '0;
+      status_hold_bits_q  <= '0;
+      block_delta_q       <= '0;
+    end else if (!slot_time.odd) begin
+      status_block_bits_q <= status_block_on ? status_block_q.block : '0;
+      status_hold_bits_q  <= status_block_bits_q;
+      block_delta_q       <= block_crc ^ zero_crc;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -412,11 +508,11 @@ module lbs_fab_tx
   // Words are held in flops with no reset; their valid flags above are reset
   always_ff @(posedge clk) begin
     if (slot_time.odd) begin
-      data_word_q  <= {cbuf_rsp.payload, data_hdr};
+      data_word_q  <= data_word;
       data_hold_q  <= data_word_q;
       status_crc_q <= crc_out;
     end else begin
-      status_word_q <= {(LBS_PAYLOAD_W - STATUS_W)'(0), status, status_hdr};
+      status_word_q <= status_word;
       status_hold_q <= status_word_q;
       data_crc_q    <= crc_out;
     end
@@ -557,8 +653,9 @@ module lbs_fab_tx
       out_word         = status_hold_q;
       out_word[127:96] = crc_out;
     end else begin
-      out_word         = status_hold_q;
-      out_word[127:96] = status_crc_q;
+      out_word                   = status_hold_q;
+      out_word[BlockLsb+:BlockW] = status_hold_q[BlockLsb+:BlockW] ^ status_hold_bits_q;
+      out_word[127:96]           = status_crc_q ^ block_delta_q;
     end
   end
 
@@ -610,6 +707,23 @@ module lbs_fab_tx
       status.bvn_valid |-> in_service && bvn_sig.valid && (status.epoch == bvn_sig.epoch));
   assert property (@(posedge clk) disable iff (!rst_n)
       !in_service |-> (status.bvn_valid == 1'b0) && (status.bvn_sig == '0));
+  // Request blocks: the scheduler's block is for this slot plus 4 and holds over the slot, and a
+  // data cell due a block leaves room for it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cioq_block.valid && in_service |-> cioq_block.slot == slot_time.slot + LBS_SLOT_W'(4));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_time.odd && $past(
+      !slot_time.odd
+  ) && cioq_block.valid && $past(
+      cioq_block.valid
+  ) |-> $stable(
+      cioq_block
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_time.odd && data_ok && data_block_due |->
+      cbuf_rsp.desc.valid_bytes <= LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES));
+  // An odd-cycle status cell goes out without its block
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_time.odd && pick_status |-> out_word[BlockLsb+:BlockW] == '0);
 `endif
 
 endmodule

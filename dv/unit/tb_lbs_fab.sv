@@ -54,6 +54,25 @@ module tb_lbs_fab;
     return p;
   endfunction
 
+  // CIOQ request block that node n offers for its first-stage cell of slot s. A few are marked
+  // not present, which receivers must pass over.
+  localparam int BLOCK_W = $bits(lbs_cioq_block_t);
+  localparam int BLOCK_LSB = 8 * LBS_CIOQ_PAYLOAD_BYTES;  // in the payload
+
+  function automatic lbs_cioq_block_t block_of(int n, longint s);
+    bit [63:0] h;
+    bit [63:0] g;
+    lbs_cioq_block_t b;
+    h = (u64'(s) * 64'h9e37_79b9_7f4a_7c15) ^ (u64'(n + 1) * 64'hc2b2_ae3d_27d4_eb4f);
+    g = (h ^ (h >> 29)) * 64'hbf58_476d_1ce4_e5b9;
+    b.count = h;
+    b.sig = g[15:0];
+    b.missed = g[21:16];
+    b.voter = g[22];
+    b.present = (s % 11) != 3;
+    return b;
+  endfunction
+
   // Full slot from 12 low bits, the latest not after the reference slot
   function automatic longint full_slot(longint ref_slot, logic [11:0] low);
     return ref_slot - longint'((ref_slot[11:0] - low) & 12'hfff);
@@ -124,6 +143,10 @@ module tb_lbs_fab;
   bit                                                    hold_launch     [N];
   lbs_bvn_sig_t                                          bvn_sig         [N];
   logic                                                  sig_stop        [N];
+  lbs_cioq_tx_t                                          cioq_block      [N];
+  logic                                                  cioq_on         [N];
+  logic                                                  cioq_rx_valid   [N];
+  lbs_cioq_rx_t                                          cioq_rx         [N];
 
   // Signature of each node's BvN table for each epoch, as the schedule table would report it. It
   // is set in the negative-edge process from the node's epoch of that cycle.
@@ -175,6 +198,8 @@ module tb_lbs_fab;
         .slot_time       (tm[n]),
         .peer_state      (peer_state[n]),
         .bvn_sig         (bvn_sig[n]),
+        .cioq_block      (cioq_block[n]),
+        .cioq_on         (cioq_on[n]),
         .launch_valid    (launch_valid[n]),
         .launch          (launch[n]),
         .cbuf_req_valid  (cbuf_req_valid[n]),
@@ -208,6 +233,7 @@ module tb_lbs_fab;
         .ctrl         (ctrl[n]),
         .slot_time    (tm[n]),
         .bvn_sig      (bvn_sig[n]),
+        .cioq_on      (cioq_on[n]),
         .fab_rx_data  (rx_data[n]),
         .fab_rx_valid (rx_valid[n]),
         .mid_wr_valid (mid_wr_valid[n]),
@@ -218,6 +244,8 @@ module tb_lbs_fab;
         .rx_good      (rx_good[n]),
         .purge_valid  (purge_valid[n]),
         .purge        (purge[n]),
+        .cioq_rx_valid(cioq_rx_valid[n]),
+        .cioq_rx      (cioq_rx[n]),
         .misalign     (misalign[n]),
         .sig_stop     (sig_stop[n]),
         .peer_state   (peer_state[n]),
@@ -276,7 +304,8 @@ module tb_lbs_fab;
     INJ_STAMP_S1,
     INJ_STAMP_STATUS,
     INJ_EPOCH_S1,
-    INJ_DST_S2
+    INJ_DST_S2,
+    INJ_CRC_STATUS
   } inj_e;
   inj_e  inj_kind;
   int    inj_node;
@@ -304,6 +333,7 @@ module tb_lbs_fab;
     case (kind)
       INJ_CRC_S1, INJ_STAMP_S1, INJ_EPOCH_S1: return h.is_data && !odd;
       INJ_CRC_S2, INJ_DST_S2: return h.is_data && odd;
+      INJ_CRC_STATUS: return !h.is_data && !odd && (st.node_state == LBS_NODE_IN_SERVICE);
       INJ_STAMP_STATUS: return !h.is_data && (st.node_state == LBS_NODE_IN_SERVICE);
       default: return 1'b0;
     endcase
@@ -313,7 +343,7 @@ module tb_lbs_fab;
     lbs_hdr_t h;
     h = w[LBS_HDR_W-1:0];
     case (kind)
-      INJ_CRC_S1, INJ_CRC_S2: w[1000] = ~w[1000];
+      INJ_CRC_S1, INJ_CRC_S2, INJ_CRC_STATUS: w[1000] = ~w[1000];
       INJ_STAMP_S1, INJ_STAMP_STATUS: begin
         h.mslot = h.mslot + 12'd1;
         w[LBS_HDR_W-1:0] = h;
@@ -542,7 +572,7 @@ module tb_lbs_fab;
         r.ends = -1;
         r.desc = '0;
         r.desc.nends = 3'(r.nends);
-        r.desc.valid_bytes = 8'($urandom_range(1, 240));
+        r.desc.valid_bytes = 8'($urandom_range(1, cioq_short ? LBS_CIOQ_PAYLOAD_BYTES : 240));
         r.desc.starts_pkt = 1'($urandom_range(1));
         for (int e = 0; e < LBS_MAX_ENDS; e++)
         r.desc.end_off[e] = (e < r.nends) ? 8'(e * 50 + 10) : LBS_NO_END;
@@ -641,6 +671,183 @@ module tb_lbs_fab;
     cells[n][t].ends = ends_model[n][flow];
     seq_model[n][flow] = (seq_model[n][flow] + 1) % 4096;
     ends_model[n][flow] = (ends_model[n][flow] + cells[n][t].nends) % 64;
+  endtask
+
+  // -------------------------------------------------------------------------------------------
+  // CIOQ request blocks: the offer of each node per slot, the cells it must send, and the blocks
+  // and CIOQ-bit differences its receiver must report
+  // -------------------------------------------------------------------------------------------
+
+  typedef struct {
+    longint          due;
+    int              src;
+    longint          slot;
+    lbs_cioq_block_t block;
+  } blk_exp_t;
+
+  bit       cioq_short;  // launched cells hold at most 229 bytes
+  bit       blk_en                                               [N];
+  bit       blk_slot_valid                                       [N];
+  bit       blk_offered                                          [N] [longint];
+  blk_exp_t blk_exp                                              [N] [$];
+  longint   peer_exp                                             [N] [$];
+  longint   cioq_on_changed                                      [N];
+  int n_tx_data_blocks, n_tx_status_blocks, n_tx_plain, n_tx_odd;
+  int n_rx_blocks, n_rx_absent, n_crc_blocked, n_peer_diff;
+
+  function automatic bit block_due(int n, longint s);
+    return blk_offered[n].exists(s) && blk_offered[n][s];
+  endfunction
+
+  // Payload of a first-stage cell as node n sends it in slot s
+  function automatic logic [LBS_PAYLOAD_W-1:0] sent_payload(int n, int ptr, longint s, int vb);
+    logic [LBS_PAYLOAD_W-1:0] p;
+    p = payload_of(n, ptr);
+    if (block_due(n, s) && (vb <= LBS_CIOQ_PAYLOAD_BYTES)) p[BLOCK_LSB+:BLOCK_W] = block_of(n, s);
+    return p;
+  endfunction
+
+  task automatic set_cioq_on(int n, bit on);
+    if (cioq_on[n] != on) cioq_on_changed[n] = gc;
+    cioq_on[n] = on;
+  endtask
+
+  task automatic cioq_side(int n);
+    longint s;
+    bit quiet;
+    bit quiet_check;
+    s = longint'(tm[n].slot);
+    quiet = (gc - cioq_on_changed[n] > 8);
+    quiet_check = (gc - cioq_on_changed[n] > 8 + LBS_RX_LAT);
+
+    // Offer for slot s + 4, fixed in the even cycle and held over the slot
+    if (!tm[n].odd) begin
+      blk_slot_valid[n]   = blk_en[n] && (tm[n].node_state == LBS_NODE_IN_SERVICE);
+      blk_offered[n][s+4] = blk_slot_valid[n];
+      if (blk_offered[n].exists(s - 64)) blk_offered[n].delete(s - 64);
+    end
+    cioq_block[n].valid = blk_slot_valid[n];
+    cioq_block[n].slot  = LBS_SLOT_W'(s + 4);
+    cioq_block[n].block = block_of(n, s + 4);
+
+    // Transmit port: blocks of even-cycle status cells, none in odd cycles, and the CIOQ bit
+    if (tx_valid[n]) begin
+      lbs_hdr_t h;
+      lbs_status_t st;
+      logic [BLOCK_W-1:0] bits;
+      logic [LBS_PAYLOAD_W-1:0] rest;
+      h = tx_data[n][LBS_HDR_W-1:0];
+      st = tx_data[n][LBS_HDR_W+:$bits(lbs_status_t)];
+      bits = tx_data[n][LBS_HDR_W+BLOCK_LSB+:BLOCK_W];
+      rest = tx_data[n][LBS_CELL_W-1:LBS_HDR_W];
+      rest[BLOCK_LSB+:BLOCK_W] = '0;
+      rest[$bits(lbs_status_t)-1:0] = '0;
+      if (!h.is_data) begin
+        logic [BLOCK_W-1:0] want;
+        want = (!tm[n].odd && block_due(n, s)) ? block_of(n, s) : '0;
+        if ((bits != want) || (rest != '0)) begin
+          $error("node %0d: status cell of slot %0d odd %0d carries block %h, expected %h", n, s,
+                 tm[n].odd, bits, want);
+          errors++;
+        end
+        if (tm[n].odd) n_tx_odd++;
+        else if (want != '0) n_tx_status_blocks++;
+        else n_tx_plain++;
+        if (quiet && (st.cioq_on != ((st.node_state == LBS_NODE_IN_SERVICE) && cioq_on[n]))) begin
+          $error("node %0d: status cell cioq_on %0b, node has %0b", n, st.cioq_on, cioq_on[n]);
+          errors++;
+        end
+      end else if (!tm[n].odd) begin
+        if (block_due(n, s) && (h.valid_bytes <= LBS_CIOQ_PAYLOAD_BYTES)) n_tx_data_blocks++;
+        else n_tx_plain++;
+      end else begin
+        n_tx_odd++;
+      end
+    end
+
+    // Blocks handed to the scheduler, exactly LBS_RX_LAT cycles after the port
+    if (cioq_rx_valid[n]) begin
+      if ((blk_exp[n].size() == 0) || (blk_exp[n][0].due != gc)) begin
+        $error("node %0d: block handed over in cycle %0d without a good cell", n, gc);
+        errors++;
+      end else begin
+        blk_exp_t e;
+        e = blk_exp[n].pop_front();
+        if ((int'(cioq_rx[n].src) != e.src) || (longint'(cioq_rx[n].slot) != e.slot) ||
+            (cioq_rx[n].block != e.block)) begin
+          $error("node %0d: block from %0d slot %0d %h, expected from %0d slot %0d %h", n,
+                 cioq_rx[n].src, cioq_rx[n].slot, cioq_rx[n].block, e.src, e.slot, e.block);
+          errors++;
+        end
+        n_rx_blocks++;
+      end
+    end
+    while ((blk_exp[n].size() > 0) && (blk_exp[n][0].due <= gc)) begin
+      $error("node %0d: block from %0d slot %0d not handed over", n, blk_exp[n][0].src,
+             blk_exp[n][0].slot);
+      errors++;
+      void'(blk_exp[n].pop_front());
+    end
+
+    // Status cells whose CIOQ bit differs, from up peers, also LBS_RX_LAT cycles on
+    if (quiet_check) begin
+      if (rx_ev[n].cioq_on_peer) begin
+        if ((peer_exp[n].size() == 0) || (peer_exp[n][0] != gc)) begin
+          $error("node %0d: cioq_on_peer in cycle %0d without a differing status cell", n, gc);
+          errors++;
+        end else begin
+          void'(peer_exp[n].pop_front());
+          n_peer_diff++;
+        end
+      end
+      while ((peer_exp[n].size() > 0) && (peer_exp[n][0] <= gc)) begin
+        $error("node %0d: differing status cell not reported", n);
+        errors++;
+        void'(peer_exp[n].pop_front());
+      end
+    end else begin
+      while ((peer_exp[n].size() > 0) && (peer_exp[n][0] <= gc)) void'(peer_exp[n].pop_front());
+    end
+
+    // Good cells on the receive port, judged by the receive checks
+    if (rx_valid[n] && (tm[n].node_state == LBS_NODE_IN_SERVICE)) begin
+      lbs_hdr_t rh;
+      lbs_status_t rst;
+      lbs_cioq_block_t rblk;
+      longint r;
+      int sender;
+      bit crc_ok;
+      bit good;
+      rh = rx_data[n][LBS_HDR_W-1:0];
+      rst = rx_data[n][LBS_HDR_W+:$bits(lbs_status_t)];
+      rblk = rx_data[n][LBS_HDR_W+BLOCK_LSB+:BLOCK_W];
+      r = longint'(tm[n].rx_slot);
+      sender = mod_n(longint'(n) - r);
+      crc_ok = rh.crc == ref_crc(rx_data[n]);
+      good = crc_ok && (rh.src == sender);
+      if (rh.is_data && tm[n].odd) good = 1'b0;
+      else if (rh.is_data) good = good && (rh.dst < N);
+      else
+        good = good && (rh.dst == n) &&
+            ((rst.node_state != LBS_NODE_IN_SERVICE) || (rh.mslot == r[11:0]));
+      if (!tm[n].odd && good && rblk.present && (rh.valid_bytes <= LBS_CIOQ_PAYLOAD_BYTES)) begin
+        blk_exp_t e;
+        e.due   = gc + LBS_RX_LAT;
+        e.src   = sender;
+        e.slot  = r;
+        e.block = rblk;
+        blk_exp[n].push_back(e);
+        if (block_due(sender, r) && (rblk != block_of(sender, r))) begin
+          $error("node %0d: block from %0d slot %0d is not the one offered", n, sender, r);
+          errors++;
+        end
+      end
+      if (!tm[n].odd && good && !rblk.present) n_rx_absent++;
+      if (!tm[n].odd && !crc_ok && rblk.present) n_crc_blocked++;
+      if (quiet && good && !rh.is_data && (rst.node_state == LBS_NODE_IN_SERVICE) &&
+          (sender != n) && (peer_state[n][sender] == LBS_PEER_UP) && (rst.cioq_on != cioq_on[n]))
+        peer_exp[n].push_back(gc + LBS_RX_LAT);
+    end
   endtask
 
   // -------------------------------------------------------------------------------------------
@@ -931,8 +1138,8 @@ module tb_lbs_fab;
           if ((h.src != n) || (h.dst != r.dst) || (h.cls != r.cls) || (h.epoch != r.epoch) ||
               (h.seq != r.seq) || (h.ends != r.ends) || (h.valid_bytes != r.desc.valid_bytes) ||
               (h.starts_pkt != r.desc.starts_pkt) || (h.end_off != r.desc.end_off) ||
-              (tx_data[n][LBS_CELL_W-1:LBS_HDR_W] != payload_of(
-                  n, r.ptr
+              (tx_data[n][LBS_CELL_W-1:LBS_HDR_W] != sent_payload(
+                  n, r.ptr, s, r.desc.valid_bytes
               ))) begin
             $error("node %0d: header or payload of match slot %0d (seq %0d/%0d ends %0d/%0d)", n,
                    t, h.seq, r.seq, h.ends, r.ends);
@@ -978,8 +1185,8 @@ module tb_lbs_fab;
         r = cells[src][t];
         if ((r.dst != n) || (out_cell[n].seq != r.seq) || (out_cell[n].ends != r.ends) ||
             (out_cell[n].cls != r.cls) || (out_cell[n].desc != r.desc) ||
-            (out_cell[n].payload != payload_of(
-                src, r.ptr
+            (out_cell[n].payload != sent_payload(
+                src, r.ptr, r.sent_slot, r.desc.valid_bytes
             )) || r.delivered || !r.sent) begin
           $error("node %0d: delivered cell from %0d match slot %0d differs", n, src, t);
           errors++;
@@ -1113,8 +1320,13 @@ module tb_lbs_fab;
       bvn_sig[n].sig   = bvn_on[n] ? sig_table[n][tm[n].epoch] : ~sig_table[n][tm[n].epoch];
       if (rst_n[n]) begin
         monitor(n);
+        cioq_side(n);
         drive_side(n);
       end else begin
+        cioq_block[n] = '0;
+        blk_slot_valid[n] = 1'b0;
+        blk_exp[n].delete();
+        peer_exp[n].delete();
         launch_valid[n] = 1'b0;
         cbuf_rsp_valid[n] = 1'b0;
         mid_rd_valid[n] = 1'b0;
@@ -1336,6 +1548,71 @@ module tb_lbs_fab;
       end
     end
     if (expect_all_delivered) expect_eq("sent cells not delivered", lost, 0);
+  endtask
+
+  // CIOQ request blocks. Every node offers a block for each slot, and node 0 alone has the CIOQ
+  // bit in effect. A data cell and an even-cycle status cell toward node 2 then fail their CRC.
+  // Last, every node has the bit and node 1 offers no blocks.
+  task automatic wait_injected();
+    int waited;
+    waited = 0;
+    while ((inj_kind != INJ_NONE) && (waited < 4000)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (inj_kind != INJ_NONE) begin
+      $error("fault never injected");
+      errors++;
+    end
+  endtask
+
+  task automatic test_cioq();
+    int target;
+    target = 2;
+    cioq_short = 1'b1;
+    start_fabric();
+    for (int n = 0; n < N; n++) blk_en[n] = 1'b1;
+    set_cioq_on(0, 1'b1);
+    run_traffic(300, 70);
+    if (n_peer_diff == 0) begin
+      $error("no differing CIOQ bit reported");
+      errors++;
+    end
+
+    load_pct = 70;
+    traffic  = 1'b1;
+    wait_cycles(100);
+    inj_node = target;
+    inj_kind = INJ_CRC_S1;
+    wait_injected();
+    wait_cycles(60);
+    inj_kind = INJ_CRC_STATUS;
+    wait_injected();
+    traffic = 1'b0;
+    wait_cycles(2 * (4 * N + L + 8));
+    expect_eq("crc_err_s1", cnt_crc_s1[target], 2);
+
+    for (int n = 0; n < N; n++) set_cioq_on(n, 1'b1);
+    blk_en[1] = 1'b0;
+    begin
+      int diff_before;
+      // Status cells built before the change still carry the old bit
+      wait_cycles(4 * (LAMBDA + 4));
+      diff_before = n_peer_diff;
+      run_traffic(200, 70);
+      expect_eq("differing CIOQ bits with every node alike", n_peer_diff, diff_before);
+    end
+    expect_no_errors_counted(target);
+    check_conservation(1'b0);
+    $display(
+        "cioq: sent %0d data and %0d status cells with blocks, %0d without, %0d odd; received %0d blocks, %0d absent, %0d with a bad CRC; %0d differing bits",
+        n_tx_data_blocks, n_tx_status_blocks, n_tx_plain, n_tx_odd, n_rx_blocks, n_rx_absent,
+        n_crc_blocked, n_peer_diff);
+    if ((n_tx_data_blocks == 0) || (n_tx_status_blocks == 0) || (n_tx_plain == 0) ||
+        (n_tx_odd == 0) || (n_rx_blocks == 0) || (n_rx_absent == 0) || (n_crc_blocked < 2)) begin
+      $error("CIOQ cases not all exercised");
+      errors++;
+    end
   endtask
 
   // Uncorrectable cell-buffer reads are dropped, freed and counted
@@ -2592,6 +2869,11 @@ module tb_lbs_fab;
       bvn_on[n] = 1'b0;
       for (int e = 0; e < 16; e++) sig_table[n][e] = '0;
       bvn_sig[n] = '0;
+      cioq_block[n] = '0;
+      cioq_on[n] = 1'b0;
+      cioq_on_changed[n] = 0;
+      blk_en[n] = 1'b0;
+      blk_slot_valid[n] = 1'b0;
       for (int k = 1; k < 4; k++) begin
         tx_hist_data[n][k]  = '0;
         tx_hist_valid[n][k] = 1'b0;
@@ -2631,6 +2913,7 @@ module tb_lbs_fab;
       "sig": test_sig();
       "sig_reset": test_sig_reset();
       "bad_stamp": test_bad_stamp();
+      "cioq": test_cioq();
       default: begin
         $error("unknown test %s", test);
         errors++;
