@@ -149,7 +149,18 @@ module tb_lbs_output;
     open_cell[flow] = null;
   endfunction
 
-  // Byte-granular packing into 240-byte payloads, at most four ends per cell
+  // Bytes past valid_bytes. With +junk they hold random nonzero values, and with +short cells
+  // close at 229 bytes and bytes 229 to 239 look like a CIOQ request block. Reassembly must
+  // ignore them, so packets stay byte-exact either way.
+  bit junk;
+  int cell_cap;
+  longint junk_cells;
+
+  function automatic byte unsigned junk_byte();
+    return 8'($urandom_range(255, 1));
+  endfunction
+
+  // Byte-granular packing into 240-byte payloads (229 with +short), at most four ends per cell
   function automatic void pack(int flow, int len, bit aborted, real flush_prob);
     packet_c p = new();
     p.flow = flow;
@@ -162,7 +173,7 @@ module tb_lbs_output;
     if (!CFG.packing) close_cell(flow);
     for (int pos = 0; pos < len; pos++) begin
       if (open_cell[flow] != null && open_cell[flow].nends == 4 &&
-          (len - pos) <= (240 - open_cell[flow].nbytes)) begin
+          (len - pos) <= (cell_cap - open_cell[flow].nbytes)) begin
         close_cell(flow);
       end
       if (open_cell[flow] == null) open_cell[flow] = new_cell(flow);
@@ -175,7 +186,7 @@ module tb_lbs_output;
         open_cell[flow].end_off[open_cell[flow].nends] = open_cell[flow].nbytes - 1;
         open_cell[flow].nends++;
       end
-      if (open_cell[flow].nbytes == 240) close_cell(flow);
+      if (open_cell[flow].nbytes == cell_cap) close_cell(flow);
     end
     at_packet_start[flow] = 1'b1;
     if (!CFG.packing && !aborted) close_cell(flow);
@@ -340,7 +351,10 @@ module tb_lbs_output;
       out_cell.desc.starts_pkt = c.starts;
       out_cell.desc.aborted = c.aborted;
       for (int k = 0; k < 4; k++) out_cell.desc.end_off[k] = 8'(c.end_off[k]);
-      for (int b = 0; b < 240; b++) out_cell.payload[8*b+:8] = c.payload[b];
+      for (int b = 0; b < 240; b++) begin
+        out_cell.payload[8*b+:8] = (junk && (b >= c.nbytes)) ? junk_byte() : c.payload[b];
+      end
+      if (junk && (c.nbytes < 240)) junk_cells++;
       next_purge = (i + 1 < to) && cells[i+1].purge_before;
       mode = next_purge ? $urandom_range(2) : 2;
       if (mode == 0) begin
@@ -954,6 +968,9 @@ module tb_lbs_output;
     int max_len;
     packet_c handed[Flows][$];
     if (!$value$plusargs("test=%s", test)) test = "inorder";
+    junk = $test$plusargs("junk");
+    cell_cap = $test$plusargs("short") ? LBS_CIOQ_PAYLOAD_BYTES : LBS_PAYLOAD_BYTES;
+    junk_cells = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     max_len = CFG.max_packet;
     out_valid = 0;
@@ -1413,6 +1430,14 @@ module tb_lbs_output;
     $display("%s: %0d cells, %0d packets, %0d delivered, gaps %0d, lost cells %0d, lost %0d + %0d",
              test, cells.size(), packets.size(), got_pkts, sum_gap, sum_lost_cells, sum_lost_pkts,
              sum_purged);
+    if (junk) begin
+      $display("%0d cells with nonzero bytes past valid_bytes, cells end at %0d bytes", junk_cells,
+               cell_cap);
+      if (junk_cells == 0) begin
+        $error("no cell with bytes past valid_bytes");
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
