@@ -186,9 +186,7 @@ module lbs_top
   lbs_cioq_pick_t cioq_pick;
   logic cioq_rx_valid;
   lbs_cioq_rx_t cioq_rx;
-  /* verilator lint_off UNUSEDSIGNAL */
   lbs_cioq_tx_t cioq_block;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
   logic [LBS_MAX_NODES-1:0] dst_down;
   logic cioq_voter;
@@ -443,9 +441,6 @@ module lbs_top
       .ev           (bvn_ev)
   );
 
-  assign cioq_rx_valid = 1'b0;
-  assign cioq_rx = '0;
-
   // The scheduler's rows hold down only the peers this node holds down
   always_comb begin
     for (int k = 0; k < LBS_MAX_NODES; k++) dst_down[k] = peer_state[k] == LBS_PEER_DOWN;
@@ -541,7 +536,10 @@ module lbs_top
       .peer_state   (peer_state),
       .fence_view   (fence_view),
       .fence_vec    (fence_vec),
-      .ev           (rx_ev)
+      .ev           (rx_ev),
+      .cioq_on      (cioq_on),
+      .cioq_rx_valid(cioq_rx_valid),
+      .cioq_rx      (cioq_rx)
   );
 
   lbs_mid #(
@@ -590,7 +588,9 @@ module lbs_top
       .fab_tx_valid    (tx_valid),
       .fab_tx_sos      (tx_sos),
       .init_done       (tx_init_done),
-      .ev              (tx_ev)
+      .ev              (tx_ev),
+      .cioq_block      (cioq_block),
+      .cioq_on         (cioq_on)
   );
 
   // ---------------------------------------------------------------------------------------------
