@@ -1896,6 +1896,13 @@ module tb_lbs_top;
         if (data > CFG.voq_cells || data + 4 < CFG.voq_cells) begin
           fail("reg_reset", $sformatf("VOQ_FREE %0d with one packet queued", data));
         end
+      end else if (LBS_REG_ADDRS[n] == LBS_REG_CIOQ_STATUS) begin
+        // The queued packet's cells of more than 229 bytes are long cells
+        reg_read(LBS_REG_CIOQ_STATUS, data);
+        if ((data & ~(32'h1ffff << LBS_CIOQ_STATUS_LONG_CELLS_LSB)) != 0 ||
+            (data >> LBS_CIOQ_STATUS_LONG_CELLS_LSB) > 4) begin
+          fail("reg_reset", $sformatf("CIOQ_STATUS %h with one packet queued", data));
+        end
       end else begin
         reg_check(LBS_REG_ADDRS[n], expected, mask);
       end
