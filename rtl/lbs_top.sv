@@ -179,8 +179,10 @@ module lbs_top
   logic launch_valid;
   lbs_launch_t launch;
 
-  // Queue totals for the CIOQ scheduler
+  // Steps and queue totals for the CIOQ scheduler
   /* verilator lint_off UNUSEDSIGNAL */
+  logic cioq_step_valid;
+  lbs_cioq_step_t cioq_step;
   logic [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cioq_empty;
@@ -382,8 +384,8 @@ module lbs_top
       .tbl_rd_ded     (tbl_rd_ded),
       .sig_stop       (sig_stop),
       .cioq_on        (cioq_on),
-      .cioq_step_valid(),
-      .cioq_step      (),
+      .cioq_step_valid(cioq_step_valid),
+      .cioq_step      (cioq_step),
       .cioq_pick_valid(1'b0),
       .cioq_pick      ('0),
       .match_valid    (match_valid),
