@@ -61,7 +61,8 @@
     for (int t = 0; t < 2; t++) begin
       logic [31:0] table_cfg;
       table_cfg = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
-      if (!table_cfg[LBS_TABLE0_CFG_MODE_LSB] && table_cfg[LBS_TABLE0_CFG_READY_LSB]) begin
+      if (table_cfg[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] == 0 &&
+          table_cfg[LBS_TABLE0_CFG_READY_LSB]) begin
         expected[LBS_TABLE_STATUS_READY_LSB+t] = 1'b1;
       end
     end

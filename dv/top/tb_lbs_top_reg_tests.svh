@@ -84,6 +84,13 @@
         if (data > CFG.voq_cells || data + 4 < CFG.voq_cells) begin
           fail("reg_reset", $sformatf("VOQ_FREE %0d with one packet queued", data));
         end
+      end else if (LBS_REG_ADDRS[n] == LBS_REG_CIOQ_STATUS) begin
+        // The queued packet's cells of more than 229 bytes are long cells
+        reg_read(LBS_REG_CIOQ_STATUS, data);
+        if ((data & ~(32'h1ffff << LBS_CIOQ_STATUS_LONG_CELLS_LSB)) != 0 ||
+            (data >> LBS_CIOQ_STATUS_LONG_CELLS_LSB) > 4) begin
+          fail("reg_reset", $sformatf("CIOQ_STATUS %h with one packet queued", data));
+        end
       end else begin
         reg_check(LBS_REG_ADDRS[n], expected, mask);
       end
@@ -124,7 +131,9 @@
     int unsigned expected_cause;
     table_cfg  = shadow[reg_index(t?LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG)];
     frame_word = shadow[reg_index(t?LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN)];
-    if (!table_cfg[LBS_TABLE0_CFG_READY_LSB] || !table_cfg[LBS_TABLE0_CFG_MODE_LSB]) return;
+    if (!table_cfg[LBS_TABLE0_CFG_READY_LSB] ||
+        table_cfg[LBS_TABLE0_CFG_MODE_LSB+:LBS_TABLE0_CFG_MODE_W] != 1)
+      return;
     if (frame_word != 0) fail("reg_check_table", "BvN frame not at its reset value");
     entries = (table_cfg >> LBS_TABLE0_CFG_ENTRIES_LSB) & ((1 << LBS_TABLE0_CFG_ENTRIES_W) - 1);
     expected_cause = (entries == 0 || entries > CFG.bvn_entries) ? 1 : 2;
