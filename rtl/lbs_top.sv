@@ -260,17 +260,18 @@ module lbs_top
   // ---------------------------------------------------------------------------------------------
 
   // The bit takes effect once no cell of more than 229 bytes is open in the packer or queued in
-  // the VOQs, and leaves it at once with EN or with a LAMBDA above the mode's limit. The packer
-  // counts a long cell as open until its append handshake and the VOQ counts it from a later
-  // cycle, so we ask for both to read clear over CioqSettle cycles in a row before the bit rises.
-  localparam int unsigned CioqSettle = LBS_APPEND_LAT + 1;
+  // the VOQs, and leaves it at once with EN or with a LAMBDA above the mode's limit. A long cell
+  // dequeued just before the drain can still wait up to 2N slots in the launch table, so both must
+  // read clear for 2N + 8 slots in a row before the bit rises.
+  localparam int unsigned CioqSettle = 2 * (2 * CFG.nodes + 8);
+  localparam int unsigned CioqSettleW = $clog2(CioqSettle + 1);
 
-  logic long_open;
+  logic                      long_open;
   logic [LBS_CELL_CNT_W-1:0] long_cells;
-  logic cioq_drained;
-  logic [CioqSettle-1:0] cioq_clear_q;
-  logic cioq_held_q;
-  logic cioq_on;
+  logic                      cioq_drained;
+  logic [   CioqSettleW-1:0] cioq_clear_q;
+  logic                      cioq_held_q;
+  logic                      cioq_on;
 
   assign cioq_drained = !long_open && (long_cells == '0);
 
@@ -278,12 +279,13 @@ module lbs_top
     if (!dp_rst_n) begin
       cioq_clear_q <= '0;
       cioq_held_q  <= 1'b0;
-    end else if (!ctrl.cioq_en) begin
+    end else if (!ctrl.cioq_en || !cioq_drained) begin
       cioq_clear_q <= '0;
-      cioq_held_q  <= 1'b0;
+      cioq_held_q  <= cioq_held_q && ctrl.cioq_en;
+    end else if (cioq_clear_q != CioqSettleW'(CioqSettle)) begin
+      cioq_clear_q <= cioq_clear_q + CioqSettleW'(1);
     end else begin
-      cioq_clear_q <= {cioq_clear_q[CioqSettle-2:0], cioq_drained};
-      if ((&cioq_clear_q) && cioq_drained) cioq_held_q <= 1'b1;
+      cioq_held_q <= 1'b1;
     end
   end
 
