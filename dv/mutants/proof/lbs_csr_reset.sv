@@ -36,7 +36,13 @@ module lbs_csr_reset
     input logic            [  LBS_MAX_NODES-1:0] fence_vec,
     input logic            [ LBS_CELL_CNT_W-1:0] voq_free,
     input logic            [LBS_CHUNK_PTR_W-1:0] egress_free,
-    input logic                                  init_done
+    input logic                                  init_done,
+    input lbs_cioq_ev_t                          cioq_ev,
+    input logic                                  cioq_empty,
+    input logic                                  cioq_on,
+    input logic                                  cioq_voter,
+    input logic                                  cioq_holding,
+    input logic            [ LBS_CELL_CNT_W-1:0] long_cells
 );
 
   // Both copies start from a register reset, and take any reset after it
@@ -102,6 +108,12 @@ module lbs_csr_reset
       .voq_free    (voq_free),
       .egress_free (egress_free),
       .init_done   (init_done),
+      .cioq_ev     (cioq_ev),
+      .cioq_empty  (cioq_empty),
+      .cioq_on     (cioq_on),
+      .cioq_voter  (cioq_voter),
+      .cioq_holding(cioq_holding),
+      .long_cells  (long_cells),
       .irq         (original.irq)
   );
 
@@ -146,6 +158,12 @@ module lbs_csr_reset
       .voq_free    (voq_free),
       .egress_free (egress_free),
       .init_done   (init_done),
+      .cioq_ev     (cioq_ev),
+      .cioq_empty  (cioq_empty),
+      .cioq_on     (cioq_on),
+      .cioq_voter  (cioq_voter),
+      .cioq_holding(cioq_holding),
+      .long_cells  (long_cells),
       .irq         (mutant.irq)
   );
 
