@@ -5,7 +5,8 @@ The architecture was reviewed before design work began. Reviewers who had no par
 concrete cases through it and recomputed its budgets, and every fault they could show is listed
 below with its fix. Rows R1 to R12 come from the first review and rows C1 to C6 from a second one. Rows B1 to B5 come
 from the review of the Birkhoff–von Neumann schedule mode, which was added after release 1.0 and
-reviewed the same way before its design. Tests named here are in the test lists under ``dv/``; a test marked "planned" does not exist yet.
+reviewed the same way before its design. Rows S1 to S6 come from the review of the speedup-two CIOQ
+mode, S6 being a fault found while its specification was written. Tests named here are in the test lists under ``dv/``; a test marked "planned" does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -219,3 +220,61 @@ reviewed the same way before its design. Tests named here are in the test lists 
        table check refuses a table with more entries than the bank holds.
      - make bvn-check (the reviewer's case and random N = 32 matrices), top_bvn_refused_over,
        bvn_check_causes
+   * - S1
+     - At *N* = 32 node 7 takes a datapath reset. Every other node still holds it up for about 2N
+       slots and misses its request blocks. If a missed block put the node that missed it out of
+       step, every node would stop launching until the next frame start, and CIOQ service would stop
+       across the fabric for up to a whole frame.
+     - high
+     - Rows are applied by agreement. Every node's missed list travels in the list window that
+       follows the count window, a row is zeroed at every node when a voter's list names its
+       sender, and a missing list is no veto. Only a differing matching signature puts a node out
+       of step.
+     - top_cioq_reset_alone, top_cioq_peer_dies, top_cioq_lost_block, cioq_sched_lost,
+       cioq_sched_dying, cioq_sched_peer_reset, cioq_lost_block, cioq_late_node
+   * - S2
+     - The path from node 5 to node 9 fails one way. Node 9 declares 5 down and later 5 declares 9
+       down, while the other 30 hold both up. Request matrices built from each node's own peer
+       states differ, cells meet at intermediates and are dropped, again in every frame.
+     - high
+     - Local peer states never change the request matrix. Rows change only through the agreement,
+       the sender's own counts (zero for destinations it holds down) and a degraded CIOQ bank with
+       excluded nodes. Local fences only mask launches. This does not close the case: once the two
+       nodes hold each other down neither hears the other's list, and the nodes still split (see
+       the known issues).
+     - top_cioq_link_cut (failing, see the known issues), cioq_sched_excluded,
+       cioq_excluded, sched_cioq
+   * - S3
+     - Software sets ``CIOQ_CTRL.EN`` while 240-byte cells are queued. The transmitter writes the
+       block over the last payload bytes before the CRC, and the output delivers wrong bytes with a
+       good CRC.
+     - high
+     - The bit takes effect only once the packer holds no open cell longer than 229 bytes and the
+       cell buffer holds no such cell (``CIOQ_STATUS.LONG_CELLS``), shown by ``CIOQ_STATUS.ACTIVE``.
+       The transmitter asserts that no block overlaps valid bytes.
+     - top_cioq_enable, pack_cioq_switch, pack_cioq_toggle, fabric_cioq, output_junk
+   * - S4
+     - A 32-byte block leaves 208 of 240 payload bytes, 86.7%, below the 95% efficiency target, and
+       the bit stays set across frame, BvN and CIOQ epochs.
+     - high
+     - An 11-byte block: eight 8-bit counts of one slice, a one-entry missed list with the voter and
+       present bits, and a 16-bit signature, so 229 of 240 bytes (95.4%) carry packet data.
+     - top_cioq_efficiency
+   * - S5
+     - With 7-bit counts A · N must stay under 128, which leaves too little for the fabric latency,
+       and no largest λ was stated. A pair matched in every slot reaches zero with its queue still
+       backlogged.
+     - medium
+     - 8-bit counts, one capture in flight per pair (K ≥ A), a stated largest λ with A derived from
+       it, and (A − 1 + K) · N ≤ 255 checked for every supported N.
+     - cioq_sched_n8_backlog (λ = 6 at N = 8), make cioq-check (the bound at N = 4, 8, 16
+       and 32)
+   * - S6
+     - A missed list sent in the window right after the count window it reports on cannot be
+       complete. Window r + 1 starts at the slot after window r ends, and its first cells are built
+       four slots before that, while the last block of window r arrives λ slots after its end.
+     - high
+     - Lists travel in their own window, Δ = λ\ :sub:`max` + 6 slots behind the next count window.
+       With A = 4 at *N* = 32 that fixes λ\ :sub:`max` at 6 slots, and a larger ``LAMBDA`` keeps the
+       mode from taking effect.
+     - every cioq_sched test (lists compared in their own window), fabric_cioq_n8
