@@ -1798,7 +1798,9 @@ holds down). A node uses its own parts directly, so it never misses them.
 A receiver takes a block from a good first-stage cell (see `Receive checks`_) whose ``valid_bytes``
 is at most 229 and whose ``present`` bit is 1. It places both parts by the cell's receive slot, which
 is the sender's transmit slot. The missed list names the nodes, other than the sender and those
-excluded for round *r*′, whose count part of C(*r*′) the sender did not receive. Every node closes
+excluded for round *r*′, whose count part of C(*r*′) the sender did not receive. A node that
+entered service after the first slot of C(*r*′) sends 63 for it and counts nothing for it in
+``CNT_CIOQ_MISSED``. Every node closes
 its list of C(*r*′) before L(*r*′) begins, because the last count part of C(*r*′) has passed its
 receive checks at least Δ − λ\ :sub:`max` − 4 = 2 slots before the first cell of L(*r*′) is built.
 
@@ -1887,7 +1889,8 @@ differs from its own.
 - A voter with 2m > h is out of step. It becomes waiting and ``CNT_CIOQ_OUT_OF_STEP`` counts one.
   ``CNT_CIOQ_SIG`` counts m at every decision point of a voter.
 - A waiting node whose round *r* is the first round of a frame starts holding, and is then judged
-  as holding at the same decision point.
+  as holding at the same decision point. A voter that becomes waiting at D(*r*) starts holding no
+  earlier than the next frame.
 - A holding node has held round *r* when it received the count part of C(*r*) from every node whose
   row it applied, that is, from every node that is not excluded, not vetoed and not itself. If it
   has not, it is waiting again. If it has, and it has now held K + A rounds in a row from the first
