@@ -484,7 +484,8 @@ recorded in the next unused end offset.
 
 An open cell is closed and appended to its queue when any of these happens:
 
-- its 240th byte is written;
+- its 240th byte is written, or its 229th while ``CIOQ_CTRL.EN`` is set (see `Turning the mode
+  on`_);
 - its fourth end is written;
 - an aborted end is written;
 - it has been open ``FLUSH_TIMEOUT`` cycles, counted from the cycle its first byte was written
@@ -1748,9 +1749,12 @@ BvN frames run as before with the bit in effect.
 The long cells drain only while the input stage serves them, so software sets ``EN`` while a frame
 or BvN table is in use and switches to a CIOQ bank once ``ACTIVE`` reads 1 at every node. For
 example, software that sets ``EN`` while 40 cells of 240 bytes sit in the VOQs of node 2 reads
-``LONG_CELLS`` = 40, which falls as frame mode serves them. ``ACTIVE`` reads 1 only after the last one
-has been dequeued and every open cell longer than 229 bytes has been closed and sent. No byte of a
-packet is ever overwritten by a block.
+``LONG_CELLS`` = 40, which falls as frame mode serves them. ``ACTIVE`` reads 1 only once the last one
+has been dequeued, every open cell longer than 229 bytes has been closed and sent to the cell
+buffer, and 2N + 8 more slots have passed, in which the last dequeued long cell leaves the launch
+table. No byte of a packet is ever overwritten by a block. An open cell longer than 229 bytes on a
+queue that gets no more packets is closed by the flush timeout, so with ``FLUSH_TIMEOUT`` = 0 the bit
+can wait for that queue's next packet.
 
 Request blocks
 ~~~~~~~~~~~~~~
