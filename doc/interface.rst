@@ -1794,7 +1794,7 @@ holds down). A node uses its own parts directly, so it never misses them.
        C(*r*′) it did not receive (0 to 31), 62 for none, 63 for more than one.
    * - 237, bit 6
      - voter
-     - List part of L(*r*′). The sender is a voter for L(*r*′).
+     - List part of L(*r*′). The sender was a voter during round *r*′.
    * - 237, bit 7
      - present
      - 1 in every block.
@@ -1812,8 +1812,8 @@ Capture. Q\ :sub:`i`\ (*r*)[*k*] counts the cells for *k*, over all classes, who
 transmit slot (*r* + 1)\ *N* − 2 or earlier, less the cells dequeued for match slots up to
 (*r* + 1)\ *N* − 1 and the cells removed by flushes and truncations that took effect by the even
 cycle of transmit slot (*r* + 1)\ *N* − 1. It saturates at 255. It is 0 when the sender holds *k*
-down at that cycle, when *k* is excluded for round *r*, and when the sender is not a voter for
-L(*r*). Every cell counted in a capture is eligible for every match slot from (*r* + 1)\ *N* on.
+down at that cycle, when *k* is excluded for round *r*, and when the sender is not a voter during
+round *r*. Every cell counted in a capture is eligible for every match slot from (*r* + 1)\ *N* on.
 
 Signature. The signature of round *r* is the CRC-16 with polynomial 0x1021, initial value 0xFFFF, no
 reflection and no final XOR, over 6 · *N* bits for each match slot *t* = *rN* to *rN* + *N* − 1 in
@@ -1836,8 +1836,9 @@ which with λ ≤ λ\ :sub:`max` leaves the decision at least 5 slots.
 3. The applied count of pair (*i*, *k*) for *k* in slice *r* mod K is Q\ :sub:`i`\ (*r*)[*k*] when
    this node received the count part of C(*r*) from *i* and the row of *i* is not vetoed, and 0
    otherwise. Rows of excluded nodes are 0.
-4. At match slot (*r* + A)\ *N* the count of every pair of the slice becomes the applied count less
-   the grants of the pair in match slots (*r* + 1)\ *N* to (*r* + A)\ *N* − 1, floored at 0.
+4. At match slot (*r* + A)\ *N*, the apply point of round *r*, the count of every pair of the slice
+   becomes the applied count less the grants of the pair in match slots (*r* + 1)\ *N* to
+   (*r* + A)\ *N* − 1 that came at or after the last frame start, floored at 0.
    ``CNT_CIOQ_VETOED`` counts the rows that a veto zeroed, among the rows whose count part this
    node received.
 
@@ -1856,8 +1857,9 @@ Requests and the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every node keeps a count c(*i*, *k*) for every pair. At the first slot of every frame, whatever its
-table, all counts are set to 0, and no capture of an earlier round than that slot's is applied
-afterwards. Between applies a count falls by one with every grant of its pair. The request of
+table, all counts are set to 0 and every count of grants since a capture starts again from 0.
+Captures in flight are still applied at their apply points, less only the grants made since the
+frame start. Between applies a count falls by one with every grant of its pair. The request of
 pair (*i*, *k*) for match slot *t* is 1 when c(*i*, *k*) > 0 before the grants of *t*, neither *i*
 nor *k* is excluded and intermediate j(*t*) is not excluded. In a slot whose intermediate is
 excluded the matching is empty.
@@ -1883,24 +1885,26 @@ Voters and staying in step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A node is a voter, waiting or holding. After a datapath reset, on entering service, whenever the bit
-is not in effect and after leaving service it is waiting. Its state is decided at the decision
-points, and a change decided at D(*r*) applies to its list parts of L(*r* + A) and later, to its
-captures from round *r* + A on and to its launches from match round *r* + A on. At D(*r*) a node
-takes its own signature of round *r* and counts h, the other nodes from which it received the count
-part of C(*r*) and a list part of L(*r*) with ``voter`` set, and m, those among them whose signature
-differs from its own.
+is not in effect and after leaving service it is waiting. Its state changes only at apply points,
+where at match slot (*r* + A)\ *N* it acts on what it found at D(*r*), and a change applies at once
+to its launches. Its state during match round *r* decides its capture of round *r* and the
+``voter`` bit of its list parts of L(*r*). At D(*r*) a node finds whether it held round *r*, that is,
+whether it received the count part of C(*r*) from every node whose row it applied (every node that
+is not excluded, not vetoed and not itself). It also takes its own signature of round *r* and counts
+h, the other nodes from which it received the count part of C(*r*) and a list part of L(*r*) with
+``voter`` set, and m, those among them whose signature differs from its own. At the apply point of
+round *r*:
 
 - A voter with 2m > h is out of step. It becomes waiting and ``CNT_CIOQ_OUT_OF_STEP`` counts one.
   ``CNT_CIOQ_SIG`` counts m at every decision point of a voter.
-- A waiting node whose round *r* is the first round of a frame starts holding, and is then judged
-  as holding at the same decision point. A voter that becomes waiting at D(*r*) starts holding no
-  earlier than the next frame.
-- A holding node has held round *r* when it received the count part of C(*r*) from every node whose
-  row it applied, that is, from every node that is not excluded, not vetoed and not itself. If it
-  has not, it is waiting again. If it has, and it has now held K + A rounds in a row from the first
-  round of the frame, and 2m ≤ h, it is a voter.
+- A waiting node whose apply point is the first slot of a frame starts holding, and is then judged
+  as holding at the same apply point. A voter that becomes waiting at such an apply point starts
+  holding no earlier than the next frame.
+- A holding node that did not hold round *r* is waiting again. One that held it has held one more
+  round, and once it has held K + A rounds in a row from the frame start, at an apply point with
+  2m ≤ h, it is a voter.
 
-The counts rebuild from the first captures after a frame start, so after K + A rounds every count
+The counts rebuild from the captures applied after a frame start, so after K rounds every count
 is again a function of agreed blocks and of matchings made since the frame start. A node that
 joins holds a frame's first K + A rounds and so computes the same matchings as every voter.
 ``CIOQ_STATUS.VOTER`` and ``CIOQ_STATUS.HOLDING`` show the state. A node that missed a voter's list
