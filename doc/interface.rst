@@ -1861,8 +1861,10 @@ table, all counts are set to 0 and every count of grants since a capture starts 
 Captures in flight are still applied at their apply points, less only the grants made since the
 frame start. Between applies a count falls by one with every grant of its pair. The request of
 pair (*i*, *k*) for match slot *t* is 1 when c(*i*, *k*) > 0 before the grants of *t*, neither *i*
-nor *k* is excluded and intermediate j(*t*) is not excluded. In a slot whose intermediate is
-excluded the matching is empty.
+nor *k* is excluded, intermediate j(*t*) is not excluded and *t* is not the first slot of a
+frame. In a slot whose intermediate is excluded, and in the first slot of every frame, the
+matching is empty. The table of a frame, and with it the excluded set, is known only from that first
+slot on, which is why it matches nothing.
 
 The matching of slot *t* is the wrapped wavefront over the requests with starting diagonal
 d = *t* mod *N*. For step *x* = 0, 1, ..., *N* − 1 in order and for every input *i* at once, let
@@ -1936,7 +1938,11 @@ Delay
 A cell appended to an empty queue is counted by the next capture of its slice, at most K rounds
 later, and requested from the apply of that capture A rounds after it. With the fabric otherwise
 idle such a cell is delivered within (K + A) · N + 2N − 1 slots plus 32 cycles of its append (319
-slots at *N* = 32, 127 at 8 and 95 at 4).
+slots at *N* = 32, 127 at 8 and 95 at 4, each plus 32 cycles). The worst case is a cell appended in
+the last slot of a round that its slice's capture has just closed. It is matched (K + A − 1) · N + 1
+slots later, in the first slot of the round of the next apply (one slot later if that slot starts a
+frame), and reaches reassembly D(*k*) + R slots after that, which is at most (K + A) · N + N + 8 + λ
+slots and so within the bound for every λ ≤ λ\ :sub:`max`.
 
 Counters of the mode
 ~~~~~~~~~~~~~~~~~~~~
