@@ -1941,7 +1941,7 @@ idle such a cell is delivered within (K + A) · N + 2N − 1 slots plus 32 cycle
 slots at *N* = 32, 127 at 8 and 95 at 4, each plus 32 cycles). The worst case is a cell appended in
 the last slot of a round that its slice's capture has just closed. It is matched (K + A − 1) · N + 1
 slots later, in the first slot of the round of the next apply (one slot later if that slot starts a
-frame), and reaches reassembly D(*k*) + R slots after that, which is at most (K + A) · N + N + 8 + λ
+frame), and reaches reassembly D(*k*) + R slots after that, which is at most (K + A) · N + N + 9 + λ
 slots and so within the bound for every λ ≤ λ\ :sub:`max`.
 
 Counters of the mode
