@@ -116,14 +116,14 @@ module lbs_cioq_agree
   logic         in_service;
   logic         force_wait;
   logic [N-1:0] self;
-  logic         even;
+  logic         next_even;
 
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     force_wait = !cioq_on || !in_service || !slot_time.locked;
     self = '0;
     self[self_id] = 1'b1;
-    even = !slot_time.odd && slot_time.locked;
+    next_even = slot_time.odd && slot_time.locked;
   end
 
   // Frames of the rounds in flight: the frame in force at the latest step and the one before.
@@ -179,19 +179,52 @@ module lbs_cioq_agree
     end
   end
 
-  // Opening: the cell of the window's first slot is on the port now
-  logic               open_now;
-  logic [  LOW_W-1:0] open_shift;
-  logic [ROUND_W-1:0] open_round;
-  logic [ RING_W-1:0] open_index;
-  logic               open_in_frame;
-  logic [      N-1:0] open_excl;
-  logic               open_first;
+  // Window triggers: the opening, when the cell of the count window's first slot is on the port,
+  // the close, once its last count part has been placed, and the decision, once the last list
+  // part has. Each is decoded in the odd cycle before the even cycle it fires in, so that it comes
+  // from a flop, and the next cycle's receive slot is then one more than the current one.
+  logic [            LOW_W-1:0] open_shift;
+  logic [ NODE_BITS+RING_W-1:0] close_shift;
+  logic [NODE_BITS+INDEX_W-1:0] decide_shift;
+  logic                         open_now;
+  logic [          ROUND_W-1:0] open_round;
+  logic                         close_now;
+  logic [           RING_W-1:0] close_index;
+  logic                         decide_now;
+  logic [          INDEX_W-1:0] decide_round;
 
   always_comb begin
-    open_shift = slot_time.rx_slot[LOW_W-1:0] - LOW_W'(OPEN_OFFSET);
-    open_now = even && (open_shift[NODE_BITS-1:0] == '0);
-    open_round = open_shift[LOW_W-1:NODE_BITS];
+    open_shift = slot_time.rx_slot[LOW_W-1:0] - LOW_W'(OPEN_OFFSET - 1);
+    close_shift = slot_time.rx_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(CLOSE_OFFSET - 1);
+    decide_shift = slot_time.rx_slot[NODE_BITS+INDEX_W-1:0] -
+        (NODE_BITS + INDEX_W)'(DECIDE_OFFSET - 1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_now     <= 1'b0;
+      open_round   <= '0;
+      close_now    <= 1'b0;
+      close_index  <= '0;
+      decide_now   <= 1'b0;
+      decide_round <= '0;
+    end else begin
+      open_now     <= next_even && (open_shift[NODE_BITS-1:0] == '0);
+      open_round   <= open_shift[LOW_W-1:NODE_BITS];
+      close_now    <= next_even && (close_shift[NODE_BITS-1:0] == '0);
+      close_index  <= close_shift[NODE_BITS+:RING_W];
+      decide_now   <= next_even && (decide_shift[NODE_BITS-1:0] == '0);
+      decide_round <= decide_shift[NODE_BITS+:INDEX_W];
+    end
+  end
+
+  // Opening
+  logic [RING_W-1:0] open_index;
+  logic              open_in_frame;
+  logic [     N-1:0] open_excl;
+  logic              open_first;
+
+  always_comb begin
     open_index = open_round[RING_W-1:0];
     open_in_frame = in_frame(open_round);
     open_excl = open_in_frame ? frame_excl : prev_excl;
@@ -256,38 +289,21 @@ module lbs_cioq_agree
 
   assign tx_missed = missed_code(rec_missing[tx_list_index]);
 
-  // End of a count window: its last count part has been placed
-  logic                        close_now;
-  logic [NODE_BITS+RING_W-1:0] close_shift;
-  logic [          RING_W-1:0] close_index;
-
-  always_comb begin
-    close_shift = slot_time.rx_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(CLOSE_OFFSET);
-    close_now   = even && (close_shift[NODE_BITS-1:0] == '0);
-    close_index = close_shift[NODE_BITS+:RING_W];
-  end
-
   // Decision, first cycle: vetoes, applied rows, h, m and the hold test
-  logic                         decide_now;
-  logic [NODE_BITS+INDEX_W-1:0] decide_shift;
-  logic [          INDEX_W-1:0] decide_round;
-  logic [           RING_W-1:0] decide_index;
-  logic [          SLICE_W-1:0] decide_slice;
-  logic                         own_voter;
-  logic [                N-1:0] own_missing;
-  logic [                N-1:0] own_veto;
-  logic                         own_many;
-  logic                         heard;
-  logic [                N-1:0] vetoed;
-  logic [                N-1:0] received;
-  logic [                N-1:0] others;
-  logic [                N-1:0] peers;
-  logic [                N-1:0] applied;
+  logic [ RING_W-1:0] decide_index;
+  logic [SLICE_W-1:0] decide_slice;
+  logic               own_voter;
+  logic [      N-1:0] own_missing;
+  logic [      N-1:0] own_veto;
+  logic               own_many;
+  logic               heard;
+  logic [      N-1:0] vetoed;
+  logic [      N-1:0] received;
+  logic [      N-1:0] others;
+  logic [      N-1:0] peers;
+  logic [      N-1:0] applied;
 
   always_comb begin
-    decide_shift = slot_time.rx_slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(DECIDE_OFFSET);
-    decide_now = even && (decide_shift[NODE_BITS-1:0] == '0);
-    decide_round = decide_shift[NODE_BITS+:INDEX_W];
     decide_index = decide_round[RING_W-1:0];
     decide_slice = slice_less(rx_slice, SLICE_W'(DECIDE_BACK));
 

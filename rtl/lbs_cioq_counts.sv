@@ -11,24 +11,22 @@ module lbs_cioq_counts
     localparam int unsigned N = CFG.nodes,
     localparam int unsigned NODE_BITS = $clog2(CFG.nodes),
     localparam int unsigned K = cioq_slice_rounds(CFG),
-    localparam int unsigned SLICE_W = $clog2(K)
+    localparam int unsigned SLICE_W = $clog2(K),
+    localparam int unsigned SLICES = cioq_slices(CFG)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Grants of one match slot, folded in when update is high
-    input logic                update,
+    // Grants of one match slot, valid for one cycle and zero otherwise
     input logic [N-1:0][N-1:0] grant,
 
     // Frame start: every count to 0 and no capture in flight applied
     input logic clear,
 
-    // Start of a capture's grant count, and the apply of a slice's capture
-    input logic               start,
-    input logic [SLICE_W-1:0] start_slice,
-    input logic               start_arm,
-    input logic               apply,
-    input logic [SLICE_W-1:0] apply_slice,
+    // Start of a capture's grant count, and the apply of a slice's capture, one bit per slice
+    input logic [SLICES-1:0] start,
+    input logic              start_arm,
+    input logic [SLICES-1:0] apply,
 
     // Count part of a received block, and this node's own
     input logic                                          fold_valid,
@@ -50,7 +48,6 @@ module lbs_cioq_counts
     output logic [N-1:0][N-1:0] ge2
 );
 
-  localparam int unsigned SLICES = cioq_slices(CFG);
   localparam int unsigned CNT_W = LBS_CIOQ_CNT_W;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
@@ -68,8 +65,8 @@ module lbs_cioq_counts
 
   always_comb begin
     for (int s = 0; s < SLICES; s++) begin
-      start_hit[s] = start && (start_slice == SLICE_W'(s));
-      apply_hit[s] = apply && (apply_slice == SLICE_W'(s)) && armed[s];
+      start_hit[s] = start[s];
+      apply_hit[s] = apply[s] && armed[s];
       zero_hit[s]  = zero_valid && (zero_slice == SLICE_W'(s));
       fold_hit[s]  = fold_valid && (fold_slice == SLICE_W'(s));
       own_hit[s]   = own_valid && (own_slice == SLICE_W'(s));
@@ -134,7 +131,7 @@ module lbs_cioq_counts
       count_t pending_next;
 
       always_comb begin
-        granted = update && grant[i][k];
+        granted = grant[i][k];
 
         if (start_hit[S]) pending_next = CNT_W'(granted);
         else if (zero_hit[S] && zero_rows[i]) pending_next = '0;
@@ -168,14 +165,11 @@ module lbs_cioq_counts
 
 `ifndef SYNTHESIS
   a_start_not_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) !(start && clear));
+  assert property (@(posedge clk) disable iff (!rst_n) !((start != '0) && clear));
   a_start_not_apply :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(start && apply && (start_slice == apply_slice)));
-  a_start_slice_range :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> 32'(start_slice) < K);
-  a_apply_slice_range :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |-> 32'(apply_slice) < K);
+  assert property (@(posedge clk) disable iff (!rst_n) (start & apply) == '0);
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start) && $onehot0(apply));
   a_own_row_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       fold_valid && own_valid |-> fold_row != own_row);
@@ -185,8 +179,7 @@ module lbs_cioq_counts
       // A grant needs a count, except the one folded in right after an apply, which was made
       // against the count the apply replaced
       a_grant_has_count :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          update && grant[i][k] |-> ge1[i][k] || $past(
+      assert property (@(posedge clk) disable iff (!rst_n) grant[i][k] |-> ge1[i][k] || $past(
           apply_hit[S], 2
       ));
       a_flags_match :
@@ -194,7 +187,7 @@ module lbs_cioq_counts
           ge1[i][k] == (count_q[i][k] != '0) && ge2[i][k] == (count_q[i][k] > 8'd1));
       a_grant_count_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n)
-          counting[i][S] && update && grant[i][k] && !start_hit[S] |-> pending_q[i][k] != CNT_MAX);
+          counting[i][S] && grant[i][k] && !start_hit[S] |-> pending_q[i][k] != CNT_MAX);
       a_count_no_rise :
       assert property (@(posedge clk) disable iff (!rst_n)
           !clear && !apply_hit[S] |=> count_q[i][k] <= $past(

@@ -113,35 +113,45 @@ module lbs_cioq_sched
     return result;
   endfunction
 
-  // One match slot of the signature: for each input, its grant bit and output, first bit first
-  function automatic logic [SIG_W-1:0] sig_step(logic [SIG_W-1:0] crc, logic [SIG_BITS-1:0] bits);
-    logic [SIG_W-1:0] state;
-    state = crc;
+  // The signature is linear in the running value and the slot's bits, so each result bit is
+  // the parity of those bits under a constant mask, worked out here from the serial rule with
+  // the running value in the low SIG_W bits and input bit j above them.
+  function automatic logic [SIG_W-1:0][SIG_BITS+SIG_W-1:0] sig_masks();
+    logic [SIG_W-1:0][SIG_BITS+SIG_W-1:0] depends;
+    logic [SIG_BITS+SIG_W-1:0] feedback;
+    for (int b = 0; b < SIG_W; b++) depends[b] = (SIG_BITS + SIG_W)'(1) << b;
     for (int j = SIG_BITS - 1; j >= 0; j--) begin
-      state = {state[SIG_W-2:0], 1'b0} ^ ((state[SIG_W-1] ^ bits[j]) ? SIG_POLY : '0);
+      feedback = depends[SIG_W-1] ^ ((SIG_BITS + SIG_W)'(1) << (SIG_W + j));
+      for (int b = SIG_W - 1; b > 0; b--) begin
+        depends[b] = depends[b-1] ^ (SIG_POLY[b] ? feedback : '0);
+      end
+      depends[0] = SIG_POLY[0] ? feedback : '0;
     end
-    return state;
+    return depends;
   endfunction
 
+  localparam logic [SIG_W-1:0][SIG_BITS+SIG_W-1:0] SIG_MASKS = sig_masks();
+
   logic                 in_service;
-  logic                 locked;
-  logic                 tick;
-  logic                 odd_tick;
+  logic                 next_even;
+  logic                 next_odd;
   logic [NODE_BITS-1:0] self_id;
   logic [NODE_BITS-1:0] slot_low;
+  logic [NODE_BITS-1:0] next_low;
 
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
-    locked     = slot_time.locked;
-    tick       = locked && !slot_time.odd;
-    odd_tick   = locked && slot_time.odd;
+    next_even  = slot_time.locked && slot_time.odd;
+    next_odd   = slot_time.locked && !slot_time.odd;
     self_id    = node_id[NODE_BITS-1:0];
     slot_low   = slot_time.slot[NODE_BITS-1:0];
+    next_low   = slot_time.odd ? slot_low + 1'b1 : slot_low;
   end
 
   // Slices of the rounds of the transmit and receive slots
   logic [SLICE_W-1:0] tx_slice;
   logic [SLICE_W-1:0] rx_slice;
+  logic [SLICE_W-1:0] next_slice;
 
   lbs_cioq_round #(
       .CFG(CFG)
@@ -163,46 +173,111 @@ module lbs_cioq_sched
       .slice(rx_slice)
   );
 
-  // Latest step, that of match slot t - 1 when the arbiter of t starts
-  // The active flag is not used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  step_t step_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  step_fresh_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_q       <= '0;
-      step_fresh_q <= 1'b0;
-    end else begin
-      step_fresh_q <= step_valid;
-      if (step_valid) step_q <= step;
+  always_comb begin
+    next_slice = tx_slice;
+    if (slot_time.odd && (slot_low == NODE_BITS'(N - 1))) begin
+      next_slice = (32'(tx_slice) == K - 1) ? '0 : tx_slice + 1'b1;
     end
   end
 
-  // Arbiter inputs in the even cycle of slot t - 3. The requests are the flags of the counts
-  // before the grants of t - 1, chosen by those grants.
-  logic [        N-1:0][N-1:0] grant;
-  logic                        grant_valid;
-  logic [        N-1:0][N-1:0] ge1;
-  logic [        N-1:0][N-1:0] ge2;
-  logic [        N-1:0][N-1:0] req;
-  logic                        run;
-  logic [NODE_BITS-1:0]        diagonal;
-  logic [NODE_BITS-1:0]        mid;
-  logic                        kill;
-  logic [        N-1:0]        excl;
-  logic [        N-1:0]        row_allow;
-  logic [        N-1:0]        col_allow;
+  // Everything below runs on decodes of the time base made a cycle ahead, so that they come
+  // from flops. While locked the time runs forward by one cycle at a time, and a node whose time
+  // jumps leaves service, so a decode that is one cycle late there does no harm.
+  logic                  tick;
+  logic                  odd_tick;
+  logic                  capture;
+  logic [   ROUND_W-1:0] capture_round;
+  logic [    VOTE_W-1:0] capture_vote_index;
+  logic                  capture_parity;
+  logic [   SLICE_W-1:0] capture_slice;
+  logic [    SLICES-1:0] start_hits;
+  logic [    SLICES-1:0] apply_hits;
+  logic [LBS_SLOT_W-1:0] slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick               <= 1'b0;
+      odd_tick           <= 1'b0;
+      capture            <= 1'b0;
+      capture_round      <= '0;
+      capture_vote_index <= '0;
+      capture_parity     <= 1'b0;
+      capture_slice      <= '0;
+      start_hits         <= '0;
+      apply_hits         <= '0;
+      slot_q             <= '0;
+    end else begin
+      tick               <= next_even;
+      odd_tick           <= next_odd;
+      capture            <= next_odd && (slot_low == NODE_BITS'(N - 1));
+      capture_round      <= slot_time.slot[NODE_BITS+:ROUND_W];
+      capture_vote_index <= slot_time.slot[NODE_BITS+:VOTE_W];
+      capture_parity     <= slot_time.slot[NODE_BITS];
+      capture_slice      <= tx_slice;
+      for (int x = 0; x < SLICES; x++) begin
+        // The capture of round r counts grants from match slot (r + 1)N, folded at slot
+        // (r + 1)N - 2, and its apply loads the counts for match slot (r + A)N at slot (r + A)N - 4.
+        start_hits[x] <= next_even && (next_low == NODE_BITS'(N - 2)) &&
+            (next_slice == SLICE_W'(x));
+        apply_hits[x] <= next_even && (next_low == NODE_BITS'((N - 4) % N)) && (slice_less(
+            next_slice, SLICE_W'((A - 1) % K)
+        ) == SLICE_W'(x));
+      end
+      slot_q <= slot_time.slot;
+    end
+  end
+
+  // Arbiter inputs for match slot t, taken from the step of t - 1 in the odd cycle of slot t - 4.
+  // The frame start of t is that step's frame end, and a frame start or an excluded intermediate
+  // leaves the matching empty. The counts are cleared at the frame start in the same even cycle.
+  logic [NODE_BITS-1:0] diagonal;
+  logic [NODE_BITS-1:0] step_diagonal;
+  logic [NODE_BITS-1:0] step_mid;
+  logic [        N-1:0] step_excl;
+  logic                 step_kill;
+  logic [        N-1:0] row_allow;
+  logic [        N-1:0] col_allow;
+  logic                 run_ok;
+  logic                 count_clear;
+  logic                 count_arm;
 
   always_comb begin
-    run = tick && step_fresh_q;
-    diagonal = step_q.mslot[NODE_BITS-1:0] + 1'b1;
-    mid = -diagonal;
-    excl = step_q.excluded[N-1:0];
-    kill = step_q.frame_end || excl[mid];
-    row_allow = (run && !kill) ? ~excl : '0;
-    col_allow = ~excl;
+    step_diagonal = step.mslot[NODE_BITS-1:0] + 1'b1;
+    step_mid = -step_diagonal;
+    step_excl = step.excluded[N-1:0];
+    step_kill = step.frame_end || step_excl[step_mid];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diagonal    <= '0;
+      row_allow   <= '0;
+      col_allow   <= '0;
+      run_ok      <= 1'b0;
+      count_clear <= 1'b0;
+      count_arm   <= 1'b0;
+    end else begin
+      run_ok      <= step_valid;
+      count_clear <= step_valid && step.frame_end;
+      count_arm   <= !(step_valid && step.frame_start);
+      if (step_valid) begin
+        diagonal  <= step_diagonal;
+        row_allow <= step_kill ? '0 : ~step_excl;
+        col_allow <= ~step_excl;
+      end else if (odd_tick) begin
+        row_allow <= '0;
+      end
+    end
+  end
+
+  // The requests are the flags of the counts before the grants of t - 1, chosen by those grants
+  logic [N-1:0][N-1:0] grant;
+  logic                grant_valid;
+  logic [N-1:0][N-1:0] ge1;
+  logic [N-1:0][N-1:0] ge2;
+  logic [N-1:0][N-1:0] req;
+
+  always_comb begin
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < N; k++) req[i][k] = grant[i][k] ? ge2[i][k] : ge1[i][k];
     end
@@ -222,29 +297,10 @@ module lbs_cioq_sched
       .grant      (grant)
   );
 
-  // Count controls, in the even cycle of transmit slot u, which folds the grants of u + 2.
-  // The capture of round r starts counting grants from match slot (r + 1)N, and its apply loads
-  // the counts for match slot (r + A)N.
-  logic               count_clear;
-  logic               count_start;
-  logic               count_arm;
-  logic               count_apply;
-  logic [SLICE_W-1:0] apply_slice;
-
-  always_comb begin
-    count_clear = tick && step_fresh_q && step_q.frame_end;
-    count_start = tick && (slot_low == NODE_BITS'(N - 2));
-    count_arm   = !(step_fresh_q && step_q.frame_start);
-    count_apply = tick && (slot_low == NODE_BITS'(N - 4));
-    apply_slice = slice_less(tx_slice, SLICE_W'((A - 1) % K));
-  end
-
   // Capture of this node's counts for round r, in the odd cycle of slot (r + 1)N - 1. A count is
   // 0 for a destination held down, excluded or missing, and all are 0 while we are not a voter.
   logic    [VOTE_RING-1:0] voter_round;
-  logic    [  ROUND_W-1:0] capture_round;
   logic    [        N-1:0] capture_excl;
-  logic                    capture;
   logic                    capture_voter;
   counts_t                 capture_counts;
   counts_t                 own_counts     [2];
@@ -253,16 +309,14 @@ module lbs_cioq_sched
   logic    [  SLICE_W-1:0] own_slice;
 
   always_comb begin
-    capture = odd_tick && (slot_low == NODE_BITS'(N - 1));
-    capture_round = slot_time.slot[NODE_BITS+:ROUND_W];
-    capture_voter = voter_round[slot_time.slot[NODE_BITS+:VOTE_W]];
+    capture_voter  = voter_round[capture_vote_index];
     capture_counts = '0;
-    for (int s = 0; s < SLICES; s++) begin
+    for (int x = 0; x < SLICES; x++) begin
       for (int b = 0; b < LBS_CIOQ_SLICE; b++) begin
-        if ((tx_slice == SLICE_W'(s)) && (s * LBS_CIOQ_SLICE + b < N) && capture_voter &&
-            !dst_down[s*LBS_CIOQ_SLICE+b] && !capture_excl[s*LBS_CIOQ_SLICE+b]) begin
-          if (dst_cells[s*LBS_CIOQ_SLICE+b][LBS_CELL_CNT_W-1:CNT_W] != '0) capture_counts[b] = '1;
-          else capture_counts[b] = dst_cells[s*LBS_CIOQ_SLICE+b][CNT_W-1:0];
+        if ((capture_slice == SLICE_W'(x)) && (x * LBS_CIOQ_SLICE + b < N) && capture_voter &&
+            !dst_down[x*LBS_CIOQ_SLICE+b] && !capture_excl[x*LBS_CIOQ_SLICE+b]) begin
+          if (dst_cells[x*LBS_CIOQ_SLICE+b][LBS_CELL_CNT_W-1:CNT_W] != '0) capture_counts[b] = '1;
+          else capture_counts[b] = dst_cells[x*LBS_CIOQ_SLICE+b][CNT_W-1:0];
         end
       end
     end
@@ -278,57 +332,75 @@ module lbs_cioq_sched
     end else begin
       own_valid <= capture;
       if (capture) begin
-        own_counts[slot_time.slot[NODE_BITS]] <= capture_counts;
-        own_parity <= slot_time.slot[NODE_BITS];
-        own_slice <= tx_slice;
+        own_counts[capture_parity] <= capture_counts;
+        own_parity <= capture_parity;
+        own_slice <= capture_slice;
       end
     end
   end
 
   // Received blocks, placed in the cycle after they arrive. Only a block of the previous
   // receive slot is taken, as the receiver gives them, so that every part meets its window.
-  rx_t        rx_q;
-  logic       rx_q_valid;
+  // The count part's round is (slot - COUNT_OFFSET) / N and the list part's
+  // (slot - LIST_OFFSET) / N.
+  logic [SIG_W-1:0] sig_ring[RING];
   logic [7:0] rx_age;
-  logic       rx_take;
+  logic rx_take;
+  // Slot minus offset: its low bits are the place in the window, and only the round is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NODE_BITS+RING_W-1:0] rx_count_shift;
+  logic [NODE_BITS+RING_W-1:0] rx_list_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RING_W-1:0] rx_count_index;
+  logic count_borrow;
+  logic [LBS_NODE_W-1:0] rx_src_q;
+  counts_t rx_count_q;
+  logic [LBS_CIOQ_MISS_W-1:0] rx_missed_q;
+  logic rx_voter_q;
+  logic rx_q_valid;
+  logic [RING_W-1:0] count_index;
+  logic [RING_W-1:0] list_index;
+  logic [SLICE_W-1:0] count_slice;
+  logic count_differs;
 
   always_comb begin
     rx_age = slot_time.rx_slot[7:0] - rx.slot[7:0];
     rx_take = rx_valid && rx.block.present && (32'(rx.src) < N) && (rx.src != node_id) &&
         (rx_age == 8'd1);
+    rx_count_shift = rx.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET);
+    rx_list_shift = rx.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(LIST_OFFSET);
+    rx_count_index = rx_count_shift[NODE_BITS+:RING_W];
+    // The block's slot is the receive slot before the current one, so its count round is
+    // (rx_slot - COUNT_OFFSET - 1) / N
+    count_borrow = slot_time.rx_slot[NODE_BITS-1:0] < NODE_BITS'((COUNT_OFFSET + 1) % N);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_q       <= '0;
-      rx_q_valid <= 1'b0;
+      rx_src_q      <= '0;
+      rx_count_q    <= '0;
+      rx_missed_q   <= '0;
+      rx_voter_q    <= 1'b0;
+      rx_q_valid    <= 1'b0;
+      count_index   <= '0;
+      list_index    <= '0;
+      count_slice   <= '0;
+      count_differs <= 1'b0;
     end else begin
       rx_q_valid <= rx_take;
-      if (rx_take) rx_q <= rx;
+      if (rx_take) begin
+        rx_src_q <= rx.src;
+        rx_count_q <= rx.block.count;
+        rx_missed_q <= rx.block.missed;
+        rx_voter_q <= rx.block.voter;
+        count_index <= rx_count_index;
+        list_index <= rx_list_shift[NODE_BITS+:RING_W];
+        count_slice <= slice_less(
+            rx_slice, SLICE_W'(((COUNT_OFFSET + 1) / N) % K) + SLICE_W'(count_borrow)
+        );
+        count_differs <= rx.block.sig != sig_ring[rx_count_index];
+      end
     end
-  end
-
-  // Slot minus offset: its low bits are the place in the window, and only the round is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NODE_BITS+RING_W-1:0] count_shift;
-  logic [NODE_BITS+RING_W-1:0] list_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [          RING_W-1:0] count_index;
-  logic [          RING_W-1:0] list_index;
-  logic                        count_borrow;
-  logic [         SLICE_W-1:0] count_slice;
-  logic [           SIG_W-1:0] sig_ring     [RING];
-
-  always_comb begin
-    count_shift = rx_q.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET);
-    list_shift = rx_q.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(LIST_OFFSET);
-    count_index = count_shift[NODE_BITS+:RING_W];
-    list_index = list_shift[NODE_BITS+:RING_W];
-    // The block's slot is the receive slot before the current one, so its count round is
-    // (rx_slot - COUNT_OFFSET - 1) / N
-    count_borrow = slot_time.rx_slot[NODE_BITS-1:0] < NODE_BITS'((COUNT_OFFSET + 1) % N);
-    count_slice =
-        slice_less(rx_slice, SLICE_W'(((COUNT_OFFSET + 1) / N) % K) + SLICE_W'(count_borrow));
   end
 
   // Agreement
@@ -358,13 +430,13 @@ module lbs_cioq_sched
       .query_excl       (capture_excl),
       .count_valid      (rx_q_valid),
       .count_index      (count_index),
-      .count_src        (rx_q.src[NODE_BITS-1:0]),
-      .count_sig_differs(rx_q.block.sig != sig_ring[count_index]),
+      .count_src        (rx_src_q[NODE_BITS-1:0]),
+      .count_sig_differs(count_differs),
       .list_valid       (rx_q_valid),
       .list_index       (list_index),
-      .list_src         (rx_q.src[NODE_BITS-1:0]),
-      .list_missed      (rx_q.block.missed),
-      .list_voter       (rx_q.block.voter),
+      .list_src         (rx_src_q[NODE_BITS-1:0]),
+      .list_missed      (rx_missed_q),
+      .list_voter       (rx_voter_q),
       .tx_list_index    (tx_list_index),
       .tx_missed        (tx_missed),
       .voter_round      (voter_round),
@@ -380,36 +452,31 @@ module lbs_cioq_sched
   lbs_cioq_counts #(
       .CFG(CFG)
   ) u_counts (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .update     (tick),
-      .grant      (grant),
-      .clear      (count_clear),
-      .start      (count_start),
-      .start_slice(tx_slice),
-      .start_arm  (count_arm),
-      .apply      (count_apply),
-      .apply_slice(apply_slice),
-      .fold_valid (rx_q_valid),
-      .fold_row   (rx_q.src[NODE_BITS-1:0]),
-      .fold_slice (count_slice),
-      .fold_count (rx_q.block.count),
-      .own_valid  (own_valid),
-      .own_row    (self_id),
-      .own_slice  (own_slice),
-      .own_count  (own_counts[own_parity]),
-      .zero_valid (zero_valid),
-      .zero_slice (zero_slice),
-      .zero_rows  (zero_rows),
-      .ge1        (ge1),
-      .ge2        (ge2)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grant     (grant),
+      .clear     (tick && count_clear),
+      .start     (start_hits),
+      .start_arm (count_arm),
+      .apply     (apply_hits),
+      .fold_valid(rx_q_valid),
+      .fold_row  (rx_src_q[NODE_BITS-1:0]),
+      .fold_slice(count_slice),
+      .fold_count(rx_count_q),
+      .own_valid (own_valid),
+      .own_row   (self_id),
+      .own_slice (own_slice),
+      .own_count (own_counts[own_parity]),
+      .zero_valid(zero_valid),
+      .zero_slice(zero_slice),
+      .zero_rows (zero_rows),
+      .ge1       (ge1),
+      .ge2       (ge2)
   );
 
   // Matching results. The step of t comes in the odd cycle of the arbiter's slot, and the
   // grants of t in the next cycle, where this node's row becomes the pick.
   logic                                 run_q;
-  logic [         N-1:0]                row_allow_q;
-  logic [         N-1:0]                col_allow_q;
   logic                                 match_step;
   logic                                 match_ok;
   logic [LBS_SLOT_W-1:0]                match_mslot;
@@ -419,18 +486,12 @@ module lbs_cioq_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q       <= 1'b0;
-      row_allow_q <= '0;
-      col_allow_q <= '0;
       match_step  <= 1'b0;
       match_ok    <= 1'b0;
       match_mslot <= '0;
     end else begin
-      run_q      <= run;
+      run_q      <= tick && run_ok;
       match_step <= step_valid;
-      if (tick) begin
-        row_allow_q <= row_allow;
-        col_allow_q <= col_allow;
-      end
       if (step_valid) begin
         match_ok    <= run_q;
         match_mslot <= step.mslot;
@@ -455,6 +516,8 @@ module lbs_cioq_sched
   logic  [         N-1:0][        N-1:0] obs_req_q;
   logic  [         N-1:0]                obs_granted_q;
   logic  [         N-1:0][NODE_BITS-1:0] obs_out_q;
+  logic  [         N-1:0]                obs_row_allow;
+  logic  [         N-1:0]                obs_col_allow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,22 +528,28 @@ module lbs_cioq_sched
       obs_req_q     <= '0;
       obs_granted_q <= '0;
       obs_out_q     <= '0;
+      obs_row_allow <= '0;
+      obs_col_allow <= '0;
     end else begin
       pick_valid_q <= match_step;
       obs_valid_q  <= match_step && grant_valid && match_ok;
       if (match_step) begin
         pick_q.mslot <= match_mslot;
-        pick_q.valid  <= grant_valid && match_ok && row_granted[self_id] &&
+        pick_q.valid <= grant_valid && match_ok && row_granted[self_id] &&
             voter_round[match_mslot[NODE_BITS+:VOTE_W]];
         pick_q.out <= LBS_NODE_W'(row_out[self_id]);
         obs_mslot_q <= match_mslot;
         obs_granted_q <= row_granted;
         obs_out_q <= row_out;
       end
+      if (tick) begin
+        obs_row_allow <= row_allow;
+        obs_col_allow <= col_allow;
+      end
       // In the odd cycle of slot t - 3 the flags hold the counts before the grants of t
       if (odd_tick) begin
         for (int i = 0; i < N; i++) begin
-          obs_req_q[i] <= row_allow_q[i] ? (ge1[i] & col_allow_q) : '0;
+          obs_req_q[i] <= obs_row_allow[i] ? (ge1[i] & obs_col_allow) : '0;
         end
       end
     end
@@ -503,15 +572,17 @@ module lbs_cioq_sched
   end
 
   // Signature of each round, over its matchings in order, in the odd cycle of slot t - 2
-  logic [SIG_W-1:0]    sig_state;
-  logic [SIG_W-1:0]    sig_next;
+  logic [   SIG_W-1:0] sig_state;
+  logic [   SIG_W-1:0] sig_base;
+  logic [   SIG_W-1:0] sig_next;
   logic [SIG_BITS-1:0] sig_bits;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
       sig_bits[SIG_BITS-1-6*i-:6] = {obs_granted_q[i], LBS_NODE_W'(obs_out_q[i])};
     end
-    sig_next = sig_step((obs_mslot_q[NODE_BITS-1:0] == '0) ? SIG_INIT : sig_state, sig_bits);
+    sig_base = (obs_mslot_q[NODE_BITS-1:0] == '0) ? SIG_INIT : sig_state;
+    for (int b = 0; b < SIG_W; b++) sig_next[b] = ^({sig_bits, sig_base} & SIG_MASKS[b]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,21 +597,21 @@ module lbs_cioq_sched
     end
   end
 
-  // Own block, registered for the slot of the next cycle. Its count part is that of the count
-  // window holding the block's slot s, round (s - W) / N - 1, and its list part that of the list
-  // window, round (s - W - Delta) / N - 2.
-  logic [       LBS_SLOT_W-1:0] block_slot;
+  // Own block, registered for the slot of the next cycle, which is slot_q + 1 in either phase.
+  // Its count part is that of the count window holding the block's slot and its list part that
+  // of the list window.
+  logic [LBS_SLOT_W-1:0] block_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ NODE_BITS+RING_W-1:0] tx_count_shift;
+  logic [NODE_BITS+RING_W-1:0] tx_count_shift;
   logic [NODE_BITS+INDEX_W-1:0] tx_list_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [           RING_W-1:0] tx_count_round;
-  logic [          INDEX_W-1:0] tx_list_round;
-  tx_t                          tx_next;
-  tx_t                          tx_q;
+  logic [RING_W-1:0] tx_count_round;
+  logic [INDEX_W-1:0] tx_list_round;
+  tx_t tx_next;
+  tx_t tx_q;
 
   always_comb begin
-    block_slot = slot_plus(slot_time.slot, slot_time.odd ? 3'd5 : 3'd4);
+    block_slot = slot_plus(slot_q, 3'd5);
     tx_count_shift = block_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET);
     tx_list_shift = block_slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(LIST_OFFSET);
     tx_count_round = tx_count_shift[NODE_BITS+:RING_W];
@@ -566,14 +637,16 @@ module lbs_cioq_sched
 
 `ifndef SYNTHESIS
   logic [LBS_SLOT_W-1:0] sva_ahead;
+  logic                  sva_locked;
 
-  assign sva_ahead = slot_plus(slot_time.slot, 3'd3);
+  assign sva_ahead  = slot_plus(slot_time.slot, 3'd3);
+  assign sva_locked = slot_time.locked;
 
   a_step_odd :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> slot_time.odd);
   a_step_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && locked |-> step.mslot == sva_ahead);
+      step_valid && sva_locked |-> step.mslot == sva_ahead);
   a_step_sequence :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid && $past(
       step_valid, 2
@@ -581,29 +654,39 @@ module lbs_cioq_sched
       step.mslot, 2
   ) + 1'b1);
   a_pick_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && locked |-> ##2 pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ##2 pick_valid);
   a_pick_has_step :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $past(step_valid, 2));
   a_grants_even :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !slot_time.odd);
+  a_decodes :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && $past(
+      sva_locked
+  ) |-> tick == !slot_time.odd && odd_tick == slot_time.odd);
   a_pick_is_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && pick.valid |-> obs_granted_q[self_id] &&
       LBS_NODE_W'(obs_out_q[self_id]) == pick.out && obs_mslot == pick.mslot);
-  a_empty_when_mid_excluded :
+  a_empty_when_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tick && step_fresh_q && excl[mid] |=> ##1 grant == '0);
+      tick && (row_allow == '0) |=> ##1 grant == '0);
   a_block_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) locked && slot_time.odd && $past(
-      locked
+  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && slot_time.odd && $past(
+      sva_locked
   ) |-> tx_block.slot == $past(
       tx_block.slot
   ));
+  a_block_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && $past(
+      sva_locked
+  ) |-> tx_block.slot == slot_plus(
+      slot_time.slot, 3'd4
+  ));
   a_rx_slot_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && locked && rx.block.present |-> rx_age == 8'd1);
+      rx_valid && sva_locked && rx.block.present |-> rx_age == 8'd1);
   a_own_not_received :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_q_valid |-> rx_q.src != node_id);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_q_valid |-> rx_src_q != node_id);
 
   logic [N-1:0] sva_cols;
 
