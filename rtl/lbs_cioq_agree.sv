@@ -171,6 +171,7 @@ module lbs_cioq_agree
   logic [RING-1:0]        rec_voter_heard;
   logic [RING-1:0][N-1:0] rec_excl;
   logic [RING-1:0]        rec_first;
+  logic [RING-1:0]        rec_opened;
   logic [RING-1:0][N-1:0] rec_missing;
 
   always_comb begin
@@ -257,6 +258,7 @@ module lbs_cioq_agree
       rec_voter_heard <= '0;
       rec_excl        <= '0;
       rec_first       <= '0;
+      rec_opened      <= '0;
     end else begin
       if (open_now) begin
         rec_received[open_index]    <= '0;
@@ -269,6 +271,7 @@ module lbs_cioq_agree
         rec_voter_heard[open_index] <= 1'b0;
         rec_excl[open_index]        <= open_excl;
         rec_first[open_index]       <= open_first;
+        rec_opened[open_index]      <= 1'b1;
       end
       if (count_valid && !rec_received[count_index][count_src]) begin
         rec_received[count_index][count_src] <= 1'b1;
@@ -336,6 +339,7 @@ module lbs_cioq_agree
   logic [COUNT_W-1:0] d_differ;
   logic               d_held;
   logic               d_first;
+  logic               d_opened;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +352,7 @@ module lbs_cioq_agree
       d_differ  <= '0;
       d_held    <= 1'b0;
       d_first   <= 1'b0;
+      d_opened  <= 1'b0;
     end else begin
       d_valid <= decide_now;
       if (decide_now) begin
@@ -359,6 +364,7 @@ module lbs_cioq_agree
         d_differ  <= COUNT_W'($countones(peers & rec_differs[decide_index]));
         d_held    <= (others & ~vetoed & ~rec_received[decide_index]) == '0;
         d_first   <= rec_first[decide_index];
+        d_opened  <= rec_opened[decide_index];
       end
     end
   end
@@ -425,8 +431,9 @@ module lbs_cioq_agree
 
   always_comb begin
     ev_next = '0;
-    if (close_now) ev_next.missed = (LBS_NODE_W + 1)'($countones(rec_missing[close_index]));
-    if (d_valid) begin
+    if (close_now && rec_opened[close_index])
+      ev_next.missed = (LBS_NODE_W + 1)'($countones(rec_missing[close_index]));
+    if (d_valid && d_opened) begin
       ev_next.vetoed = (LBS_NODE_W + 1)'(d_vetoed);
       if (state == VOTER) begin
         ev_next.sig = (LBS_NODE_W + 1)'(d_differ);
@@ -468,7 +475,8 @@ module lbs_cioq_agree
   assert property (@(posedge clk) disable iff (!rst_n) open_now |-> !sva_open[open_index]);
   a_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(open_now && close_now) && !(open_now && decide_now) && !(close_now && decide_now));
+      !(open_now && close_now) && !(open_now && decide_now) &&
+      !(close_now && decide_now && (close_index == decide_index)));
   a_decide_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_now && sva_open[decide_index] |-> sva_closed[decide_index]);

@@ -143,9 +143,14 @@ module lbs_cioq_sched
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
     next_even  = slot_time.locked && slot_time.odd;
     next_odd   = slot_time.locked && !slot_time.odd;
-    self_id    = node_id[NODE_BITS-1:0];
     slot_low   = slot_time.slot[NODE_BITS-1:0];
     next_low   = slot_time.odd ? slot_low + 1'b1 : slot_low;
+  end
+
+  // The node number is static, and a flop keeps it off the decision's paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) self_id <= '0;
+    else self_id <= node_id[NODE_BITS-1:0];
   end
 
   // Slices of the rounds of the transmit and receive slots
@@ -516,8 +521,7 @@ module lbs_cioq_sched
   logic  [         N-1:0][        N-1:0] obs_req_q;
   logic  [         N-1:0]                obs_granted_q;
   logic  [         N-1:0][NODE_BITS-1:0] obs_out_q;
-  logic  [         N-1:0]                obs_row_allow;
-  logic  [         N-1:0]                obs_col_allow;
+  logic  [         N-1:0][        N-1:0] obs_req_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,8 +532,7 @@ module lbs_cioq_sched
       obs_req_q     <= '0;
       obs_granted_q <= '0;
       obs_out_q     <= '0;
-      obs_row_allow <= '0;
-      obs_col_allow <= '0;
+      obs_req_early <= '0;
     end else begin
       pick_valid_q <= match_step;
       obs_valid_q  <= match_step && grant_valid && match_ok;
@@ -542,16 +545,11 @@ module lbs_cioq_sched
         obs_granted_q <= row_granted;
         obs_out_q <= row_out;
       end
+      // The requests as the arbiter took them, held until the odd cycle of slot t - 2
       if (tick) begin
-        obs_row_allow <= row_allow;
-        obs_col_allow <= col_allow;
+        for (int i = 0; i < N; i++) obs_req_early[i] <= row_allow[i] ? (req[i] & col_allow) : '0;
       end
-      // In the odd cycle of slot t - 3 the flags hold the counts before the grants of t
-      if (odd_tick) begin
-        for (int i = 0; i < N; i++) begin
-          obs_req_q[i] <= obs_row_allow[i] ? (ge1[i] & obs_col_allow) : '0;
-        end
-      end
+      if (odd_tick) obs_req_q <= obs_req_early;
     end
   end
 
@@ -673,12 +671,16 @@ module lbs_cioq_sched
   a_block_stable :
   assert property (@(posedge clk) disable iff (!rst_n) sva_locked && slot_time.odd && $past(
       sva_locked
+  ) && $past(
+      sva_locked, 2
   ) |-> tx_block.slot == $past(
       tx_block.slot
   ));
   a_block_slot :
   assert property (@(posedge clk) disable iff (!rst_n) sva_locked && $past(
       sva_locked
+  ) && $past(
+      sva_locked, 2
   ) |-> tx_block.slot == slot_plus(
       slot_time.slot, 3'd4
   ));
