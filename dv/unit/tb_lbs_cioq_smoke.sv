@@ -27,6 +27,7 @@ module tb_lbs_cioq_smoke;
   int                    drop_round;
   int                    drop_from;
   int                    drop_to;
+  logic [LBS_MAX_NODES-1:0] excluded;
 
   lbs_time_t                                          slot_time;
   lbs_cioq_step_t                                     step;
@@ -147,6 +148,7 @@ module tb_lbs_cioq_smoke;
     step.frame_start = (m % frame_len) == 0;
     step.frame_end = (m % frame_len) == frame_len - 1;
     step.active = 1'b1;
+    step.excluded = excluded;
   end
 
   always @(posedge clk) begin
@@ -171,7 +173,15 @@ module tb_lbs_cioq_smoke;
       end
       if (obs_valid[0]) begin
         matchings++;
-        for (int i = 0; i < N; i++) if (obs_gv[0][i]) grants_seen++;
+        for (int i = 0; i < N; i++) begin
+          if (obs_gv[0][i]) grants_seen++;
+          if (obs_gv[0][i] && (excluded[i] || excluded[obs_go[0][i]] ||
+                               excluded[(N - obs_mslot[0] % N) % N])) begin
+            errors++;
+            $error("grant %0d to %0d in slot %0d touches an excluded node", i, obs_go[0][i],
+                   obs_mslot[0]);
+          end
+        end
       end
       for (int n = 0; n < N; n++) begin
         if (pick_valid[n] && pick[n].valid) begin
@@ -209,6 +219,7 @@ module tb_lbs_cioq_smoke;
     if (!$value$plusargs("drop_round=%d", drop_round)) drop_round = -1;
     if (!$value$plusargs("drop_from=%d", drop_from)) drop_from = 1;
     if (!$value$plusargs("drop_to=%d", drop_to)) drop_to = 2;
+    if (!$value$plusargs("excluded=%h", excluded)) excluded = '0;
     for (int n = 0; n < N; n++) begin
       for (int k = 0; k < N; k++) begin
         queue[n][k]  = 0;
