@@ -440,3 +440,145 @@ boundary anyway.
 For status cells the unit also gives the signature of the table in force for the current slot's
 frame. It takes the bank over from the look-ahead when the slot timer reaches that frame, and marks
 the signature valid while that frame uses a ready BvN bank.
+
+CIOQ scheduler
+--------------
+
+In CIOQ mode the matching of every match slot comes from lbs_cioq_sched instead of a table. Every
+node runs the same scheduler over the whole *N* × *N* request matrix, and every input of the
+scheduler is either a request block that all nodes receive alike, the agreement on those blocks,
+or the scheduler's own earlier matchings. Nodes that hold the same blocks therefore compute the
+same matchings without talking to each other, and each one serves its own row. The unit is split
+into the wavefront arbiter (lbs_cioq_arb), the request counts (lbs_cioq_counts), the agreement
+records and voter state (lbs_cioq_agree), and a small helper that gives the slice of a round
+(lbs_cioq_round).
+
+Slot pipeline
+~~~~~~~~~~~~~
+
+The schedule table sends a step for match slot *t* in the odd cycle of slot *t* − 3, as it does for
+a BvN bank, and takes this node's grant in the odd cycle of slot *t* − 2. The arbiter of *t* has to
+start before that step arrives, so it takes the rotation, the frame start and the excluded set
+from the step of *t* − 1. The first *A* rounds of a frame have no requests, so an excluded set that
+is one slot late at a frame start does no harm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work for match slot *t*
+   * - odd, slot *t* − 4
+     - The step of *t* − 1 arrives. We register the starting diagonal *t* mod *N*, the rows and
+       columns allowed (none when *t* starts a frame or j(*t*) is excluded) and the frame clear.
+   * - even, slot *t* − 3
+     - The grants of *t* − 1 come out of the arbiter. Each request is ``ge2`` where *t* − 1
+       granted the pair and ``ge1`` otherwise. The rows are rotated by the diagonal and the first
+       *N*/2 wavefront steps run. In the same cycle the counts fold in the grants of *t* − 1.
+   * - odd, slot *t* − 3
+     - The step of *t* arrives. The other *N*/2 steps run, and the grants are rotated back and
+       registered.
+   * - even, slot *t* − 2
+     - The grants of *t* are valid. They become the next requests, this node's row becomes the
+       pick, and every row's output is encoded for the signature.
+   * - odd, slot *t* − 2
+     - The pick is presented, and the signature of the round takes the matching of *t*.
+
+The recurrence from one matching to the next request closes in one slot because nothing between
+the grant register and the arbiter is arithmetic. Every pair keeps its count ``c`` together with
+the flags ``c ≥ 1`` and ``c ≥ 2`` of the count before the grants of *t* − 1, so the request of *t*
+is one multiplexer. The rotation is a barrel shift per row, and the wavefront in rotated
+coordinates is fixed wiring, step *x* taking the cells (*i*, (*i* + *x*) mod *N*) of every row at
+once. There is no loop in the arbiter, because the wavefront is unrolled rather than built as a
+torus.
+
+Counts and captures
+~~~~~~~~~~~~~~~~~~~
+
+A pair's count has at most one capture in flight, because K ≥ A. Beside ``c`` every pair therefore
+has one pending value ``p`` for the capture of its slice. From match slot (*r* + 1)\ *N* on, ``p``
+counts the pair's grants. When the count part of C(*r*) from input *i* arrives, the row's pending
+values become the captured count less the grants counted so far, floored at 0, and from then on
+fall with every grant. At the decision point the rows that are not applied are set to 0. The
+apply is done one slot ahead of match slot (*r* + *A*)\ *N*: ``c`` is loaded from ``p`` together
+with its flags, so that the request of (*r* + *A*)\ *N* is formed exactly like any other, and the
+grant of (*r* + *A*)\ *N* − 1 is folded into the applied value in the next slot. A frame start clears
+every count and disarms every capture in flight, and a capture whose round starts before the frame
+start is never armed.
+
+This node's own counts are taken from ``dst_cells`` in the odd cycle of slot (*r* + 1)\ *N* − 1,
+saturated to 8 bits and zeroed for destinations held down, excluded or missing, or all of them
+while the node is not a voter for round *r*. They go straight into the node's own row and into the
+blocks it sends in C(*r*). The slice of a round is *r* mod K. K is not a power of two at *N* ≤ 16,
+so lbs_cioq_round adds up the residues of the round number's 4-bit chunks from a constant table
+and reduces the sum by a second table after a register.
+
+Agreement records
+~~~~~~~~~~~~~~~~~
+
+lbs_cioq_agree keeps one record per round in flight, four at *N* ≥ 8 and eight at *N* = 4. A record
+opens when the first cell of C(*r*) reaches the receive port, and it takes the round's excluded set
+and whether the round starts a frame. Count parts set the sender's received bit and whether its
+signature differs from our own of round *r*. List parts from nodes that are not excluded set the
+sender's voter bit and add the named node (or every node, for 63) to two veto sets, one from voters'
+lists and one from all lists. Our own list is worked out from the record itself, and is used both in
+the blocks we send and at the decision. A received block is placed in the cycle after it arrives,
+and only a block of the previous receive slot is taken.
+
+The decision of round *r* starts in the even cycle after the last list part of L(*r*) has been
+placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle forms the vetoed rows, the applied
+rows, *h*, *m* and the hold test, and its second cycle updates the state, sets the pending values
+of the rows not applied to 0 and writes the voter state for round *r* + *A*. With λ = λ\ :sub:`max`
+this is four slots before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round
+*r* + 4 (or *r* + 8) at least two slots before that round opens it. The voter state is kept per
+round in a small ring, so that a capture, a list part or a launch of round *r* always reads the
+state decided at D(*r* − *A*), whatever has been decided since. Leaving service, losing the lock or
+losing the bit clears the whole ring at once.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - State
+     - Bits at *N* = 32
+     - Contents
+   * - counts ``c``
+     - 8,192
+     - 8 bits per pair
+   * - flags
+     - 2,048
+     - ``c ≥ 1`` and ``c ≥ 2`` per pair
+   * - pending values ``p``
+     - 8,192
+     - 8 bits per pair, and one counting bit per row and slice
+   * - arbiter
+     - about 2,600
+     - second-half requests, first-half grants, free rows and columns, the grant register
+   * - records
+     - about 750
+     - four records of received, differing and voter bits, two veto sets, excluded set
+   * - observation
+     - about 2,300
+     - request matrix and matching for the testbenches, removed in lbs_top
+
+Synthesis of the unit alone at *N* = 32 gives about 23,600 registers, of which the observation
+registers are dropped once the unit sits in lbs_top with its ``obs_*`` outputs open.
+
+Signature and blocks
+~~~~~~~~~~~~~~~~~~~~
+
+The signature is a CRC-16 over 6\ *N* bits per match slot. It is linear in the running value and
+the slot's bits, so each result bit is the parity of those bits under a constant mask, worked out
+from the serial rule at elaboration, and one match slot takes one cycle. The value of each round is
+kept in a ring of four or eight by round.
+
+The block for the first-stage cell of transmit slot *s* is registered in the cycle before slot
+*s* − 4 begins and held over both cycles of that slot. Its count part is the own capture and
+signature of the count window holding *s*, and its list part our missed list and voter state for
+the list window holding *s*. Time-base decodes throughout the unit are made a cycle ahead and
+registered, because the time base arrives late in the cycle. While the node is locked its time only
+runs forward, and a node whose time jumps leaves service, so a decode that is one cycle late after
+a jump does no harm.
