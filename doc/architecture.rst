@@ -529,7 +529,7 @@ The decision of round *r* starts in the even cycle after the last list part of L
 placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle forms the vetoed rows, the applied
 rows, *h*, *m* and the hold test, and its second cycle updates the state, sets the pending values
 of the rows not applied to 0 and writes the voter state for round *r* + *A*. With λ = λ\ :sub:`max`
-this is four slots before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round
+this is three slots before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round
 *r* + 4 (or *r* + 8) at least two slots before that round opens it. The voter state is kept per
 round in a small ring, so that a capture, a list part or a launch of round *r* always reads the
 state decided at D(*r* − *A*), whatever has been decided since. Leaving service, losing the lock or
