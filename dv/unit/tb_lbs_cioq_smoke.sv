@@ -106,13 +106,46 @@ module tb_lbs_cioq_smoke;
     end
   end
 
+  // Signature of each round, worked out bit by bit from node 0's matchings
+  logic [15:0] round_sig[longint];
+  logic [15:0] sig_run;
+  int          sig_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && obs_valid[0]) begin
+      automatic longint t = longint'(obs_mslot[0]);
+      automatic logic [15:0] crc = (t % N == 0) ? 16'hffff : sig_run;
+      for (int i = 0; i < N; i++) begin
+        automatic logic [5:0] bits = {obs_gv[0][i], obs_go[0][i]};
+        for (int b = 5; b >= 0; b--) begin
+          automatic logic feedback = crc[15] ^ bits[b];
+          crc = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0);
+        end
+      end
+      sig_run = crc;
+      if (t % N == N - 1) round_sig[t/N] = crc;
+    end
+  end
+
   // Blocks as sent, by sender and slot, and delivered LAMBDA slots later plus the receive delay
   lbs_cioq_tx_t sent[N][longint];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int n = 0; n < N; n++) begin
-        if (tx_block[n].valid) sent[n][longint'(tx_block[n].slot)] = tx_block[n];
+        if (tx_block[n].valid) begin
+          automatic longint s = longint'(tx_block[n].slot);
+          automatic longint round = (s - LBS_CIOQ_WINDOW_LEAD) / N - 1;
+          sent[n][s] = tx_block[n];
+          if (!odd && round > 4 && round_sig.exists(round)) begin
+            sig_checked++;
+            if (tx_block[n].block.sig !== round_sig[round]) begin
+              errors++;
+              $error("node %0d block of slot %0d: signature %h, round %0d has %h", n, s,
+                     tx_block[n].block.sig, round, round_sig[round]);
+            end
+          end
+        end
       end
     end
   end
@@ -235,6 +268,10 @@ module tb_lbs_cioq_smoke;
     for (int n = 0; n < N; n++) begin
       if (voter[n]) voters++;
       for (int k = 0; k < N; k++) total += served[n][k];
+    end
+    if (sig_checked == 0) begin
+      errors++;
+      $error("no signature checked");
     end
     $display("matchings %0d grants %0d served %0d empty %0d vetoed %0d missed %0d out_of_step %0d voters %0d",
              matchings, grants_seen, total, empty_grants, vetoed_rows, missed_blocks, out_of_step,
