@@ -292,7 +292,7 @@ module lbs_cioq_agree
 
   assign tx_missed = missed_code(rec_missing[tx_list_index]);
 
-  // Decision, first cycle: vetoes, applied rows, h, m and the hold test
+  // Decision, first cycle: vetoes, applied rows, the peers counted in h and m, and the hold test
   logic [ RING_W-1:0] decide_index;
   logic [SLICE_W-1:0] decide_slice;
   logic               own_voter;
@@ -330,6 +330,46 @@ module lbs_cioq_agree
     peers = others & rec_received[decide_index] & rec_voter[decide_index];
   end
 
+  logic               v_valid;
+  logic [ VOTE_W-1:0] v_target;
+  logic [SLICE_W-1:0] v_slice;
+  logic [      N-1:0] v_applied;
+  logic [      N-1:0] v_vetoed;
+  logic [      N-1:0] v_peers;
+  logic [      N-1:0] v_differ;
+  logic               v_held;
+  logic               v_first;
+  logic               v_opened;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_valid   <= 1'b0;
+      v_target  <= '0;
+      v_slice   <= '0;
+      v_applied <= '0;
+      v_vetoed  <= '0;
+      v_peers   <= '0;
+      v_differ  <= '0;
+      v_held    <= 1'b0;
+      v_first   <= 1'b0;
+      v_opened  <= 1'b0;
+    end else begin
+      v_valid <= decide_now;
+      if (decide_now) begin
+        v_target  <= decide_round[VOTE_W-1:0] + VOTE_W'(A);
+        v_slice   <= decide_slice;
+        v_applied <= applied;
+        v_vetoed  <= received & vetoed & ~rec_excl[decide_index];
+        v_peers   <= peers;
+        v_differ  <= peers & rec_differs[decide_index];
+        v_held    <= (others & ~vetoed & ~rec_received[decide_index]) == '0;
+        v_first   <= rec_first[decide_index];
+        v_opened  <= rec_opened[decide_index];
+      end
+    end
+  end
+
+  // Decision, second cycle: the counts of vetoed rows, h and m
   logic               d_valid;
   logic [ VOTE_W-1:0] d_target;
   logic [SLICE_W-1:0] d_slice;
@@ -354,22 +394,22 @@ module lbs_cioq_agree
       d_first   <= 1'b0;
       d_opened  <= 1'b0;
     end else begin
-      d_valid <= decide_now;
-      if (decide_now) begin
-        d_target  <= decide_round[VOTE_W-1:0] + VOTE_W'(A);
-        d_slice   <= decide_slice;
-        d_applied <= applied;
-        d_vetoed  <= COUNT_W'($countones(received & vetoed & ~rec_excl[decide_index]));
-        d_heard   <= COUNT_W'($countones(peers));
-        d_differ  <= COUNT_W'($countones(peers & rec_differs[decide_index]));
-        d_held    <= (others & ~vetoed & ~rec_received[decide_index]) == '0;
-        d_first   <= rec_first[decide_index];
-        d_opened  <= rec_opened[decide_index];
+      d_valid <= v_valid;
+      if (v_valid) begin
+        d_target  <= v_target;
+        d_slice   <= v_slice;
+        d_applied <= v_applied;
+        d_vetoed  <= COUNT_W'($countones(v_vetoed));
+        d_heard   <= COUNT_W'($countones(v_peers));
+        d_differ  <= COUNT_W'($countones(v_differ));
+        d_held    <= v_held;
+        d_first   <= v_first;
+        d_opened  <= v_opened;
       end
     end
   end
 
-  // Decision, second cycle: the state, written for round r + A
+  // Decision, third cycle: the state, written for round r + A
   vote_state_e              state;
   vote_state_e              state_next;
   logic        [HOLD_W-1:0] held_rounds;

@@ -1,8 +1,9 @@
-// Wrapped wavefront arbiter of the CIOQ scheduler. Each row of requests is rotated by the starting
-// diagonal, so that step x of the wavefront always takes the cells (i, (i + x) mod N) of the rotated
-// matrix and the diagonals are fixed wiring. The first N/2 steps run in the start cycle and the
-// other N/2 in the next one, with the free rows and columns registered between them, and the
-// grants are rotated back and registered. The matching is valid for the one cycle after that.
+// Wrapped wavefront arbiter of the CIOQ scheduler. The requests come with each row rotated by the
+// starting diagonal, so that step x of the wavefront always takes the cells (i, (i + x) mod N) of
+// the rotated matrix and the diagonals are fixed wiring. The first N/2 steps run in the start cycle
+// and the other N/2 in the next one, with the free rows and columns registered between them. The
+// grants are registered both as they are, for the next requests, and rotated back, and the
+// matching is valid for the one cycle after that.
 module lbs_cioq_arb
   import lbs_pkg::*;
 #(
@@ -13,30 +14,26 @@ module lbs_cioq_arb
     input logic clk,
     input logic rst_n,
 
-    // Requests of one match slot, req[i][k] for input i and output k
+    // Requests of one match slot: bit p of row i, and bit p of the allowed columns, stand for
+    // output (p + diagonal) mod N
     input logic                        start,
     input logic [        N-1:0][N-1:0] req,
     input logic [NODE_BITS-1:0]        diagonal,
     input logic [        N-1:0]        row_allow,
     input logic [        N-1:0]        col_allow,
 
-    // Matching, grant[i][k], in the second cycle after start
+    // Matching in the second cycle after start, grant[i][k] for input i and output k, and
+    // grant_rotated in the coordinates of the requests
     output logic                grant_valid,
-    output logic [N-1:0][N-1:0] grant
+    output logic [N-1:0][N-1:0] grant,
+    output logic [N-1:0][N-1:0] grant_rotated
 );
 
   localparam int unsigned HALF = N / 2;
 
   typedef logic [N-1:0][N-1:0] matrix_t;
 
-  // Row i rotated left by d, so that bit p holds output (p + d) mod N
-  function automatic logic [N-1:0] rotate_in(logic [N-1:0] row, logic [NODE_BITS-1:0] d);
-    logic [N-1:0] rotated;
-    for (int p = 0; p < N; p++) rotated[p] = row[NODE_BITS'(p)+d];
-    return rotated;
-  endfunction
-
-  // The inverse: bit k takes rotated bit (k - d) mod N
+  // Back to outputs: bit k takes rotated bit (k - d) mod N
   function automatic logic [N-1:0] rotate_out(logic [N-1:0] row, logic [NODE_BITS-1:0] d);
     logic [N-1:0] rotated;
     for (int k = 0; k < N; k++) rotated[k] = row[NODE_BITS'(k)-d];
@@ -44,19 +41,17 @@ module lbs_cioq_arb
   endfunction
 
   // First half
-  matrix_t rot_req;
   matrix_t first_grant;
   logic    [N-1:0] first_row_free;
   logic    [N-1:0] first_col_free;
 
   always_comb begin
-    for (int i = 0; i < N; i++) rot_req[i] = rotate_in(req[i], diagonal);
     first_row_free = row_allow;
-    first_col_free = rotate_in(col_allow, diagonal);
+    first_col_free = col_allow;
     first_grant = '0;
     for (int x = 0; x < HALF; x++) begin
       for (int i = 0; i < N; i++) begin
-        if (rot_req[i][(i+x)%N] && first_row_free[i] && first_col_free[(i+x)%N]) begin
+        if (req[i][(i+x)%N] && first_row_free[i] && first_col_free[(i+x)%N]) begin
           first_grant[i][(i+x)%N] = 1'b1;
           first_row_free[i] = 1'b0;
           first_col_free[(i+x)%N] = 1'b0;
@@ -92,7 +87,7 @@ module lbs_cioq_arb
     end else begin
       half_valid <= start;
       if (start) begin
-        half_req      <= rot_req & second_cells;
+        half_req      <= req & second_cells;
         half_grant    <= first_grant;
         half_row_free <= first_row_free;
         half_col_free <= first_col_free;
@@ -125,16 +120,19 @@ module lbs_cioq_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_valid <= 1'b0;
-      grant       <= '0;
+      grant_valid   <= 1'b0;
+      grant         <= '0;
+      grant_rotated <= '0;
     end else begin
-      grant_valid <= half_valid;
-      grant       <= half_valid ? result : '0;
+      grant_valid   <= half_valid;
+      grant         <= half_valid ? result : '0;
+      grant_rotated <= half_valid ? rot_grant : '0;
     end
   end
 
 `ifndef SYNTHESIS
-  // Requests and masks of the matching on the output, for the checks below
+  // Requests and masks of the matching on the output, for the checks below, all in the rotated
+  // coordinates of the requests
   matrix_t         sva_req_q;
   matrix_t         sva_req;
   logic    [N-1:0] sva_row_allow_q;
@@ -174,7 +172,7 @@ module lbs_cioq_arb
     sva_col_many  = '0;
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < N; k++) begin
-        if (grant[i][k]) begin
+        if (grant_rotated[i][k]) begin
           sva_row_many[i] |= sva_row_taken[i];
           sva_col_many[k] |= sva_col_taken[k];
           sva_row_taken[i] = 1'b1;
@@ -195,13 +193,22 @@ module lbs_cioq_arb
   a_one_per_col :
   assert property (@(posedge clk) disable iff (!rst_n) sva_col_many == '0);
   a_grant_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> (grant & ~sva_req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> (grant_rotated & ~sva_req) == '0);
   a_grant_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> ((sva_row_taken & ~sva_row_allow) == '0) &&
       ((sva_col_taken & ~sva_col_allow) == '0));
   a_maximal :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> sva_open == '0);
+  for (genvar i = 0; i < N; i++) begin : gen_row_checks
+    a_row_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        grant[i]
+    ) == $countones(
+        grant_rotated[i]
+    ));
+  end
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !grant_valid |-> grant == '0);
   a_start_spacing :

@@ -96,6 +96,13 @@ module lbs_cioq_sched
     return (32'(sum) >= K) ? SLICE_W'(32'(sum) - K) : sum[SLICE_W-1:0];
   endfunction
 
+  // Row rotated left by d, so that bit p holds output (p + d) mod N
+  function automatic logic [N-1:0] rotate_in(logic [N-1:0] row, logic [NODE_BITS-1:0] d);
+    logic [N-1:0] rotated;
+    for (int p = 0; p < N; p++) rotated[p] = row[NODE_BITS'(p)+d];
+    return rotated;
+  endfunction
+
   // Slot plus a small step. The upper bits toggle on the carry when every bit below them is
   // set, which keeps synthesis from building a 48-bit ripple chain.
   function automatic logic [LBS_SLOT_W-1:0] slot_plus(logic [LBS_SLOT_W-1:0] value,
@@ -221,7 +228,7 @@ module lbs_cioq_sched
       capture_slice      <= tx_slice;
       for (int x = 0; x < SLICES; x++) begin
         // The capture of round r counts grants from match slot (r + 1)N, folded at slot
-        // (r + 1)N - 2, and its apply loads the counts for match slot (r + A)N at slot (r + A)N - 4.
+        // (r + 1)N - 2, and its apply loads the counts of match slot (r + A)N at (r + A)N - 4.
         start_hits[x] <= next_even && (next_low == NODE_BITS'(N - 2)) &&
             (next_slice == SLICE_W'(x));
         apply_hits[x] <= next_even && (next_low == NODE_BITS'((N - 4) % N)) && (slice_less(
@@ -235,16 +242,29 @@ module lbs_cioq_sched
   // Arbiter inputs for match slot t, taken from the step of t - 1 in the odd cycle of slot t - 4.
   // The frame start of t is that step's frame end, and a frame start or an excluded intermediate
   // leaves the matching empty. The counts are cleared at the frame start in the same even cycle.
-  logic [NODE_BITS-1:0] diagonal;
-  logic [NODE_BITS-1:0] step_diagonal;
-  logic [NODE_BITS-1:0] step_mid;
-  logic [        N-1:0] step_excl;
-  logic                 step_kill;
-  logic [        N-1:0] row_allow;
-  logic [        N-1:0] col_allow;
-  logic                 run_ok;
-  logic                 count_clear;
-  logic                 count_arm;
+  //
+  // The arbiter works on rows rotated by d = t mod N. We rotate the count flags here, in the odd
+  // cycle, and keep the grants of t - 1 as the arbiter left them, rotated by d - 1, so that the
+  // request of t is one multiplexer between flops and no shifter sits in the recurrence.
+  logic [        N-1:0][N-1:0] grant;
+  logic [        N-1:0][N-1:0] grant_rotated;
+  logic                        grant_valid;
+  logic [        N-1:0][N-1:0] ge1;
+  logic [        N-1:0][N-1:0] ge2;
+
+  logic [NODE_BITS-1:0]        diagonal;
+  logic [NODE_BITS-1:0]        step_diagonal;
+  logic [NODE_BITS-1:0]        step_mid;
+  logic [        N-1:0]        step_excl;
+  logic                        step_kill;
+  logic [        N-1:0]        row_allow;
+  logic [        N-1:0]        col_allow;
+  logic [        N-1:0]        col_allow_rotated;
+  logic [        N-1:0][N-1:0] ge1_rotated;
+  logic [        N-1:0][N-1:0] ge2_rotated;
+  logic                        run_ok;
+  logic                        count_clear;
+  logic                        count_arm;
 
   always_comb begin
     step_diagonal = step.mslot[NODE_BITS-1:0] + 1'b1;
@@ -255,51 +275,57 @@ module lbs_cioq_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diagonal    <= '0;
-      row_allow   <= '0;
-      col_allow   <= '0;
-      run_ok      <= 1'b0;
-      count_clear <= 1'b0;
-      count_arm   <= 1'b0;
+      diagonal          <= '0;
+      row_allow         <= '0;
+      col_allow         <= '0;
+      col_allow_rotated <= '0;
+      ge1_rotated       <= '0;
+      ge2_rotated       <= '0;
+      run_ok            <= 1'b0;
+      count_clear       <= 1'b0;
+      count_arm         <= 1'b0;
     end else begin
       run_ok      <= step_valid;
       count_clear <= step_valid && step.frame_end;
       count_arm   <= !(step_valid && step.frame_start);
       if (step_valid) begin
-        diagonal  <= step_diagonal;
-        row_allow <= step_kill ? '0 : ~step_excl;
-        col_allow <= ~step_excl;
+        diagonal          <= step_diagonal;
+        row_allow         <= step_kill ? '0 : ~step_excl;
+        col_allow         <= ~step_excl;
+        col_allow_rotated <= rotate_in(~step_excl, step_diagonal);
+        for (int i = 0; i < N; i++) begin
+          ge1_rotated[i] <= rotate_in(ge1[i], step_diagonal);
+          ge2_rotated[i] <= rotate_in(ge2[i], step_diagonal);
+        end
       end else if (odd_tick) begin
         row_allow <= '0;
       end
     end
   end
 
-  // The requests are the flags of the counts before the grants of t - 1, chosen by those grants
-  logic [N-1:0][N-1:0] grant;
-  logic                grant_valid;
-  logic [N-1:0][N-1:0] ge1;
-  logic [N-1:0][N-1:0] ge2;
-  logic [N-1:0][N-1:0] req;
+  logic [N-1:0][N-1:0] req_rotated;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      for (int k = 0; k < N; k++) req[i][k] = grant[i][k] ? ge2[i][k] : ge1[i][k];
+      for (int p = 0; p < N; p++) begin
+        req_rotated[i][p] = grant_rotated[i][(p+1)%N] ? ge2_rotated[i][p] : ge1_rotated[i][p];
+      end
     end
   end
 
   lbs_cioq_arb #(
       .CFG(CFG)
   ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (tick),
-      .req        (req),
-      .diagonal   (diagonal),
-      .row_allow  (row_allow),
-      .col_allow  (col_allow),
-      .grant_valid(grant_valid),
-      .grant      (grant)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (tick),
+      .req          (req_rotated),
+      .diagonal     (diagonal),
+      .row_allow    (row_allow),
+      .col_allow    (col_allow_rotated),
+      .grant_valid  (grant_valid),
+      .grant        (grant),
+      .grant_rotated(grant_rotated)
   );
 
   // Capture of this node's counts for round r, in the odd cycle of slot (r + 1)N - 1. A count is
@@ -547,7 +573,10 @@ module lbs_cioq_sched
       end
       // The requests as the arbiter took them, held until the odd cycle of slot t - 2
       if (tick) begin
-        for (int i = 0; i < N; i++) obs_req_early[i] <= row_allow[i] ? (req[i] & col_allow) : '0;
+        for (int i = 0; i < N; i++) begin
+          obs_req_early[i] <= row_allow[i] ? (((grant[i] & ge2[i]) | (~grant[i] & ge1[i])) &
+                                              col_allow) : '0;
+        end
       end
       if (odd_tick) obs_req_q <= obs_req_early;
     end
