@@ -27,6 +27,10 @@ module tb_lbs_cioq_smoke;
   int                    drop_round;
   int                    drop_from;
   int                    drop_to;
+  int                    split_node;
+  int                    late_node;
+  int                    late_round;
+  logic                  cioq_on   [N];
   logic [LBS_MAX_NODES-1:0] excluded;
 
   lbs_time_t                                          slot_time;
@@ -59,6 +63,11 @@ module tb_lbs_cioq_smoke;
 
   assign dst_down = '0;
 
+  // A late node takes the mode only from its late round on
+  always_comb begin
+    for (int n = 0; n < N; n++) cioq_on[n] = !(n == late_node && slot < LBS_SLOT_W'(late_round * N));
+  end
+
   for (genvar n = 0; n < N; n++) begin : gen_node
     lbs_cioq_sched #(
         .CFG(CFG)
@@ -67,7 +76,7 @@ module tb_lbs_cioq_smoke;
         .rst_n          (rst_n),
         .slot_time      (slot_time),
         .node_id        (LBS_NODE_W'(n)),
-        .cioq_on        (1'b1),
+        .cioq_on        (cioq_on[n]),
         .dst_cells      (dst_cells[n]),
         .dst_down       (dst_down),
         .step_valid     (step_valid),
@@ -137,7 +146,7 @@ module tb_lbs_cioq_smoke;
           automatic longint s = longint'(tx_block[n].slot);
           automatic longint round = (s - LBS_CIOQ_WINDOW_LEAD) / N - 1;
           sent[n][s] = tx_block[n];
-          if (!odd && round > 4 && round_sig.exists(round)) begin
+          if (!odd && round > 4 && round_sig.exists(round) && n != split_node) begin
             sig_checked++;
             if (tx_block[n].block.sig !== round_sig[round]) begin
               errors++;
@@ -161,7 +170,11 @@ module tb_lbs_cioq_smoke;
         automatic int src = int'((longint'(n) - s) % N + N) % N;
         if (s >= 0 && sent[src].exists(s) && src != n) begin
           automatic int round = int'((s - LBS_CIOQ_WINDOW_LEAD) / N) - 1;
-          if (!(round == drop_round && src == drop_from && n == drop_to)) begin
+          automatic int list_round = int'((s - LBS_CIOQ_WINDOW_LEAD - LBS_CIOQ_LIST_LAG) / N) - 2;
+          // The lost count part, and with a split also the list part of the node that missed it
+          // toward the split node, which then applies a row that every other node vetoes
+          if (!(round == drop_round && src == drop_from && n == drop_to) &&
+              !(list_round == drop_round && src == drop_to && n == split_node)) begin
             rx_valid[n] = 1'b1;
             rx[n].slot = LBS_SLOT_W'(s);
             rx[n].src = LBS_NODE_W'(src);
@@ -198,6 +211,7 @@ module tb_lbs_cioq_smoke;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int n = 1; n < N; n++) begin
+        if (n == split_node) continue;
         if (obs_valid[n] !== obs_valid[0] || (obs_valid[0] && (obs_mslot[n] !== obs_mslot[0] ||
             obs_req[n] !== obs_req[0] || obs_gv[n] !== obs_gv[0] || obs_go[n] !== obs_go[0]))) begin
           errors++;
@@ -253,6 +267,10 @@ module tb_lbs_cioq_smoke;
     if (!$value$plusargs("drop_from=%d", drop_from)) drop_from = 1;
     if (!$value$plusargs("drop_to=%d", drop_to)) drop_to = 2;
     if (!$value$plusargs("excluded=%h", excluded)) excluded = '0;
+    // Node 0 is the reference, so it is never the split node
+    if (!$value$plusargs("split_node=%d", split_node) || split_node == 0) split_node = -1;
+    if (!$value$plusargs("late_node=%d", late_node)) late_node = -1;
+    if (!$value$plusargs("late_round=%d", late_round)) late_round = 0;
     for (int n = 0; n < N; n++) begin
       for (int k = 0; k < N; k++) begin
         queue[n][k]  = 0;
@@ -284,15 +302,16 @@ module tb_lbs_cioq_smoke;
       errors++;
       $error("no cell served");
     end
-    if (out_of_step != 0) begin
+    if (out_of_step != (split_node >= 0 ? 1 : 0)) begin
       errors++;
-      $error("a node went out of step");
+      $error("%0d entries into waiting by the signature rule", out_of_step);
     end
-    if (drop_round < 0 && (missed_blocks != 0 || vetoed_rows != 0)) begin
+    if (late_node < 0 && drop_round < 0 && (missed_blocks != 0 || vetoed_rows != 0)) begin
       errors++;
       $error("blocks missed or rows vetoed without a fault");
     end
-    if (drop_round >= 0 && (missed_blocks != 1 || vetoed_rows != N - 1)) begin
+    if (late_node < 0 && split_node < 0 && drop_round >= 0 &&
+        (missed_blocks != 1 || vetoed_rows != N - 1)) begin
       errors++;
       $error("one lost block: %0d missed and %0d vetoed rows", missed_blocks, vetoed_rows);
     end
