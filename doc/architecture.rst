@@ -469,15 +469,16 @@ is one slot late at a frame start does no harm.
    * - Cycle
      - Work for match slot *t*
    * - odd, slot *t* − 4
-     - The step of *t* − 1 arrives. We register the starting diagonal *t* mod *N*, the rows and
-       columns allowed (none when *t* starts a frame or j(*t*) is excluded) and the frame clear.
+     - The step of *t* − 1 arrives. We register the starting diagonal d = *t* mod *N*, the rows and
+       columns allowed (none when *t* starts a frame or j(*t*) is excluded) and the frame clear, and
+       the count flags ``ge1`` and ``ge2`` rotated by d.
    * - even, slot *t* − 3
-     - The grants of *t* − 1 come out of the arbiter. Each request is ``ge2`` where *t* − 1
-       granted the pair and ``ge1`` otherwise. The rows are rotated by the diagonal and the first
-       *N*/2 wavefront steps run. In the same cycle the counts fold in the grants of *t* − 1.
+     - The grants of *t* − 1 come out of the arbiter. Each request is the rotated ``ge2`` where
+       *t* − 1 granted the pair and the rotated ``ge1`` otherwise, and the first *N*/2 wavefront
+       steps run. In the same cycle the counts fold in the grants of *t* − 1.
    * - odd, slot *t* − 3
-     - The step of *t* arrives. The other *N*/2 steps run, and the grants are rotated back and
-       registered.
+     - The step of *t* arrives. The other *N*/2 steps run, and the grants are registered both as the
+       arbiter found them and rotated back.
    * - even, slot *t* − 2
      - The grants of *t* are valid. They become the next requests, this node's row becomes the
        pick, and every row's output is encoded for the signature.
@@ -487,10 +488,12 @@ is one slot late at a frame start does no harm.
 The recurrence from one matching to the next request closes in one slot because nothing between
 the grant register and the arbiter is arithmetic. Every pair keeps its count ``c`` together with
 the flags ``c ≥ 1`` and ``c ≥ 2`` of the count before the grants of *t* − 1, so the request of *t*
-is one multiplexer. The rotation is a barrel shift per row, and the wavefront in rotated
-coordinates is fixed wiring, step *x* taking the cells (*i*, (*i* + *x*) mod *N*) of every row at
-once. There is no loop in the arbiter, because the wavefront is unrolled rather than built as a
-torus.
+is one multiplexer. The arbiter works on rows rotated by d, so that its wavefront is fixed wiring,
+step *x* taking the cells (*i*, (*i* + *x*) mod *N*) of every row at once. The flags are rotated in
+the odd cycle before the arbiter starts, and the grants of *t* − 1 are kept in the arbiter's own
+coordinates, which are one position off from those of *t*, so no barrel shifter sits in the
+recurrence. There is no loop in the arbiter either, because the wavefront is unrolled rather than
+built as a torus.
 
 Counts and captures
 ~~~~~~~~~~~~~~~~~~~
@@ -526,14 +529,16 @@ the blocks we send and at the decision. A received block is placed in the cycle 
 and only a block of the previous receive slot is taken.
 
 The decision of round *r* starts in the even cycle after the last list part of L(*r*) has been
-placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle forms the vetoed rows, the applied
-rows, *h*, *m* and the hold test, and its second cycle updates the state, sets the pending values
-of the rows not applied to 0 and writes the voter state for round *r* + *A*. With λ = λ\ :sub:`max`
-this is three slots before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round
-*r* + 4 (or *r* + 8) at least two slots before that round opens it. The voter state is kept per
-round in a small ring, so that a capture, a list part or a launch of round *r* always reads the
-state decided at D(*r* − *A*), whatever has been decided since. Leaving service, losing the lock or
-losing the bit clears the whole ring at once.
+placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle forms the vetoed rows, the
+applied rows, the peers that count in *h* and *m*, and the hold test. The second cycle counts them,
+and the third updates the state, sets the pending values of the rows not applied to 0 and writes
+the voter state for round *r* + *A*. With λ = λ\ :sub:`max` this is two slots before the apply at
+slot (*r* + *A*)\ *N* − 4, and the record is free for round *r* + 4 (or *r* + 8) at least two slots
+before that round opens it.
+
+The voter state is kept per round in a small ring, so that a capture, a list part or a launch of
+round *r* always reads the state decided at D(*r* − *A*), whatever has been decided since. Leaving
+service, losing the lock or losing the bit clears the whole ring at once.
 
 State
 ~~~~~
