@@ -519,9 +519,11 @@ and reduces the sum by a second table after a register.
 Agreement records
 ~~~~~~~~~~~~~~~~~
 
-lbs_cioq_agree keeps one record per round in flight, four at *N* ≥ 8 and eight at *N* = 4. A record
+lbs_cioq_agree keeps one record per round in flight, four at *N* ≥ 16 and eight below. A record
 opens when the first cell of C(*r*) reaches the receive port, and it takes the round's excluded set
-and whether the round starts a frame. Count parts set the sender's received bit and whether its
+and whether the round starts a frame. Both come from the step of the round's first slot, which is
+kept in a ring of the same size, because a round belongs to the frame that holds its first slot and
+frames in the other modes can be as short as one round. Count parts set the sender's received bit and whether its
 signature differs from our own of round *r*. List parts from nodes that are not excluded set the
 sender's voter bit and add the named node (or every node, for 63) to two veto sets, one from voters'
 lists and one from all lists. Our own list is worked out from the record itself, and is used both in

@@ -15,12 +15,11 @@ module lbs_cioq_agree
     localparam int unsigned K = cioq_slice_rounds(CFG),
     localparam int unsigned SLICE_W = $clog2(K),
     localparam int unsigned A = cioq_apply_rounds(CFG),
-    // Records in flight, and rounds of the voter state kept, both powers of two
+    // Rounds in flight with a record, and rounds of the voter state kept, both powers of two
     parameter int unsigned RING = 4,
     parameter int unsigned VOTE_RING = 4,
     localparam int unsigned RING_W = $clog2(RING),
-    localparam int unsigned VOTE_W = $clog2(VOTE_RING),
-    localparam int unsigned ROUND_W = 8
+    localparam int unsigned VOTE_W = $clog2(VOTE_RING)
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,8 +40,8 @@ module lbs_cioq_agree
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Excluded nodes of a round, for the capture
-    input  logic [ROUND_W-1:0] query_round,
-    output logic [      N-1:0] query_excl,
+    input  logic [RING_W-1:0] query_round,
+    output logic [     N-1:0] query_excl,
 
     // Parts of a received block, placed by their rounds
     input logic                       count_valid,
@@ -74,7 +73,6 @@ module lbs_cioq_agree
 
   localparam int unsigned W = LBS_CIOQ_WINDOW_LEAD;
   localparam int unsigned DELTA = LBS_CIOQ_LIST_LAG;
-  localparam int unsigned LOW_W = NODE_BITS + ROUND_W;
   localparam int unsigned HOLD_ROUNDS = K + A;
   localparam int unsigned HOLD_W = $clog2(HOLD_ROUNDS + 1);
   localparam int unsigned COUNT_W = NODE_BITS + 1;
@@ -126,39 +124,26 @@ module lbs_cioq_agree
     next_even = slot_time.odd && slot_time.locked;
   end
 
-  // Frames of the rounds in flight: the frame in force at the latest step and the one before.
-  // Frames are at least 64 rounds long, so no round in flight lies further back.
-  logic               frame_known;
-  logic [ROUND_W-1:0] frame_round;
-  logic [      N-1:0] frame_excl;
-  logic [ROUND_W-1:0] prev_round;
-  logic [      N-1:0] prev_excl;
+  // Excluded set and frame start of each round in flight, from the step of its first slot, since
+  // a round belongs to the frame that holds that slot. The step comes three slots ahead, before
+  // the capture and the opening of the round's record, and an entry is reused only after both.
+  logic [  RING-1:0][N-1:0] round_excl;
+  logic [  RING-1:0]        round_first;
+  logic [RING_W-1:0]        step_index;
+
+  assign step_index = step.mslot[NODE_BITS+:RING_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_known <= 1'b0;
-      frame_round <= '0;
-      frame_excl  <= '0;
-      prev_round  <= '0;
-      prev_excl   <= '0;
-    end else if (step_valid) begin
-      frame_excl <= step.excluded[N-1:0];
-      if (step.frame_start) begin
-        frame_known <= 1'b1;
-        frame_round <= step.mslot[LOW_W-1:NODE_BITS];
-        prev_round  <= frame_round;
-        prev_excl   <= frame_excl;
-      end
+      round_excl  <= '0;
+      round_first <= '0;
+    end else if (step_valid && (step.mslot[NODE_BITS-1:0] == '0)) begin
+      round_excl[step_index]  <= step.excluded[N-1:0];
+      round_first[step_index] <= step.frame_start;
     end
   end
 
-  function automatic logic in_frame(logic [ROUND_W-1:0] round);
-    logic [ROUND_W-1:0] since;
-    since = round - frame_round;
-    return !frame_known || !since[ROUND_W-1];
-  endfunction
-
-  assign query_excl = in_frame(query_round) ? frame_excl : prev_excl;
+  assign query_excl = round_excl[query_round];
 
   // Records
   logic [RING-1:0][N-1:0] rec_received;
@@ -184,18 +169,18 @@ module lbs_cioq_agree
   // the close, once its last count part has been placed, and the decision, once the last list
   // part has. Each is decoded in the odd cycle before the even cycle it fires in, so that it comes
   // from a flop, and the next cycle's receive slot is then one more than the current one.
-  logic [            LOW_W-1:0] open_shift;
+  logic [ NODE_BITS+RING_W-1:0] open_shift;
   logic [ NODE_BITS+RING_W-1:0] close_shift;
   logic [NODE_BITS+INDEX_W-1:0] decide_shift;
   logic                         open_now;
-  logic [          ROUND_W-1:0] open_round;
+  logic [           RING_W-1:0] open_round;
   logic                         close_now;
   logic [           RING_W-1:0] close_index;
   logic                         decide_now;
   logic [          INDEX_W-1:0] decide_round;
 
   always_comb begin
-    open_shift = slot_time.rx_slot[LOW_W-1:0] - LOW_W'(OPEN_OFFSET - 1);
+    open_shift = slot_time.rx_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(OPEN_OFFSET - 1);
     close_shift = slot_time.rx_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(CLOSE_OFFSET - 1);
     decide_shift = slot_time.rx_slot[NODE_BITS+INDEX_W-1:0] -
         (NODE_BITS + INDEX_W)'(DECIDE_OFFSET - 1);
@@ -211,7 +196,7 @@ module lbs_cioq_agree
       decide_round <= '0;
     end else begin
       open_now     <= next_even && (open_shift[NODE_BITS-1:0] == '0);
-      open_round   <= open_shift[LOW_W-1:NODE_BITS];
+      open_round   <= open_shift[NODE_BITS+:RING_W];
       close_now    <= next_even && (close_shift[NODE_BITS-1:0] == '0);
       close_index  <= close_shift[NODE_BITS+:RING_W];
       decide_now   <= next_even && (decide_shift[NODE_BITS-1:0] == '0);
@@ -221,16 +206,8 @@ module lbs_cioq_agree
 
   // Opening
   logic [RING_W-1:0] open_index;
-  logic              open_in_frame;
-  logic [     N-1:0] open_excl;
-  logic              open_first;
 
-  always_comb begin
-    open_index = open_round[RING_W-1:0];
-    open_in_frame = in_frame(open_round);
-    open_excl = open_in_frame ? frame_excl : prev_excl;
-    open_first = frame_known && (open_round == (open_in_frame ? frame_round : prev_round));
-  end
+  assign open_index = open_round[RING_W-1:0];
 
   // List parts from excluded nodes are ignored
   logic [        N-1:0] list_named;
@@ -269,8 +246,8 @@ module lbs_cioq_agree
         rec_any_veto[open_index]    <= '0;
         rec_any_all[open_index]     <= 1'b0;
         rec_voter_heard[open_index] <= 1'b0;
-        rec_excl[open_index]        <= open_excl;
-        rec_first[open_index]       <= open_first;
+        rec_excl[open_index]        <= round_excl[open_index];
+        rec_first[open_index]       <= round_first[open_index];
         rec_opened[open_index]      <= 1'b1;
       end
       if (count_valid && !rec_received[count_index][count_src]) begin

@@ -68,7 +68,6 @@ module lbs_cioq_sched
   localparam int unsigned DELTA = LBS_CIOQ_LIST_LAG;
   localparam int unsigned CNT_W = LBS_CIOQ_CNT_W;
   localparam int unsigned SIG_W = LBS_CIOQ_SIG_W;
-  localparam int unsigned ROUND_W = 8;
 
   // A record lives from its count window to its decision, 2N + Delta + 3 slots, and the voter
   // state of a round is written A rounds ahead of it.
@@ -198,7 +197,7 @@ module lbs_cioq_sched
   logic                  tick;
   logic                  odd_tick;
   logic                  capture;
-  logic [   ROUND_W-1:0] capture_round;
+  logic [    RING_W-1:0] capture_round;
   logic [    VOTE_W-1:0] capture_vote_index;
   logic                  capture_parity;
   logic [   SLICE_W-1:0] capture_slice;
@@ -222,7 +221,7 @@ module lbs_cioq_sched
       tick               <= next_even;
       odd_tick           <= next_odd;
       capture            <= next_odd && (slot_low == NODE_BITS'(N - 1));
-      capture_round      <= slot_time.slot[NODE_BITS+:ROUND_W];
+      capture_round      <= slot_time.slot[NODE_BITS+:RING_W];
       capture_vote_index <= slot_time.slot[NODE_BITS+:VOTE_W];
       capture_parity     <= slot_time.slot[NODE_BITS];
       capture_slice      <= tx_slice;
