@@ -474,11 +474,11 @@ is one slot late at a frame start does no harm.
        the count flags ``ge1`` and ``ge2`` rotated by d.
    * - even, slot *t* − 3
      - The grants of *t* − 1 come out of the arbiter. Each request is the rotated ``ge2`` where
-       *t* − 1 granted the pair and the rotated ``ge1`` otherwise, and the first *N*/2 wavefront
-       steps run. In the same cycle the counts fold in the grants of *t* − 1.
+       *t* − 1 granted the pair and the rotated ``ge1`` otherwise, and the first *N*/2 + 1
+       wavefront steps run. In the same cycle the counts fold in the grants of *t* − 1.
    * - odd, slot *t* − 3
-     - The step of *t* arrives. The other *N*/2 steps run, and the grants are registered both as the
-       arbiter found them and rotated back.
+     - The step of *t* arrives. The other *N*/2 − 1 steps run, and the grants are registered both as
+       the arbiter found them and rotated back.
    * - even, slot *t* − 2
      - The grants of *t* are valid. They become the next requests, this node's row becomes the
        pick, and every row's output is encoded for the signature.
@@ -531,12 +531,12 @@ the blocks we send and at the decision. A received block is placed in the cycle 
 and only a block of the previous receive slot is taken.
 
 The decision of round *r* starts in the even cycle after the last list part of L(*r*) has been
-placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle forms the vetoed rows, the
-applied rows, the peers that count in *h* and *m*, and the hold test. The second cycle counts them,
-and the third updates the state, sets the pending values of the rows not applied to 0 and writes
-the voter state for round *r* + *A*. With λ = λ\ :sub:`max` this is two slots before the apply at
-slot (*r* + *A*)\ *N* − 4, and the record is free for round *r* + 4 (or *r* + 8) at least two slots
-before that round opens it.
+placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle takes the record into flops, the
+second forms the vetoed rows, the applied rows, the peers that count in *h* and *m*, and the hold
+test, the third counts them, and the fourth updates the state, sets the pending values of the rows
+not applied to 0 and writes the voter state for round *r* + *A*. With λ = λ\ :sub:`max` this is one
+slot before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round *r* + 4 (or
+*r* + 8) at least two slots before that round opens it.
 
 The voter state is kept per round in a small ring, so that a capture, a list part or a launch of
 round *r* always reads the state decided at D(*r* − *A*), whatever has been decided since. Leaving

@@ -269,42 +269,94 @@ module lbs_cioq_agree
 
   assign tx_missed = missed_code(rec_missing[tx_list_index]);
 
-  // Decision, first cycle: vetoes, applied rows, the peers counted in h and m, and the hold test
+  // Decision, first cycle: the round's record and our own voter state, taken into flops
   logic [ RING_W-1:0] decide_index;
-  logic [SLICE_W-1:0] decide_slice;
-  logic               own_voter;
-  logic [      N-1:0] own_missing;
-  logic [      N-1:0] own_veto;
-  logic               own_many;
-  logic               heard;
-  logic [      N-1:0] vetoed;
-  logic [      N-1:0] received;
-  logic [      N-1:0] others;
-  logic [      N-1:0] peers;
-  logic [      N-1:0] applied;
+  logic               sel_valid;
+  logic [ VOTE_W-1:0] sel_target;
+  logic [SLICE_W-1:0] sel_slice;
+  logic               sel_own_voter;
+  logic [      N-1:0] sel_missing;
+  logic [      N-1:0] sel_received;
+  logic [      N-1:0] sel_differs;
+  logic [      N-1:0] sel_voter;
+  logic [      N-1:0] sel_voter_veto;
+  logic               sel_voter_all;
+  logic [      N-1:0] sel_any_veto;
+  logic               sel_any_all;
+  logic               sel_heard;
+  logic [      N-1:0] sel_excl;
+  logic               sel_first;
+  logic               sel_opened;
+
+  assign decide_index = decide_round[RING_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid      <= 1'b0;
+      sel_target     <= '0;
+      sel_slice      <= '0;
+      sel_own_voter  <= 1'b0;
+      sel_missing    <= '0;
+      sel_received   <= '0;
+      sel_differs    <= '0;
+      sel_voter      <= '0;
+      sel_voter_veto <= '0;
+      sel_voter_all  <= 1'b0;
+      sel_any_veto   <= '0;
+      sel_any_all    <= 1'b0;
+      sel_heard      <= 1'b0;
+      sel_excl       <= '0;
+      sel_first      <= 1'b0;
+      sel_opened     <= 1'b0;
+    end else begin
+      sel_valid <= decide_now;
+      if (decide_now) begin
+        sel_target     <= decide_round[VOTE_W-1:0] + VOTE_W'(A);
+        sel_slice      <= slice_less(rx_slice, SLICE_W'(DECIDE_BACK));
+        sel_own_voter  <= voter_round[decide_round[VOTE_W-1:0]];
+        sel_missing    <= rec_missing[decide_index];
+        sel_received   <= rec_received[decide_index];
+        sel_differs    <= rec_differs[decide_index];
+        sel_voter      <= rec_voter[decide_index];
+        sel_voter_veto <= rec_voter_veto[decide_index];
+        sel_voter_all  <= rec_voter_all[decide_index];
+        sel_any_veto   <= rec_any_veto[decide_index];
+        sel_any_all    <= rec_any_all[decide_index];
+        sel_heard      <= rec_voter_heard[decide_index];
+        sel_excl       <= rec_excl[decide_index];
+        sel_first      <= rec_first[decide_index];
+        sel_opened     <= rec_opened[decide_index];
+      end
+    end
+  end
+
+  // Decision, second cycle: vetoes, applied rows, the peers counted in h and m, and the hold test
+  logic         own_many;
+  logic [N-1:0] own_veto;
+  logic         heard;
+  logic [N-1:0] vetoed;
+  logic [N-1:0] received;
+  logic [N-1:0] others;
+  logic [N-1:0] peers;
+  logic [N-1:0] applied;
 
   always_comb begin
-    decide_index = decide_round[RING_W-1:0];
-    decide_slice = slice_less(rx_slice, SLICE_W'(DECIDE_BACK));
+    own_many = $countones(sel_missing) > 1;
+    own_veto = own_many ? '0 : sel_missing;
 
-    own_voter = voter_round[decide_round[VOTE_W-1:0]];
-    own_missing = rec_missing[decide_index];
-    own_many = $countones(own_missing) > 1;
-    own_veto = own_many ? '0 : own_missing;
-
-    heard = rec_voter_heard[decide_index] || own_voter;
+    heard = sel_heard || sel_own_voter;
     if (heard) begin
-      vetoed = rec_voter_veto[decide_index] | (own_voter ? own_veto : '0);
-      if (rec_voter_all[decide_index] || (own_voter && own_many)) vetoed = ALL_ROWS;
+      vetoed = sel_voter_veto | (sel_own_voter ? own_veto : '0);
+      if (sel_voter_all || (sel_own_voter && own_many)) vetoed = ALL_ROWS;
     end else begin
-      vetoed = rec_any_veto[decide_index] | own_veto;
-      if (rec_any_all[decide_index] || own_many) vetoed = ALL_ROWS;
+      vetoed = sel_any_veto | own_veto;
+      if (sel_any_all || own_many) vetoed = ALL_ROWS;
     end
 
-    received = rec_received[decide_index] | self;
-    others = ~rec_excl[decide_index] & ~self;
-    applied = received & ~vetoed & ~rec_excl[decide_index];
-    peers = others & rec_received[decide_index] & rec_voter[decide_index];
+    received = sel_received | self;
+    others = ~sel_excl & ~self;
+    applied = received & ~vetoed & ~sel_excl;
+    peers = others & sel_received & sel_voter;
   end
 
   logic               v_valid;
@@ -331,22 +383,22 @@ module lbs_cioq_agree
       v_first   <= 1'b0;
       v_opened  <= 1'b0;
     end else begin
-      v_valid <= decide_now;
-      if (decide_now) begin
-        v_target  <= decide_round[VOTE_W-1:0] + VOTE_W'(A);
-        v_slice   <= decide_slice;
+      v_valid <= sel_valid;
+      if (sel_valid) begin
+        v_target  <= sel_target;
+        v_slice   <= sel_slice;
         v_applied <= applied;
-        v_vetoed  <= received & vetoed & ~rec_excl[decide_index];
+        v_vetoed  <= received & vetoed & ~sel_excl;
         v_peers   <= peers;
-        v_differ  <= peers & rec_differs[decide_index];
-        v_held    <= (others & ~vetoed & ~rec_received[decide_index]) == '0;
-        v_first   <= rec_first[decide_index];
-        v_opened  <= rec_opened[decide_index];
+        v_differ  <= peers & sel_differs;
+        v_held    <= (others & ~vetoed & ~sel_received) == '0;
+        v_first   <= sel_first;
+        v_opened  <= sel_opened;
       end
     end
   end
 
-  // Decision, second cycle: the counts of vetoed rows, h and m
+  // Decision, third cycle: the counts of vetoed rows, h and m
   logic               d_valid;
   logic [ VOTE_W-1:0] d_target;
   logic [SLICE_W-1:0] d_slice;
@@ -386,7 +438,7 @@ module lbs_cioq_agree
     end
   end
 
-  // Decision, third cycle: the state, written for round r + A
+  // Decision, fourth cycle: the state, written for round r + A
   vote_state_e              state;
   vote_state_e              state_next;
   logic        [HOLD_W-1:0] held_rounds;

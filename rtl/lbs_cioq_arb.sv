@@ -1,7 +1,7 @@
 // Wrapped wavefront arbiter of the CIOQ scheduler. The requests come with each row rotated by the
 // starting diagonal, so that step x of the wavefront always takes the cells (i, (i + x) mod N) of
-// the rotated matrix and the diagonals are fixed wiring. The first N/2 steps run in the start cycle
-// and the other N/2 in the next one, with the free rows and columns registered between them. The
+// the rotated matrix and the diagonals are fixed wiring. About half of the N steps run in the start
+// cycle and the rest in the next one, with the free rows and columns registered between them. The
 // grants are registered both as they are, for the next requests, and rotated back, and the
 // matching is valid for the one cycle after that.
 module lbs_cioq_arb
@@ -29,7 +29,9 @@ module lbs_cioq_arb
     output logic [N-1:0][N-1:0] grant_rotated
 );
 
-  localparam int unsigned HALF = N / 2;
+  // The second half also rotates the grants back, so the first half takes one step more. Where
+  // the split lies does not change the matching.
+  localparam int unsigned HALF = N / 2 + 1;
 
   typedef logic [N-1:0][N-1:0] matrix_t;
 

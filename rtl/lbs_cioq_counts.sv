@@ -9,7 +9,6 @@ module lbs_cioq_counts
 #(
     parameter lbs_cfg_t CFG = LBS_CFG_DEFAULT,
     localparam int unsigned N = CFG.nodes,
-    localparam int unsigned NODE_BITS = $clog2(CFG.nodes),
     localparam int unsigned K = cioq_slice_rounds(CFG),
     localparam int unsigned SLICE_W = $clog2(K),
     localparam int unsigned SLICES = cioq_slices(CFG)
@@ -28,14 +27,12 @@ module lbs_cioq_counts
     input logic              start_arm,
     input logic [SLICES-1:0] apply,
 
-    // Count part of a received block, and this node's own
-    input logic                                          fold_valid,
-    input logic [     NODE_BITS-1:0]                     fold_row,
-    input logic [       SLICE_W-1:0]                     fold_slice,
+    // Count part of a received block and this node's own, with the row and slice one-hot
+    input logic [             N-1:0]                     fold_rows,
+    input logic [        SLICES-1:0]                     fold_slices,
     input logic [LBS_CIOQ_SLICE-1:0][LBS_CIOQ_CNT_W-1:0] fold_count,
-    input logic                                          own_valid,
-    input logic [     NODE_BITS-1:0]                     own_row,
-    input logic [       SLICE_W-1:0]                     own_slice,
+    input logic [             N-1:0]                     own_rows,
+    input logic [        SLICES-1:0]                     own_slices,
     input logic [LBS_CIOQ_SLICE-1:0][LBS_CIOQ_CNT_W-1:0] own_count,
 
     // Rows of a slice that the agreement does not apply
@@ -68,12 +65,12 @@ module lbs_cioq_counts
       start_hit[s] = start[s];
       apply_hit[s] = apply[s] && armed[s];
       zero_hit[s]  = zero_valid && (zero_slice == SLICE_W'(s));
-      fold_hit[s]  = fold_valid && (fold_slice == SLICE_W'(s));
-      own_hit[s]   = own_valid && (own_slice == SLICE_W'(s));
+      fold_hit[s]  = fold_slices[s];
+      own_hit[s]   = own_slices[s];
     end
     for (int i = 0; i < N; i++) begin
-      fold_row_hit[i] = fold_row == NODE_BITS'(i);
-      own_row_hit[i]  = own_row == NODE_BITS'(i);
+      fold_row_hit[i] = fold_rows[i];
+      own_row_hit[i]  = own_rows[i];
     end
   end
 
@@ -143,7 +140,7 @@ module lbs_cioq_counts
         else pending_next = less_grant(pending_q[i][k], granted);
 
         if (clear) count_next = '0;
-        else if (apply_hit[S]) count_next = pending_next;
+        else if (apply_hit[S]) count_next = less_grant(pending_q[i][k], granted);
         else count_next = less_grant(count_q[i][k], granted);
       end
 
@@ -171,8 +168,23 @@ module lbs_cioq_counts
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start) && $onehot0(apply));
   a_own_row_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (fold_rows & own_rows) == '0);
+  a_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      fold_rows
+  ) && $onehot0(
+      own_rows
+  ) && $onehot0(
+      fold_slices
+  ) && $onehot0(
+      own_slices
+  ));
+  // The apply loads the pending value less this cycle's grant, which is its next value because
+  // the slice then neither starts, nor takes a count part, nor is zeroed
+  a_apply_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fold_valid && own_valid |-> fold_row != own_row);
+      (apply & armed & (start | ((fold_rows != '0) ? fold_slices : '0) |
+      ((own_rows != '0) ? own_slices : '0) | (zero_valid ? zero_hit : '0))) == '0);
   for (genvar i = 0; i < N; i++) begin : gen_row_checks
     for (genvar k = 0; k < N; k++) begin : gen_pair_checks
       localparam int unsigned S = k / LBS_CIOQ_SLICE;

@@ -334,9 +334,9 @@ module lbs_cioq_sched
   logic                    capture_voter;
   counts_t                 capture_counts;
   counts_t                 own_counts     [2];
-  logic                    own_valid;
   logic                    own_parity;
-  logic    [  SLICE_W-1:0] own_slice;
+  logic    [        N-1:0] own_rows;
+  logic    [   SLICES-1:0] own_slices;
 
   always_comb begin
     capture_voter  = voter_round[capture_vote_index];
@@ -356,15 +356,16 @@ module lbs_cioq_sched
     if (!rst_n) begin
       own_counts[0] <= '0;
       own_counts[1] <= '0;
-      own_valid     <= 1'b0;
       own_parity    <= 1'b0;
-      own_slice     <= '0;
+      own_rows      <= '0;
+      own_slices    <= '0;
     end else begin
-      own_valid <= capture;
+      own_rows <= '0;
+      for (int x = 0; x < SLICES; x++) own_slices[x] <= capture_slice == SLICE_W'(x);
       if (capture) begin
         own_counts[capture_parity] <= capture_counts;
         own_parity <= capture_parity;
-        own_slice <= capture_slice;
+        own_rows[self_id] <= 1'b1;
       end
     end
   end
@@ -390,7 +391,9 @@ module lbs_cioq_sched
   logic rx_q_valid;
   logic [RING_W-1:0] count_index;
   logic [RING_W-1:0] list_index;
-  logic [SLICE_W-1:0] count_slice;
+  logic [SLICE_W-1:0] rx_slice_of_count;
+  logic [N-1:0] fold_rows;
+  logic [SLICES-1:0] fold_slices;
   logic count_differs;
 
   always_comb begin
@@ -403,6 +406,8 @@ module lbs_cioq_sched
     // The block's slot is the receive slot before the current one, so its count round is
     // (rx_slot - COUNT_OFFSET - 1) / N
     count_borrow = slot_time.rx_slot[NODE_BITS-1:0] < NODE_BITS'((COUNT_OFFSET + 1) % N);
+    rx_slice_of_count =
+        slice_less(rx_slice, SLICE_W'(((COUNT_OFFSET + 1) / N) % K) + SLICE_W'(count_borrow));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,10 +419,15 @@ module lbs_cioq_sched
       rx_q_valid    <= 1'b0;
       count_index   <= '0;
       list_index    <= '0;
-      count_slice   <= '0;
+      fold_rows     <= '0;
+      fold_slices   <= '0;
       count_differs <= 1'b0;
     end else begin
       rx_q_valid <= rx_take;
+      // The counts take the row and slice one-hot, decoded here so that they come from flops
+      fold_rows  <= '0;
+      if (rx_take) fold_rows[rx.src[NODE_BITS-1:0]] <= 1'b1;
+      for (int x = 0; x < SLICES; x++) fold_slices[x] <= rx_slice_of_count == SLICE_W'(x);
       if (rx_take) begin
         rx_src_q <= rx.src;
         rx_count_q <= rx.block.count;
@@ -425,9 +435,6 @@ module lbs_cioq_sched
         rx_voter_q <= rx.block.voter;
         count_index <= rx_count_index;
         list_index <= rx_list_shift[NODE_BITS+:RING_W];
-        count_slice <= slice_less(
-            rx_slice, SLICE_W'(((COUNT_OFFSET + 1) / N) % K) + SLICE_W'(count_borrow)
-        );
         count_differs <= rx.block.sig != sig_ring[rx_count_index];
       end
     end
@@ -482,26 +489,24 @@ module lbs_cioq_sched
   lbs_cioq_counts #(
       .CFG(CFG)
   ) u_counts (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .grant     (grant),
-      .clear     (tick && count_clear),
-      .start     (start_hits),
-      .start_arm (count_arm),
-      .apply     (apply_hits),
-      .fold_valid(rx_q_valid),
-      .fold_row  (rx_src_q[NODE_BITS-1:0]),
-      .fold_slice(count_slice),
-      .fold_count(rx_count_q),
-      .own_valid (own_valid),
-      .own_row   (self_id),
-      .own_slice (own_slice),
-      .own_count (own_counts[own_parity]),
-      .zero_valid(zero_valid),
-      .zero_slice(zero_slice),
-      .zero_rows (zero_rows),
-      .ge1       (ge1),
-      .ge2       (ge2)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .grant      (grant),
+      .clear      (tick && count_clear),
+      .start      (start_hits),
+      .start_arm  (count_arm),
+      .apply      (apply_hits),
+      .fold_rows  (fold_rows),
+      .fold_slices(fold_slices),
+      .fold_count (rx_count_q),
+      .own_rows   (own_rows),
+      .own_slices (own_slices),
+      .own_count  (own_counts[own_parity]),
+      .zero_valid (zero_valid),
+      .zero_slice (zero_slice),
+      .zero_rows  (zero_rows),
+      .ge1        (ge1),
+      .ge2        (ge2)
   );
 
   // Matching results. The step of t comes in the odd cycle of the arbiter's slot, and the
