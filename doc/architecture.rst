@@ -562,16 +562,21 @@ State
      - 8,192
      - 8 bits per pair, and one counting bit per row and slice
    * - arbiter
-     - about 2,600
-     - second-half requests, first-half grants, free rows and columns, the grant register
-   * - records
-     - about 750
-     - four records of received, differing and voter bits, two veto sets, excluded set
+     - about 3,100
+     - second-half requests, first-half grants, free rows and columns, the grants rotated and
+       rotated back
+   * - rotated flags
+     - about 2,150
+     - ``ge1`` and ``ge2`` rotated for the next arbiter, and the allowed rows and columns
+   * - agreement
+     - about 1,350
+     - four records of received, differing and voter bits, two veto sets and the excluded set,
+       the excluded set of each round, and the decision's pipeline
    * - observation
      - about 2,300
      - request matrix and matching for the testbenches, removed in lbs_top
 
-Synthesis of the unit alone at *N* = 32 gives about 23,600 registers, of which the observation
+Synthesis of the unit alone at *N* = 32 gives 28,215 registers, of which the observation
 registers are dropped once the unit sits in lbs_top with its ``obs_*`` outputs open.
 
 Signature and blocks
