@@ -1,8 +1,8 @@
 // Agreement of the CIOQ scheduler on which captured rows count. We keep one record per round in
 // flight, opened at the start of its count window, filled by the count parts of that window and
 // the list parts of its list window, and closed at the decision point. There the vetoes give the
-// rows to apply, the signatures and hold rule give the next voter state, and the state is written
-// for the round A rounds on, which is the first whose captures, lists and launches it governs.
+// rows to apply, and what the node found (held, h and m) waits for the round's apply point, where
+// the voter state changes and is written for the match round that begins there.
 module lbs_cioq_agree
   import lbs_pkg::*;
 #(
@@ -23,8 +23,9 @@ module lbs_cioq_agree
 ) (
     input logic clk,
     input logic rst_n,
+    input logic time_ok,  // the time base ran on by one cycle
 
-    // Only the receive slot, the cycle phase, the lock and the node state are used.
+    // Only the slots, the cycle phase, the lock and the node state are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t slot_time,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -118,28 +119,25 @@ module lbs_cioq_agree
 
   always_comb begin
     in_service = slot_time.node_state == LBS_NODE_IN_SERVICE;
-    force_wait = !cioq_on || !in_service || !slot_time.locked;
+    force_wait = !cioq_on || !in_service || !time_ok;
     self = '0;
     self[self_id] = 1'b1;
     next_even = slot_time.odd && slot_time.locked;
   end
 
-  // Excluded set and frame start of each round in flight, from the step of its first slot, since
-  // a round belongs to the frame that holds that slot. The step comes three slots ahead, before
-  // the capture and the opening of the round's record, and an entry is reused only after both.
+  // Excluded set of each round in flight, from the step of its first slot, since a round belongs
+  // to the frame that holds that slot. The step comes three slots ahead, before the capture and
+  // the opening of the round's record, and an entry is reused only after both.
   logic [  RING-1:0][N-1:0] round_excl;
-  logic [  RING-1:0]        round_first;
   logic [RING_W-1:0]        step_index;
 
   assign step_index = step.mslot[NODE_BITS+:RING_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_excl  <= '0;
-      round_first <= '0;
+      round_excl <= '0;
     end else if (step_valid && (step.mslot[NODE_BITS-1:0] == '0)) begin
-      round_excl[step_index]  <= step.excluded[N-1:0];
-      round_first[step_index] <= step.frame_start;
+      round_excl[step_index] <= step.excluded[N-1:0];
     end
   end
 
@@ -155,13 +153,31 @@ module lbs_cioq_agree
   logic [RING-1:0]        rec_any_all;
   logic [RING-1:0]        rec_voter_heard;
   logic [RING-1:0][N-1:0] rec_excl;
-  logic [RING-1:0]        rec_first;
   logic [RING-1:0]        rec_opened;
   logic [RING-1:0][N-1:0] rec_missing;
 
   always_comb begin
     for (int x = 0; x < RING; x++) begin
       rec_missing[x] = ~rec_received[x] & ~rec_excl[x] & ~self;
+    end
+  end
+
+  // Count windows this node was in service for from their first transmit slot. For any other
+  // window it sends a list of 63 and counts no missed parts.
+  localparam int unsigned FULL_OFFSET = W + N;
+
+  logic [NODE_BITS+RING_W-1:0] full_shift;
+  logic [        RING-1:0] rec_full;
+
+  assign full_shift = slot_time.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(FULL_OFFSET);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_full <= '0;
+    end else if (!in_service || !time_ok) begin
+      rec_full <= '0;
+    end else if (!slot_time.odd && (full_shift[NODE_BITS-1:0] == '0)) begin
+      rec_full[full_shift[NODE_BITS+:RING_W]] <= 1'b1;
     end
   end
 
@@ -172,12 +188,15 @@ module lbs_cioq_agree
   logic [ NODE_BITS+RING_W-1:0] open_shift;
   logic [ NODE_BITS+RING_W-1:0] close_shift;
   logic [NODE_BITS+INDEX_W-1:0] decide_shift;
-  logic                         open_now;
+  logic                         open_q;
   logic [           RING_W-1:0] open_round;
-  logic                         close_now;
+  logic                         close_q;
   logic [           RING_W-1:0] close_index;
-  logic                         decide_now;
+  logic                         decide_q;
   logic [          INDEX_W-1:0] decide_round;
+  logic                         open_now;
+  logic                         close_now;
+  logic                         decide_now;
 
   always_comb begin
     open_shift = slot_time.rx_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(OPEN_OFFSET - 1);
@@ -188,21 +207,25 @@ module lbs_cioq_agree
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_now     <= 1'b0;
+      open_q       <= 1'b0;
       open_round   <= '0;
-      close_now    <= 1'b0;
+      close_q      <= 1'b0;
       close_index  <= '0;
-      decide_now   <= 1'b0;
+      decide_q     <= 1'b0;
       decide_round <= '0;
     end else begin
-      open_now     <= next_even && (open_shift[NODE_BITS-1:0] == '0);
+      open_q       <= next_even && (open_shift[NODE_BITS-1:0] == '0);
       open_round   <= open_shift[NODE_BITS+:RING_W];
-      close_now    <= next_even && (close_shift[NODE_BITS-1:0] == '0);
+      close_q      <= next_even && (close_shift[NODE_BITS-1:0] == '0);
       close_index  <= close_shift[NODE_BITS+:RING_W];
-      decide_now   <= next_even && (decide_shift[NODE_BITS-1:0] == '0);
+      decide_q     <= next_even && (decide_shift[NODE_BITS-1:0] == '0);
       decide_round <= decide_shift[NODE_BITS+:INDEX_W];
     end
   end
+
+  assign open_now   = open_q && time_ok;
+  assign close_now  = close_q && time_ok;
+  assign decide_now = decide_q && time_ok;
 
   // Opening
   logic [RING_W-1:0] open_index;
@@ -234,9 +257,9 @@ module lbs_cioq_agree
       rec_any_all     <= '0;
       rec_voter_heard <= '0;
       rec_excl        <= '0;
-      rec_first       <= '0;
       rec_opened      <= '0;
     end else begin
+      if (!time_ok) rec_opened <= '0;
       if (open_now) begin
         rec_received[open_index]    <= '0;
         rec_differs[open_index]     <= '0;
@@ -247,7 +270,6 @@ module lbs_cioq_agree
         rec_any_all[open_index]     <= 1'b0;
         rec_voter_heard[open_index] <= 1'b0;
         rec_excl[open_index]        <= round_excl[open_index];
-        rec_first[open_index]       <= round_first[open_index];
         rec_opened[open_index]      <= 1'b1;
       end
       if (count_valid && !rec_received[count_index][count_src]) begin
@@ -267,14 +289,17 @@ module lbs_cioq_agree
     end
   end
 
-  assign tx_missed = missed_code(rec_missing[tx_list_index]);
+  assign tx_missed = rec_full[tx_list_index] ? missed_code(rec_missing[tx_list_index]) :
+      LBS_CIOQ_MISS_MANY;
 
-  // Decision, first cycle: the round's record and our own voter state, taken into flops
+  // Decision, first cycle: the round's record and our own voter state, taken into flops. A
+  // record not opened since the time base last jumped holds nothing received.
   logic [ RING_W-1:0] decide_index;
   logic               sel_valid;
-  logic [ VOTE_W-1:0] sel_target;
+  logic [ VOTE_W-1:0] sel_round;
   logic [SLICE_W-1:0] sel_slice;
   logic               sel_own_voter;
+  logic               sel_full;
   logic [      N-1:0] sel_missing;
   logic [      N-1:0] sel_received;
   logic [      N-1:0] sel_differs;
@@ -285,17 +310,19 @@ module lbs_cioq_agree
   logic               sel_any_all;
   logic               sel_heard;
   logic [      N-1:0] sel_excl;
-  logic               sel_first;
   logic               sel_opened;
+  logic               decide_opened;
 
-  assign decide_index = decide_round[RING_W-1:0];
+  assign decide_index  = decide_round[RING_W-1:0];
+  assign decide_opened = rec_opened[decide_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid      <= 1'b0;
-      sel_target     <= '0;
+      sel_round      <= '0;
       sel_slice      <= '0;
       sel_own_voter  <= 1'b0;
+      sel_full       <= 1'b0;
       sel_missing    <= '0;
       sel_received   <= '0;
       sel_differs    <= '0;
@@ -306,31 +333,31 @@ module lbs_cioq_agree
       sel_any_all    <= 1'b0;
       sel_heard      <= 1'b0;
       sel_excl       <= '0;
-      sel_first      <= 1'b0;
       sel_opened     <= 1'b0;
     end else begin
       sel_valid <= decide_now;
       if (decide_now) begin
-        sel_target     <= decide_round[VOTE_W-1:0] + VOTE_W'(A);
+        sel_round      <= decide_round[VOTE_W-1:0];
         sel_slice      <= slice_less(rx_slice, SLICE_W'(DECIDE_BACK));
         sel_own_voter  <= voter_round[decide_round[VOTE_W-1:0]];
-        sel_missing    <= rec_missing[decide_index];
-        sel_received   <= rec_received[decide_index];
+        sel_full       <= rec_full[decide_index];
+        sel_missing    <= decide_opened ? rec_missing[decide_index] : ~self;
+        sel_received   <= decide_opened ? rec_received[decide_index] : '0;
         sel_differs    <= rec_differs[decide_index];
-        sel_voter      <= rec_voter[decide_index];
+        sel_voter      <= decide_opened ? rec_voter[decide_index] : '0;
         sel_voter_veto <= rec_voter_veto[decide_index];
         sel_voter_all  <= rec_voter_all[decide_index];
-        sel_any_veto   <= rec_any_veto[decide_index];
-        sel_any_all    <= rec_any_all[decide_index];
-        sel_heard      <= rec_voter_heard[decide_index];
+        sel_any_veto   <= decide_opened ? rec_any_veto[decide_index] : '0;
+        sel_any_all    <= decide_opened && rec_any_all[decide_index];
+        sel_heard      <= decide_opened && rec_voter_heard[decide_index];
         sel_excl       <= rec_excl[decide_index];
-        sel_first      <= rec_first[decide_index];
-        sel_opened     <= rec_opened[decide_index];
+        sel_opened     <= decide_opened;
       end
     end
   end
 
-  // Decision, second cycle: vetoes, applied rows, the peers counted in h and m, and the hold test
+  // Decision, second cycle: vetoes, applied rows, the peers counted in h and m, and the hold test.
+  // Our own list of a window we were not in service for from its start is 63.
   logic         own_many;
   logic [N-1:0] own_veto;
   logic         heard;
@@ -341,7 +368,7 @@ module lbs_cioq_agree
   logic [N-1:0] applied;
 
   always_comb begin
-    own_many = $countones(sel_missing) > 1;
+    own_many = !sel_full || ($countones(sel_missing) > 1);
     own_veto = own_many ? '0 : sel_missing;
 
     heard = sel_heard || sel_own_voter;
@@ -360,39 +387,36 @@ module lbs_cioq_agree
   end
 
   logic               v_valid;
-  logic [ VOTE_W-1:0] v_target;
+  logic [ VOTE_W-1:0] v_round;
   logic [SLICE_W-1:0] v_slice;
   logic [      N-1:0] v_applied;
   logic [      N-1:0] v_vetoed;
   logic [      N-1:0] v_peers;
   logic [      N-1:0] v_differ;
   logic               v_held;
-  logic               v_first;
   logic               v_opened;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_valid   <= 1'b0;
-      v_target  <= '0;
+      v_round   <= '0;
       v_slice   <= '0;
       v_applied <= '0;
       v_vetoed  <= '0;
       v_peers   <= '0;
       v_differ  <= '0;
       v_held    <= 1'b0;
-      v_first   <= 1'b0;
       v_opened  <= 1'b0;
     end else begin
       v_valid <= sel_valid;
       if (sel_valid) begin
-        v_target  <= sel_target;
+        v_round   <= sel_round;
         v_slice   <= sel_slice;
         v_applied <= applied;
         v_vetoed  <= received & vetoed & ~sel_excl;
         v_peers   <= peers;
         v_differ  <= peers & sel_differs;
         v_held    <= (others & ~vetoed & ~sel_received) == '0;
-        v_first   <= sel_first;
         v_opened  <= sel_opened;
       end
     end
@@ -400,72 +424,121 @@ module lbs_cioq_agree
 
   // Decision, third cycle: the counts of vetoed rows, h and m
   logic               d_valid;
-  logic [ VOTE_W-1:0] d_target;
+  logic [ VOTE_W-1:0] d_round;
   logic [SLICE_W-1:0] d_slice;
   logic [      N-1:0] d_applied;
   logic [COUNT_W-1:0] d_vetoed;
   logic [COUNT_W-1:0] d_heard;
   logic [COUNT_W-1:0] d_differ;
   logic               d_held;
-  logic               d_first;
   logic               d_opened;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_valid   <= 1'b0;
-      d_target  <= '0;
+      d_round   <= '0;
       d_slice   <= '0;
       d_applied <= '0;
       d_vetoed  <= '0;
       d_heard   <= '0;
       d_differ  <= '0;
       d_held    <= 1'b0;
-      d_first   <= 1'b0;
       d_opened  <= 1'b0;
     end else begin
       d_valid <= v_valid;
       if (v_valid) begin
-        d_target  <= v_target;
+        d_round   <= v_round;
         d_slice   <= v_slice;
         d_applied <= v_applied;
         d_vetoed  <= COUNT_W'($countones(v_vetoed));
         d_heard   <= COUNT_W'($countones(v_peers));
         d_differ  <= COUNT_W'($countones(v_differ));
         d_held    <= v_held;
-        d_first   <= v_first;
         d_opened  <= v_opened;
       end
     end
   end
 
-  // Decision, fourth cycle: the state, written for round r + A
+  // What the decision found, kept by round until the round's apply point
+  logic [VOTE_RING-1:0]              found_valid;
+  logic [VOTE_RING-1:0]              found_held;
+  logic [VOTE_RING-1:0]              found_in_step;
+  logic [VOTE_RING-1:0][COUNT_W-1:0] found_differ;
+
+  // Apply point of round r at match slot (r + A)N, taken in the odd cycle of transmit slot
+  // (r + A)N - 3, where the step of that match slot tells whether it starts a frame. The pick of
+  // the match slot is made in the next cycle with the new state.
+  logic                  apply_point;
+  logic                  apply_first;
+  logic [    VOTE_W-1:0] apply_round;
+  logic [    VOTE_W-1:0] apply_found;
+  logic                  use_valid;
+  logic                  use_held;
+  logic                  use_in_step;
+  logic [   COUNT_W-1:0] use_differ;
+  logic [NODE_BITS-1:0] apply_low;
+
+  always_comb begin
+    apply_low = slot_time.slot[NODE_BITS-1:0];
+    apply_point = slot_time.odd && time_ok && (apply_low == NODE_BITS'((N - 3) % N));
+    apply_first = step_valid && step.frame_start;
+    apply_round = slot_time.slot[NODE_BITS+:VOTE_W] + 1'b1;
+    apply_found = apply_round - VOTE_W'(A % VOTE_RING);
+    use_valid = found_valid[apply_found];
+    use_held = use_valid && found_held[apply_found];
+    use_in_step = found_in_step[apply_found];
+    use_differ = found_differ[apply_found];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_valid   <= '0;
+      found_held    <= '0;
+      found_in_step <= '0;
+      found_differ  <= '0;
+    end else if (!time_ok) begin
+      found_valid <= '0;
+    end else begin
+      if (apply_point) found_valid[apply_found] <= 1'b0;
+      if (d_valid) begin
+        found_valid[d_round]   <= d_opened;
+        found_held[d_round]    <= d_held;
+        found_in_step[d_round] <= {1'b0, d_differ} <= {1'b0, d_heard} - {1'b0, d_differ};
+        found_differ[d_round]  <= d_differ;
+      end
+    end
+  end
+
+  // State at the apply point. A waiting node starts holding at a frame start's apply point and
+  // a holding node restarts its count of held rounds there.
   vote_state_e              state;
   vote_state_e              state_next;
   logic        [HOLD_W-1:0] held_rounds;
   logic        [HOLD_W-1:0] held_next;
+  logic        [HOLD_W-1:0] held_base;
   logic                     out_of_step;
-  logic                     in_step;
+  logic                     judged;
 
   always_comb begin
     state_next = state;
     held_next = held_rounds;
+    held_base = apply_first ? '0 : held_rounds;
     out_of_step = 1'b0;
-    in_step = {1'b0, d_differ} <= {1'b0, d_heard} - {1'b0, d_differ};
+    judged = (state == HOLDING) || ((state == WAITING) && apply_first);
 
-    if (d_valid) begin
+    if (apply_point) begin
       if (state == VOTER) begin
-        if (!in_step) begin
+        if (use_valid && !use_in_step) begin
           state_next  = WAITING;
           out_of_step = 1'b1;
         end
-      end else if (state == HOLDING || d_first) begin
-        if (!d_held) begin
+      end else if (judged) begin
+        if (!use_held) begin
           state_next = WAITING;
           held_next  = '0;
         end else begin
-          if (state == WAITING) held_next = HOLD_W'(1);
-          else if (32'(held_rounds) < HOLD_ROUNDS) held_next = held_rounds + 1'b1;
-          state_next = (32'(held_next) >= HOLD_ROUNDS && in_step) ? VOTER : HOLDING;
+          held_next = (32'(held_base) < HOLD_ROUNDS) ? held_base + 1'b1 : held_base;
+          state_next = (32'(held_next) >= HOLD_ROUNDS && use_in_step) ? VOTER : HOLDING;
         end
       end
     end
@@ -476,19 +549,22 @@ module lbs_cioq_agree
       state       <= WAITING;
       held_rounds <= '0;
       voter_round <= '0;
+      voter       <= 1'b0;
+      holding     <= 1'b0;
     end else if (force_wait) begin
       state       <= WAITING;
       held_rounds <= '0;
       voter_round <= '0;
+      voter       <= 1'b0;
+      holding     <= 1'b0;
     end else begin
       state       <= state_next;
       held_rounds <= held_next;
-      if (d_valid) voter_round[d_target] <= state_next == VOTER;
+      if (apply_point) voter_round[apply_round] <= state_next == VOTER;
+      voter   <= state == VOTER;
+      holding <= state == HOLDING;
     end
   end
-
-  assign voter = state == VOTER;
-  assign holding = state == HOLDING;
 
   // Rows not applied, whatever the voter state, so that every node's counts stay alike
   assign zero_valid = d_valid;
@@ -500,14 +576,12 @@ module lbs_cioq_agree
 
   always_comb begin
     ev_next = '0;
-    if (close_now && rec_opened[close_index])
+    if (close_now && rec_opened[close_index] && rec_full[close_index])
       ev_next.missed = (LBS_NODE_W + 1)'($countones(rec_missing[close_index]));
-    if (d_valid && d_opened) begin
-      ev_next.vetoed = (LBS_NODE_W + 1)'(d_vetoed);
-      if (state == VOTER) begin
-        ev_next.sig = (LBS_NODE_W + 1)'(d_differ);
-        ev_next.out_of_step = out_of_step;
-      end
+    if (d_valid && d_opened) ev_next.vetoed = (LBS_NODE_W + 1)'(d_vetoed);
+    if (apply_point && (state == VOTER) && use_valid) begin
+      ev_next.sig = (LBS_NODE_W + 1)'(use_differ);
+      ev_next.out_of_step = out_of_step;
     end
     if (force_wait) ev_next = '0;
   end
@@ -518,14 +592,18 @@ module lbs_cioq_agree
   end
 
 `ifndef SYNTHESIS
-  // Window bookkeeping: a record opens, closes and is decided in that order, each once
-  // Records not opened since reset are left out, because blocks arrive from the first cycle.
+  // Window bookkeeping: a record opens, closes and is decided in that order, each once.
+  // Records not opened since reset or a time jump are left out, because blocks arrive at once.
   logic [RING-1:0] sva_open;
   logic [RING-1:0] sva_closed;
   logic [RING-1:0] sva_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sva_open   <= '0;
+      sva_closed <= '0;
+      sva_seen   <= '0;
+    end else if (!time_ok) begin
       sva_open   <= '0;
       sva_closed <= '0;
       sva_seen   <= '0;
@@ -569,7 +647,10 @@ module lbs_cioq_agree
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_differ <= d_heard);
   a_voter_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state != VOTER && state_next == VOTER |-> d_valid && d_held && state == HOLDING);
+      state != VOTER && state_next == VOTER |-> apply_point && use_held && judged);
+  a_found_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_point && d_valid |-> apply_found != d_round);
 `endif
 
 endmodule

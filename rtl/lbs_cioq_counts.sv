@@ -1,9 +1,8 @@
 // Request counts of the CIOQ scheduler, one set per pair (i, k) of the whole matrix. Every pair
-// has its live count c, the flags c >= 1 and c >= 2 for the next request, and a pending value p for
-// the one capture of its slice in flight. From the start of a capture p counts the pair's grants;
-// the count part of the capture turns it into the captured count less those grants, after which
-// it falls with every grant, and a row the agreement does not apply is set to 0. The apply loads
-// c from p one slot ahead of its match slot, so that its flags are ready like any other count's.
+// has its live count c, the flags c >= 1 and c >= 2 for the next request, and for the one capture
+// of its slice in flight the captured count q and the grants g made since the capture started or
+// since the last frame start, whichever came later. The apply loads c with q - g, floored at 0,
+// one slot ahead of its match slot, so that its flags are ready like any other count's.
 module lbs_cioq_counts
   import lbs_pkg::*;
 #(
@@ -19,12 +18,15 @@ module lbs_cioq_counts
     // Grants of one match slot, valid for one cycle and zero otherwise
     input logic [N-1:0][N-1:0] grant,
 
-    // Frame start: every count to 0 and no capture in flight applied
+    // Frame start: every count to 0, except a slice applied at the frame start's own match
+    // slot, and every grant count restarted
     input logic clear,
+
+    // Time base jump: no capture in flight is applied
+    input logic restart,
 
     // Start of a capture's grant count, and the apply of a slice's capture, one bit per slice
     input logic [SLICES-1:0] start,
-    input logic              start_arm,
     input logic [SLICES-1:0] apply,
 
     // Count part of a received block and this node's own, with the row and slice one-hot
@@ -42,7 +44,10 @@ module lbs_cioq_counts
 
     // Flags of the counts for the next request
     output logic [N-1:0][N-1:0] ge1,
-    output logic [N-1:0][N-1:0] ge2
+    output logic [N-1:0][N-1:0] ge2,
+
+    // Flags of the counts of a frame start's match slot, given with the flags of the slot before
+    output logic [N-1:0][N-1:0] first_ge1
 );
 
   localparam int unsigned CNT_W = LBS_CIOQ_CNT_W;
@@ -74,49 +79,61 @@ module lbs_cioq_counts
     end
   end
 
+  // The apply of the slot before a frame start's clear. A slice applied there belongs to the
+  // frame start's match slot, so the clear keeps it at its captured count.
+  logic [SLICES-1:0] applied_one;
+  logic [SLICES-1:0] applied_two;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed <= '0;
-    end else if (clear) begin
-      armed <= '0;
+      armed       <= '0;
+      applied_one <= '0;
+      applied_two <= '0;
     end else begin
-      for (int s = 0; s < SLICES; s++) begin
-        if (start_hit[s]) armed[s] <= start_arm;
+      applied_one <= apply_hit;
+      applied_two <= applied_one;
+      if (restart) begin
+        armed <= '0;
+      end else begin
+        for (int s = 0; s < SLICES; s++) begin
+          if (start_hit[s]) armed[s] <= 1'b1;
+        end
       end
     end
   end
-
-  // Captured count less the grants counted so far and this cycle's, floored at 0
-  function automatic count_t fold_in(count_t captured, count_t counted, logic granted);
-    logic [CNT_W:0] diff;
-    diff = {1'b0, captured} - {1'b0, counted} - (CNT_W + 1)'(granted);
-    return diff[CNT_W] ? '0 : diff[CNT_W-1:0];
-  endfunction
 
   function automatic count_t less_grant(count_t value, logic granted);
     return (granted && (value != '0)) ? value - 1'b1 : value;
   endfunction
 
-  // Per (row, slice): the pending values of the row's slice still count grants
-  logic [N-1:0][SLICES-1:0] counting;
+  // Captured count less the grants counted and this cycle's, floored at 0
+  function automatic count_t applied(count_t captured, count_t counted, logic granted);
+    logic [CNT_W+1:0] diff;
+    diff = {2'b0, captured} - {2'b0, counted} - (CNT_W + 2)'(granted);
+    return diff[CNT_W+1] ? '0 : diff[CNT_W-1:0];
+  endfunction
+
+  // Per (row, slice): the capture still takes its count part
+  logic [N-1:0][SLICES-1:0] open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counting <= '0;
+      open <= '0;
     end else begin
       for (int i = 0; i < N; i++) begin
         for (int s = 0; s < SLICES; s++) begin
-          if (start_hit[s]) counting[i][s] <= 1'b1;
+          if (start_hit[s]) open[i][s] <= 1'b1;
           else if ((zero_hit[s] && zero_rows[i]) || (fold_hit[s] && fold_row_hit[i]) ||
                    (own_hit[s] && own_row_hit[i]))
-            counting[i][s] <= 1'b0;
+            open[i][s] <= 1'b0;
         end
       end
     end
   end
 
   logic [N-1:0][N-1:0][CNT_W-1:0] count_q;
-  logic [N-1:0][N-1:0][CNT_W-1:0] pending_q;
+  logic [N-1:0][N-1:0][CNT_W-1:0] captured_q;
+  logic [N-1:0][N-1:0][CNT_W-1:0] granted_q;
 
   for (genvar i = 0; i < N; i++) begin : gen_row
     for (genvar k = 0; k < N; k++) begin : gen_pair
@@ -125,36 +142,43 @@ module lbs_cioq_counts
 
       logic   granted;
       count_t count_next;
-      count_t pending_next;
+      count_t captured_next;
+      count_t granted_next;
 
       always_comb begin
         granted = grant[i][k];
 
-        if (start_hit[S]) pending_next = CNT_W'(granted);
-        else if (zero_hit[S] && zero_rows[i]) pending_next = '0;
-        else if (fold_hit[S] && fold_row_hit[i] && counting[i][S])
-          pending_next = fold_in(fold_count[B], pending_q[i][k], granted);
-        else if (own_hit[S] && own_row_hit[i] && counting[i][S])
-          pending_next = fold_in(own_count[B], pending_q[i][k], granted);
-        else if (counting[i][S]) pending_next = pending_q[i][k] + CNT_W'(granted);
-        else pending_next = less_grant(pending_q[i][k], granted);
+        if (start_hit[S]) captured_next = '0;
+        else if (zero_hit[S] && zero_rows[i]) captured_next = '0;
+        else if (fold_hit[S] && fold_row_hit[i] && open[i][S]) captured_next = fold_count[B];
+        else if (own_hit[S] && own_row_hit[i] && open[i][S]) captured_next = own_count[B];
+        else captured_next = captured_q[i][k];
 
-        if (clear) count_next = '0;
-        else if (apply_hit[S]) count_next = less_grant(pending_q[i][k], granted);
+        if (start_hit[S]) granted_next = CNT_W'(granted);
+        else if (clear) granted_next = '0;
+        else if (granted && (granted_q[i][k] != CNT_MAX)) granted_next = granted_q[i][k] + 1'b1;
+        else granted_next = granted_q[i][k];
+
+        if (clear) count_next = applied_two[S] ? captured_q[i][k] : '0;
+        else if (apply_hit[S]) count_next = applied(captured_q[i][k], granted_q[i][k], granted);
         else count_next = less_grant(count_q[i][k], granted);
+
+        first_ge1[i][k] = applied_one[S] && (captured_q[i][k] != '0);
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q[i][k]   <= '0;
-          pending_q[i][k] <= '0;
-          ge1[i][k]       <= 1'b0;
-          ge2[i][k]       <= 1'b0;
+          count_q[i][k]    <= '0;
+          captured_q[i][k] <= '0;
+          granted_q[i][k]  <= '0;
+          ge1[i][k]        <= 1'b0;
+          ge2[i][k]        <= 1'b0;
         end else begin
-          count_q[i][k]   <= count_next;
-          pending_q[i][k] <= pending_next;
-          ge1[i][k]       <= count_next != '0;
-          ge2[i][k]       <= count_next[CNT_W-1:1] != '0;
+          count_q[i][k]    <= count_next;
+          captured_q[i][k] <= captured_next;
+          granted_q[i][k]  <= granted_next;
+          ge1[i][k]        <= count_next != '0;
+          ge2[i][k]        <= count_next[CNT_W-1:1] != '0;
         end
       end
     end
@@ -163,6 +187,8 @@ module lbs_cioq_counts
 `ifndef SYNTHESIS
   a_start_not_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !((start != '0) && clear));
+  a_apply_not_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !((apply_hit != '0) && clear));
   a_start_not_apply :
   assert property (@(posedge clk) disable iff (!rst_n) (start & apply) == '0);
   a_one_start :
@@ -179,8 +205,8 @@ module lbs_cioq_counts
   ) && $onehot0(
       own_slices
   ));
-  // The apply loads the pending value less this cycle's grant, which is its next value because
-  // the slice then neither starts, nor takes a count part, nor is zeroed
+  // The apply takes the captured count as it stands, because the slice then neither starts,
+  // nor takes a count part, nor is zeroed
   a_apply_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       (apply & armed & (start | ((fold_rows != '0) ? fold_slices : '0) |
@@ -197,14 +223,14 @@ module lbs_cioq_counts
       a_flags_match :
       assert property (@(posedge clk) disable iff (!rst_n)
           ge1[i][k] == (count_q[i][k] != '0) && ge2[i][k] == (count_q[i][k] > 8'd1));
-      a_grant_count_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          counting[i][S] && grant[i][k] && !start_hit[S] |-> pending_q[i][k] != CNT_MAX);
       a_count_no_rise :
       assert property (@(posedge clk) disable iff (!rst_n)
           !clear && !apply_hit[S] |=> count_q[i][k] <= $past(
           count_q[i][k]
       ));
+      a_clear_keeps_capture :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          clear |=> count_q[i][k] == ($past(applied_two[S]) ? $past(captured_q[i][k]) : '0));
     end
   end
 `endif

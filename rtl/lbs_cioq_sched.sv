@@ -102,6 +102,13 @@ module lbs_cioq_sched
     return rotated;
   endfunction
 
+  // Rotated row back to outputs: bit k takes rotated bit (k - d) mod N
+  function automatic logic [N-1:0] rotate_out(logic [N-1:0] row, logic [NODE_BITS-1:0] d);
+    logic [N-1:0] rotated;
+    for (int k = 0; k < N; k++) rotated[k] = row[NODE_BITS'(k)-d];
+    return rotated;
+  endfunction
+
   // Slot plus a small step. The upper bits toggle on the carry when every bit below them is
   // set, which keeps synthesis from building a 48-bit ripple chain.
   function automatic logic [LBS_SLOT_W-1:0] slot_plus(logic [LBS_SLOT_W-1:0] value,
@@ -191,12 +198,45 @@ module lbs_cioq_sched
     end
   end
 
+  // Time base continuity. The time jumps at a relock, a timing relearn and a reset, and a
+  // decode made a cycle ahead of a jump is wrong, so every decode fires only in a cycle whose
+  // time follows on from the one before.
+  localparam int unsigned TRACK_W = 12;
+
+  logic               time_seen;
+  logic               time_ok;
+  logic [TRACK_W-1:0] expect_slot;
+  logic [TRACK_W-1:0] expect_rx_slot;
+  logic               expect_odd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_seen      <= 1'b0;
+      expect_slot    <= '0;
+      expect_rx_slot <= '0;
+      expect_odd     <= 1'b0;
+    end else begin
+      time_seen      <= slot_time.locked;
+      expect_slot    <= slot_time.slot[TRACK_W-1:0] + TRACK_W'(slot_time.odd);
+      expect_rx_slot <= slot_time.rx_slot[TRACK_W-1:0] + TRACK_W'(slot_time.odd);
+      expect_odd     <= !slot_time.odd;
+    end
+  end
+
+  assign time_ok = slot_time.locked && time_seen && (slot_time.odd == expect_odd) &&
+      (slot_time.slot[TRACK_W-1:0] == expect_slot) &&
+      (slot_time.rx_slot[TRACK_W-1:0] == expect_rx_slot);
+
   // Everything below runs on decodes of the time base made a cycle ahead, so that they come
-  // from flops. While locked the time runs forward by one cycle at a time, and a node whose time
-  // jumps leaves service, so a decode that is one cycle late there does no harm.
+  // from flops, and each is used only while the time has run on by one cycle.
   logic                  tick;
   logic                  odd_tick;
   logic                  capture;
+  logic                  tick_q;
+  logic                  odd_tick_q;
+  logic                  capture_q;
+  logic [    SLICES-1:0] start_hits_q;
+  logic [    SLICES-1:0] apply_hits_q;
   logic [    RING_W-1:0] capture_round;
   logic [    VOTE_W-1:0] capture_vote_index;
   logic                  capture_parity;
@@ -207,20 +247,20 @@ module lbs_cioq_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick               <= 1'b0;
-      odd_tick           <= 1'b0;
-      capture            <= 1'b0;
+      tick_q             <= 1'b0;
+      odd_tick_q         <= 1'b0;
+      capture_q          <= 1'b0;
       capture_round      <= '0;
       capture_vote_index <= '0;
       capture_parity     <= 1'b0;
       capture_slice      <= '0;
-      start_hits         <= '0;
-      apply_hits         <= '0;
+      start_hits_q       <= '0;
+      apply_hits_q       <= '0;
       slot_q             <= '0;
     end else begin
-      tick               <= next_even;
-      odd_tick           <= next_odd;
-      capture            <= next_odd && (slot_low == NODE_BITS'(N - 1));
+      tick_q             <= next_even;
+      odd_tick_q         <= next_odd;
+      capture_q          <= next_odd && (slot_low == NODE_BITS'(N - 1));
       capture_round      <= slot_time.slot[NODE_BITS+:RING_W];
       capture_vote_index <= slot_time.slot[NODE_BITS+:VOTE_W];
       capture_parity     <= slot_time.slot[NODE_BITS];
@@ -228,9 +268,9 @@ module lbs_cioq_sched
       for (int x = 0; x < SLICES; x++) begin
         // The capture of round r counts grants from match slot (r + 1)N, folded at slot
         // (r + 1)N - 2, and its apply loads the counts of match slot (r + A)N at (r + A)N - 4.
-        start_hits[x] <= next_even && (next_low == NODE_BITS'(N - 2)) &&
+        start_hits_q[x] <= next_even && (next_low == NODE_BITS'(N - 2)) &&
             (next_slice == SLICE_W'(x));
-        apply_hits[x] <= next_even && (next_low == NODE_BITS'((N - 4) % N)) && (slice_less(
+        apply_hits_q[x] <= next_even && (next_low == NODE_BITS'((N - 4) % N)) && (slice_less(
             next_slice, SLICE_W'((A - 1) % K)
         ) == SLICE_W'(x));
       end
@@ -238,9 +278,20 @@ module lbs_cioq_sched
     end
   end
 
+  always_comb begin
+    tick       = tick_q && time_ok;
+    odd_tick   = odd_tick_q && time_ok;
+    capture    = capture_q && time_ok;
+    start_hits = time_ok ? start_hits_q : '0;
+    apply_hits = time_ok ? apply_hits_q : '0;
+  end
+
   // Arbiter inputs for match slot t, taken from the step of t - 1 in the odd cycle of slot t - 4.
-  // The frame start of t is that step's frame end, and a frame start or an excluded intermediate
-  // leaves the matching empty. The counts are cleared at the frame start in the same even cycle.
+  // The frame start of t is that step's frame end, and an excluded intermediate leaves the
+  // matching empty. The counts are cleared for the frame start in the next even cycle, so the
+  // requests of a frame start come from the counts module's own flags for that slot, which hold
+  // only a slice applied there. The excluded set is that of the frame of t - 1, which at a frame
+  // start may still be the old frame's.
   //
   // The arbiter works on rows rotated by d = t mod N. We rotate the count flags here, in the odd
   // cycle, and keep the grants of t - 1 as the arbiter left them, rotated by d - 1, so that the
@@ -257,44 +308,44 @@ module lbs_cioq_sched
   logic [        N-1:0]        step_excl;
   logic                        step_kill;
   logic [        N-1:0]        row_allow;
-  logic [        N-1:0]        col_allow;
   logic [        N-1:0]        col_allow_rotated;
   logic [        N-1:0][N-1:0] ge1_rotated;
   logic [        N-1:0][N-1:0] ge2_rotated;
   logic                        run_ok;
   logic                        count_clear;
-  logic                        count_arm;
+  logic [        N-1:0][N-1:0] first_ge1;
 
   always_comb begin
     step_diagonal = step.mslot[NODE_BITS-1:0] + 1'b1;
     step_mid = -step_diagonal;
     step_excl = step.excluded[N-1:0];
-    step_kill = step.frame_end || step_excl[step_mid];
+    step_kill = step_excl[step_mid];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diagonal          <= '0;
       row_allow         <= '0;
-      col_allow         <= '0;
       col_allow_rotated <= '0;
       ge1_rotated       <= '0;
       ge2_rotated       <= '0;
       run_ok            <= 1'b0;
       count_clear       <= 1'b0;
-      count_arm         <= 1'b0;
     end else begin
       run_ok      <= step_valid;
       count_clear <= step_valid && step.frame_end;
-      count_arm   <= !(step_valid && step.frame_start);
       if (step_valid) begin
         diagonal          <= step_diagonal;
         row_allow         <= step_kill ? '0 : ~step_excl;
-        col_allow         <= ~step_excl;
         col_allow_rotated <= rotate_in(~step_excl, step_diagonal);
         for (int i = 0; i < N; i++) begin
-          ge1_rotated[i] <= rotate_in(ge1[i], step_diagonal);
-          ge2_rotated[i] <= rotate_in(ge2[i], step_diagonal);
+          if (step.frame_end) begin
+            ge1_rotated[i] <= rotate_in(first_ge1[i], step_diagonal);
+            ge2_rotated[i] <= rotate_in(first_ge1[i], step_diagonal);
+          end else begin
+            ge1_rotated[i] <= rotate_in(ge1[i], step_diagonal);
+            ge2_rotated[i] <= rotate_in(ge2[i], step_diagonal);
+          end
         end
       end else if (odd_tick) begin
         row_allow <= '0;
@@ -457,6 +508,7 @@ module lbs_cioq_sched
   ) u_agree (
       .clk              (clk),
       .rst_n            (rst_n),
+      .time_ok          (time_ok),
       .slot_time        (slot_time),
       .self_id          (self_id),
       .cioq_on          (cioq_on),
@@ -493,8 +545,8 @@ module lbs_cioq_sched
       .rst_n      (rst_n),
       .grant      (grant),
       .clear      (tick && count_clear),
+      .restart    (!time_ok),
       .start      (start_hits),
-      .start_arm  (count_arm),
       .apply      (apply_hits),
       .fold_rows  (fold_rows),
       .fold_slices(fold_slices),
@@ -506,7 +558,8 @@ module lbs_cioq_sched
       .zero_slice (zero_slice),
       .zero_rows  (zero_rows),
       .ge1        (ge1),
-      .ge2        (ge2)
+      .ge2        (ge2),
+      .first_ge1  (first_ge1)
   );
 
   // Matching results. The step of t comes in the odd cycle of the arbiter's slot, and the
@@ -550,6 +603,7 @@ module lbs_cioq_sched
   logic  [LBS_SLOT_W-1:0]                obs_mslot_q;
   logic  [         N-1:0][        N-1:0] obs_req_q;
   logic  [         N-1:0]                obs_granted_q;
+  logic                                  obs_live_q;
   logic  [         N-1:0][NODE_BITS-1:0] obs_out_q;
   logic  [         N-1:0][        N-1:0] obs_req_early;
 
@@ -561,25 +615,27 @@ module lbs_cioq_sched
       obs_mslot_q   <= '0;
       obs_req_q     <= '0;
       obs_granted_q <= '0;
+      obs_live_q    <= 1'b0;
       obs_out_q     <= '0;
       obs_req_early <= '0;
     end else begin
       pick_valid_q <= match_step;
-      obs_valid_q  <= match_step && grant_valid && match_ok;
+      obs_valid_q  <= match_step;
       if (match_step) begin
         pick_q.mslot <= match_mslot;
         pick_q.valid <= grant_valid && match_ok && row_granted[self_id] &&
-            voter_round[match_mslot[NODE_BITS+:VOTE_W]];
+            voter_round[match_mslot[NODE_BITS+:VOTE_W]] && cioq_on && in_service;
         pick_q.out <= LBS_NODE_W'(row_out[self_id]);
         obs_mslot_q <= match_mslot;
-        obs_granted_q <= row_granted;
-        obs_out_q <= row_out;
+        obs_granted_q <= (grant_valid && match_ok) ? row_granted : '0;
+        obs_live_q <= grant_valid && match_ok;
+        obs_out_q <= (grant_valid && match_ok) ? row_out : '0;
       end
       // The requests as the arbiter took them, held until the odd cycle of slot t - 2
       if (tick) begin
         for (int i = 0; i < N; i++) begin
-          obs_req_early[i] <= row_allow[i] ? (((grant[i] & ge2[i]) | (~grant[i] & ge1[i])) &
-                                              col_allow) : '0;
+          obs_req_early[i] <= row_allow[i] ?
+              rotate_out(req_rotated[i] & col_allow_rotated, diagonal) : '0;
         end
       end
       if (odd_tick) obs_req_q <= obs_req_early;
@@ -596,7 +652,7 @@ module lbs_cioq_sched
     obs_grant_valid = '0;
     obs_grant_out   = '0;
     for (int i = 0; i < N; i++) begin
-      obs_req[i][N-1:0]  = obs_req_q[i];
+      obs_req[i][N-1:0]  = obs_live_q ? obs_req_q[i] : '0;
       obs_grant_valid[i] = obs_granted_q[i];
       obs_grant_out[i]   = LBS_NODE_W'(obs_out_q[i]);
     end
@@ -735,10 +791,10 @@ module lbs_cioq_sched
   for (genvar i = 0; i < N; i++) begin : gen_row_checks
     a_obs_grant_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        obs_valid && obs_grant_valid[i] |-> obs_req_q[i][obs_out_q[i]]);
+        obs_valid && obs_grant_valid[i] |-> obs_req[i][obs_out_q[i]]);
     a_obs_maximal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        obs_valid && !obs_grant_valid[i] |-> (obs_req_q[i] & ~sva_cols) == '0);
+        obs_valid && !obs_grant_valid[i] |-> (obs_req[i][N-1:0] & ~sva_cols) == '0);
   end
 `endif
 
