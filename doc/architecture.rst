@@ -459,8 +459,9 @@ Slot pipeline
 The schedule table sends a step for match slot *t* in the odd cycle of slot *t* − 3, as it does for
 a BvN bank, and takes this node's grant in the odd cycle of slot *t* − 2. The arbiter of *t* has to
 start before that step arrives, so it takes the rotation, the frame start and the excluded set
-from the step of *t* − 1. The first *A* rounds of a frame have no requests, so an excluded set that
-is one slot late at a frame start does no harm.
+from the step of *t* − 1. At the first slot of a frame that excluded set is still the old frame's,
+which is wrong when the new frame excludes other nodes and a capture in flight is applied at that
+slot (see Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -470,8 +471,9 @@ is one slot late at a frame start does no harm.
      - Work for match slot *t*
    * - odd, slot *t* − 4
      - The step of *t* − 1 arrives. We register the starting diagonal d = *t* mod *N*, the rows and
-       columns allowed (none when *t* starts a frame or j(*t*) is excluded) and the frame clear, and
-       the count flags ``ge1`` and ``ge2`` rotated by d.
+       columns allowed (none when j(*t*) is excluded) and the frame clear, and the count flags
+       ``ge1`` and ``ge2`` rotated by d. When *t* starts a frame, both flags are those of the
+       captured counts of a slice applied at *t*, and 0 elsewhere.
    * - even, slot *t* − 3
      - The grants of *t* − 1 come out of the arbiter. Each request is the rotated ``ge2`` where
        *t* − 1 granted the pair and the rotated ``ge1`` otherwise, and the first *N*/2 + 1
@@ -499,15 +501,22 @@ Counts and captures
 ~~~~~~~~~~~~~~~~~~~
 
 A pair's count has at most one capture in flight, because K ≥ A. Beside ``c`` every pair therefore
-has one pending value ``p`` for the capture of its slice. From match slot (*r* + 1)\ *N* on, ``p``
-counts the pair's grants. When the count part of C(*r*) from input *i* arrives, the row's pending
-values become the captured count less the grants counted so far, floored at 0, and from then on
-fall with every grant. At the decision point the rows that are not applied are set to 0. The
-apply is done one slot ahead of match slot (*r* + *A*)\ *N*: ``c`` is loaded from ``p`` together
-with its flags, so that the request of (*r* + *A*)\ *N* is formed exactly like any other, and the
-grant of (*r* + *A*)\ *N* − 1 is folded into the applied value in the next slot. A frame start clears
-every count and disarms every capture in flight, and a capture whose round starts before the frame
-start is never armed.
+keeps the captured count ``q`` of that capture and the count ``g`` of its grants. From match slot
+(*r* + 1)\ *N* on, ``g`` counts the pair's grants, and every frame start sets it back to 0. When the
+count part of C(*r*) from input *i* arrives, the row's values of ``q`` are written, and at the
+decision point the rows that are not applied are set to 0. The apply is done one slot ahead of
+match slot (*r* + *A*)\ *N*: ``c`` is loaded with ``q`` − ``g``, floored at 0, together with its
+flags, so that the request of (*r* + *A*)\ *N* is formed exactly like any other, and the grant of
+(*r* + *A*)\ *N* − 1 is folded into the applied value in the next slot. Keeping ``q`` apart from
+``g`` is what lets a capture in flight over a frame start be applied less only the grants made
+since that frame start.
+
+The frame clear comes in the even cycle of slot *F* − 3 for a frame starting at *F*, one cycle
+after the apply that belongs to match slot *F*. The clear sets every count to 0 except those of a
+slice applied there, which it sets to ``q``, since no grant of the new frame has been made yet. The
+arbiter of *F* has already taken its flags by then, so for that slot the counts module gives
+separate flags, ``q`` > 0 for the slice just applied and 0 elsewhere, and both request inputs take
+them, because the grants of *F* − 1 do not count against the new frame.
 
 This node's own counts are taken from ``dst_cells`` in the odd cycle of slot (*r* + 1)\ *N* − 1,
 saturated to 8 bits and zeroed for destinations held down, excluded or missing, or all of them
@@ -521,9 +530,9 @@ Agreement records
 
 lbs_cioq_agree keeps one record per round in flight, four at *N* ≥ 16 and eight below. A record
 opens when the first cell of C(*r*) reaches the receive port, and it takes the round's excluded set
-and whether the round starts a frame. Both come from the step of the round's first slot, which is
-kept in a ring of the same size, because a round belongs to the frame that holds its first slot and
-frames in the other modes can be as short as one round. Count parts set the sender's received bit and whether its
+which comes from the step of the round's first slot, kept in a ring of the same size, because a
+round belongs to the frame that holds its first slot and frames in the other modes can be as short
+as one round. Count parts set the sender's received bit and whether its
 signature differs from our own of round *r*. List parts from nodes that are not excluded set the
 sender's voter bit and add the named node (or every node, for 63) to two veto sets, one from voters'
 lists and one from all lists. Our own list is worked out from the record itself, and is used both in
@@ -533,14 +542,32 @@ and only a block of the previous receive slot is taken.
 The decision of round *r* starts in the even cycle after the last list part of L(*r*) has been
 placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle takes the record into flops, the
 second forms the vetoed rows, the applied rows, the peers that count in *h* and *m*, and the hold
-test, the third counts them, and the fourth updates the state, sets the pending values of the rows
-not applied to 0 and writes the voter state for round *r* + *A*. With λ = λ\ :sub:`max` this is one
-slot before the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round *r* + 4 (or
-*r* + 8) at least two slots before that round opens it.
+test, and the third counts them, sets the captured counts of the rows not applied to 0 and keeps
+what the node found (held, *h* and *m*) by round. With λ = λ\ :sub:`max` this is one slot before
+the apply at slot (*r* + *A*)\ *N* − 4, and the record is free for round *r* + 4 (or *r* + 8) at
+least two slots before that round opens it.
 
-The voter state is kept per round in a small ring, so that a capture, a list part or a launch of
-round *r* always reads the state decided at D(*r* − *A*), whatever has been decided since. Leaving
-service, losing the lock or losing the bit clears the whole ring at once.
+The voter state changes at the apply point of round *r*, in the odd cycle of slot (*r* + *A*)\ *N*
+− 3, where the step of match slot (*r* + *A*)\ *N* tells whether that slot starts a frame. The new
+state is written for match round *r* + *A* into a small ring, which the pick of (*r* + *A*)\ *N*
+reads in the next cycle, so that a capture, a list part or a launch of a round always reads the
+state during that round. The ``voter`` and ``holding`` outputs follow one cycle later, in the odd
+cycle of slot (*r* + *A*)\ *N* − 2 where that pick is presented. Leaving service, losing the lock,
+a jump of the time base or losing the bit clears the whole ring at once.
+
+A count window that began before the node entered service gets a list of 63 and no missed count.
+We mark each window at its first transmit slot while in service, and clear the marks when the node
+leaves service.
+
+Time base jumps
+~~~~~~~~~~~~~~~
+
+The window decodes are made a cycle ahead so that they come from flops, and the time base jumps at
+a relock, a timing relearn and a reset. We therefore compare the slot and the receive slot with the
+previous cycle's plus one and use a decode only in a cycle whose time follows on. A jump closes
+every open record, so that no decision uses a record from before it, drops the decisions waiting
+for their apply points and the captures in flight, and leaves the node waiting. The scheduler then
+takes up its windows from the next round boundary.
 
 State
 ~~~~~
@@ -558,9 +585,9 @@ State
    * - flags
      - 2,048
      - ``c ≥ 1`` and ``c ≥ 2`` per pair
-   * - pending values ``p``
-     - 8,192
-     - 8 bits per pair, and one counting bit per row and slice
+   * - captured counts ``q`` and grant counts ``g``
+     - 16,384
+     - 8 + 8 bits per pair, and one open bit per row and slice
    * - arbiter
      - about 3,100
      - second-half requests, first-half grants, free rows and columns, the grants rotated and

@@ -723,19 +723,27 @@ module lbs_cioq_sched
   assign tx_block = tx_q;
 
 `ifndef SYNTHESIS
+  // Checks of the time base and the block's slot hold once the time has run on for a few
+  // cycles, since a reset, a relock or a timing relearn makes it jump.
   logic [LBS_SLOT_W-1:0] sva_ahead;
-  logic                  sva_locked;
+  logic [           3:0] sva_history;
+  logic                  sva_steady;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_history <= '0;
+    else sva_history <= {sva_history[2:0], time_ok};
+  end
 
   assign sva_ahead  = slot_plus(slot_time.slot, 3'd3);
-  assign sva_locked = slot_time.locked;
+  assign sva_steady = time_ok && (sva_history == '1);
 
   a_step_odd :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> slot_time.odd);
   a_step_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && sva_locked |-> step.mslot == sva_ahead);
+      step_valid && sva_steady |-> step.mslot == sva_ahead);
   a_step_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid && sva_steady && $past(
       step_valid, 2
   ) |-> step.mslot == $past(
       step.mslot, 2
@@ -747,9 +755,8 @@ module lbs_cioq_sched
   a_grants_even :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !slot_time.odd);
   a_decodes :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && $past(
-      sva_locked
-  ) |-> tick == !slot_time.odd && odd_tick == slot_time.odd);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_steady |-> tick == !slot_time.odd && odd_tick == slot_time.odd);
   a_pick_is_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && pick.valid |-> obs_granted_q[self_id] &&
@@ -758,24 +765,18 @@ module lbs_cioq_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       tick && (row_allow == '0) |=> ##1 grant == '0);
   a_block_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && slot_time.odd && $past(
-      sva_locked
-  ) && $past(
-      sva_locked, 2
-  ) |-> tx_block.slot == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_steady && slot_time.odd |-> tx_block.slot == $past(
       tx_block.slot
   ));
   a_block_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_locked && $past(
-      sva_locked
-  ) && $past(
-      sva_locked, 2
-  ) |-> tx_block.slot == slot_plus(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_steady |-> tx_block.slot == slot_plus(
       slot_time.slot, 3'd4
   ));
   a_rx_slot_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && sva_locked && rx.block.present |-> rx_age == 8'd1);
+      rx_valid && sva_steady && rx.block.present |-> rx_age == 8'd1);
   a_own_not_received :
   assert property (@(posedge clk) disable iff (!rst_n) rx_q_valid |-> rx_src_q != node_id);
 
