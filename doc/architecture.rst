@@ -459,9 +459,8 @@ Slot pipeline
 The schedule table sends a step for match slot *t* in the odd cycle of slot *t* − 3, as it does for
 a BvN bank, and takes this node's grant in the odd cycle of slot *t* − 2. The arbiter of *t* has to
 start before that step arrives, so it takes the rotation, the frame start and the excluded set
-from the step of *t* − 1. At the first slot of a frame that excluded set is still the old frame's,
-which is wrong when the new frame excludes other nodes and a capture in flight is applied at that
-slot (see Known issues).
+from the step of *t* − 1. The first slot of a frame matches nothing, so the excluded set, which is
+one slot late there, is the new frame's from its second slot on.
 
 .. list-table::
    :header-rows: 1
@@ -471,9 +470,8 @@ slot (see Known issues).
      - Work for match slot *t*
    * - odd, slot *t* − 4
      - The step of *t* − 1 arrives. We register the starting diagonal d = *t* mod *N*, the rows and
-       columns allowed (none when j(*t*) is excluded) and the frame clear, and the count flags
-       ``ge1`` and ``ge2`` rotated by d. When *t* starts a frame, both flags are those of the
-       captured counts of a slice applied at *t*, and 0 elsewhere.
+       columns allowed (none when *t* starts a frame or j(*t*) is excluded) and the frame clear,
+       and the count flags ``ge1`` and ``ge2`` rotated by d.
    * - even, slot *t* − 3
      - The grants of *t* − 1 come out of the arbiter. Each request is the rotated ``ge2`` where
        *t* − 1 granted the pair and the rotated ``ge1`` otherwise, and the first *N*/2 + 1
@@ -513,10 +511,8 @@ since that frame start.
 
 The frame clear comes in the even cycle of slot *F* − 3 for a frame starting at *F*, one cycle
 after the apply that belongs to match slot *F*. The clear sets every count to 0 except those of a
-slice applied there, which it sets to ``q``, since no grant of the new frame has been made yet. The
-arbiter of *F* has already taken its flags by then, so for that slot the counts module gives
-separate flags, ``q`` > 0 for the slice just applied and 0 elsewhere, and both request inputs take
-them, because the grants of *F* − 1 do not count against the new frame.
+slice applied there, which it sets to ``q``, since no grant of the new frame has been made yet.
+The matching of *F* is empty, so the request of *F* + 1 is simply ``q`` > 0 for that slice.
 
 This node's own counts are taken from ``dst_cells`` in the odd cycle of slot (*r* + 1)\ *N* − 1,
 saturated to 8 bits and zeroed for destinations held down, excluded or missing, or all of them

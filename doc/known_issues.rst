@@ -38,11 +38,6 @@ There are none at present.
 Weaknesses
 ----------
 
-* The CIOQ scheduler starts the arbiter of a frame's first match slot before the step of that slot
-  arrives, so it masks that one slot with the previous frame's excluded set. Since captures in
-  flight are now applied over a frame start, that slot can have requests, and where the new frame
-  excludes other nodes its matching may pair excluded inputs or outputs. The step of the slot
-  before a frame start would have to carry the next frame's excluded set to fix it.
 * ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
   out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
   to its end.

@@ -44,10 +44,7 @@ module lbs_cioq_counts
 
     // Flags of the counts for the next request
     output logic [N-1:0][N-1:0] ge1,
-    output logic [N-1:0][N-1:0] ge2,
-
-    // Flags of the counts of a frame start's match slot, given with the flags of the slot before
-    output logic [N-1:0][N-1:0] first_ge1
+    output logic [N-1:0][N-1:0] ge2
 );
 
   localparam int unsigned CNT_W = LBS_CIOQ_CNT_W;
@@ -163,7 +160,6 @@ module lbs_cioq_counts
         else if (apply_hit[S]) count_next = applied(captured_q[i][k], granted_q[i][k], granted);
         else count_next = less_grant(count_q[i][k], granted);
 
-        first_ge1[i][k] = applied_one[S] && (captured_q[i][k] != '0);
       end
 
       always_ff @(posedge clk or negedge rst_n) begin

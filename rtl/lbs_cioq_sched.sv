@@ -287,11 +287,8 @@ module lbs_cioq_sched
   end
 
   // Arbiter inputs for match slot t, taken from the step of t - 1 in the odd cycle of slot t - 4.
-  // The frame start of t is that step's frame end, and an excluded intermediate leaves the
-  // matching empty. The counts are cleared for the frame start in the next even cycle, so the
-  // requests of a frame start come from the counts module's own flags for that slot, which hold
-  // only a slice applied there. The excluded set is that of the frame of t - 1, which at a frame
-  // start may still be the old frame's.
+  // The frame start of t is that step's frame end, and a frame start or an excluded intermediate
+  // leaves the matching empty. The counts are cleared at the frame start in the same even cycle.
   //
   // The arbiter works on rows rotated by d = t mod N. We rotate the count flags here, in the odd
   // cycle, and keep the grants of t - 1 as the arbiter left them, rotated by d - 1, so that the
@@ -313,13 +310,12 @@ module lbs_cioq_sched
   logic [        N-1:0][N-1:0] ge2_rotated;
   logic                        run_ok;
   logic                        count_clear;
-  logic [        N-1:0][N-1:0] first_ge1;
 
   always_comb begin
     step_diagonal = step.mslot[NODE_BITS-1:0] + 1'b1;
     step_mid = -step_diagonal;
     step_excl = step.excluded[N-1:0];
-    step_kill = step_excl[step_mid];
+    step_kill = step.frame_end || step_excl[step_mid];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,13 +335,8 @@ module lbs_cioq_sched
         row_allow         <= step_kill ? '0 : ~step_excl;
         col_allow_rotated <= rotate_in(~step_excl, step_diagonal);
         for (int i = 0; i < N; i++) begin
-          if (step.frame_end) begin
-            ge1_rotated[i] <= rotate_in(first_ge1[i], step_diagonal);
-            ge2_rotated[i] <= rotate_in(first_ge1[i], step_diagonal);
-          end else begin
-            ge1_rotated[i] <= rotate_in(ge1[i], step_diagonal);
-            ge2_rotated[i] <= rotate_in(ge2[i], step_diagonal);
-          end
+          ge1_rotated[i] <= rotate_in(ge1[i], step_diagonal);
+          ge2_rotated[i] <= rotate_in(ge2[i], step_diagonal);
         end
       end else if (odd_tick) begin
         row_allow <= '0;
@@ -558,8 +549,7 @@ module lbs_cioq_sched
       .zero_slice (zero_slice),
       .zero_rows  (zero_rows),
       .ge1        (ge1),
-      .ge2        (ge2),
-      .first_ge1  (first_ge1)
+      .ge2        (ge2)
   );
 
   // Matching results. The step of t comes in the odd cycle of the arbiter's slot, and the
