@@ -32,7 +32,7 @@ help:
 	@echo "make formal-faults  each planted fault of formal/faults.tsv against its proof"
 	@echo "make model          protocol models (outside CI)"
 	@echo "make schedules      regenerate the frame schedules of the top-level tests"
-	@echo "make schedules-check  check the frame and BvN schedule files and the BvN tool"
+	@echo "make schedules-check  check the frame and BvN schedule files, the BvN tool and the CIOQ model"
 	@echo "make regs           regenerate the register package, header and table"
 
 lint: regs-check

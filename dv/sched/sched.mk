@@ -24,7 +24,7 @@ schedules:
 	$(foreach set,$(SCHED_SETS),$(SCHED_GEN) $(call sched_args,$(set)) --load 0.9 --seed 1 --out $(SCHED_OUT) >/dev/null &&) true
 	$(SCHED_CHECK) --planted $(SCHED_OUT)/sched_*.hex
 
-schedules-check: bvn-check
+schedules-check: bvn-check cioq-check
 	$(SCHED_CHECK) --planted $(SCHED_OUT)/sched_*.hex
 
 # BvN tables, the selector's sequences and, where a top-level test reads them, the expanded
@@ -61,3 +61,15 @@ bvn-tables:
 
 bvn-check:
 	$(BVN_CHECK) --self-test $(SCHED_OUT)/tbl_*bvn*.hex
+
+# CIOQ mode: the scheduler's reference model and the vectors of its unit test
+CIOQ_GEN := python3 dv/sched/lbs_cioq.py
+
+.PHONY: cioq-vectors cioq-check
+
+cioq-vectors:
+	rm -f $(SCHED_OUT)/cioq_*.hex
+	$(CIOQ_GEN) --out $(SCHED_OUT)
+
+cioq-check:
+	$(CIOQ_GEN) --check --out $(SCHED_OUT)
