@@ -836,11 +836,19 @@ EV_SIG = 4
 EV_STATE = 5
 
 
+def field(value, width):
+    if not 0 <= value < (1 << width):
+        raise ModelError(f"{value} does not fit a field of {width} bits")
+    return value
+
+
 class Vectors:
     def __init__(self, fabric):
         self.f = fabric
         self.n = fabric.n
-        self.base = fabric.start_slot - 2  # cycle 0 is the even cycle of this slot
+        # cycle 0 is the even cycle of the base slot; two slots of reset and two syncing come
+        # before the first slot in service
+        self.base = fabric.start_slot - 4
         self.reset_cycles = 4
 
     def cycle(self, slot, odd=0):
@@ -874,16 +882,16 @@ class Vectors:
         with open(stem + "_ctl.hex", "w") as out:
             out.write(header)
             out.write("// nodes, node, lambda, base slot (high, low), reset cycles, first and last "
-                      "match slot, last slot, frame length\n")
+                      "match slot, last slot, frame length, first slot in service\n")
             words = [n, sc.dut, lam, self.base >> 24, self.base & 0xFFFFFF, self.reset_cycles,
                      first_match - self.base, last_match - self.base, last_slot - self.base,
-                     f.frame_len]
+                     f.frame_len, start - self.base]
             out.write(" ".join(f"{w:032x}" for w in words) + "\n")
             out.write("// records: kind [127:124], cycle [123:100], frame start slot [99:52], "
                       "length [51:33], active [32], excluded or held-down vector [31:0]\n")
             for kind, cycle, slot, length, active, vector in ctl:
-                word = kind << 124 | cycle << 100 | slot << 52 | length << 33 | active << 32
-                word |= vector
+                word = (kind << 124 | field(cycle, 24) << 100 | field(slot, 48) << 52
+                        | field(length, 19) << 33 | active << 32 | vector)
                 out.write(f"{word:032x}\n")
             out.write(f"{REC_END << 124:032x}\n")
 
@@ -901,7 +909,7 @@ class Vectors:
                 pending[(cycle, k)] = totals[k]
             for (cycle, k), value in sorted(pending.items()):
                 c = max(0, cycle - 2 * self.base)
-                out.write(f"{c << 22 | k << 17 | min(value, CELL_CNT_MAX):012x}\n")
+                out.write(f"{field(c, 24) << 22 | k << 17 | min(value, CELL_CNT_MAX):012x}\n")
             out.write(f"{(1 << 48) - 1:012x}\n")
 
         # blocks by receive slot, from the run's start
@@ -959,7 +967,7 @@ class Vectors:
                     while diff:
                         k = (diff & -diff).bit_length() - 1
                         diff &= diff - 1
-                        out.write(f"{(t - self.base) << 10 | i << 5 | k:09x}\n")
+                        out.write(f"{field(t - self.base, 24) << 10 | i << 5 | k:09x}\n")
                         flips += 1
                 previous = req
             out.write(f"{(1 << 36) - 1:09x}\n")
@@ -977,7 +985,7 @@ class Vectors:
                            earliest, latest))
         for r, result in sorted(trace.decisions.items()):
             last_list = list_window_start(r, n) + n - 1
-            earliest = self.cycle(last_list + lam + 1)
+            earliest = max(0, self.cycle(last_list + lam + 1))
             latest = self.cycle((r + f.A) * n - 2, 1)
             known = count_window_start(r, n) >= start
             vetoed = result["vetoed"]
@@ -993,7 +1001,8 @@ class Vectors:
                       "latest cycle [23:0]; kind 5 is the state decided (0 waiting, 1 holding, "
                       "2 voter)\n")
             for kind, least, most, earliest, latest in events:
-                word = kind << 68 | least << 60 | most << 52 | earliest << 24 | latest
+                word = (kind << 68 | field(least, 8) << 60 | field(most, 8) << 52
+                        | field(earliest, 24) << 24 | field(latest, 24))
                 out.write(f"{word:018x}\n")
             out.write(f"{REC_END << 68:018x}\n")
         return flips
