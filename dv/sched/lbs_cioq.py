@@ -224,6 +224,8 @@ class Node:
         self.in_service = True
         self.first_match = slot + 3
         self.start_slot = slot
+        # the first block presented in service is for slot + 5, so earlier cells carry none
+        self.tx_from = slot + 5
 
     def stop(self):
         self.in_service = False
@@ -614,6 +616,8 @@ class Fabric:
         for p, (stop, back) in self.dead.items():
             if slot == stop:
                 nodes[p].stop()
+                if p == sc.dut:
+                    self.trace.reset(stop, back)
             if back is not None and slot == back:
                 nodes[p].start(slot)
         # a flipped count at one node, on a pair that requests nowhere, so that it shows
@@ -655,13 +659,21 @@ class Fabric:
                     node.capture(slot)
         self.arrivals(slot)
 
+        # this node's block four slots ahead, as the unit presents it
+        dut = nodes[sc.dut]
+        self.trace.service[slot] = dut.in_service
+        if dut.in_service and slot >= dut.start_slot + 1:
+            self.trace.tx(slot + 4, dut.block_for(slot + 4))
+
         # first-stage cells of transmit slot slot
         for node in nodes:
-            if not node.in_service:
+            if not node.in_service or slot < node.tx_from:
                 continue
             block = node.block_for(slot)
-            if node.id == sc.dut:
-                self.trace.tx(slot, block)
+            if node.id == sc.dut and slot in self.trace.tx_words:
+                if self.trace.tx_words[slot][0] != block.pack():
+                    raise ModelError(f"{sc.name}: block of slot {slot} changed after it was "
+                                     "presented")
             q = (node.id + slot) % n
             if self.down(node.id, q, slot) or not nodes[q].in_service:
                 continue
@@ -779,6 +791,17 @@ class DutTrace:
         self.windows = {}
         self.decisions = {}
         self.pair_grants = {}
+        self.service = {}
+        self.resets = []
+
+    def reset(self, stop, back):
+        """A datapath reset of the unit: its queues are gone as well."""
+        node = self.fabric.nodes[self.fabric.sc.dut]
+        for k, queue in enumerate(node.queues):
+            for _ in range(len(queue)):
+                self.cells(2 * stop, k, -1)
+            queue.clear()
+        self.resets.append((stop, back))
 
     def rx(self, slot, src, block):
         self.rx_words[slot] = (src, block.pack())
@@ -828,6 +851,7 @@ class DutTrace:
 
 REC_FRAME = 1
 REC_DOWN = 2
+REC_RESET = 3
 REC_END = 15
 EV_MISSED = 1
 EV_VETOED = 2
@@ -851,6 +875,12 @@ class Vectors:
         self.base = fabric.start_slot - 4
         self.reset_cycles = 4
 
+    def seen(self, r):
+        """The unit was in service over the whole count window C(r)."""
+        first = count_window_start(r, self.n)
+        service = self.f.trace.service
+        return all(service.get(slot, False) for slot in range(first, first + self.n))
+
     def cycle(self, slot, odd=0):
         return 2 * (slot - self.base) + odd
 
@@ -863,7 +893,7 @@ class Vectors:
         trace = f.trace
         stem = os.path.join(folder, f"cioq_{sc.name}")
         header = f"// {command}\n"
-        first_match = node.first_match
+        first_match = f.start_slot + 3
         start = f.start_slot
         last_match = f.end_slot - 1
         last_slot = f.end_slot + 2
@@ -879,6 +909,9 @@ class Vectors:
             ctl.append((REC_FRAME, 0, frame.start, frame.length, int(frame.active), excluded))
         for cycle, vector in trace.down_events:
             ctl.append((REC_DOWN, max(0, cycle - 2 * self.base), 0, 0, 0, vector))
+        for stop, back in trace.resets:
+            ctl.append((REC_RESET, self.cycle(stop), back, self.reset_cycles, 0, 0))
+        ctl.sort(key=lambda rec: (rec[1], rec[0]))
         with open(stem + "_ctl.hex", "w") as out:
             out.write(header)
             out.write("// nodes, node, lambda, base slot (high, low), reset cycles, first and last "
@@ -887,8 +920,9 @@ class Vectors:
                      first_match - self.base, last_match - self.base, last_slot - self.base,
                      f.frame_len, start - self.base]
             out.write(" ".join(f"{w:032x}" for w in words) + "\n")
-            out.write("// records: kind [127:124], cycle [123:100], frame start slot [99:52], "
-                      "length [51:33], active [32], excluded or held-down vector [31:0]\n")
+            out.write("// records: kind [127:124], cycle [123:100], frame start or service slot "
+                      "[99:52], frame length or reset cycles [51:33], active [32], excluded or "
+                      "held-down vector [31:0]\n")
             for kind, cycle, slot, length, active, vector in ctl:
                 word = (kind << 124 | field(cycle, 24) << 100 | field(slot, 48) << 52
                         | field(length, 19) << 33 | active << 32 | vector)
@@ -927,11 +961,21 @@ class Vectors:
         # own blocks by transmit slot
         with open(stem + "_tx.hex", "w") as out:
             out.write(header)
-            out.write(f"// one word per transmit slot from slot {start + 4 - self.base}: valid [95],"
-                      " check count [94], check sig [93], check list [92], block [87:0]\n")
-            for slot in range(start + 4, last_slot + 4):
-                word, count_known, sig_known, list_known = trace.tx_words[slot]
-                out.write(f"{1 << 95 | count_known << 94 | sig_known << 93 | list_known << 92 | word:024x}\n")
+            out.write(f"// one word per slot from slot {start - self.base}, for the block of the slot "
+                      "four later: valid [95], check count [94], check sig [93], check list [92], "
+                      "compare [91], block [87:0]\n")
+            in_reset = set()
+            for stop, _ in trace.resets:
+                in_reset |= {stop, stop + 1, stop + 2}
+            for slot in range(start, last_slot):
+                if slot + 4 in trace.tx_words:
+                    word, count_known, sig_known, list_known = trace.tx_words[slot + 4]
+                    flags = 1 << 95 | count_known << 94 | sig_known << 93 | list_known << 92
+                    out.write(f"{flags | 1 << 91 | word:024x}\n")
+                elif not trace.service[slot] and slot not in in_reset:
+                    out.write(f"{1 << 91:024x}\n")
+                else:
+                    out.write(f"{0:024x}\n")
 
         # matchings: pick and grants per match slot, then the request changes, which leave out
         # the empty matrices of slots whose intermediate is excluded
@@ -939,11 +983,14 @@ class Vectors:
         with open(stem + "_match.hex", "w") as out:
             out.write(header)
             out.write(f"// one word per match slot from slot {first_match - self.base}: pick valid "
-                      "[7], no requests (intermediate excluded) [6], pick out [4:0], grant of "
-                      "input i {valid, out} at [8 + 6i +: 6]\n")
+                      "[7], no requests (intermediate excluded) [6], step due [5], pick out [4:0], "
+                      "grant of input i {valid, out} at [8 + 6i +: 6]\n")
             for t in range(first_match, last_match + 1):
+                if t not in trace.matches:
+                    out.write(f"{0:0{digits}x}\n")
+                    continue
                 req, grants, pick = trace.matches[t]
-                word = 0
+                word = 1 << 5
                 if pick is not None:
                     word |= 1 << 7 | pick
                 if (-t) % n in f.frames.of(t).excluded:
@@ -959,7 +1006,7 @@ class Vectors:
                       "match slot [33:10], input [9:5], output [4:0]\n")
             previous = [0] * n
             for t in range(first_match, last_match + 1):
-                if (-t) % n in f.frames.of(t).excluded:
+                if (-t) % n in f.frames.of(t).excluded or t not in trace.matches:
                     continue
                 req = trace.matches[t][0]
                 for i in range(n):
@@ -980,14 +1027,14 @@ class Vectors:
                 continue
             earliest = self.cycle(end_rx + lam + 1)
             latest = self.cycle(list_window_start(r, n) - 4, 1)
-            known = count_window_start(r, n) >= start
+            known = self.seen(r)
             events.append((EV_MISSED, missed if known else 0, missed if known else n,
                            earliest, latest))
         for r, result in sorted(trace.decisions.items()):
             last_list = list_window_start(r, n) + n - 1
             earliest = max(0, self.cycle(last_list + lam + 1))
             latest = self.cycle((r + f.A) * n - 2, 1)
-            known = count_window_start(r, n) >= start
+            known = self.seen(r)
             vetoed = result["vetoed"]
             events.append((EV_VETOED, vetoed if known else 0, vetoed if known else n,
                            earliest, latest))
@@ -995,6 +1042,17 @@ class Vectors:
                            earliest, latest))
             events.append((EV_SIG, result["sig"], result["sig"], earliest, latest))
             events.append((EV_STATE, result["state"], result["state"], earliest, latest))
+        # a reset leaves the unit waiting, and may drop events it had still to count
+        for stop, _ in trace.resets:
+            cycle = self.cycle(stop)
+            for index, (kind, least, most, earliest, latest) in enumerate(events):
+                if latest >= cycle and earliest <= cycle + self.reset_cycles:
+                    events[index] = (kind, 0 if kind != EV_STATE else least, most, earliest,
+                                     latest)
+            before = [e for e in events if e[0] == EV_STATE and e[3] <= cycle]
+            latest = max([cycle] + [e[4] for e in before])
+            events.append((EV_STATE, WAITING, WAITING, cycle, latest))
+        events.sort(key=lambda e: (e[0], e[3], e[4]))
         with open(stem + "_ev.hex", "w") as out:
             out.write(header)
             out.write("// kind [71:68], least [67:60], most [59:52], earliest cycle [47:24], "
@@ -1051,7 +1109,14 @@ def scenarios():
                       frames=[(64, True, (5, 17))]))
     sc.deaths[17] = None
 
+    # A datapath reset of the unit itself in mid-traffic: waiting for the rest of the frame
+    sc = add(Scenario("n32_dut_reset", n, dut=13, lam=2, seed=20, rounds=36))
+    sc.resets[13] = 22
+
     n = 8
+    sc = add(Scenario("n8_dut_reset", n, dut=4, lam=3, seed=24, rounds=90))
+    sc.resets[4] = 32
+
     sc = add(Scenario("n8_backlog_lambda6", n, dut=3, lam=6, seed=21, rounds=90))
     sc.traffic = False
     sc.backlog.append((3, 6, 300, 1))
@@ -1088,8 +1153,8 @@ def prepare(sc):
                 sc.deaths[p] = first + 15 * n + 3
     if sc.resets:
         for p in list(sc.resets):
-            if sc.resets[p] is None:
-                stop = first + 14 * n + 5
+            if sc.resets[p] is None or isinstance(sc.resets[p], int):
+                stop = first + (sc.resets[p] or 14) * n + 5
                 sc.resets[p] = (stop, stop + 3 * n + sc.lam + 4 + 2 * n)
     if getattr(sc, "corrupt_spec", None):
         p, r = sc.corrupt_spec

@@ -17,6 +17,7 @@ module tb_lbs_cioq_sched;
   localparam int MATCH_W = 8 + 6 * LBS_MAX_NODES;
   localparam int REC_FRAME = 1;
   localparam int REC_DOWN = 2;
+  localparam int REC_RESET = 3;
   localparam int REC_END = 15;
   localparam int EV_KINDS = 6;
   localparam int EV_STATE = 5;
@@ -111,6 +112,9 @@ module tb_lbs_cioq_sched;
   frame_t frames[$];
   logic [LBS_MAX_NODES-1:0] down_at[$];
   longint down_cycle[$];
+  longint reset_at[$];  // a datapath reset of the unit in mid-run: first cycle, length, return
+  int reset_len[$];
+  longint back_at[$];
 
   // Test files sit in dv/tests/cases of the repository; tests run a few folders below it
   function automatic string case_file(string name);
@@ -173,6 +177,10 @@ module tb_lbs_cioq_sched;
         frame.active = word[32];
         frame.excluded = word[31:0];
         frames.push_back(frame);
+      end else if (int'(word[127:124]) == REC_RESET) begin
+        reset_at.push_back(longint'(word[123:100]));
+        back_at.push_back(longint'(word[99:52]));
+        reset_len.push_back(int'(word[51:33]));
       end else if (int'(word[127:124]) == REC_DOWN) begin
         down_cycle.push_back(longint'(word[123:100]));
         down_at.push_back(word[31:0]);
@@ -192,6 +200,20 @@ module tb_lbs_cioq_sched;
         !$isunknown(match_mem[last_mslot-first_mslot+1]))
       $fatal(1, "%s: match file does not match the header", case_name);
   endtask
+
+  function automatic bit in_reset(longint c);
+    if (c < reset_cycles) return 1'b1;
+    foreach (reset_at[j]) if (c >= reset_at[j] && c < reset_at[j] + reset_len[j]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_service(longint slot);
+    if (slot < run_start) return 1'b0;
+    foreach (reset_at[j]) begin
+      if (slot >= base_slot + reset_at[j] / 2 && slot < back_at[j]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   function automatic int frame_of(longint slot);
     foreach (frames[f]) begin
@@ -277,14 +299,14 @@ module tb_lbs_cioq_sched;
     int f;
     lbs_time_t st;
 
-    rst_n <= c >= reset_cycles;
+    rst_n <= !in_reset(c);
 
     f = frame_of(slot);
     st = '0;
-    st.node_state = slot >= run_start ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
-    st.locked = 1'b1;
-    st.tx_enable = 1'b1;
-    st.input_enable = slot >= run_start;
+    st.node_state = in_service(slot) ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
+    st.locked = !in_reset(c);
+    st.tx_enable = !in_reset(c);
+    st.input_enable = in_service(slot);
     st.odd = odd;
     st.frame_start = slot == frames[f].start;
     st.slot = LBS_SLOT_W'(slot);
@@ -313,7 +335,8 @@ module tb_lbs_cioq_sched;
     // the step of match slot t in the odd cycle of slot t - 3
     step_valid <= 1'b0;
     step <= '0;
-    if (odd && slot + 3 >= first_mslot && slot + 3 <= last_mslot) begin
+    if (odd && slot + 3 >= first_mslot && slot + 3 <= last_mslot &&
+        match_mem[slot+3-first_mslot][5]) begin
       longint t = slot + 3;
       int g = frame_of(t);
       lbs_cioq_step_t s;
@@ -376,8 +399,15 @@ module tb_lbs_cioq_sched;
     bit bad;
     if (slot < tx_from || slot >= last_slot) return;
     word = tx_mem[slot-run_start];
+    if (!word[91]) return;
     want = word[87:0];
     got = tx_block.block;
+    if (!word[95]) begin
+      tx_checked++;
+      if (tx_block.valid !== 1'b0)
+        fail($sformatf("%s cycle %0d: tx_block valid out of service", case_name, c));
+      return;
+    end
     bad = !tx_block.valid || tx_block.slot !== LBS_SLOT_W'(slot + 4);
     if (tx_block.valid) begin
       if (word[94] && got.count !== want.count) bad = 1'b1;
@@ -420,7 +450,7 @@ module tb_lbs_cioq_sched;
     logic [LBS_MAX_NODES-1:0][LBS_MAX_NODES-1:0] expect_req;
     logic [LBS_MAX_NODES-1:0] taken;
 
-    if (!c[0] || t < first_mslot || t > last_mslot) begin
+    if (!c[0] || t < first_mslot || t > last_mslot || !match_mem[t-first_mslot][5]) begin
       if (pick_valid) fail($sformatf("%s cycle %0d: pick_valid with no pick due", case_name, c));
       if (obs_valid) fail($sformatf("%s cycle %0d: obs_valid with no matching due", case_name, c));
       return;
@@ -638,7 +668,7 @@ module tb_lbs_cioq_sched;
     drive(0);
     while (cycle < last_cycle) begin
       @(posedge clk);
-      if (cycle >= reset_cycles) begin
+      if (!in_reset(cycle)) begin
         check_tx(cycle);
         check_match(cycle);
         check_events(cycle);
@@ -649,8 +679,11 @@ module tb_lbs_cioq_sched;
     @(posedge clk);
 
     // every expected value was compared
-    expected_matches = last_mslot - first_mslot + 1;
-    expected_tx = 2 * (last_slot - tx_from);
+    expected_matches = 0;
+    for (longint t = first_mslot; t <= last_mslot; t++) expected_matches += match_mem[t-first_mslot][5];
+    expected_tx = 0;
+    for (longint slot = tx_from; slot < last_slot; slot++) expected_tx += 2 * tx_mem[slot-run_start][91];
+    if (expected_matches == 0 || expected_tx == 0) fail($sformatf("%s: nothing to compare", case_name));
     if (pick_checked != expected_matches || obs_checked != expected_matches ||
         req_checked != expected_matches || maximal_checked != expected_matches)
       fail($sformatf(
