@@ -1030,6 +1030,17 @@ class Vectors:
             known = self.seen(r)
             events.append((EV_MISSED, missed if known else 0, missed if known else n,
                            earliest, latest))
+        # a window whose cells came before the unit's entry into service but whose end it
+        # reaches in service may be counted with any number of misses
+        starts = [start] + [back for _, back in trace.resets]
+        for s0 in starts:
+            for r in range(count_window(s0 - 2 * n, n), count_window(s0, n) + 1):
+                end_rx = count_window_start(r, n) + n - 1
+                if r in trace.windows and self.seen(r):
+                    continue
+                if s0 - lam - 2 <= end_rx < s0 + 1 and r not in trace.windows:
+                    events.append((EV_MISSED, 0, n, max(0, self.cycle(end_rx + lam + 1) - 2),
+                                   self.cycle(list_window_start(r, n) - 4, 1)))
         for r, result in sorted(trace.decisions.items()):
             last_list = list_window_start(r, n) + n - 1
             earliest = max(0, self.cycle(last_list + lam + 1))
