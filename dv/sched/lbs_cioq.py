@@ -183,6 +183,10 @@ class Frames:
     def is_start(self, slot):
         return any(frame.start == slot for frame in self.frames)
 
+    def next_start(self, slot):
+        """The first frame start at or after slot."""
+        return min(frame.start for frame in self.frames if frame.start >= slot)
+
 
 # One node's scheduler
 
@@ -194,6 +198,7 @@ class Node:
         self.A = fabric.A
         self.K = fabric.K
         self.in_service = False
+        self.host_up = False
         self.queues = [deque() for _ in range(self.n)]
         self.reset()
 
@@ -201,11 +206,11 @@ class Node:
         n = self.n
         self.state = WAITING
         self.held = 0
-        self.decided = {}
+        self.round_state = {}
+        self.pending = {}
         self.count = [[0] * n for _ in range(n)]
         self.since = [[0] * n for _ in range(n)]
         self.req_rows = [0] * n
-        self.clear_round = None
         self.captures = {}
         self.sigs = {}
         self.sig_known = {}
@@ -218,20 +223,31 @@ class Node:
         self.applied = {}
         self.first_match = None
 
-    def start(self, slot):
-        """Enter service at transmit slot slot, waiting, with steps from match slot slot + 3."""
+    def start(self, slot, kind="service"):
+        """Enter service, or have the bit take effect again, at transmit slot slot: waiting,
+        with steps from match slot slot + 3."""
         self.reset()
         self.in_service = True
+        self.host_up = True
         self.first_match = slot + 3
         self.start_slot = slot
+        self.entry = kind
         # the first block presented in service is for slot + 5, so earlier cells carry none
         self.tx_from = slot + 5
+        # after the bit comes back the counts are only known again from the next frame start
+        self.compare_from = self.first_match
+        if kind == "bit":
+            self.compare_from = self.fabric.frames.next_start(self.first_match)
 
-    def stop(self):
+    def stop(self, host=False):
+        """Leave service (host) or have the bit drop: waiting, no blocks, no counts."""
         self.in_service = False
+        self.state = WAITING
+        if host:
+            self.host_up = False
 
     def voter_for(self, r):
-        return self.decided.get(r - self.A, WAITING) == VOTER
+        return self.round_state.get(r, WAITING) == VOTER
 
     # Counts and requests
 
@@ -261,20 +277,19 @@ class Node:
         frame = frames.of(t)
         if t == frame.start:
             self.clear_counts()
-            self.clear_round = t // n
         if t % n == 0:
             r_apply = t // n - self.A
-            if r_apply in self.applied:
-                if self.clear_round is None or r_apply >= self.clear_round:
-                    applied = self.applied[r_apply]
-                    for k in self.slice_dsts(r_apply):
-                        for i in range(n):
-                            self.set_count(i, k, max(0, applied[i][k] - self.since[i][k]))
-                del self.applied[r_apply]
+            applied = self.applied.pop(r_apply, None)
+            if applied is not None:
+                for k in self.slice_dsts(r_apply):
+                    for i in range(n):
+                        self.set_count(i, k, max(0, applied[i][k] - self.since[i][k]))
             # the capture of the round just ended counts grants from here on
             for k in self.slice_dsts(t // n - 1):
                 for i in range(n):
                     self.since[i][k] = 0
+            self.apply_state(r_apply, t == frame.start)
+            self.round_state[t // n] = self.state
 
         excluded = frame.excluded
         if (-t) % n in excluded:
@@ -317,7 +332,7 @@ class Node:
             return None
         queue = self.queues[k]
         if queue and queue[0] <= t - 2:
-            queue.popleft()
+            self.fabric.served(self.id, k, queue.popleft(), t)
             return k
         self.fabric.empty_grants[self.id] += 1
         return None
@@ -343,7 +358,8 @@ class Node:
         r_list = list_window(slot, n)
         counts = self.captures.get(r_count, [0] * SLICE)
         sig = self.sigs.get(r_count, 0xFFFF)
-        missed = self.missed_lists.get(r_list, MISS_NONE)
+        early = self.start_slot > count_window_start(r_list, n)
+        missed = self.missed_lists.get(r_list, MISS_MANY if early else MISS_NONE)
         return Block(list(counts), sig, missed, self.voter_for(r_list))
 
     def receive(self, slot, src, block):
@@ -353,6 +369,9 @@ class Node:
 
     def close_window(self, r):
         """End of C(r): the missed list and the missed counter."""
+        if self.start_slot > count_window_start(r, self.n):
+            self.missed_lists[r] = MISS_MANY
+            return 0
         excluded = self.fabric.frames.of(r * self.n).excluded
         got = self.rx_counts.get(r, {})
         missing = [i for i in range(self.n)
@@ -364,9 +383,6 @@ class Node:
         else:
             self.missed_lists[r] = MISS_MANY
         return len(missing)
-
-    def first_round_of_frame(self, r):
-        return self.fabric.frames.of(r * self.n).start == r * self.n
 
     def decide(self, r):
         """Decision point D(r): the agreement on the captures of round r and the voter state."""
@@ -409,23 +425,29 @@ class Node:
                 if sig != own_sig:
                     m += 1
 
-        sig_events = 0
+        held = all(i == self.id or i in excluded or i in vetoed or i in got_counts
+                   for i in range(n))
+        self.pending[r] = (held, h, m)
+        sig_events = m if self.state == VOTER else 0
+        return {"vetoed": vetoed_rows, "sig": sig_events, "h": h, "m": m, "held": held,
+                "vetoed_set": vetoed}
+
+    def apply_state(self, r, frame_start):
+        """Apply point of round r: act on what D(r) found. A round without a decision (the
+        node was not in service at D(r)) was not held."""
+        held, h, m = self.pending.pop(r, (False, 0, 0))
+        before = state = self.state
         out_of_step = 0
-        state = self.state
         if state == VOTER:
-            sig_events = m
             if 2 * m > h:
                 state = WAITING
                 out_of_step = 1
         else:
-            if state == WAITING and self.first_round_of_frame(r):
+            if state == WAITING and frame_start:
                 state = HOLDING
-                self.held = 0
             if state == HOLDING:
-                if self.first_round_of_frame(r):
+                if frame_start:
                     self.held = 0
-                held = all(i == self.id or i in excluded or i in vetoed or i in got_counts
-                           for i in range(n))
                 if not held:
                     state = WAITING
                 else:
@@ -433,9 +455,10 @@ class Node:
                     if self.held >= self.K + self.A and 2 * m <= h:
                         state = VOTER
         self.state = state
-        self.decided[r] = state
-        return {"vetoed": vetoed_rows, "sig": sig_events, "out_of_step": out_of_step,
-                "state": state, "h": h, "m": m, "vetoed_set": vetoed}
+        if out_of_step:
+            self.fabric.out_of_step(self, r)
+        if self.id == self.fabric.sc.dut:
+            self.fabric.trace.apply(r, before, state, out_of_step, frame_start)
 
     def prune(self, slot):
         r_old = slot // self.n - 3 * self.A - 8
@@ -477,20 +500,25 @@ class Scenario:
         self.lose_list_parts = []  # (sender, receiver, round)
         self.veto_split = []  # (node, round): a double fault against that node in that round
         self.expect_every_slot = None  # (i, k): granted in every slot once applied
+        self.bit_off = {}  # node -> (round the bit drops, round it takes effect again)
+        self.light = []  # (i, k, slot): single cells, each delivered within the delay bound
+        self.expect_out_of_step_at_start = False  # the unit leaves the voters at a frame start
+        self.expect_holding_crossing = False  # the unit holds over a frame start
 
 
 class Fabric:
-    PRE_ROUNDS = 2
-
     def __init__(self, scenario):
         sc = scenario
         self.sc = sc
         self.n = n = sc.n
         self.A = apply_rounds(n)
         self.K = slice_rounds(n)
+        # the nodes enter service in time to hold the round applied at the first frame start
+        self.pre_rounds = self.A - 1
         self.rng = random.Random(sc.seed)
         self.frame_len = sc.frame_rounds * n
-        # the run's first frame starts at slot 2^32, and two rounds of the frame before it come first
+        # the run's first frame starts at slot 2^32, and A - 1 rounds of the frame before it come
+        # first
         self.first_frame = 1 << 32
         frames = [Frame(self.first_frame - self.frame_len, self.frame_len, True, ())]
         start = self.first_frame
@@ -502,7 +530,7 @@ class Fabric:
             frames.append(Frame(start, last.length, last.active, last.excluded))
             start += last.length
         self.frames = Frames(frames)
-        self.start_slot = self.first_frame - self.PRE_ROUNDS * n
+        self.start_slot = self.first_frame - self.pre_rounds * n
         self.end_slot = self.first_frame + sc.rounds * n
         self.nodes = [Node(i, self) for i in range(n)]
         self.cache = {}
@@ -524,7 +552,11 @@ class Fabric:
         self.split_seen = {}
         self.out_of_step_nodes = {}
         self.grant_runs = 0
-        self.checks = {"matchings": 0, "maximal": 0, "agree": 0}
+        self.checks = {"matchings": 0, "maximal": 0, "agree": 0, "light": 0}
+        self.bit_spans = {p: (self.round_slot(off), self.round_slot(on))
+                          for p, (off, on) in sc.bit_off.items()}
+        self.light_cells = []  # (i, k, append slot, match slot served)
+        self.worst_light = 0
         # scenario rounds count from the run's first frame start
         self.lost = set(sc.lost)
         base_round = self.first_frame // n
@@ -534,6 +566,17 @@ class Fabric:
         for sender, receiver, r in sc.lose_list_parts:
             first = list_window_start(base_round + r, n)
             self.lost.add((sender, receiver, self.window_slot(sender, receiver, first)))
+
+    def out_of_step(self, node, r):
+        self.out_of_step_nodes.setdefault(node.id, []).append(r)
+
+    def delivery_offset(self, k):
+        """D(k) of frame mode at the scenario's fabric latency."""
+        n = self.n
+        lam = self.sc.lam
+        lead = 3 + ceil_div(lam + 16, n)
+        smallest = lead + n - 1 + lam + 1
+        return smallest + (k - smallest) % n
 
     def window_slot(self, sender, receiver, first):
         for s in range(first, first + self.n):
@@ -612,14 +655,21 @@ class Fabric:
         sc = self.sc
         nodes = self.nodes
 
-        # deaths and resets
+        # deaths and resets, and the bit dropping and taking effect again
         for p, (stop, back) in self.dead.items():
             if slot == stop:
-                nodes[p].stop()
+                nodes[p].stop(host=True)
                 if p == sc.dut:
                     self.trace.reset(stop, back)
             if back is not None and slot == back:
                 nodes[p].start(slot)
+        for p, (off, on) in self.bit_spans.items():
+            if slot == off:
+                nodes[p].stop()
+                if p == sc.dut:
+                    self.trace.bit(off, on)
+            if slot == on:
+                nodes[p].start(slot, "bit")
         # a flipped count at one node, on a pair that requests nowhere, so that it shows
         for (p, at, i, k, value) in sc.corrupt:
             if slot == at and nodes[p].in_service:
@@ -633,19 +683,21 @@ class Fabric:
             for node in nodes:
                 if node.in_service:
                     result = node.decide(r)
-                    if result["out_of_step"]:
-                        self.out_of_step_nodes.setdefault(node.id, []).append(r)
                     if node.id == sc.dut:
                         self.trace.decision(r, result)
 
-        # matchings of match slot slot
+        # matchings of match slot slot; while the bit is off the unit still gets its steps
         results = {}
         for node in nodes:
             if node.in_service and slot >= node.first_match:
                 results[node.id] = node.match(slot)
         self.check_agreement(slot, results)
+        dut = nodes[sc.dut]
         if sc.dut in results:
-            self.trace.match(slot, *results[sc.dut], nodes[sc.dut].voter_for(slot // n))
+            self.trace.match(slot, *results[sc.dut], dut.voter_for(slot // n),
+                             slot >= dut.compare_from)
+        elif dut.host_up and (not dut.in_service or dut.entry == "bit"):
+            self.trace.matches[slot] = None
 
         # dequeues, then the capture, then this slot's appends
         for node in nodes:
@@ -660,12 +712,12 @@ class Fabric:
         self.arrivals(slot)
 
         # this node's block four slots ahead, as the unit presents it
-        dut = nodes[sc.dut]
         self.trace.service[slot] = dut.in_service
         if dut.in_service and slot >= dut.start_slot + 1:
             self.trace.tx(slot + 4, dut.block_for(slot + 4))
 
-        # first-stage cells of transmit slot slot
+        # first-stage cells of transmit slot slot; a node whose bit is off sends no block and
+        # uses none, though the unit is still given the blocks it receives
         for node in nodes:
             if not node.in_service or slot < node.tx_from:
                 continue
@@ -675,11 +727,11 @@ class Fabric:
                     raise ModelError(f"{sc.name}: block of slot {slot} changed after it was "
                                      "presented")
             q = (node.id + slot) % n
-            if self.down(node.id, q, slot) or not nodes[q].in_service:
+            if self.down(node.id, q, slot) or not nodes[q].host_up:
                 continue
             if self.lose(node.id, q, slot, block):
                 continue
-            if q != node.id:
+            if q != node.id and nodes[q].in_service:
                 nodes[q].receive(slot, node.id, block)
             if q == sc.dut:
                 self.trace.rx(slot, node.id, block)
@@ -691,7 +743,9 @@ class Fabric:
                 if node.in_service:
                     missed = node.close_window(r)
                     if node.id == sc.dut:
-                        self.trace.window(r, missed)
+                        exact = node.entry == "service" or \
+                            node.start_slot <= count_window_start(r, n)
+                        self.trace.window(r, missed, exact)
         if slot % n == 0:
             for node in nodes:
                 node.prune(slot)
@@ -699,13 +753,16 @@ class Fabric:
 
     def arrivals(self, slot):
         sc = self.sc
+        for (i, k, at) in sc.light:
+            if self.round_slot(0) + at == slot:
+                self.add_cell(i, k, slot)
         for (i, k, _, every) in sc.backlog:
             if every and (slot - self.start_slot) % every == 0:
                 self.add_cell(i, k, slot)
         if not sc.traffic:
             return
         for i in range(self.n):
-            if not self.nodes[i].in_service:
+            if not self.nodes[i].host_up:
                 continue
             u = self.rng.random()
             for k, rate in enumerate(self.rates[i]):
@@ -719,10 +776,16 @@ class Fabric:
         if i == self.sc.dut:
             self.trace.cells(2 * slot + 2, k, +1)
 
+    def served(self, i, k, append, t):
+        if any((i, k) == (a, b) for a, b, _ in self.sc.light):
+            self.light_cells.append((i, k, append, t))
+
     def check_agreement(self, slot, results):
-        """Every voter of the round computes the same matching, apart from an expected split."""
+        """Every voter of the round computes the same matching, apart from an expected split.
+        An excluded node has no row and its lists are ignored, so it may differ unseen."""
         r = slot // self.n
-        voters = [i for i in results if self.nodes[i].voter_for(r)]
+        excluded = self.frames.of(slot).excluded
+        voters = [i for i in results if self.nodes[i].voter_for(r) and i not in excluded]
         if len(voters) < 2:
             return
         votes = {}
@@ -775,6 +838,51 @@ class Fabric:
                         raise ModelError(f"{sc.name}: pair ({i}, {k}) not granted in match slot "
                                          f"{t - self.first_frame} of the run")
                 self.grant_runs += stop - first
+        self.check_light()
+        self.check_states()
+
+    def check_light(self):
+        """Each single cell reaches its output within (K + A)N + 2N - 1 slots of its append."""
+        sc = self.sc
+        n = self.n
+        bound = (self.K + self.A) * n + 2 * n - 1
+        for i, k, at in sc.light:
+            append = self.round_slot(0) + at
+            served = [t for a, b, slot, t in self.light_cells if (a, b, slot) == (i, k, append)]
+            if not served:
+                raise ModelError(f"{sc.name}: cell ({i}, {k}) of slot {at} never served")
+            delay = served[0] + self.delivery_offset(k) - append
+            if delay > bound:
+                raise ModelError(f"{sc.name}: cell ({i}, {k}) of slot {at} delivered {delay} "
+                                 f"slots after its append, over {bound}")
+            self.worst_light = max(self.worst_light, delay)
+            self.checks["light"] += 1
+
+    def check_states(self):
+        """The unit's state at frame starts, where a scenario is made to show it."""
+        sc = self.sc
+        applies = self.trace.applies
+        if sc.expect_out_of_step_at_start:
+            starts = [r for r, (before, after, out, start) in applies.items() if out and start]
+            if not starts:
+                raise ModelError(f"{sc.name}: the unit never left the voters at a frame start")
+            r = starts[0]
+            later = sorted(x for x in applies if x > r)
+            for x in later:
+                before, after, _, start = applies[x]
+                if start:
+                    if after != HOLDING:
+                        raise ModelError(f"{sc.name}: not holding from the next frame start")
+                    break
+                if after != WAITING:
+                    raise ModelError(f"{sc.name}: the unit left waiting at the apply point of "
+                                     f"round {x} before the next frame")
+            else:
+                raise ModelError(f"{sc.name}: the run ends before the next frame start")
+        if sc.expect_holding_crossing:
+            if not any(start and before == HOLDING and after == HOLDING
+                       for before, after, _, start in applies.values()):
+                raise ModelError(f"{sc.name}: the unit never held over a frame start")
 
 
 # What the unit under test sees and must produce
@@ -790,9 +898,11 @@ class DutTrace:
         self.last_down = 0
         self.windows = {}
         self.decisions = {}
+        self.applies = {}
         self.pair_grants = {}
         self.service = {}
         self.resets = []
+        self.bits = []
 
     def reset(self, stop, back):
         """A datapath reset of the unit: its queues are gone as well."""
@@ -803,6 +913,9 @@ class DutTrace:
             queue.clear()
         self.resets.append((stop, back))
 
+    def bit(self, off, on):
+        self.bits.append((off, on))
+
     def rx(self, slot, src, block):
         self.rx_words[slot] = (src, block.pack())
 
@@ -811,17 +924,17 @@ class DutTrace:
         n = self.fabric.n
         r_count = count_window(slot, n)
         r_list = list_window(slot, n)
-        start = node.start_slot
-        # parts from before the node's start are not defined
-        count_known = (r_count + 1) * n - 1 >= start
-        sig_known = node.sig_known.get(r_count, False)
-        list_known = count_window_start(r_list, n) >= start
-        self.tx_words[slot] = (block.pack(), count_known, sig_known, list_known)
+        # a node that is not a voter during a round, as before its entry, captures zeros; the
+        # signature needs the whole round's matchings, and the list of a window begun before
+        # the bit took effect again is not specified
+        sig_known = node.sig_known.get(r_count, False) and r_count * n >= node.compare_from
+        list_known = node.entry == "service" or count_window_start(r_list, n) >= node.start_slot
+        self.tx_words[slot] = (block.pack(), True, sig_known, list_known)
 
-    def match(self, t, req, grants, voter):
+    def match(self, t, req, grants, voter, compare):
         dut = self.fabric.sc.dut
         pick = grants[dut] if voter else None
-        self.matches[t] = (list(req), list(grants), pick)
+        self.matches[t] = (list(req), list(grants), pick) if compare else None
         expect = self.fabric.sc.expect_every_slot
         if expect is not None and grants[expect[0]] is not None:
             self.pair_grants[t] = grants[expect[0]]
@@ -840,11 +953,14 @@ class DutTrace:
             self.down_events.append((2 * slot, vector))
             self.last_down = vector
 
-    def window(self, r, missed):
-        self.windows[r] = missed
+    def window(self, r, missed, exact):
+        self.windows[r] = (missed, exact)
 
     def decision(self, r, result):
         self.decisions[r] = result
+
+    def apply(self, r, before, after, out_of_step, frame_start):
+        self.applies[r] = (before, after, out_of_step, frame_start)
 
 
 # Files of the unit test
@@ -852,6 +968,7 @@ class DutTrace:
 REC_FRAME = 1
 REC_DOWN = 2
 REC_RESET = 3
+REC_BIT = 4
 REC_END = 15
 EV_MISSED = 1
 EV_VETOED = 2
@@ -911,18 +1028,22 @@ class Vectors:
             ctl.append((REC_DOWN, max(0, cycle - 2 * self.base), 0, 0, 0, vector))
         for stop, back in trace.resets:
             ctl.append((REC_RESET, self.cycle(stop), back, self.reset_cycles, 0, 0))
+        for off, on in trace.bits:
+            ctl.append((REC_BIT, self.cycle(off), 0, 0, 0, 0))
+            ctl.append((REC_BIT, self.cycle(on), 0, 0, 1, 0))
         ctl.sort(key=lambda rec: (rec[1], rec[0]))
         with open(stem + "_ctl.hex", "w") as out:
             out.write(header)
             out.write("// nodes, node, lambda, base slot (high, low), reset cycles, first and last "
-                      "match slot, last slot, frame length, first slot in service\n")
+                      "match slot, last slot, frame length, first slot in service, first frame "
+                      "start of the run\n")
             words = [n, sc.dut, lam, self.base >> 24, self.base & 0xFFFFFF, self.reset_cycles,
                      first_match - self.base, last_match - self.base, last_slot - self.base,
-                     f.frame_len, start - self.base]
+                     f.frame_len, start - self.base, f.first_frame - self.base]
             out.write(" ".join(f"{w:032x}" for w in words) + "\n")
             out.write("// records: kind [127:124], cycle [123:100], frame start or service slot "
-                      "[99:52], frame length or reset cycles [51:33], active [32], excluded or "
-                      "held-down vector [31:0]\n")
+                      "[99:52], frame length or reset cycles [51:33], active or the bit [32], "
+                      "excluded or held-down vector [31:0]\n")
             for kind, cycle, slot, length, active, vector in ctl:
                 word = (kind << 124 | field(cycle, 24) << 100 | field(slot, 48) << 52
                         | field(length, 19) << 33 | active << 32 | vector)
@@ -967,6 +1088,9 @@ class Vectors:
             in_reset = set()
             for stop, _ in trace.resets:
                 in_reset |= {stop, stop + 1, stop + 2}
+            # the block presented in the slot in which the bit drops is not compared
+            for off, _ in trace.bits:
+                in_reset.add(off)
             for slot in range(start, last_slot):
                 if slot + 4 in trace.tx_words:
                     word, count_known, sig_known, list_known = trace.tx_words[slot + 4]
@@ -979,15 +1103,20 @@ class Vectors:
 
         # matchings: pick and grants per match slot, then the request changes, which leave out
         # the empty matrices of slots whose intermediate is excluded
-        digits = (8 + 6 * n + 3) // 4
+        digits = (9 + 6 * n + 3) // 4
+        loose = 1 << (8 + 6 * n)
         with open(stem + "_match.hex", "w") as out:
             out.write(header)
             out.write(f"// one word per match slot from slot {first_match - self.base}: pick valid "
                       "[7], no requests (intermediate excluded) [6], step due [5], pick out [4:0], "
-                      "grant of input i {valid, out} at [8 + 6i +: 6]\n")
+                      "grant of input i {valid, out} at [8 + 6i +: 6], matching not known (only "
+                      f"no launch checked) [{8 + 6 * n}]\n")
             for t in range(first_match, last_match + 1):
                 if t not in trace.matches:
                     out.write(f"{0:0{digits}x}\n")
+                    continue
+                if trace.matches[t] is None:
+                    out.write(f"{loose | 1 << 5:0{digits}x}\n")
                     continue
                 req, grants, pick = trace.matches[t]
                 word = 1 << 5
@@ -1006,7 +1135,7 @@ class Vectors:
                       "match slot [33:10], input [9:5], output [4:0]\n")
             previous = [0] * n
             for t in range(first_match, last_match + 1):
-                if (-t) % n in f.frames.of(t).excluded or t not in trace.matches:
+                if (-t) % n in f.frames.of(t).excluded or trace.matches.get(t) is None:
                     continue
                 req = trace.matches[t][0]
                 for i in range(n):
@@ -1019,56 +1148,49 @@ class Vectors:
                 previous = req
             out.write(f"{(1 << 36) - 1:09x}\n")
 
-        # events: missed at a window end, vetoed, out of step, sig and the state at a decision
+        # events: missed at a window end, vetoed and sig at a decision, out of step and the
+        # state at an apply point
         events = []
-        for r, missed in sorted(trace.windows.items()):
+        for r, (missed, exact) in sorted(trace.windows.items()):
             end_rx = count_window_start(r, n) + n - 1
-            if end_rx < start:
-                continue
             earliest = self.cycle(end_rx + lam + 1)
             latest = self.cycle(list_window_start(r, n) - 4, 1)
-            known = self.seen(r)
-            events.append((EV_MISSED, missed if known else 0, missed if known else n,
+            events.append((EV_MISSED, missed if exact else 0, missed if exact else n,
                            earliest, latest))
-        # a window whose cells came before the unit's entry into service but whose end it
-        # reaches in service may be counted with any number of misses
-        starts = [start] + [back for _, back in trace.resets]
-        for s0 in starts:
-            for r in range(count_window(s0 - 2 * n, n), count_window(s0, n) + 1):
-                end_rx = count_window_start(r, n) + n - 1
-                if r in trace.windows and self.seen(r):
-                    continue
-                if s0 - lam - 2 <= end_rx < s0 + 1 and r not in trace.windows:
-                    events.append((EV_MISSED, 0, n, max(0, self.cycle(end_rx + lam + 1) - 2),
-                                   self.cycle(list_window_start(r, n) - 4, 1)))
+        opened = {}
         for r, result in sorted(trace.decisions.items()):
             last_list = list_window_start(r, n) + n - 1
             earliest = max(0, self.cycle(last_list + lam + 1))
             latest = self.cycle((r + f.A) * n - 2, 1)
+            opened[r] = earliest
             known = self.seen(r)
             vetoed = result["vetoed"]
             events.append((EV_VETOED, vetoed if known else 0, vetoed if known else n,
                            earliest, latest))
-            events.append((EV_OUT_OF_STEP, result["out_of_step"], result["out_of_step"],
-                           earliest, latest))
             events.append((EV_SIG, result["sig"], result["sig"], earliest, latest))
-            events.append((EV_STATE, result["state"], result["state"], earliest, latest))
-        # a reset leaves the unit waiting, and may drop events it had still to count
-        for stop, _ in trace.resets:
-            cycle = self.cycle(stop)
+        # the pick of the apply point's match slot (r + A)N, in the odd cycle of transmit slot
+        # (r + A)N - 2, is the first output made with the new state, so voter and holding show
+        # it from that cycle
+        for r, (_, after, out_of_step, _) in sorted(trace.applies.items()):
+            shown = self.cycle((r + f.A) * n - 2, 1)
+            earliest = opened.get(r, self.cycle((r + f.A) * n - 3))
+            events.append((EV_OUT_OF_STEP, out_of_step, out_of_step, earliest, shown))
+            events.append((EV_STATE, after, after, shown, shown))
+        # a reset or the bit dropping leaves the unit waiting, and may drop events it had
+        # still to count; the state may still show in the cycle in which the bit drops
+        stops = [(self.cycle(stop), self.reset_cycles, 0) for stop, _ in trace.resets]
+        stops += [(self.cycle(off), 1, 1) for off, _ in trace.bits]
+        for cycle, length, lag in stops:
             for index, (kind, least, most, earliest, latest) in enumerate(events):
-                if latest >= cycle and earliest <= cycle + self.reset_cycles:
-                    events[index] = (kind, 0 if kind != EV_STATE else least, most, earliest,
-                                     latest)
-            before = [e for e in events if e[0] == EV_STATE and e[3] <= cycle]
-            latest = max([cycle] + [e[4] for e in before])
-            events.append((EV_STATE, WAITING, WAITING, cycle, latest))
+                if kind != EV_STATE and latest >= cycle and earliest <= cycle + length:
+                    events[index] = (kind, 0, most, earliest, latest)
+            events.append((EV_STATE, WAITING, WAITING, cycle, cycle + lag))
         events.sort(key=lambda e: (e[0], e[3], e[4]))
         with open(stem + "_ev.hex", "w") as out:
             out.write(header)
             out.write("// kind [71:68], least [67:60], most [59:52], earliest cycle [47:24], "
-                      "latest cycle [23:0]; kind 5 is the state decided (0 waiting, 1 holding, "
-                      "2 voter)\n")
+                      "latest cycle [23:0]; kind 5 is the state (0 waiting, 1 holding, 2 voter), "
+                      "allowed from the earliest and shown from the latest cycle\n")
             for kind, least, most, earliest, latest in events:
                 word = (kind << 68 | field(least, 8) << 60 | field(most, 8) << 52
                         | field(earliest, 24) << 24 | field(latest, 24))
@@ -1142,6 +1264,38 @@ def scenarios():
     sc = add(Scenario("n8_out_of_step", n, dut=1, lam=5, seed=23, rounds=140))
     sc.veto_split.append((1, 20))
     sc.expect_split.add(1)
+
+    # Single cells around a frame start with captures in flight, the worst one appended just
+    # after the capture before the one in flight
+    sc = add(Scenario("n8_frame_light", n, dut=0, lam=1, seed=40, rounds=100))
+    sc.traffic = False
+    start = 64 * n
+    base = (1 << 32) // n
+    flight = next(r for r in range(64 - 1, 64 - apply_rounds(n), -1)
+                  if (base + r) % slice_rounds(n) < slices(n))
+    worst = (flight - slice_rounds(n) + 1) * n - 1
+    for i, at in enumerate((worst, worst + 1, flight * n + n - 2, start - 2, start - 1,
+                            start + 1)):
+        sc.light.append((i, (i + 1) % n, at))
+
+    # Frames of another table, short ones among them, which the unit crosses holding after a
+    # datapath reset
+    sc = add(Scenario("n8_inactive", n, dut=2, lam=2, seed=41, rounds=110,
+                      frames=[(64, True, ()), (4, False, ()), (4, False, ()), (64, True, (5,))]))
+    sc.resets[2] = 40
+    sc.expect_holding_crossing = True
+
+    # This node out of step at the apply point that is the frame start, waiting for a frame
+    sc = add(Scenario("n8_out_of_step_start", n, dut=1, lam=2, seed=41, rounds=160,
+                      frames=[(66, True, ())]))
+    sc.veto_split.append((1, 52))
+    sc.expect_split.add(1)
+    sc.expect_out_of_step_at_start = True
+
+    # The bit drops and takes effect again at this node, then at a peer
+    sc = add(Scenario("n8_bit_off", n, dut=5, lam=3, seed=42, rounds=120))
+    sc.bit_off[5] = (20, 30)
+    sc.bit_off[1] = (90, 93)
 
     n = 4
     sc = add(Scenario("n4_frames", n, dut=2, lam=1, seed=31, rounds=300))
@@ -1302,16 +1456,19 @@ def report(sc, folder):
     command = "generated by python3 dv/sched/lbs_cioq.py --out dv/tests/cases --case " + sc.name
     flips = Vectors(fabric).write(folder, command) if folder else 0
     trace = fabric.trace
-    voters = sum(1 for r in trace.decisions.values() if r["state"] == VOTER)
+    voters = sum(1 for a in trace.applies.values() if a[1] == VOTER)
     splits = ", ".join(f"{i} at D({rounds[0] - fabric.first_frame // fabric.n})"
                        for i, rounds in sorted(fabric.out_of_step_nodes.items()))
     print(f"{sc.name}: N = {fabric.n}, A = {fabric.A}, K = {fabric.K}, lambda = {sc.lam}, "
           f"{fabric.checks['matchings']} matchings ({fabric.checks['maximal']} distinct, each "
           f"checked maximal), {fabric.checks['agree']} slots with every voter agreeing, "
-          f"node {sc.dut} a voter at {voters} of {len(trace.decisions)} decisions, "
-          f"{sum(trace.windows.values())} blocks missed, {flips} request changes"
+          f"node {sc.dut} a voter after {voters} of {len(trace.applies)} apply points, "
+          f"{sum(m for m, _ in trace.windows.values())} blocks missed, {flips} request changes"
           + (f", out of step: {splits}" if splits else "")
-          + (f", pair granted in {fabric.grant_runs} slots in a row" if fabric.grant_runs else ""))
+          + (f", pair granted in {fabric.grant_runs} slots in a row" if fabric.grant_runs else "")
+          + (f", {fabric.checks['light']} single cells delivered within "
+             f"{(fabric.K + fabric.A) * fabric.n + 2 * fabric.n - 1} slots (at most "
+             f"{fabric.worst_light})" if fabric.checks["light"] else ""))
     return fabric
 
 

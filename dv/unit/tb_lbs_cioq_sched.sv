@@ -13,11 +13,13 @@ module tb_lbs_cioq_sched;
   localparam int MAX_RECORDS = 1024;
   localparam int MAX_CHANGES = 65536;
   localparam int MAX_EVENTS = 8192;
-  localparam int HEADER_WORDS = 11;
-  localparam int MATCH_W = 8 + 6 * LBS_MAX_NODES;
+  localparam int HEADER_WORDS = 12;
+  localparam int MATCH_W = 9 + 6 * LBS_MAX_NODES;
+  localparam int LOOSE_BIT = 8 + 6 * N;
   localparam int REC_FRAME = 1;
   localparam int REC_DOWN = 2;
   localparam int REC_RESET = 3;
+  localparam int REC_BIT = 4;
   localparam int REC_END = 15;
   localparam int EV_KINDS = 6;
   localparam int EV_STATE = 5;
@@ -115,6 +117,8 @@ module tb_lbs_cioq_sched;
   longint reset_at[$];  // a datapath reset of the unit in mid-run: first cycle, length, return
   int reset_len[$];
   longint back_at[$];
+  longint bit_cycle[$];  // the bit in effect from a cycle on
+  bit bit_value[$];
 
   // Test files sit in dv/tests/cases of the repository; tests run a few folders below it
   function automatic string case_file(string name);
@@ -161,7 +165,7 @@ module tb_lbs_cioq_sched;
     last_mslot = base_slot + longint'(ctl_mem[7]);
     last_slot = base_slot + longint'(ctl_mem[8]);
     run_start = base_slot + longint'(ctl_mem[10]);
-    first_frame = run_start + 2 * N;
+    first_frame = base_slot + longint'(ctl_mem[11]);
     tx_from = run_start + 1;
     last_cycle = 2 * (last_slot - base_slot) + 1;
 
@@ -181,6 +185,9 @@ module tb_lbs_cioq_sched;
         reset_at.push_back(longint'(word[123:100]));
         back_at.push_back(longint'(word[99:52]));
         reset_len.push_back(int'(word[51:33]));
+      end else if (int'(word[127:124]) == REC_BIT) begin
+        bit_cycle.push_back(longint'(word[123:100]));
+        bit_value.push_back(word[32]);
       end else if (int'(word[127:124]) == REC_DOWN) begin
         down_cycle.push_back(longint'(word[123:100]));
         down_at.push_back(word[31:0]);
@@ -240,6 +247,7 @@ module tb_lbs_cioq_sched;
   int state_range = 0;
   int ev_checked = 0;
   int picks_granted = 0;
+  int loose_checked = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -292,6 +300,8 @@ module tb_lbs_cioq_sched;
 
   int cells_ptr = 0;
   int down_ptr = 0;
+  int bit_ptr = 0;
+  bit bit_on = 1'b1;
 
   task automatic drive(longint c);
     longint slot = base_slot + c / 2;
@@ -318,7 +328,11 @@ module tb_lbs_cioq_sched;
     st.prev_epoch = LBS_EPOCH_W'(1);
     slot_time <= st;
     node_id <= LBS_NODE_W'(dut_node);
-    cioq_on <= 1'b1;
+    while (bit_ptr < bit_cycle.size() && bit_cycle[bit_ptr] <= c) begin
+      bit_on = bit_value[bit_ptr];
+      bit_ptr++;
+    end
+    cioq_on <= bit_on;
 
     // dst_cells changes and the held-down peers
     while (cells_ptr < MAX_CHANGES && cells_mem[cells_ptr] !== '1 &&
@@ -376,8 +390,12 @@ module tb_lbs_cioq_sched;
   // t - 2, tx_block in both cycles of every slot from the second one in service. An ev count
   // may come from the cycle in which the last block that decides it arrives to one cycle after
   // the model's latest point (the list window's first build for a missed count, the odd cycle
-  // of slot (r + A)N - 2 for a decision D(r)), and voter and holding show the state decided at
-  // D(r) from the cycle after that first point to the cycle after the latest one.
+  // of slot (r + A)N - 2 for a decision D(r) or the apply point of round r).
+  //
+  // The state changes at the apply point (r + A)N, and the pick of that match slot, made with
+  // the new state, comes in the odd cycle of slot (r + A)N - 2. Voter and holding must show the
+  // new state from that very cycle and the old one up to the cycle before. When the bit drops
+  // they may still show the old state in that cycle and show waiting from the next.
 
   int req_ptr = 0;
   logic [LBS_MAX_NODES-1:0][LBS_MAX_NODES-1:0] want_req = '0;
@@ -458,6 +476,16 @@ module tb_lbs_cioq_sched;
     word = match_mem[t-first_mslot];
     empty = word[6];
     want_pick = word[7];
+
+    // while the bit is off, and after it is back until the next frame start, the counts are not
+    // known, and a node that is waiting launches nothing
+    if (word[LOOSE_BIT]) begin
+      loose_checked++;
+      if (pick_valid && pick.valid)
+        fail($sformatf("%s match slot %0d: pick valid for output %0d while waiting", case_name,
+                       run_slot(t), pick.out));
+      return;
+    end
 
     // this node's pick
     pick_checked++;
@@ -607,9 +635,9 @@ module tb_lbs_cioq_sched;
       end
     end
 
-    while (state_hi + 1 < events[EV_STATE].size() && events[EV_STATE][state_hi+1].earliest < c)
+    while (state_hi + 1 < events[EV_STATE].size() && events[EV_STATE][state_hi+1].earliest <= c)
       state_hi++;
-    while (state_lo + 1 < events[EV_STATE].size() && events[EV_STATE][state_lo+1].latest < c)
+    while (state_lo + 1 < events[EV_STATE].size() && events[EV_STATE][state_lo+1].latest <= c)
       state_lo++;
     state_ok = 1'b0;
     state_one = 1'b1;
@@ -680,7 +708,8 @@ module tb_lbs_cioq_sched;
 
     // every expected value was compared
     expected_matches = 0;
-    for (longint t = first_mslot; t <= last_mslot; t++) expected_matches += match_mem[t-first_mslot][5];
+    for (longint t = first_mslot; t <= last_mslot; t++)
+      expected_matches += match_mem[t-first_mslot][5] && !match_mem[t-first_mslot][LOOSE_BIT];
     expected_tx = 0;
     for (longint slot = tx_from; slot < last_slot; slot++) expected_tx += 2 * tx_mem[slot-run_start][91];
     if (expected_matches == 0 || expected_tx == 0) fail($sformatf("%s: nothing to compare", case_name));
@@ -703,9 +732,9 @@ module tb_lbs_cioq_sched;
     if (ev_checked == 0 || state_exact == 0) fail($sformatf("%s: no event windows checked", case_name));
 
     $display(
-        "%s: %0d picks (%0d granted), %0d matchings with their requests, %0d tx_block cycles, %0d event windows (%0d open at the end), state %0d cycles with one state allowed and %0d with a change in its decision window",
-        case_name, pick_checked, picks_granted, obs_checked, tx_checked, ev_checked,
-        pending_events, state_exact, state_range);
+        "%s: %0d picks (%0d granted), %0d matchings with their requests, %0d steps with only no launch checked, %0d tx_block cycles, %0d event windows (%0d open at the end), state %0d cycles with one state allowed and %0d with two",
+        case_name, pick_checked, picks_granted, obs_checked, loose_checked, tx_checked,
+        ev_checked, pending_events, state_exact, state_range);
     $display("%s: totals missed %0d vetoed %0d out_of_step %0d sig %0d", case_name, observed[1],
              observed[2], observed[3], observed[4]);
     $fclose(case_log);
