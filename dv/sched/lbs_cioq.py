@@ -1248,7 +1248,7 @@ def scenarios():
 
     n = 8
     sc = add(Scenario("n8_dut_reset", n, dut=4, lam=3, seed=24, rounds=90))
-    sc.resets[4] = 32
+    sc.resets[4] = 8
 
     sc = add(Scenario("n8_backlog_lambda6", n, dut=3, lam=6, seed=21, rounds=90))
     sc.traffic = False
