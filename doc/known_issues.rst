@@ -101,6 +101,11 @@ There are none at present.
 Weaknesses
 ----------
 
+* The single-cell delay of the CIOQ mode ("CIOQ mode", "Delay") is not met by its own rules at
+  *N* = 4, nor at *N* = 8 with ``LAMBDA`` of 2 or more. A cell appended just after a capture of its
+  slice waits (K + A − 1) · *N* + 1 slots for its match slot and then D(*k*), up to H + *N* − 1
+  slots, which the reference model puts at 98 slots at *N* = 4 against 95. The unit test checks the
+  bound at *N* = 8 with ``LAMBDA`` = 1 only.
 * ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
   out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
   to its end.
