@@ -385,7 +385,8 @@ class Node:
         return len(missing)
 
     def decide(self, r):
-        """Decision point D(r): the agreement on the captures of round r and the voter state."""
+        """Decision point D(r): the agreement on the captures of round r, and what its apply
+        point will act on."""
         n = self.n
         excluded = self.fabric.frames.of(r * n).excluded
         got_counts = dict(self.rx_counts.get(r, {}))
