@@ -17,69 +17,8 @@ Failing tests
 * ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
   always written before it is read. The equivalence proof at lbs_csr matches that register and
   fails, and no test can see it. No waiver is left.
-* ``cioq_sched_random``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_diagonal``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_random_init``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_lost``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_list63``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_dying``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_peer_reset``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_corrupt_peer``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_excluded``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_dut_reset``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_dut_reset``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_out_of_step``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_backlog``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_frames``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_out_of_step``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n4_frames``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n4_out_of_step``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_frame_light``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_inactive``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_out_of_step_start``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
-* ``cioq_sched_n8_bit_off``: lbs_cioq_sched still discards captures in flight at a frame start and changes
-  the node state at decision points, and shows in obs_req of the last match slot before an apply
-  the requests after it.
+* ``cioq_sched_n8_frames``: lbs_cioq_sched masks the requests of a frame's first slot with the
+  previous frame's excluded set, which now shows because captures in flight are applied there.
 
 Missed targets
 --------------
