@@ -17,8 +17,12 @@ Failing tests
 * ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
   always written before it is read. The equivalence proof at lbs_csr matches that register and
   fails, and no test can see it. No waiver is left.
-* ``cioq_sched_n8_frames``: lbs_cioq_sched masks the requests of a frame's first slot with the
-  previous frame's excluded set, which now shows because captures in flight are applied there.
+* ``cioq_sched_n8_frames``: lbs_cioq_sched still matches in the first slot of a frame, with the
+  previous frame's excluded set, where the reference model's matching is empty.
+* ``cioq_sched_n8_out_of_step_start``: lbs_cioq_sched still requests in the first slot of a frame,
+  which matches nothing ("CIOQ mode", "Requests and the arbiter").
+* ``cioq_sched_out_of_step``: lbs_cioq_sched still requests in the first slot of a frame, which
+  matches nothing ("CIOQ mode", "Requests and the arbiter").
 
 Missed targets
 --------------
@@ -40,11 +44,14 @@ There are none at present.
 Weaknesses
 ----------
 
-* The single-cell delay of the CIOQ mode ("CIOQ mode", "Delay") is not met by its own rules at
-  *N* = 4, nor at *N* = 8 with ``LAMBDA`` of 2 or more. A cell appended just after a capture of its
-  slice waits (K + A − 1) · *N* + 1 slots for its match slot and then D(*k*), up to H + *N* − 1
-  slots, which the reference model puts at 98 slots at *N* = 4 against 95. The unit test checks the
-  bound at *N* = 8 with ``LAMBDA`` = 1 only.
+* The single-cell delay of the CIOQ mode ("CIOQ mode", "Delay") needs its 32-cycle allowance.
+  Without it the bound of (K + A) · *N* + 2\ *N* − 1 slots is missed at *N* = 4 and 8 for every
+  ``LAMBDA``. The reference model checks the bound with the allowance for every output, at
+  *N* = 4 and 8 with ``LAMBDA`` 1 to 6 and at 16 and 32 with ``LAMBDA`` = 6, and the worst cells
+  take 107, 135, 190 and 302 slots against 111, 143, 207 and 335. The worst case that
+  the section states, (K + A) · *N* + *N* + 8 + λ slots, leaves out the slot lost when the apply
+  point is a frame start, so such a cell can take one slot more (107 against 106 at *N* = 4, 135
+  against 134 at 8). The unit test runs single cells only at *N* = 8 with ``LAMBDA`` = 1.
 * ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
   out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
   to its end.

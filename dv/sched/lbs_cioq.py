@@ -18,6 +18,10 @@ SLICE = 8
 MISS_NONE = 62
 MISS_MANY = 63
 COUNT_MAX = 255
+DELAY_ALLOWANCE_SLOTS = 16  # the 32 cycles of the single-cell delay bound
+LAUNCH_LEAD = 6  # L
+CUT_THROUGH = 1  # M
+ACCEPT_SLOTS = 2  # R, from arrival at the output to acceptance by reassembly
 CELL_CNT_MAX = (1 << 17) - 1
 SIG_POLY = 0x1021
 SUPPORTED_NODES = (4, 8, 16, 32)
@@ -292,7 +296,7 @@ class Node:
             self.round_state[t // n] = self.state
 
         excluded = frame.excluded
-        if (-t) % n in excluded:
+        if self.fabric.empty_slot(t):
             req = [0] * n
         elif excluded:
             mask = 0
@@ -574,9 +578,7 @@ class Fabric:
     def delivery_offset(self, k):
         """D(k) of frame mode at the scenario's fabric latency."""
         n = self.n
-        lam = self.sc.lam
-        lead = 3 + ceil_div(lam + 16, n)
-        smallest = lead + n - 1 + lam + 1
+        smallest = LAUNCH_LEAD + n - 1 + self.sc.lam + CUT_THROUGH
         return smallest + (k - smallest) % n
 
     def window_slot(self, sender, receiver, first):
@@ -608,6 +610,11 @@ class Fabric:
             if slot >= start and (until is None or slot < until):
                 return True
         return False
+
+    def empty_slot(self, t):
+        """No requests in the first slot of a frame nor where the intermediate is excluded."""
+        frame = self.frames.of(t)
+        return t == frame.start or (-t) % self.n in frame.excluded
 
     def masked(self, i, k, t):
         return self.down(i, k, t) or self.down(i, (-t) % self.n, t)
@@ -842,17 +849,21 @@ class Fabric:
         self.check_light()
         self.check_states()
 
-    def check_light(self):
-        """Each single cell reaches its output within (K + A)N + 2N - 1 slots of its append."""
-        sc = self.sc
+    def delay_bound(self):
+        """(K + A)N + 2N - 1 slots plus 32 cycles."""
         n = self.n
-        bound = (self.K + self.A) * n + 2 * n - 1
+        return (self.K + self.A) * n + 2 * n - 1 + DELAY_ALLOWANCE_SLOTS
+
+    def check_light(self):
+        """Each single cell reaches its output within the delay bound of its append."""
+        sc = self.sc
+        bound = self.delay_bound()
         for i, k, at in sc.light:
             append = self.round_slot(0) + at
             served = [t for a, b, slot, t in self.light_cells if (a, b, slot) == (i, k, append)]
             if not served:
                 raise ModelError(f"{sc.name}: cell ({i}, {k}) of slot {at} never served")
-            delay = served[0] + self.delivery_offset(k) - append
+            delay = served[0] + self.delivery_offset(k) + ACCEPT_SLOTS - append
             if delay > bound:
                 raise ModelError(f"{sc.name}: cell ({i}, {k}) of slot {at} delivered {delay} "
                                  f"slots after its append, over {bound}")
@@ -1103,13 +1114,13 @@ class Vectors:
                     out.write(f"{0:024x}\n")
 
         # matchings: pick and grants per match slot, then the request changes, which leave out
-        # the empty matrices of slots whose intermediate is excluded
+        # the empty matrices of frames' first slots and of slots whose intermediate is excluded
         digits = (9 + 6 * n + 3) // 4
         loose = 1 << (8 + 6 * n)
         with open(stem + "_match.hex", "w") as out:
             out.write(header)
             out.write(f"// one word per match slot from slot {first_match - self.base}: pick valid "
-                      "[7], no requests (intermediate excluded) [6], step due [5], pick out [4:0], "
+                      "[7], no requests (first slot of a frame or intermediate excluded) [6], step due [5], pick out [4:0], "
                       "grant of input i {valid, out} at [8 + 6i +: 6], matching not known (only "
                       f"no launch checked) [{8 + 6 * n}]\n")
             for t in range(first_match, last_match + 1):
@@ -1123,7 +1134,7 @@ class Vectors:
                 word = 1 << 5
                 if pick is not None:
                     word |= 1 << 7 | pick
-                if (-t) % n in f.frames.of(t).excluded:
+                if f.empty_slot(t):
                     word |= 1 << 6
                 for i, k in enumerate(grants):
                     if k is not None:
@@ -1136,7 +1147,7 @@ class Vectors:
                       "match slot [33:10], input [9:5], output [4:0]\n")
             previous = [0] * n
             for t in range(first_match, last_match + 1):
-                if (-t) % n in f.frames.of(t).excluded or trace.matches.get(t) is None:
+                if f.empty_slot(t) or trace.matches.get(t) is None:
                     continue
                 req = trace.matches[t][0]
                 for i in range(n):
@@ -1348,6 +1359,29 @@ def populated_round(n, r):
     return r
 
 
+def light_worst(n, lam):
+    """Single cells at the worst point of the delay, for every output: each appended in the last
+    slot of a round its slice's capture has just closed, in mid-frame, and for the slice applied
+    at the second frame start also so that its apply point is that frame start."""
+    base = (1 << 32) // n
+    a, k_rounds = apply_rounds(n), slice_rounds(n)
+    frame = 64
+    while (base + frame - a) % k_rounds >= slices(n):
+        frame += 1
+    at_start = (base + frame - a) % k_rounds
+    sc = Scenario(f"light_n{n}_lambda{lam}", n, lam=lam, seed=43, rounds=frame + 2,
+                  frames=[(frame, True, ())])
+    sc.traffic = False
+    for k in range(n):
+        r = k_rounds + a
+        while (base + r) % k_rounds != k // SLICE:
+            r += 1
+        sc.light.append(((k + 1) % n, k, (r + 1) * n - 1))
+        if k // SLICE == at_start:
+            sc.light.append(((k + 2) % n, k, (frame - a - k_rounds + 1) * n - 1))
+    return sc
+
+
 def build(sc):
     prepare(sc)
     split_faults(sc)
@@ -1374,6 +1408,15 @@ def self_test():
             raise ModelError(f"N = {n}: decision budget {budget} slots")
         print(f"N = {n}: A = {a}, K = {k}, (A - 1 + K)N = {cap} <= {COUNT_MAX}, "
               f"decision budget {budget} slots")
+
+    # single-cell delay at its worst points, for every output and fabric latency
+    for n in SUPPORTED_NODES:
+        for lam in (range(1, LAMBDA_MAX + 1) if n <= 8 else (LAMBDA_MAX,)):
+            fabric = build(light_worst(n, lam))
+            if fabric.checks["light"] != len(fabric.sc.light):
+                raise ModelError(f"N = {n}, lambda = {lam}: not every single cell checked")
+            print(f"N = {n}, lambda = {lam}: {fabric.checks['light']} single cells delivered "
+                  f"within {fabric.delay_bound()} slots (at most {fabric.worst_light})")
 
     # wavefront example of the specification, N = 4, t = 9
     req = [0] * 4
@@ -1468,7 +1511,7 @@ def report(sc, folder):
           + (f", out of step: {splits}" if splits else "")
           + (f", pair granted in {fabric.grant_runs} slots in a row" if fabric.grant_runs else "")
           + (f", {fabric.checks['light']} single cells delivered within "
-             f"{(fabric.K + fabric.A) * fabric.n + 2 * fabric.n - 1} slots (at most "
+             f"{fabric.delay_bound()} slots (at most "
              f"{fabric.worst_light})" if fabric.checks["light"] else ""))
     return fabric
 
