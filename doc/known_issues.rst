@@ -17,12 +17,6 @@ Failing tests
 * ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
   always written before it is read. The equivalence proof at lbs_csr matches that register and
   fails, and no test can see it. No waiver is left.
-* ``cioq_sched_n8_frames``: lbs_cioq_sched still matches in the first slot of a frame, with the
-  previous frame's excluded set, where the reference model's matching is empty.
-* ``cioq_sched_n8_out_of_step_start``: lbs_cioq_sched still requests in the first slot of a frame,
-  which matches nothing ("CIOQ mode", "Requests and the arbiter").
-* ``cioq_sched_out_of_step``: lbs_cioq_sched still requests in the first slot of a frame, which
-  matches nothing ("CIOQ mode", "Requests and the arbiter").
 
 Missed targets
 --------------
