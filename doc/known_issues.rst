@@ -35,6 +35,14 @@ There are none at present.
 Weaknesses
 ----------
 
+* The single-cell delay of the CIOQ mode ("CIOQ mode", "Delay") needs its 32-cycle allowance.
+  Without it the bound of (K + A) · *N* + 2\ *N* − 1 slots is missed at *N* = 4 and 8 for every
+  ``LAMBDA``. The reference model checks the bound with the allowance for every output, at
+  *N* = 4 and 8 with ``LAMBDA`` 1 to 6 and at 16 and 32 with ``LAMBDA`` = 6, and the worst cells
+  take 107, 135, 190 and 302 slots against 111, 143, 207 and 335. The worst case that
+  the section states, (K + A) · *N* + *N* + 8 + λ slots, leaves out the slot lost when the apply
+  point is a frame start, so such a cell can take one slot more (107 against 106 at *N* = 4, 135
+  against 134 at 8). The unit test runs single cells only at *N* = 8 with ``LAMBDA`` = 1.
 * ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
   out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
   to its end.
