@@ -30,7 +30,14 @@ Missed targets
 Features not yet built
 ----------------------
 
-There are none at present.
+* Closure of the CIOQ mode. The whole design with lbs_cioq_sched has not been through
+  ``make synth`` to its end (the unit alone met 2,350 ps at N = 32 with +46.3 ps,
+  ``make synth-lbs_cioq_sched``), lbs_cioq_sched and the units changed for the mode have not been
+  laid out again (``make pnr``, ``make eq``, ``make gate``), and the mode has no cover points, no
+  formal proofs and no mutant rows yet.
+* The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
+  blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
+  test, and in the fabric at N = 4 and N = 8.
 
 Weaknesses
 ----------

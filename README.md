@@ -8,7 +8,10 @@ nodes, so the fabric emulates an input-queued crossbar with a fixed delay and de
 in order with no resequencing. The design follows "The Interleaved Matching Switch Architecture"
 (Lin and Keslassy), with its two meshes combined into one link at twice the line rate. Besides
 frame schedules it runs Birkhoff–von Neumann schedules, picked online by a rate-proportional round
-robin, as in Section IV of that paper.
+robin, as in Section IV of that paper. A third table mode, the speedup-two CIOQ mode of Section
+III-B, computes a maximal matching for every slot at every node from agreed request counts. It is
+built and tested at the unit level and in the four-node fabric, and it is not yet closed as a
+release (`doc/known_issues.rst` lists what is missing).
 
 This is version 1.1. The targets it misses and its known weaknesses are listed in
 `doc/known_issues.rst`.
@@ -19,13 +22,14 @@ This is version 1.1. The targets it misses and its known weaknesses are listed i
                  lbs_pack ---> lbs_voq (16,384 cells)          lbs_egress (6,144 chunks)
                                  |    ^                                  ^
    lbs_sched_tbl -> lbs_slot_sel-+    | cell reads                   lbs_reasm
-                                 v    |                                  ^
-                             lbs_fab_tx <--- lbs_mid <--- first stage ---+--- lbs_fab_rx
+         ^                       v    |                                  ^
+   lbs_cioq_sched            lbs_fab_tx <--- lbs_mid <--- first stage ---+--- lbs_fab_rx
                                  |       (2N cells)                  second stage    ^
                                  v                                                   |
                 fabric transmit (2,048 b per cycle)         fabric receive (2,048 b per cycle)
 
    lbs_slot_timer: slot, round and frame counters locked to the receive marker
+   lbs_cioq_sched: CIOQ matchings from the request blocks that lbs_fab_tx sends and lbs_fab_rx takes
    lbs_csr: APB4 registers, schedule tables, counters, interrupt
 ```
 
@@ -61,6 +65,14 @@ This is version 1.1. The targets it misses and its known weaknesses are listed i
   lost packet is counted exactly once, by where its end went.
 - Egress chunks taken from any bank with room, with no overflow drop while more than half the
   buffer is free.
+- CIOQ mode per table bank (``TABLEn_CFG.MODE`` = 2): every node runs lbs_cioq_sched, an identical
+  copy of a wrapped-wavefront maximal-matching scheduler over the whole N × N request matrix, and
+  acts on its own row. Request counts travel in an 11-byte block at the end of every first-stage
+  cell (data cells close at 229 payload bytes while ``CIOQ_CTRL.EN`` is set), rows count only by an
+  agreement on missed blocks, counts are cleared at every frame start, and a node whose matching
+  signature differs from most voters leaves and rejoins at a frame start. The shadow crossbar's
+  slot is two match slots, so the mode carries at most half of the frame mode's host rate. The
+  fabric latency must be at most 6 slots in this mode.
 - Build options in one configuration struct: SECDED, cell packing and classes beyond one can be
   left out (`LBS_CFG_MIN`).
 
