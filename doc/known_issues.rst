@@ -93,12 +93,11 @@ Weaknesses
   with 5.0 minutes of processor time for each of its four coverage builds. Its tasks, copied into
   every call site, come to about 80 times its source text, as those of ``tb_lbs_csr`` came to 100.
   ``make ci`` runs the mutants beside the other checks.
-* The register model of ``tb_lbs_csr`` takes a check result that the selector stand-in gives in
-  the access cycle of a write that clears the same table, while the specification ends that check
-  without a result. The listed seeds never meet that cycle. Of 80 runs on other seeds (four
-  builds, four tests, five seeds each) 2 met it with the testbench of release 1.1 and 14 once its
-  accesses ran in a process of their own, and failed on a read of ``TABLE_STATUS``, ``TABLE_CAUSE``
-  or ``TABLEn_SIG``. The design follows the specification there.
+* The register model of ``tb_lbs_csr`` once took a check result that the selector stand-in gives
+  in the access cycle of a write that clears the same table, while the specification ends that
+  check without a result, and failed on a read of ``TABLE_STATUS`` on some seeds (``csr_bvn_n8``
+  among the listed ones once the CIOQ tests were added). The model now drops such a result. The
+  listed seeds pass, and the 80 runs on other seeds that found the fault were not repeated.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it

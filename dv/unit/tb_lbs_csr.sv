@@ -198,6 +198,7 @@ module tb_lbs_csr;
   int clear_at[2];
   int result_at[2];
   bit started[2];
+  bit clear_pending[2];
   check_state_t result[2];
   logic [LBS_FLEN_W-1:0] result_len[2];
   int unsigned refuse_percent;
@@ -236,6 +237,7 @@ module tb_lbs_csr;
       check_now[b] = '{0, 0, 0, '0};
       clear_at[b]  = -1;
       result_at[b] = -1;
+      clear_pending[b] = 0;
       tbl_ready[b] <= 1'b0;
       tbl_checking[b] <= 1'b0;
       tbl_cause[b] <= LBS_BVN_OK;
@@ -275,11 +277,13 @@ module tb_lbs_csr;
           0,
           '0
       };
+      clear_pending[b] = 1;
     end
 
     // Selector stand-in: pulses of the cycle that ended
     for (int b = 0; b < 2; b++) begin
       if (ctrl.tbl_clear[b]) begin
+        clear_pending[b] = 0;
         clear_at[b] = now + $urandom_range(2, 0);
         started[b] = ctrl.tbl_check[b];
         result_at[b] = ctrl.tbl_check[b] ? clear_at[b] + $urandom_range(30, 4) : -1;
@@ -306,7 +310,8 @@ module tb_lbs_csr;
         tbl_cause[b] <= lbs_bvn_cause_e'(result[b].cause);
         tbl_sig[b] <= result[b].sig;
         tbl_len[b] <= result_len[b];
-        check_now[b] = result[b];
+        // A check that ends as a write clears its table gives software no result
+        if (!clear_pending[b]) check_now[b] = result[b];
         result_at[b] = -1;
         check_results++;
       end
