@@ -259,8 +259,10 @@ module lbs_cioq_agree
       rec_excl        <= '0;
       rec_opened      <= '0;
     end else begin
+      // The record's fields take the decode as it is, and only the opened bit waits for the time
+      // check, which keeps that compare off the wide enables.
       if (!time_ok) rec_opened <= '0;
-      if (open_now) begin
+      if (open_q) begin
         rec_received[open_index]    <= '0;
         rec_differs[open_index]     <= '0;
         rec_voter[open_index]       <= '0;
@@ -270,7 +272,7 @@ module lbs_cioq_agree
         rec_any_all[open_index]     <= 1'b0;
         rec_voter_heard[open_index] <= 1'b0;
         rec_excl[open_index]        <= round_excl[open_index];
-        rec_opened[open_index]      <= 1'b1;
+        rec_opened[open_index]      <= time_ok;
       end
       if (count_valid && !rec_received[count_index][count_src]) begin
         rec_received[count_index][count_src] <= 1'b1;
@@ -336,7 +338,7 @@ module lbs_cioq_agree
       sel_opened     <= 1'b0;
     end else begin
       sel_valid <= decide_now;
-      if (decide_now) begin
+      if (decide_q) begin
         sel_round      <= decide_round[VOTE_W-1:0];
         sel_slice      <= slice_less(rx_slice, SLICE_W'(DECIDE_BACK));
         sel_own_voter  <= voter_round[decide_round[VOTE_W-1:0]];

@@ -311,8 +311,17 @@ module lbs_cioq_sched
   logic                        run_ok;
   logic                        count_clear;
 
+  // The step of t - 1 comes in the odd cycle of slot t - 4, so its diagonal t mod N is the slot
+  // plus 4, registered in the even cycle so that the rotations start from a flop.
+  logic [NODE_BITS-1:0] ahead_diagonal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ahead_diagonal <= '0;
+    else ahead_diagonal <= next_low + NODE_BITS'(4 % N);
+  end
+
   always_comb begin
-    step_diagonal = step.mslot[NODE_BITS-1:0] + 1'b1;
+    step_diagonal = ahead_diagonal;
     step_mid = -step_diagonal;
     step_excl = step.excluded[N-1:0];
     step_kill = step.frame_end || step_excl[step_mid];
@@ -622,7 +631,7 @@ module lbs_cioq_sched
         obs_out_q <= (grant_valid && match_ok) ? row_out : '0;
       end
       // The requests as the arbiter took them, held until the odd cycle of slot t - 2
-      if (tick) begin
+      if (tick_q) begin
         for (int i = 0; i < N; i++) begin
           obs_req_early[i] <= row_allow[i] ?
               rotate_out(req_rotated[i] & col_allow_rotated, diagonal) : '0;
@@ -729,6 +738,9 @@ module lbs_cioq_sched
 
   a_step_odd :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> slot_time.odd);
+  a_step_diagonal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && sva_steady |-> step_diagonal == step.mslot[NODE_BITS-1:0] + 1'b1);
   a_step_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_valid && sva_steady |-> step.mslot == sva_ahead);
