@@ -515,7 +515,7 @@ module lbs_fab_rx
   // Request blocks come from even-cycle cells only
   assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |=> !cioq_rx_valid);
   assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> cioq_rx.block.present);
-  assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> $past(good_q));
+  assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> good_q);
   // Rejoin window against the whole subtraction
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q |-> rejoin_close == ((status.rejoin_frame - slot_time.frame) >> (LBS_REJOIN_WAIT_W + 1) == '0));
