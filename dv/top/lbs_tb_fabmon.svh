@@ -140,6 +140,11 @@ class lbs_tb_fabric_monitor;
   longint bvn_slack_min = 0;
   longint bvn_tight_slack_min = 0;
 
+  // Cells matched in CIOQ frames, held to the light-load bound when it is set
+  longint cioq_target_cycles = 0;
+  longint cioq_delay_count = 0;
+  longint cioq_delay_max = 0;
+
   function new(int unsigned nodes, lbs_tb_timebase timebase, lbs_tb_schedule schedule,
                lbs_tb_model model);
     this.nodes = nodes;
@@ -477,7 +482,7 @@ class lbs_tb_fabric_monitor;
     end
     if (hdr.cls != 0 || hdr.seq != 0 || hdr.ends != 0 || hdr.valid_bytes != 0 ||
         hdr.starts_pkt || hdr.aborted || hdr.end_off != '1 || !lbs_tb_status_tail_clear(
-            word
+            word, cycle[0]
         )) begin
       lbs_tb_log::fail("status_fields", $sformatf(
                        "node %0d: status cell with data fields set, header %h", node, word[127:0]));
@@ -698,7 +703,21 @@ class lbs_tb_fabric_monitor;
       pos = timebase.pos_of(t);
       in_force = timebase.schedule_at(t);
       if (in_force == null) in_force = schedule;
-      if (!in_force.valid(node, pos) || in_force.out(node, pos) != hdr.dst) begin
+      if (in_force.cioq) begin
+        if (model.exact && (model.cioq.grant_of(node, t) != int'(hdr.dst) ||
+                            !model.cioq.serves(node, t))) begin
+          lbs_tb_log::fail("s1_cioq_grant", $sformatf(
+                           "%s: the shadow grants output %0d, served %0b",
+                           what,
+                           model.cioq.grant_of(
+                               node, t
+                           ),
+                           model.cioq.serves(
+                               node, t
+                           )
+                           ));
+        end
+      end else if (!in_force.valid(node, pos) || in_force.out(node, pos) != hdr.dst) begin
         lbs_tb_log::fail("s1_schedule", $sformatf(
                          "%s: position %0d holds %h", what, pos, in_force.entry[node][pos]));
       end
@@ -815,6 +834,23 @@ class lbs_tb_fabric_monitor;
         focus_delay_count++;
         if (delay > focus_delay_max) focus_delay_max = delay;
       end
+      begin
+        lbs_tb_schedule matched_by;
+        matched_by = timebase.schedule_at(flight.item.match_slot);
+        if (matched_by != null && matched_by.cioq) begin
+          cioq_delay_count++;
+          if (delay > cioq_delay_max) cioq_delay_max = delay;
+          if (cioq_target_cycles != 0 && delay > cioq_target_cycles) begin
+            lbs_tb_log::fail("delay_target", $sformatf(
+                             "%s: %0d cycles from VOQ append in slot %0d, CIOQ target %0d",
+                             what,
+                             delay,
+                             flight.item.append_slot,
+                             cioq_target_cycles
+                             ));
+          end
+        end
+      end
       if (flight.item.conforming) begin
         longint target;
         lbs_tb_schedule in_force;
@@ -825,6 +861,8 @@ class lbs_tb_fabric_monitor;
         // A BvN epoch replaces the frame by the pair's service-lag bound. The wait the sequence
         // itself allows is far shorter, and the least slack to it is reported.
         in_force = timebase.schedule_at(flight.item.match_slot);
+        // CIOQ frames have a bound of their own, checked above
+        if (in_force != null && in_force.cioq) target = 0;
         if (in_force != null && in_force.bvn) begin
           longint tight;
           target = 2 * (longint'(in_force.bound[hdr.src][hdr.dst]) + 2 * nodes - 1) +
@@ -839,7 +877,7 @@ class lbs_tb_fabric_monitor;
           end
         end
         if (delay > delay_max_conforming) delay_max_conforming = delay;
-        if (target_cycles != 0 && delay > target) begin
+        if (target_cycles != 0 && target != 0 && delay > target) begin
           delay_over_target++;
           lbs_tb_log::fail("delay_target", $sformatf(
                            "%s: %0d cycles from VOQ append in slot %0d, target %0d",
@@ -933,6 +971,10 @@ class lbs_tb_fabric_monitor;
                    focus_delay_count, focus_delay_max, target_cycles);
           break;
         end
+      end
+      if (cioq_delay_count != 0) begin
+        $display("delay in CIOQ frames: %0d cells, worst %0d cycles, target %0d cycles",
+                 cioq_delay_count, cioq_delay_max, cioq_target_cycles);
       end
       if (bvn_delay_count != 0) begin
         $display(

@@ -134,6 +134,10 @@ class lbs_tb_schedule;
   // pair's rate with a burst of one cell
   bit bvn = 0;
   int unsigned bound[][];
+
+  // CIOQ only: the frame has no entries, the shadow scheduler matches, and these nodes are out
+  bit cioq = 0;
+  longint unsigned excluded = 0;
   int unsigned lag[][];
 
   function new(int unsigned nodes, int unsigned frame_len);
@@ -315,12 +319,16 @@ class lbs_tb_stream;
 endclass
 
 class lbs_tb_model;
+  // Payload bytes at which the packer closes a cell, 229 while CIOQ_CTRL.EN is set
+  static int unsigned payload_limit = LBS_PAYLOAD_BYTES;
+
   int unsigned nodes;
   int unsigned classes;
   bit packing = 1;
   int unsigned pack_latency = 0;
   lbs_tb_timebase timebase;
   lbs_tb_schedule schedule;
+  lbs_tb_cioq cioq;
 
   // Exact prediction needs every append time; a test with drops or flushes clears it
   bit exact = 1;
@@ -525,12 +533,16 @@ class lbs_tb_model;
   static function void cut_points(bit packing, int unsigned length, ref int unsigned fill,
                                   ref int unsigned ends, ref int unsigned points[$]);
     points.delete();
+    if (fill >= payload_limit) begin
+      fill = 0;
+      ends = 0;
+    end
     for (int unsigned b = 0; b < length; b++) begin
       bit last;
       last = (b == length - 1);
       fill++;
       if (last) ends++;
-      if (fill == LBS_PAYLOAD_BYTES || (last && (ends == LBS_MAX_ENDS || !packing))) begin
+      if (fill == payload_limit || (last && (ends == LBS_MAX_ENDS || !packing))) begin
         points.push_back(b);
         fill = 0;
         ends = 0;
@@ -549,6 +561,13 @@ class lbs_tb_model;
 
     // A beat closes at most one cell in the packer; a second one waits a cycle
     append = cycle + pack_latency;
+
+    // An open cell past the CIOQ size is closed before the beat adds to it
+    if (s.total - s.open_start >= payload_limit) begin
+      form_cell(s, src, dst, cls, s.total - s.open_start, append);
+      s.open_ends = 0;
+      append++;
+    end
     for (int b = 0; b < int'(count); b++) begin
       bit packet_end;
       s.bytes.push_back(data[8*b+:8]);
@@ -558,7 +577,7 @@ class lbs_tb_model;
         s.ends.push_back(s.total - 1);
         s.open_ends++;
       end
-      if (s.total - s.open_start == LBS_PAYLOAD_BYTES ||
+      if (s.total - s.open_start == payload_limit ||
           (packet_end && (s.open_ends == LBS_MAX_ENDS || !packing))) begin
         form_cell(s, src, dst, cls, s.total - s.open_start, append);
         s.open_ends = 0;
@@ -687,7 +706,9 @@ class lbs_tb_model;
 
   // Shadow crossbar decisions for every match slot up to now
   function void advance(longint now_slot);
-    if (!exact || !timebase.known || !timebase.frame_known) return;
+    if (!timebase.known || !timebase.frame_known) return;
+    if (cioq != null) cioq.advance_to(now_slot);
+    if (!exact) return;
     for (int i = 0; i < int'(nodes); i++) begin
       if (next_match[i] < 0) next_match[i] = now_slot;
       while (next_match[i] <= now_slot) begin
@@ -701,13 +722,15 @@ class lbs_tb_model;
         pos = timebase.pos_of(t);
         in_force = timebase.schedule_at(t);
         if (in_force == null) in_force = schedule;
-        if (in_force.valid(i, pos)) begin
+        if (in_force.cioq ? cioq.grant_of(i, t) >= 0 && cioq.serves(i, t) : in_force.valid(i, pos))
+        begin
           int unsigned k;
           int c;
-          k = in_force.out(i, pos);
+          k = in_force.cioq ? cioq.grant_of(i, t) : in_force.out(i, pos);
           if (masked_by_peer(i, k, t)) continue;
           if (backlogged_pair.exists(int'(i * 32 + k))) note_backlog(i, k, t);
           c = pick_class(i, k, t);
+          if (in_force.cioq && c < 0) cioq.empty_grant(i, k, t);
           if (c >= 0) begin
             lbs_tb_stream s;
             lbs_tb_cell   item;
@@ -944,6 +967,23 @@ class lbs_tb_model;
     count = 0;
     foreach (streams[k]) count += streams[k].waiting.size() + streams[k].launched.size();
     return count;
+  endfunction
+
+  // Cells over the CIOQ size still queued, in flight to launch or open in the packer
+  function int unsigned long_cells_of(int unsigned src);
+    int unsigned found;
+    found = 0;
+    foreach (streams[k]) begin
+      if ((k >> 8) != src) continue;
+      foreach (streams[k].waiting[n]) begin
+        if (streams[k].waiting[n].length > lbs_tb_cioq::BLOCK_AT) found++;
+      end
+      foreach (streams[k].launched[n]) begin
+        if (streams[k].launched[n].length > lbs_tb_cioq::BLOCK_AT) found++;
+      end
+      if (streams[k].total - streams[k].open_start > lbs_tb_cioq::BLOCK_AT) found++;
+    end
+    return found;
   endfunction
 
   function longint bytes_unpacked();

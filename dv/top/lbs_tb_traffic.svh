@@ -63,11 +63,13 @@ class lbs_tb_traffic;
 
   function int unsigned longest(int unsigned dst);
     longint cap;
-    cap = longint'(schedule.psi[node][dst]) * LBS_PAYLOAD_BYTES;
+    cap = longint'(schedule.psi[node][dst]) * lbs_tb_model::payload_limit;
     if (backlogged[dst] || cap > max_length) cap = max_length;
 
     // A packet that closes two cells at once would break the burst of one
-    if (schedule.bvn && !backlogged[dst] && cap > LBS_PAYLOAD_BYTES) cap = LBS_PAYLOAD_BYTES;
+    if (schedule.bvn && !backlogged[dst] && cap > lbs_tb_model::payload_limit) begin
+      cap = lbs_tb_model::payload_limit;
+    end
     return int'(cap);
   endfunction
 
@@ -164,11 +166,11 @@ class lbs_tb_traffic;
         int unsigned rate;
         if (!enabled || !dst_enabled[k] || schedule.psi[node][k] == 0) continue;
         rate = schedule.psi[node][k] * boost_percent * 10_000 / schedule.frame_len;
-        if (rng.ppm(rate)) credit[k] += LBS_PAYLOAD_BYTES;
+        if (rng.ppm(rate)) credit[k] += lbs_tb_model::payload_limit;
         // Keep no more than a frame's worth of unused credit, so that a quiet spell is not
         // followed by a burst
-        if (credit[k] > longint'(schedule.psi[node][k]) * LBS_PAYLOAD_BYTES) begin
-          credit[k] = longint'(schedule.psi[node][k]) * LBS_PAYLOAD_BYTES;
+        if (credit[k] > longint'(schedule.psi[node][k]) * lbs_tb_model::payload_limit) begin
+          credit[k] = longint'(schedule.psi[node][k]) * lbs_tb_model::payload_limit;
         end
       end
       foreach (history[k]) begin

@@ -162,9 +162,18 @@ function automatic lbs_tb_status_t lbs_tb_status(lbs_tb_word_t word);
   return lbs_tb_status_t'(word[128+:LBS_TB_STATUS_BITS]);
 endfunction
 
-// The rest of a status cell's payload is zero
-function automatic bit lbs_tb_status_tail_clear(lbs_tb_word_t word);
-  return word[LBS_CELL_W-1:128+LBS_TB_STATUS_BITS] == '0;
+// The rest of a status cell's payload is zero, but for cioq_on and, in the even cycle, the
+// request block in bytes 229 to 239
+localparam int unsigned LBS_TB_CIOQ_ON_BIT = 324;
+localparam int unsigned LBS_TB_BLOCK_BYTE = 229;
+
+function automatic bit lbs_tb_status_tail_clear(lbs_tb_word_t word, bit odd = 1);
+  if (word[128+8*LBS_TB_BLOCK_BYTE-1:128+LBS_TB_CIOQ_ON_BIT+1] != '0) return 0;
+  return !odd || word[LBS_CELL_W-1:128+8*LBS_TB_BLOCK_BYTE] == '0;
+endfunction
+
+function automatic bit lbs_tb_status_cioq_on(lbs_tb_word_t word);
+  return word[128+LBS_TB_CIOQ_ON_BIT];
 endfunction
 
 function automatic byte unsigned lbs_tb_payload_byte(lbs_tb_word_t word, int unsigned index);
@@ -181,6 +190,12 @@ function automatic longint lbs_tb_unwrap(longint unsigned low, int unsigned widt
   while (value - near > span / 2) value -= span;
   while (near - value > span / 2) value += span;
   return value;
+endfunction
+
+function automatic longint lbs_tb_floor_div(longint value, int unsigned n);
+  longint d;
+  d = longint'(n);
+  return value >= 0 ? value / d : -((-value + d - 1) / d);
 endfunction
 
 function automatic int unsigned lbs_tb_mod(longint value, int unsigned n);
@@ -202,21 +217,21 @@ class lbs_tb_append_log;
   // The fabric cycle, written by the testbench in the middle of every cycle
   static longint cycle = 0;
 
+  // The node number in a probe's instance path
+  static function int node_of(string path);
+    for (int n = 0; n + 9 <= path.len(); n++) begin
+      if (path.substr(n, n + 8) == "gen_node[") return path.substr(n + 9, path.len() - 1).atoi();
+    end
+    lbs_tb_log::fail("probe_path", $sformatf("no node number in %s", path));
+    return -1;
+  endfunction
+
   static function void record(string path, longint cycle, int unsigned qid);
     append_t entry;
-    int start;
-    start = -1;
-    for (int n = 0; n + 9 <= path.len(); n++) begin
-      if (path.substr(n, n + 8) == "gen_node[") begin
-        start = n + 9;
-        break;
-      end
-    end
-    if (start < 0) begin
-      lbs_tb_log::fail("append_probe", $sformatf("no node number in %s", path));
-      return;
-    end
-    entry.node  = path.substr(start, path.len() - 1).atoi();
+    int node;
+    node = node_of(path);
+    if (node < 0) return;
+    entry.node  = node;
     entry.cycle = cycle;
     entry.qid   = qid;
     pending.push_back(entry);

@@ -178,6 +178,7 @@ module `LBS_TB_MODULE;
   lbs_tb_timebase timebase;
   lbs_tb_schedule schedule;
   lbs_tb_model model;
+  lbs_tb_cioq cioq;
   lbs_tb_fabric_monitor fabmon;
   lbs_tb_scoreboard scoreboard;
   lbs_tb_axis_monitor ingress_mon[N];
@@ -195,6 +196,16 @@ module `LBS_TB_MODULE;
       .enq_valid(enq_valid),
       .enq_ready(enq_ready),
       .enq(enq)
+  );
+
+  // Request matrices and matchings that each node's CIOQ scheduler shows
+  bind lbs_cioq_sched lbs_tb_cioq_probe cioq_probe (
+      .clk(clk),
+      .obs_valid(obs_valid),
+      .obs_mslot(obs_mslot),
+      .obs_req(obs_req),
+      .obs_grant_valid(obs_grant_valid),
+      .obs_grant_out(obs_grant_out)
   );
 
   // The probes read the cycle at the clock edge, so it is set half a cycle earlier
@@ -272,6 +283,7 @@ module `LBS_TB_MODULE;
         model.observed_append(entry.node, entry.qid >> 3, entry.qid & 7, entry.cycle);
       end
       for (int i = 0; i < N; i++) fabmon.sample_tx(cycle, i, tx_valid[i], tx_sos[i], tx_data[i]);
+      if (cioq != null) cioq_blocks(cycle);
       if (timebase.known) for (int k = 0; k < REAL_NODES; k++) feed_reassembly(cycle, k);
       if (timebase.known && fabmon.liveness_watch.size() != 0) begin
         for (int k = 0; k < N; k++) begin
@@ -293,6 +305,49 @@ module `LBS_TB_MODULE;
       end
     end
   end
+
+  // Request blocks: each real node's own on the transmit side, and those its receive checks pass
+  function automatic void cioq_blocks(longint cycle);
+    while (lbs_tb_cioq_log::pending.size() != 0) cioq.observe(lbs_tb_cioq_log::pending.pop_front());
+    if (!timebase.known || cycle % 2 != 0) return;
+    for (int n = 0; n < REAL_NODES; n++) begin
+      lbs_tb_hdr_t hdr;
+      if (tx_valid[n] !== 1'b1 || $isunknown(tx_data[n])) continue;
+      hdr = lbs_tb_header(tx_data[n]);
+      if (hdr.crc != lbs_tb_crc::of_cell(tx_data[n]) || fabmon.node_state[n] != LBS_TB_IN_SERVICE)
+        continue;
+      if (!hdr.is_data && lbs_tb_status(tx_data[n]).node_state != LBS_TB_IN_SERVICE) continue;
+      cioq.check_block(n, timebase.slot_of_cycle(cycle), tx_data[n], hdr.is_data,
+                       hdr.valid_bytes);
+    end
+    for (int k = 0; k < REAL_NODES; k++) begin
+      lbs_tb_hdr_t hdr;
+      longint receive_slot;
+      int unsigned sender;
+      int unsigned d;
+      if (rx_valid[k] !== 1'b1 || fabric.rx_delay[k] != 0 || $isunknown(rx_data[k])) continue;
+      if (fabmon.node_state[k] != LBS_TB_IN_SERVICE) continue;
+      hdr = lbs_tb_header(rx_data[k]);
+      if (hdr.crc != lbs_tb_crc::of_cell(rx_data[k])) continue;
+      receive_slot = timebase.slot_of_cycle(cycle) - timebase.lambda;
+      sender = lbs_tb_mod(longint'(k) - longint'(fabric.slot_of_cycle(cycle - 2 * fabric.lambda)),
+                          N);
+      if (hdr.src != sender) continue;
+      d = lbs_tb_mod(receive_slot - longint'(hdr.mslot), 4096);
+      if (hdr.is_data) begin
+        if (d < LBS_L_SLOTS || d > LBS_L_SLOTS + N - 1 ||
+            lbs_tb_mod(longint'(hdr.mslot) + k, N) != 0 || hdr.dst >= N ||
+            hdr.valid_bytes > LBS_TB_BLOCK_BYTE)
+          continue;
+      end else begin
+        lbs_tb_status_t status;
+        status = lbs_tb_status(rx_data[k]);
+        if (status.node_state != LBS_TB_IN_SERVICE || d != 0 || hdr.dst != k) continue;
+      end
+      if (!rx_data[k][LBS_HDR_W+8*(LBS_TB_BLOCK_BYTE+8)+7]) continue;
+      cioq.received(k, sender, receive_slot);
+    end
+  endfunction
 
   // What reaches the reassembly of node k: a good second-stage cell that passes the receive
   // checks, and the reset flag of status cells. A receiver that is out of step is not followed.
@@ -639,6 +694,10 @@ module `LBS_TB_MODULE;
     model.trace_node = trace_node;
     model.quantum = quantum;
     void'($value$plusargs("model_pack_lat=%d", model.pack_latency));
+    if (test_name.substr(0, 3) == "cioq") begin
+      cioq = new(N, timebase, model);
+      model.cioq = cioq;
+    end
     fabmon = new(N, timebase, schedule, model);
     fabmon.record_launches = test_name inside {"flush_burst", "flush_fence", "flush_busy"};
     // With one lbs_top among stand-ins, the cells through it are reported on their own

@@ -1,0 +1,807 @@
+// Shadow CIOQ crossbar with speedup two: every node's copy of the counts and the wavefront
+// arbiter, its request blocks, agreement and voter state, fed by the model's queue account
+
+// What the probes in lbs_cioq_sched showed, one entry per node and match slot
+class lbs_tb_cioq_log;
+  typedef struct {
+    int unsigned node;
+    longint mslot;
+    longint unsigned req[LBS_MAX_NODES];
+    int grant[LBS_MAX_NODES];
+  } obs_t;
+  static obs_t pending[$];
+
+  static function void record(string path, longint unsigned mslot,
+                              logic [LBS_MAX_NODES-1:0][LBS_MAX_NODES-1:0] req,
+                              logic [LBS_MAX_NODES-1:0] grant_valid,
+                              logic [LBS_MAX_NODES-1:0][LBS_NODE_W-1:0] grant_out);
+    obs_t entry;
+    int node;
+    node = lbs_tb_append_log::node_of(path);
+    if (node < 0) return;
+    entry.node  = node;
+    entry.mslot = longint'(mslot);
+    for (int i = 0; i < LBS_MAX_NODES; i++) begin
+      entry.req[i]   = $isunknown(req[i]) ? '1 : longint'(req[i]);
+      entry.grant[i] = grant_valid[i] === 1'b1 ? int'(grant_out[i]) : -1;
+      if ($isunknown(grant_valid[i]) || (grant_valid[i] && $isunknown(grant_out[i]))) begin
+        entry.grant[i] = -2;
+      end
+    end
+    pending.push_back(entry);
+  endfunction
+endclass
+
+class lbs_tb_cioq;
+  typedef enum int {
+    WAITING,
+    HOLDING,
+    VOTER
+  } role_e;
+
+  // Signed, so that rounds before slot 0 compare as they should
+  int nodes;
+  int unsigned apply_rounds;
+  int unsigned slice_rounds;
+  int unsigned slices;
+  lbs_tb_timebase timebase;
+  lbs_tb_model model;
+
+  // The shadow runs once enabled, and compares while checking
+  bit enabled = 0;
+  bit checking = 1;
+  longint next_slot = -1;
+
+  // CIOQ_CTRL.EN written, and the bit in effect as the node's first block showed it
+  bit en_written[];
+  longint en_slot[];
+  bit on[];
+  longint blocks_from[];
+
+  // Voter state: current role, rounds held, and the role decided at every decision point
+  role_e role[];
+  int held[];
+  role_e decided[longint];
+
+  // First frame start at which the node's copy is a function of agreed blocks only, -1 for none
+  longint synced_from[];
+
+  // Each node's copy: counts and grants since the capture of the pair's slice, by i * N + k
+  int count[][];
+  int grants_since[][];
+  longint cleared_round[];
+
+  // By round * 64 + node: captures of the sender, applied counts decided by the node, the
+  // signature of the node's round, its receptions and its missed list
+  int capture[longint][];
+  int applied[longint][];
+  int signature[longint];
+  longint unsigned got_count[longint];
+  longint unsigned got_list[longint];
+  int missed_list[longint];
+
+  // Matchings by match slot * 64 + node, the node's own copy
+  int matching[longint][];
+  longint unsigned requests[longint][];
+
+  // Observations by match slot * 64 + node
+  lbs_tb_cioq_log::obs_t observed[longint];
+
+  // Counters the nodes must show, and the figures of the run
+  longint empty_grants[];
+  longint out_of_step[];
+  longint vetoed_rows[];
+  longint matchings_compared = 0;
+  longint matchings_observed = 0;
+  longint grants_total = 0;
+  longint blocks_checked = 0;
+  longint occupancy[$];
+  longint occupancy_from = -1;
+  longint served_grants = 0;
+
+  // Constants of the mode: W, Delta, the largest fabric latency, destinations per block and the
+  // first payload byte of the block
+  localparam int WINDOW_LEAD = 6;
+  localparam int LIST_LAG = 12;
+  localparam int LAMBDA_MAX = 6;
+  localparam int SLICE = 8;
+  localparam int BLOCK_AT = 229;
+  localparam int BLOCK_BYTES = 11;
+
+  function new(int unsigned nodes, lbs_tb_timebase timebase, lbs_tb_model model);
+    this.nodes = nodes;
+    apply_rounds = 3 + (WINDOW_LEAD + LIST_LAG + LAMBDA_MAX + 8 + nodes - 1) / nodes;
+    slices = (nodes + SLICE - 1) / SLICE;
+    slice_rounds = slices > apply_rounds ? slices : apply_rounds;
+    this.timebase = timebase;
+    this.model = model;
+    en_written = new[nodes];
+    en_slot = new[nodes];
+    on = new[nodes];
+    blocks_from = new[nodes];
+    role = new[nodes];
+    held = new[nodes];
+    synced_from = new[nodes];
+    count = new[nodes];
+    grants_since = new[nodes];
+    cleared_round = new[nodes];
+    empty_grants = new[nodes];
+    out_of_step = new[nodes];
+    vetoed_rows = new[nodes];
+    foreach (on[n]) begin
+      en_written[n] = 0;
+      on[n] = 0;
+      blocks_from[n] = -1;
+      role[n] = WAITING;
+      held[n] = 0;
+      synced_from[n] = -1;
+      count[n] = new[nodes * nodes];
+      grants_since[n] = new[nodes * nodes];
+      cleared_round[n] = 0;
+    end
+  endfunction
+
+  static function longint key(longint index, int unsigned node);
+    return index * 64 + node;
+  endfunction
+
+  function bit holds_destinations(longint round);
+    return lbs_tb_mod(round, slice_rounds) < slices;
+  endfunction
+
+  // Excluded nodes of the CIOQ bank in use for the frame that holds the round's first slot
+  function longint unsigned excluded(longint round);
+    lbs_tb_schedule in_force;
+    in_force = timebase.schedule_at(round * nodes);
+    if (in_force == null || !in_force.cioq) return 0;
+    return in_force.excluded;
+  endfunction
+
+  function bit cioq_slot(longint t);
+    lbs_tb_schedule in_force;
+    in_force = timebase.schedule_at(t);
+    return in_force != null && in_force.cioq;
+  endfunction
+
+  function bit frame_start(longint t);
+    return timebase.pos_of(t) == 0;
+  endfunction
+
+  // The role that applies to the node's lists of L(round), its capture of the round and its
+  // launches of the match round
+  function role_e role_for(int unsigned n, longint round);
+    longint k;
+    k = key(round - apply_rounds, n);
+    return decided.exists(k) ? decided[k] : WAITING;
+  endfunction
+
+  // Windows of a transmit or receive slot
+  function longint count_round(longint slot);
+    return lbs_tb_floor_div(slot - WINDOW_LEAD, nodes) - 1;
+  endfunction
+
+  function longint list_round(longint slot);
+    return lbs_tb_floor_div(slot - WINDOW_LEAD - LIST_LAG, nodes) - 2;
+  endfunction
+
+  function longint count_window_start(longint round);
+    return (round + 1) * nodes + WINDOW_LEAD;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Node events
+
+  function void write_en(int unsigned n, bit value, longint slot);
+    en_written[n] = value;
+    en_slot[n] = slot;
+    if (!value) leave(n, slot);
+  endfunction
+
+  // A datapath reset, leaving service, or the bit off: the node waits and its copy starts over
+  function void leave(int unsigned n, longint slot);
+    longint round;
+    round = lbs_tb_floor_div(slot, nodes);
+    on[n] = 0;
+    blocks_from[n] = -1;
+    role[n] = WAITING;
+    held[n] = 0;
+    synced_from[n] = -1;
+    for (longint r = round - apply_rounds; r <= round + 1; r++) decided[key(r, n)] = WAITING;
+  endfunction
+
+  // The node's first block after the bit took effect; the model must hold no long cell for it
+  function void first_block(int unsigned n, longint slot);
+    int unsigned long_cells;
+    on[n] = 1;
+    blocks_from[n] = slot;
+    long_cells = model.long_cells_of(n);
+    $display("CIOQ: node %0d sends its first request block in slot %0d", n, slot);
+    if (!en_written[n]) begin
+      lbs_tb_log::fail("cioq_on", $sformatf(
+                       "node %0d sends request blocks in slot %0d without CIOQ_CTRL.EN", n, slot));
+    end else if (long_cells != 0) begin
+      lbs_tb_log::fail("cioq_on", $sformatf(
+                       "node %0d sends request blocks in slot %0d with %0d cells over %0d bytes still queued or open",
+                       n,
+                       slot,
+                       long_cells,
+                       BLOCK_AT
+                       ));
+    end
+  endfunction
+
+  // A block taken by node n from sender p in receive slot s, or the node's own block
+  function void received(int unsigned n, int unsigned p, longint slot);
+    got_count[key(count_round(slot), n)] |= longint'(1) << p;
+    got_list[key(list_round(slot), n)] |= longint'(1) << p;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Captures, signatures, lists and the decision
+
+  // Cells for k appended by transmit slot (r+1)N-2 and not yet served, all classes
+  function int queued(int unsigned i, int unsigned k, longint last_append);
+    int total;
+    total = 0;
+    for (int c = 0; c < int'(model.classes); c++) begin
+      int index;
+      index = lbs_tb_model::key(i, k, c);
+      if (!model.streams.exists(index)) continue;
+      foreach (model.streams[index].waiting[m]) begin
+        if (model.streams[index].waiting[m].append_seen &&
+            model.streams[index].waiting[m].append_slot <= last_append)
+          total++;
+      end
+    end
+    return total;
+  endfunction
+
+  function void take_capture(longint r);
+    longint unsigned excl;
+    int unsigned slice;
+    excl  = excluded(r);
+    slice = lbs_tb_mod(r, slice_rounds);
+    for (int unsigned i = 0; i < nodes; i++) begin
+      int row[];
+      row = new[nodes];
+      foreach (row[k]) begin
+        int q;
+        row[k] = 0;
+        if (k / SLICE != slice) continue;
+        if (excl[k] || model.peer_down.exists(int'(i * 32 + k))) continue;
+        if (role_for(i, r) != VOTER) continue;
+        q = queued(i, k, (r + 1) * nodes - 2);
+        row[k] = q > 255 ? 255 : q;
+      end
+      capture[key(r, i)] = row;
+    end
+  endfunction
+
+  // CRC-16 0x1021 over g and o of every input, slot by slot
+  function int round_signature(int unsigned n, longint r);
+    bit [15:0] crc;
+    crc = 16'hffff;
+    for (longint t = r * nodes; t < (r + 1) * nodes; t++) begin
+      if (!matching.exists(key(t, n))) return -1;
+      for (int i = 0; i < int'(nodes); i++) begin
+        bit [5:0] bits;
+        int g;
+        g = matching[key(t, n)][i];
+        bits = g >= 0 ? {1'b1, 5'(g)} : 6'd0;
+        for (int b = 5; b >= 0; b--) begin
+          bit feedback;
+          feedback = crc[15] ^ bits[b];
+          crc = crc << 1;
+          if (feedback) crc ^= 16'h1021;
+        end
+      end
+    end
+    return int'(crc);
+  endfunction
+
+  // Sender p's missed list for C(r): 62 for none, a node, or 63 for more than one
+  function int missed(int unsigned p, longint r);
+    longint k;
+    longint unsigned excl;
+    longint unsigned seen;
+    int found;
+    int misses;
+    k = key(r, p);
+    if (missed_list.exists(k)) return missed_list[k];
+    excl = excluded(r);
+    if (blocks_from[p] < 0 || blocks_from[p] > count_window_start(r)) begin
+      missed_list[k] = 63;
+      return 63;
+    end
+    seen = got_count.exists(k) ? got_count[k] : 0;
+    misses = 0;
+    found = 62;
+    for (int q = 0; q < int'(nodes); q++) begin
+      if (q == p || excl[q] || seen[q]) continue;
+      misses++;
+      found = q;
+    end
+    missed_list[k] = misses > 1 ? 63 : found;
+    return missed_list[k];
+  endfunction
+
+  function void decide(int unsigned n, longint r);
+    longint unsigned excl;
+    longint unsigned counts_seen;
+    longint unsigned lists_seen;
+    longint unsigned vetoing;
+    longint unsigned vetoed;
+    int h;
+    int m;
+    int own_sig;
+    int row[];
+    excl = excluded(r);
+    counts_seen = got_count.exists(key(r, n)) ? got_count[key(r, n)] : 0;
+    lists_seen = got_list.exists(key(r, n)) ? got_list[key(r, n)] : 0;
+
+    // Vetoing lists, or every list while no voter is heard
+    vetoing = 0;
+    for (int p = 0; p < int'(nodes); p++) begin
+      if (lists_seen[p] && !excl[p] && role_for(p, r) == VOTER) vetoing[p] = 1;
+    end
+    if (vetoing == 0) vetoing = lists_seen & ~excl;
+    vetoed = 0;
+    for (int p = 0; p < int'(nodes); p++) begin
+      int named;
+      if (!vetoing[p]) continue;
+      named = missed(p, r);
+      if (named == 63) vetoed = '1;
+      else if (named < int'(nodes)) vetoed[named] = 1;
+    end
+
+    // Applied counts of the slice
+    if (holds_destinations(r)) begin
+      row = new[nodes * nodes];
+      foreach (row[x]) row[x] = 0;
+      for (int i = 0; i < int'(nodes); i++) begin
+        if (excl[i] || !counts_seen[i] || vetoed[i] || !capture.exists(key(r, i))) continue;
+        for (int k = 0; k < int'(nodes); k++) row[i*nodes+k] = capture[key(r, i)][k];
+      end
+      applied[key(r, n)] = row;
+    end
+    if (on[n]) begin
+      for (int i = 0; i < int'(nodes); i++) begin
+        if (!excl[i] && counts_seen[i] && vetoed[i]) vetoed_rows[n]++;
+      end
+    end
+
+    // Signatures of the voters heard
+    own_sig = signature.exists(key(r, n)) ? signature[key(r, n)] : -1;
+    h = 0;
+    m = 0;
+    for (int p = 0; p < int'(nodes); p++) begin
+      if (p == int'(n) || !counts_seen[p] || !lists_seen[p] || role_for(p, r) != VOTER) continue;
+      h++;
+      if (!signature.exists(key(r, p)) || signature[key(r, p)] != own_sig) m++;
+    end
+
+    // Voter, waiting and holding
+    if (!on[n]) role[n] = WAITING;
+    else if (role[n] == VOTER) begin
+      if (2 * m > h) begin
+        role[n] = WAITING;
+        out_of_step[n]++;
+        $display("CIOQ: node %0d out of step at D(%0d), %0d of %0d voters differ", n, r, m, h);
+      end
+    end else if (role[n] == WAITING) begin
+      if (frame_start(r * nodes) && blocks_from[n] <= count_window_start(r)) begin
+        role[n] = HOLDING;
+        held[n] = 0;
+      end
+    end
+    if (on[n] && role[n] == HOLDING) begin
+      bit whole;
+      whole = 1;
+      for (int i = 0; i < int'(nodes); i++) begin
+        if (i != int'(n) && !excl[i] && !vetoed[i] && !counts_seen[i]) whole = 0;
+      end
+      if (!whole) role[n] = WAITING;
+      else begin
+        held[n]++;
+        if (held[n] >= int'(slice_rounds + apply_rounds) && 2 * m <= h) begin
+          role[n] = VOTER;
+          $display("CIOQ: node %0d becomes a voter at D(%0d), for match round %0d on", n, r,
+                   r + apply_rounds);
+        end
+      end
+    end
+    decided[key(r, n)] = role[n];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Match slots
+
+  function void wavefront(longint unsigned req[], longint t, ref int grant[]);
+    bit input_taken[];
+    bit output_taken[];
+    int unsigned d;
+    input_taken = new[nodes];
+    output_taken = new[nodes];
+    grant = new[nodes];
+    foreach (grant[i]) grant[i] = -1;
+    d = lbs_tb_mod(t, nodes);
+    for (int unsigned x = 0; x < nodes; x++) begin
+      for (int unsigned i = 0; i < nodes; i++) begin
+        int unsigned k;
+        k = (i + d + x) % nodes;
+        if (req[i][k] && !input_taken[i] && !output_taken[k]) begin
+          grant[i] = k;
+          input_taken[i] = 1;
+          output_taken[k] = 1;
+        end
+      end
+    end
+  endfunction
+
+  function void round_start(longint r);
+    // Capture and signature of the round just ended, then the decision A rounds back
+    if (holds_destinations(r - 1)) take_capture(r - 1);
+    for (int unsigned n = 0; n < nodes; n++) begin
+      int s;
+      s = round_signature(n, r - 1);
+      if (s >= 0) signature[key(r - 1, n)] = s;
+    end
+    for (int unsigned n = 0; n < nodes; n++) decide(n, r - apply_rounds);
+    forget(r - 4 * (slice_rounds + apply_rounds));
+  endfunction
+
+  function void forget(longint r);
+    for (int unsigned n = 0; n < nodes; n++) begin
+      longint k;
+      k = key(r, n);
+      capture.delete(k);
+      applied.delete(k);
+      signature.delete(k);
+      got_count.delete(k);
+      got_list.delete(k);
+      missed_list.delete(k);
+      decided.delete(k);
+      for (longint t = r * nodes; t < (r + 1) * nodes; t++) begin
+        matching.delete(key(t, n));
+        requests.delete(key(t, n));
+        observed.delete(key(t, n));
+      end
+    end
+  endfunction
+
+  // One match slot at every node's copy
+  function void step(longint t);
+    longint r;
+    r = lbs_tb_floor_div(t, nodes);
+    if (lbs_tb_mod(t, nodes) == 0) round_start(r);
+    for (int unsigned n = 0; n < nodes; n++) begin
+      longint unsigned req[];
+      longint unsigned excl;
+      int grant[];
+      if (frame_start(t)) begin
+        foreach (count[n][x]) count[n][x] = 0;
+        cleared_round[n] = r;
+        if (on[n] && blocks_from[n] <= t && synced_from[n] < 0) synced_from[n] = t;
+      end
+
+      // Apply of the capture A rounds back, and the grants counted from the next capture's end
+      if (lbs_tb_mod(t, nodes) == 0) begin
+        longint source;
+        source = r - apply_rounds;
+        if (source >= cleared_round[n] && applied.exists(key(source, n))) begin
+          int unsigned slice;
+          slice = lbs_tb_mod(source, slice_rounds);
+          for (int x = 0; x < int'(nodes * nodes); x++) begin
+            int left;
+            if ((x % nodes) / SLICE != slice) continue;
+            left = applied[key(source, n)][x] - grants_since[n][x];
+            count[n][x] = left < 0 ? 0 : left;
+          end
+        end
+        if (holds_destinations(r - 1)) begin
+          int unsigned slice;
+          slice = lbs_tb_mod(r - 1, slice_rounds);
+          for (int x = 0; x < int'(nodes * nodes); x++) begin
+            if ((x % nodes) / SLICE == slice) grants_since[n][x] = 0;
+          end
+        end
+      end
+
+      // Requests and the matching
+      excl = excluded(r);
+      req = new[nodes];
+      foreach (req[i]) begin
+        req[i] = 0;
+        for (int k = 0; k < int'(nodes); k++) begin
+          if (count[n][i*nodes+k] > 0 && !excl[i] && !excl[k] &&
+              !excl[timebase.intermediate(t)])
+            req[i][k] = 1;
+        end
+      end
+      wavefront(req, t, grant);
+      foreach (grant[i]) begin
+        if (grant[i] < 0) continue;
+        count[n][i*nodes+grant[i]]--;
+        grants_since[n][i*nodes+grant[i]]++;
+      end
+      matching[key(t, n)] = grant;
+      requests[key(t, n)] = req;
+      compare(n, t);
+    end
+  endfunction
+
+  // The node's matching and requests against its copy, once the copy is a function of agreed
+  // blocks
+  function void compare(int unsigned n, longint t);
+    lbs_tb_cioq_log::obs_t seen;
+    string where;
+    if (!checking || !model.exact || synced_from[n] < 0 || t < synced_from[n]) return;
+    where = $sformatf("node %0d, match slot %0d", n, t);
+    if (!observed.exists(key(t, n))) begin
+      lbs_tb_log::fail("cioq_obs_missing", $sformatf("%s: the scheduler showed no matching", where));
+      return;
+    end
+    seen = observed[key(t, n)];
+    matchings_compared++;
+    for (int i = 0; i < int'(nodes); i++) begin
+      if (seen.req[i] != requests[key(t, n)][i]) begin
+        lbs_tb_log::fail("cioq_requests", $sformatf(
+                         "%s: requests of input %0d are %b, the shadow's %b",
+                         where,
+                         i,
+                         seen.req[i][nodes-1:0],
+                         requests[key(
+                             t, n
+                         )][i][nodes-1:0]
+                         ));
+        break;
+      end
+    end
+    for (int i = 0; i < int'(nodes); i++) begin
+      if (seen.grant[i] != matching[key(t, n)][i]) begin
+        lbs_tb_log::fail("cioq_matching", $sformatf(
+                         "%s: input %0d granted %0d, the shadow grants %0d",
+                         where,
+                         i,
+                         seen.grant[i],
+                         matching[key(
+                             t, n
+                         )][i]
+                         ));
+        break;
+      end
+    end
+  endfunction
+
+  // Every observed matching is a matching, maximal over its own requests
+  function void observe(lbs_tb_cioq_log::obs_t seen);
+    bit output_taken[];
+    string where;
+    where = $sformatf("node %0d, match slot %0d", seen.node, seen.mslot);
+    matchings_observed++;
+    if (observed.exists(key(seen.mslot, seen.node))) begin
+      lbs_tb_log::fail("cioq_obs_twice", $sformatf("%s shown twice", where));
+    end
+    observed[key(seen.mslot, seen.node)] = seen;
+    output_taken = new[nodes];
+    for (int i = 0; i < int'(nodes); i++) begin
+      int g;
+      g = seen.grant[i];
+      if (g == -2 || seen.req[i] == '1) begin
+        lbs_tb_log::fail("cioq_obs_x", $sformatf("%s: unknown bits for input %0d", where, i));
+        return;
+      end
+      if (seen.req[i] >> nodes != 0) begin
+        lbs_tb_log::fail("cioq_obs_range", $sformatf(
+                         "%s: input %0d requests a node that does not exist", where, i));
+      end
+      if (g < 0) continue;
+      if (g >= int'(nodes) || !seen.req[i][g]) begin
+        lbs_tb_log::fail("cioq_grant_unrequested", $sformatf(
+                         "%s: input %0d granted %0d without a request", where, i, g));
+        continue;
+      end
+      if (output_taken[g]) begin
+        lbs_tb_log::fail("cioq_grant_twice", $sformatf("%s: output %0d granted twice", where, g));
+      end
+      output_taken[g] = 1;
+    end
+    for (int i = 0; i < int'(nodes); i++) begin
+      if (seen.grant[i] >= 0) continue;
+      for (int k = 0; k < int'(nodes); k++) begin
+        if (seen.req[i][k] && !output_taken[k]) begin
+          lbs_tb_log::fail("cioq_not_maximal", $sformatf(
+                           "%s: input %0d and output %0d both free with a request", where, i, k));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Every match slot up to the given one
+  function void advance_to(longint now_slot);
+    if (!enabled) return;
+    if (next_slot < 0) next_slot = now_slot;
+    while (next_slot <= now_slot) begin
+      step(next_slot);
+      sample_occupancy(next_slot);
+      next_slot++;
+    end
+  endfunction
+
+  // The output node i's own copy grants its row in slot t, -1 for none
+  function int grant_of(int unsigned i, longint t);
+    if (!matching.exists(key(t, i))) return -1;
+    return matching[key(t, i)][i];
+  endfunction
+
+  function void empty_grant(int unsigned i, int unsigned k, longint t);
+    if (on[i]) empty_grants[i]++;
+  endfunction
+
+  function bit serves(int unsigned i, longint t);
+    return role_for(i, lbs_tb_floor_div(t, nodes)) == VOTER;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Request blocks on the transmit side
+
+  function void check_block(int unsigned n, longint slot, lbs_tb_word_t word, bit is_data,
+                            int unsigned valid_bytes);
+    byte unsigned bytes[BLOCK_BYTES];
+    bit present;
+    longint rc;
+    longint rl;
+    string where;
+    for (int b = 0; b < BLOCK_BYTES; b++) begin
+      bytes[b] = lbs_tb_payload_byte(word, BLOCK_AT + b);
+    end
+    present = bytes[8][7];
+    where = $sformatf("node %0d, %s cell of transmit slot %0d", n, is_data ? "data" : "status",
+                      slot);
+    if (!present) begin
+      if (on[n] && en_written[n]) begin
+        lbs_tb_log::fail("cioq_block_missing", $sformatf("%s carries no request block", where));
+      end
+      if (!is_data) begin
+        foreach (bytes[b]) begin
+          if (bytes[b] != 0) begin
+            lbs_tb_log::fail("cioq_block_stray", $sformatf(
+                             "%s: byte %0d is %h without a block", where, 229 + b, bytes[b]));
+            break;
+          end
+        end
+      end
+      return;
+    end
+    if (is_data && valid_bytes > BLOCK_AT) begin
+      lbs_tb_log::fail("cioq_block_overlap", $sformatf(
+                       "%s: block over a cell of %0d bytes", where, valid_bytes));
+    end
+    if (!on[n]) first_block(n, slot);
+    received(n, n, slot);
+    if (!checking || !model.exact) return;
+    rc = count_round(slot);
+    rl = list_round(slot);
+
+    // Count part of C(rc)
+    if (capture.exists(key(rc, n))) begin
+      int unsigned slice;
+      slice = lbs_tb_mod(rc, slice_rounds);
+      for (int b = 0; b < SLICE; b++) begin
+        int unsigned k;
+        int expected;
+        k = slice * SLICE + b;
+        expected = k < nodes ? capture[key(rc, n)][k] : 0;
+        if (bytes[b] != expected) begin
+          lbs_tb_log::fail("cioq_block_count", $sformatf(
+                           "%s: count of C(%0d) for destination %0d is %0d, the model's %0d",
+                           where,
+                           rc,
+                           k,
+                           bytes[b],
+                           expected
+                           ));
+          break;
+        end
+      end
+    end else if (rc >= 0 && !holds_destinations(rc)) begin
+      for (int b = 0; b < SLICE; b++) begin
+        if (bytes[b] != 0) begin
+          lbs_tb_log::fail("cioq_block_count", $sformatf(
+                           "%s: slice %0d of C(%0d) holds no destination, byte %0d is %0d",
+                           where,
+                           lbs_tb_mod(
+                               rc, slice_rounds
+                           ),
+                           rc,
+                           229 + b,
+                           bytes[b]
+                           ));
+          break;
+        end
+      end
+    end
+    if (synced_from[n] >= 0 && rc * nodes >= synced_from[n] && signature.exists(key(rc, n)) &&
+        {bytes[10], bytes[9]} != 16'(signature[key(rc, n)])) begin
+      lbs_tb_log::fail("cioq_block_sig", $sformatf(
+                       "%s: signature of round %0d is %h, the model's %h",
+                       where,
+                       rc,
+                       {
+                         bytes[10], bytes[9]
+                       },
+                       16'(signature[key(
+                           rc, n
+                       )])
+                       ));
+    end
+
+    // List part of L(rl), once the node has sent blocks through C(rl)
+    if (blocks_from[n] <= count_window_start(rl) - nodes) begin
+      int expected;
+      expected = missed(n, rl);
+      if (bytes[8][5:0] != 6'(expected)) begin
+        lbs_tb_log::fail("cioq_block_list", $sformatf(
+                         "%s: missed list of C(%0d) is %0d, the model's %0d",
+                         where,
+                         rl,
+                         bytes[8][5:0],
+                         expected
+                         ));
+      end
+      if (bytes[8][6] != (role_for(n, rl) == VOTER)) begin
+        lbs_tb_log::fail("cioq_block_voter", $sformatf(
+                         "%s: voter bit %0b for L(%0d), the model's role is %s",
+                         where,
+                         bytes[8][6],
+                         rl,
+                         role_for(
+                             n, rl
+                         ).name()
+                         ));
+      end
+    end
+    blocks_checked++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Figures
+
+  function void sample_occupancy(longint t);
+    longint largest;
+    if (occupancy_from < 0) return;
+    if (lbs_tb_mod(t, nodes) != 0) return;
+    largest = 0;
+    for (int unsigned i = 0; i < nodes; i++) begin
+      longint total;
+      total = 0;
+      foreach (model.streams[index]) begin
+        if ((index >> 8) == i) total += model.streams[index].waiting.size();
+      end
+      if (total > largest) largest = total;
+    end
+    occupancy.push_back(largest);
+  endfunction
+
+  function void start_occupancy(longint slot);
+    occupancy.delete();
+    occupancy_from = slot;
+  endfunction
+
+  function void stop_occupancy();
+    occupancy_from = -1;
+  endfunction
+
+  // Largest VOQ occupancy of a quarter of the measured rounds
+  function longint quarter_peak(int quarter);
+    longint peak;
+    int size;
+    size = occupancy.size();
+    peak = 0;
+    for (int n = quarter * size / 4; n < (quarter + 1) * size / 4; n++) begin
+      if (occupancy[n] > peak) peak = occupancy[n];
+    end
+    return peak;
+  endfunction
+endclass
