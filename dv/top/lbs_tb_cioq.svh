@@ -91,6 +91,13 @@ class lbs_tb_cioq;
   longint empty_grants[];
   longint out_of_step[];
   longint vetoed_rows[];
+  longint missed_parts[];
+  longint sig_differs[];
+  longint voter_losses[];
+  longint agreements = 0;
+
+  // Counts and signatures are compared from this slot on, once a resync has settled
+  longint compare_from = 0;
   longint matchings_compared = 0;
   longint matchings_observed = 0;
   longint grants_total = 0;
@@ -128,6 +135,9 @@ class lbs_tb_cioq;
     empty_grants = new[nodes];
     out_of_step = new[nodes];
     vetoed_rows = new[nodes];
+    missed_parts = new[nodes];
+    sig_differs = new[nodes];
+    voter_losses = new[nodes];
     foreach (on[n]) begin
       en_written[n] = 0;
       on[n] = 0;
@@ -139,6 +149,28 @@ class lbs_tb_cioq;
       grants_since[n] = new[nodes * nodes];
       cleared_round[n] = 0;
     end
+  endfunction
+
+  function void clear_counts();
+    foreach (empty_grants[n]) begin
+      empty_grants[n] = 0;
+      out_of_step[n] = 0;
+      vetoed_rows[n] = 0;
+      missed_parts[n] = 0;
+      sig_differs[n] = 0;
+      voter_losses[n] = 0;
+    end
+  endfunction
+
+  // The end of the test flushes cells whose timing the model does not know
+  function void freeze();
+    checking = 0;
+  endfunction
+
+  // After a resync the copies hold counts of the fault phase until every slice has been
+  // captured and applied again
+  function void settle_from(longint slot);
+    compare_from = slot + longint'(slice_rounds + apply_rounds + 1) * nodes;
   endfunction
 
   static function longint key(longint index, int unsigned node);
@@ -201,6 +233,8 @@ class lbs_tb_cioq;
   function void leave(int unsigned n, longint slot);
     longint round;
     round = lbs_tb_floor_div(slot, nodes);
+    if (role[n] == VOTER) voter_losses[n]++;
+    $display("CIOQ: node %0d waits from slot %0d", n, slot);
     on[n] = 0;
     blocks_from[n] = -1;
     role[n] = WAITING;
@@ -368,6 +402,11 @@ class lbs_tb_cioq;
       for (int i = 0; i < int'(nodes); i++) begin
         if (!excl[i] && counts_seen[i] && vetoed[i]) vetoed_rows[n]++;
       end
+      if (blocks_from[n] <= count_window_start(r)) begin
+        for (int i = 0; i < int'(nodes); i++) begin
+          if (i != int'(n) && !excl[i] && !counts_seen[i]) missed_parts[n]++;
+        end
+      end
     end
 
     // Signatures of the voters heard
@@ -383,7 +422,9 @@ class lbs_tb_cioq;
     // Voter, waiting and holding
     if (!on[n]) role[n] = WAITING;
     else if (role[n] == VOTER) begin
+      sig_differs[n] += m;
       if (2 * m > h) begin
+        voter_losses[n]++;
         role[n] = WAITING;
         out_of_step[n]++;
         $display("CIOQ: node %0d out of step at D(%0d), %0d of %0d voters differ", n, r, m, h);
@@ -528,6 +569,42 @@ class lbs_tb_cioq;
       requests[key(t, n)] = req;
       compare(n, t);
     end
+    agree(t);
+  endfunction
+
+  // Every node that votes for the round shows the same matching
+  function void agree(longint t);
+    int first;
+    longint r;
+    if (!checking) return;
+    r = lbs_tb_floor_div(t, nodes);
+    first = -1;
+    for (int n = 0; n < nodes; n++) begin
+      if (role_for(n, r) != VOTER || !observed.exists(key(t, n))) continue;
+      if (first < 0) begin
+        first = n;
+        continue;
+      end
+      agreements++;
+      for (int i = 0; i < nodes; i++) begin
+        if (observed[key(t, n)].grant[i] != observed[key(t, first)].grant[i]) begin
+          lbs_tb_log::fail("cioq_agreement", $sformatf(
+                           "match slot %0d: voters %0d and %0d grant input %0d outputs %0d and %0d",
+                           t,
+                           first,
+                           n,
+                           i,
+                           observed[key(
+                               t, first
+                           )].grant[i],
+                           observed[key(
+                               t, n
+                           )].grant[i]
+                           ));
+          break;
+        end
+      end
+    end
   endfunction
 
   // The node's matching and requests against its copy, once the copy is a function of agreed
@@ -535,7 +612,8 @@ class lbs_tb_cioq;
   function void compare(int unsigned n, longint t);
     lbs_tb_cioq_log::obs_t seen;
     string where;
-    if (!checking || !model.exact || synced_from[n] < 0 || t < synced_from[n]) return;
+    if (!checking || !model.exact || synced_from[n] < 0 || t < synced_from[n] || t < compare_from)
+      return;
     where = $sformatf("node %0d, match slot %0d", n, t);
     if (!observed.exists(key(t, n))) begin
       lbs_tb_log::fail("cioq_obs_missing", $sformatf("%s: the scheduler showed no matching", where));
@@ -546,13 +624,13 @@ class lbs_tb_cioq;
     for (int i = 0; i < int'(nodes); i++) begin
       if (seen.req[i] != requests[key(t, n)][i]) begin
         lbs_tb_log::fail("cioq_requests", $sformatf(
-                         "%s: requests of input %0d are %b, the shadow's %b",
+                         "%s: requests of input %0d are %h, the shadow's %h",
                          where,
                          i,
-                         seen.req[i][nodes-1:0],
-                         requests[key(
+                         32'(seen.req[i]),
+                         32'(requests[key(
                              t, n
-                         )][i][nodes-1:0]
+                         )][i])
                          ));
         break;
       end
@@ -639,6 +717,10 @@ class lbs_tb_cioq;
     if (on[i]) empty_grants[i]++;
   endfunction
 
+  function void served(int unsigned i, int unsigned k, longint t);
+    served_grants++;
+  endfunction
+
   function bit serves(int unsigned i, longint t);
     return role_for(i, lbs_tb_floor_div(t, nodes)) == VOTER;
   endfunction
@@ -678,11 +760,42 @@ class lbs_tb_cioq;
       lbs_tb_log::fail("cioq_block_overlap", $sformatf(
                        "%s: block over a cell of %0d bytes", where, valid_bytes));
     end
-    if (!on[n]) first_block(n, slot);
+    if (!on[n]) begin
+      if (!en_written[n] && slot < en_slot[n] + 8) return;
+      first_block(n, slot);
+    end
     received(n, n, slot);
-    if (!checking || !model.exact) return;
+    if (!checking) return;
     rc = count_round(slot);
     rl = list_round(slot);
+    blocks_checked++;
+
+    // List part of L(rl)
+    begin
+      int expected;
+      expected = missed(n, rl);
+      if (bytes[8][5:0] != 6'(expected)) begin
+        lbs_tb_log::fail("cioq_block_list", $sformatf(
+                         "%s: missed list of C(%0d) is %0d, the model's %0d",
+                         where,
+                         rl,
+                         bytes[8][5:0],
+                         expected
+                         ));
+      end
+      if (bytes[8][6] != (role_for(n, rl) == VOTER)) begin
+        lbs_tb_log::fail("cioq_block_voter", $sformatf(
+                         "%s: voter bit %0b for L(%0d), the model's role is %s",
+                         where,
+                         bytes[8][6],
+                         rl,
+                         role_for(
+                             n, rl
+                         ).name()
+                         ));
+      end
+    end
+    if (!model.exact || slot < compare_from) return;
 
     // Count part of C(rc)
     if (capture.exists(key(rc, n))) begin
@@ -737,32 +850,6 @@ class lbs_tb_cioq;
                        ));
     end
 
-    // List part of L(rl), once the node has sent blocks through C(rl)
-    if (blocks_from[n] <= count_window_start(rl) - nodes) begin
-      int expected;
-      expected = missed(n, rl);
-      if (bytes[8][5:0] != 6'(expected)) begin
-        lbs_tb_log::fail("cioq_block_list", $sformatf(
-                         "%s: missed list of C(%0d) is %0d, the model's %0d",
-                         where,
-                         rl,
-                         bytes[8][5:0],
-                         expected
-                         ));
-      end
-      if (bytes[8][6] != (role_for(n, rl) == VOTER)) begin
-        lbs_tb_log::fail("cioq_block_voter", $sformatf(
-                         "%s: voter bit %0b for L(%0d), the model's role is %s",
-                         where,
-                         bytes[8][6],
-                         rl,
-                         role_for(
-                             n, rl
-                         ).name()
-                         ));
-      end
-    end
-    blocks_checked++;
   endfunction
 
   // ---------------------------------------------------------------------------------------

@@ -737,6 +737,7 @@ class lbs_tb_model;
             s = stream(i, k, c);
             item = s.waiting.pop_front();
             item.match_slot = t;
+            if (in_force.cioq) cioq.served(i, k, t);
             s.launched.push_back(item);
             cells_matched++;
             if (tainted.exists(int'(i * 32 + k)) && pair_empty(i, k))
@@ -969,7 +970,7 @@ class lbs_tb_model;
     return count;
   endfunction
 
-  // Cells over the CIOQ size still queued, in flight to launch or open in the packer
+  // Cells over the CIOQ size still queued, or open in the packer
   function int unsigned long_cells_of(int unsigned src);
     int unsigned found;
     found = 0;
@@ -977,9 +978,6 @@ class lbs_tb_model;
       if ((k >> 8) != src) continue;
       foreach (streams[k].waiting[n]) begin
         if (streams[k].waiting[n].length > lbs_tb_cioq::BLOCK_AT) found++;
-      end
-      foreach (streams[k].launched[n]) begin
-        if (streams[k].launched[n].length > lbs_tb_cioq::BLOCK_AT) found++;
       end
       if (streams[k].total - streams[k].open_start > lbs_tb_cioq::BLOCK_AT) found++;
     end

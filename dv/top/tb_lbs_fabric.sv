@@ -309,7 +309,16 @@ module `LBS_TB_MODULE;
   // Request blocks: each real node's own on the transmit side, and those its receive checks pass
   function automatic void cioq_blocks(longint cycle);
     while (lbs_tb_cioq_log::pending.size() != 0) cioq.observe(lbs_tb_cioq_log::pending.pop_front());
-    if (!timebase.known || cycle % 2 != 0) return;
+    if (!timebase.known) return;
+
+    // A node in reset or out of service waits, and its copy starts over
+    for (int n = 0; n < REAL_NODES; n++) begin
+      if ((node_rst_n[n] !== 1'b1 || fabmon.node_state[n] != LBS_TB_IN_SERVICE) &&
+          (cioq.on[n] || cioq.role[n] != lbs_tb_cioq::WAITING)) begin
+        cioq.leave(n, timebase.slot_of_cycle(cycle));
+      end
+    end
+    if (cycle % 2 != 0) return;
     for (int n = 0; n < REAL_NODES; n++) begin
       lbs_tb_hdr_t hdr;
       if (tx_valid[n] !== 1'b1 || $isunknown(tx_data[n])) continue;
@@ -507,6 +516,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_egress.svh"
   `include "tb_lbs_fabric_bvn.svh"
   `include "tb_lbs_fabric_bvn_faults.svh"
+  `include "tb_lbs_fabric_cioq.svh"
 `endif
   `include "tb_lbs_fabric_bvn_tables.svh"
 
@@ -556,6 +566,7 @@ module `LBS_TB_MODULE;
       @(posedge clk);
       waited++;
     end
+    if (cioq != null) cioq.freeze();
     model.close_open_cells();
     close_partial_cells();
     while ((scoreboard.outstanding() != 0 || fabmon.flights.size() != 0) && waited < limit) begin
@@ -662,6 +673,9 @@ module `LBS_TB_MODULE;
           "bvn_peer_dies":
       ;
       "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm", "bvn_odd_sig": ;
+      "cioq_exact", "cioq_latency", "cioq_enable", "cioq_efficiency", "cioq_reset", "cioq_lock",
+          "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches":
+      ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("epoch=%d", initial_epoch));

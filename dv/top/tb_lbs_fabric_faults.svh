@@ -46,6 +46,9 @@ task automatic run_scenario();
     bvn_scenario();
     "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm",
         "bvn_odd_sig": bvn_fault_run();
+    "cioq_exact", "cioq_latency", "cioq_enable", "cioq_efficiency", "cioq_reset", "cioq_lock",
+        "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches":
+    cioq_scenario();
     default: traffic_for(traffic_cycles);
   endcase
 endtask
@@ -227,6 +230,14 @@ endtask
 task automatic resume_exact();
   void'(model.resync());
   fabmon.links_full = 1;
+
+  // In CIOQ mode the counts of the fault phase must be captured over first, with nothing queued
+  if (cioq != null) begin
+    cioq.settle_from(timebase.slot_of_cycle(longint'(cycle_count)));
+    wait_slot(cioq.compare_from);
+    write_all(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
+    cioq.clear_counts();
+  end
   foreach (traffic[i]) traffic[i].enabled = live[i];
 endtask
 

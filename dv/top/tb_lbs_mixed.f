@@ -8,5 +8,6 @@ dv/top/lbs_tb_ideal_pkg.sv
 dv/top/lbs_tb_ideal_node.sv
 dv/top/lbs_tb_fabric.sv
 dv/top/lbs_tb_append_probe.sv
+dv/top/lbs_tb_cioq_probe.sv
 dv/top/lbs_tb_ram_probe.sv
 dv/top/tb_lbs_mixed.sv
