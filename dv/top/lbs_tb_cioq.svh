@@ -520,7 +520,7 @@ class lbs_tb_cioq;
       longint unsigned excl;
       int grant[];
       if (frame_start(t)) begin
-        foreach (count[n][x]) count[n][x] = 0;
+        for (int x = 0; x < nodes * nodes; x++) count[n][x] = 0;
         cleared_round[n] = r;
         if (on[n] && blocks_from[n] <= t && synced_from[n] < 0) synced_from[n] = t;
       end
@@ -738,14 +738,32 @@ class lbs_tb_cioq;
     for (int b = 0; b < BLOCK_BYTES; b++) begin
       bytes[b] = lbs_tb_payload_byte(word, BLOCK_AT + b);
     end
-    present = bytes[8][7];
     where = $sformatf("node %0d, %s cell of transmit slot %0d", n, is_data ? "data" : "status",
                       slot);
+
+    // Payload bytes past valid_bytes are zero, but for the block
+    present = (!is_data || valid_bytes <= BLOCK_AT) && bytes[8][7];
+    if (is_data) begin
+      for (int b = int'(valid_bytes); b < (present ? BLOCK_AT : LBS_PAYLOAD_BYTES); b++) begin
+        if (lbs_tb_payload_byte(word, b) != 0) begin
+          lbs_tb_log::fail("cell_padding", $sformatf(
+                           "%s: payload byte %0d past %0d valid bytes is %h",
+                           where,
+                           b,
+                           valid_bytes,
+                           lbs_tb_payload_byte(
+                               word, b
+                           )
+                           ));
+          break;
+        end
+      end
+    end
     if (!present) begin
       if (on[n] && en_written[n]) begin
         lbs_tb_log::fail("cioq_block_missing", $sformatf("%s carries no request block", where));
       end
-      if (!is_data) begin
+      if (!is_data || valid_bytes <= BLOCK_AT) begin
         foreach (bytes[b]) begin
           if (bytes[b] != 0) begin
             lbs_tb_log::fail("cioq_block_stray", $sformatf(
@@ -755,10 +773,6 @@ class lbs_tb_cioq;
         end
       end
       return;
-    end
-    if (is_data && valid_bytes > BLOCK_AT) begin
-      lbs_tb_log::fail("cioq_block_overlap", $sformatf(
-                       "%s: block over a cell of %0d bytes", where, valid_bytes));
     end
     if (!on[n]) begin
       if (!en_written[n] && slot < en_slot[n] + 8) return;

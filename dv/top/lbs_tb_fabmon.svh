@@ -704,7 +704,7 @@ class lbs_tb_fabric_monitor;
       in_force = timebase.schedule_at(t);
       if (in_force == null) in_force = schedule;
       if (in_force.cioq) begin
-        if (model.exact && (model.cioq.grant_of(node, t) != int'(hdr.dst) ||
+        if (model.exact && model.cioq.checking && (model.cioq.grant_of(node, t) != int'(hdr.dst) ||
                             !model.cioq.serves(node, t))) begin
           lbs_tb_log::fail("s1_cioq_grant", $sformatf(
                            "%s: the shadow grants output %0d, served %0b",

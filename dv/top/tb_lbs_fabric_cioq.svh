@@ -529,7 +529,7 @@ task automatic cioq_efficiency();
   cioq_switch(1, rates, 1, slot);
   if (slot < 0) return;
   wait_slot(slot + cioq.apply_rounds * N + N);
-  cioq_efficiency_phase("CIOQ", 2 * 100 * N * 2);
+  cioq_efficiency_phase("CIOQ", 8000);
   foreach (traffic[0].backlogged[k]) traffic[0].backlogged[k] = 0;
 endtask
 
@@ -724,7 +724,7 @@ task automatic cioq_link_cut();
   clear_fence(cut_src, cut_dst);
   wait_peer_up(cut_dst, cut_src, 4000);
   wait_peer_up(cut_src, cut_dst, 4000);
-  write_all(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, cut_src);
+  for (int k = 0; k < N; k++) apb[cut_src].write(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, k);
   quiesce(40_000, cut_src);
   $display("%0d packets toward the excluded node written off", scoreboard.forget(-1, int'(cut_src)));
   new_account();
@@ -785,7 +785,7 @@ task automatic cioq_flush();
   traffic_for(2 * cioq_frame);
 
   // Just after a capture of the slice, so that its count holds the flushed cells
-  while (lbs_tb_mod(now_slot() / N, cioq.slice_rounds) != 0 || lbs_tb_mod(now_slot(), N) != 1)
+  while (lbs_tb_mod(now_slot() / N, cioq.slice_rounds) != 1 || lbs_tb_mod(now_slot(), N) != 1)
     @(posedge clk);
   enter_fault_phase();
   traffic[src].dst_enabled[dst] = 0;
