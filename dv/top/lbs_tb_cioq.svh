@@ -47,7 +47,9 @@ class lbs_tb_cioq;
   lbs_tb_timebase timebase;
   lbs_tb_model model;
 
-  // The shadow runs once enabled, and compares while checking
+  // The shadow runs once enabled, and compares while checking. A skew of the arbiter's diagonal
+  // is a planted fault that the checks must catch.
+  int skew = 0;
   bit enabled = 0;
   bit checking = 1;
   longint next_slot = -1;
@@ -148,6 +150,22 @@ class lbs_tb_cioq;
       count[n] = new[nodes * nodes];
       grants_since[n] = new[nodes * nodes];
       cleared_round[n] = 0;
+    end
+    if (nodes == 4) check_example();
+  endfunction
+
+  // The specification's example at N = 4, t = 9: grants (0, 1), (1, 2) and (3, 0)
+  function void check_example();
+    longint unsigned req[];
+    int grant[];
+    req = new[4];
+    req[0] = 4'b0110;
+    req[1] = 4'b0100;
+    req[2] = 4'b0100;
+    req[3] = 4'b0011;
+    wavefront(req, 9, grant);
+    if (grant[0] != 1 || grant[1] != 2 || grant[2] != -1 || grant[3] != 0) begin
+      $fatal(1, "shadow wavefront: example of t = 9 gives %p", grant);
     end
   endfunction
 
@@ -465,7 +483,7 @@ class lbs_tb_cioq;
     output_taken = new[nodes];
     grant = new[nodes];
     foreach (grant[i]) grant[i] = -1;
-    d = lbs_tb_mod(t, nodes);
+    d = lbs_tb_mod(t + skew, nodes);
     for (int unsigned x = 0; x < nodes; x++) begin
       for (int unsigned i = 0; i < nodes; i++) begin
         int unsigned k;

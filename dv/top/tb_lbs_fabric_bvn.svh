@@ -171,7 +171,8 @@ task automatic arm_at(lbs_tb_schedule next, int unsigned epoch, int unsigned len
   end
   timebase.add_switch(switch_frame, length, epoch, next);
   $display("switch to epoch %0d (%s, T = %0d) armed for frame %0d, slot %0d", epoch,
-           next.bvn ? "BvN" : "frame", length, switch_frame, timebase.frame_start(switch_frame));
+           next.cioq ? "CIOQ" : next.bvn ? "BvN" : "frame", length, switch_frame,
+           timebase.frame_start(switch_frame));
   fork
     begin
       wait_slot(timebase.frame_start(switch_frame));
