@@ -613,7 +613,10 @@ class lbs_tb_model;
 
   function bit eligible(lbs_tb_stream s, longint match_slot);
     if (s.waiting.size() == 0) return 0;
-    if (!s.waiting[0].timing_known || !s.waiting[0].append_seen) return 0;
+
+    // A cell closed by a flush has no predicted append, but the shadow CIOQ scheduler counts it
+    // from its observed one, so in CIOQ tests it is served from then on
+    if (!s.waiting[0].append_seen || (!s.waiting[0].timing_known && cioq == null)) return 0;
     return s.waiting[0].append_slot <= match_slot - LBS_E_SLOTS;
   endfunction
 

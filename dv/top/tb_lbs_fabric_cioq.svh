@@ -8,6 +8,7 @@ int unsigned cioq_load_percent = 90;
 int unsigned cioq_samples = 24;
 int unsigned cioq_excluded_node = 0;
 longint unsigned cioq_seed = 1;
+longint cioq_en_cycle = 0;
 
 // Rates of a CIOQ frame at the load's share of half the fabric cell rate: uniform, diagonal
 // (3/4 to itself and 1/4 to the next member), or a sum of random permutations of the members
@@ -96,6 +97,7 @@ task automatic cioq_set_en(bit value);
   write_all(lbs_reg_pkg::LBS_REG_CIOQ_CTRL, 32'(value) << lbs_reg_pkg::LBS_CIOQ_CTRL_EN_LSB);
   for (int i = 0; i < REAL_NODES; i++) if (live[i]) cioq.write_en(i, value, now_slot());
   lbs_tb_model::payload_limit = value ? lbs_tb_cioq::BLOCK_AT : LBS_PAYLOAD_BYTES;
+  cioq_en_cycle = longint'(cycle_count);
   $display("CIOQ_CTRL.EN = %0b at every node from slot %0d", value, now_slot());
   resume_traffic(was);
 endtask
@@ -117,7 +119,7 @@ task automatic cioq_wait_active(int unsigned limit);
       if (status[lbs_reg_pkg::LBS_CIOQ_STATUS_ACTIVE_LSB]) begin
         active[i] = 1;
         $display("CIOQ: node %0d reads ACTIVE in cycle %0d, %0d cycles after EN", i, cycle_count,
-                 longint'(cycle_count) - start);
+                 longint'(cycle_count) - cioq_en_cycle);
         if (long_cells != 0) begin
           lbs_tb_log::fail("cioq_active_early", $sformatf(
                            "node %0d: ACTIVE with %0d long cells still queued or open in the model",
@@ -188,7 +190,7 @@ task automatic cioq_enter(lbs_tb_schedule rates, int unsigned bank, int unsigned
                           output longint switch_slot);
   cioq_set_en(1);
   cioq_wait_active(20_000);
-  cioq_wait_voters(40_000);
+  cioq_wait_voters();
   cioq_switch(bank, rates, epoch, switch_slot);
   if (switch_slot >= 0) begin
     wait_slot(switch_slot);
@@ -199,8 +201,13 @@ task automatic cioq_enter(lbs_tb_schedule rates, int unsigned bank, int unsigned
 endtask
 
 // Every live node a voter in the shadow, and the register says so too
-task automatic cioq_wait_voters(int unsigned limit);
+task automatic cioq_wait_voters();
   longint start;
+  longint limit;
+
+  // A frame start, K + A rounds held and A rounds until the role applies, four times over
+  limit = 8 * (2 * timebase.frame_len_at(now_slot()) +
+               (cioq.slice_rounds + 2 * cioq.apply_rounds + 4) * N);
   start = longint'(cycle_count);
   forever begin
     bit all;
@@ -211,7 +218,9 @@ task automatic cioq_wait_voters(int unsigned limit);
     if (all) break;
     if (longint'(cycle_count) - start > limit) begin
       lbs_tb_log::fail("cioq_voters", $sformatf(
-                       "the shadow has not made every node a voter %0d cycles after ACTIVE", limit));
+                       "the shadow has not made every node a voter %0d cycles after ACTIVE",
+                       limit
+                       ));
       return;
     end
     wait_cycles(2 * N);
@@ -384,6 +393,9 @@ task automatic cioq_enable();
   longint slot;
   rates = cioq_rates(cioq_pattern, cioq_frame, 0);
 
+  // The packets added here go past Psi, so the frame-mode delay is reported and not held
+  fabmon.target_cycles = 0;
+
   // A backlog of full cells at every input, then an open cell of 235 bytes on an idle queue
   for (int i = 0; i < N; i++) begin
     int unsigned k;
@@ -461,7 +473,7 @@ task automatic cioq_enable();
     resume_traffic(was);
   end
   cioq_wait_active(20_000);
-  cioq_wait_voters(40_000);
+  cioq_wait_voters();
   cioq_switch(1, rates, 1, slot);
   if (slot < 0) return;
   wait_slot(slot + 128 * N);
@@ -518,7 +530,6 @@ task automatic cioq_efficiency();
   rates = cioq_rates("uniform", cioq_frame, 0);
   cioq_set_en(1);
   cioq_wait_active(20_000);
-  cioq_wait_voters(40_000);
   foreach (traffic[0].backlogged[k]) begin
     traffic[0].backlogged[k] = 1;
     model.backlogged_pair[k] = 1;
@@ -526,6 +537,7 @@ task automatic cioq_efficiency();
   traffic[0].backlog_limit = 24;
   wait_cycles(2000);
   cioq_efficiency_phase("frame", 6000);
+  cioq_wait_voters();
   cioq_switch(1, rates, 1, slot);
   if (slot < 0) return;
   wait_slot(slot + cioq.apply_rounds * N + N);
@@ -619,9 +631,22 @@ task automatic cioq_kill();
   victims.push_back(victim);
   others_than(victim, peers);
   traffic_for(4 * cioq_frame);
+
+  // The victim's own packets reach their outputs first, so that the account of the others closes
   traffic[victim].enabled = 0;
   foreach (traffic[i]) traffic[i].dst_enabled[victim] = 0;
   while (driver[victim].busy) @(posedge clk);
+  apb[victim].write(lbs_reg_pkg::LBS_REG_FLUSH_TIMEOUT, 16);
+  model.close_open_cells_of(victim);
+  begin
+    int unsigned waited;
+    waited = 0;
+    while (scoreboard.outstanding_of(victim, -1) != 0) begin
+      wait_cycles(16);
+      waited += 16;
+      if (waited > 20_000) $fatal(1, "packets of node %0d not delivered", victim);
+    end
+  end
   between_edges();
   fabric.hold_node_reset(victim, 1);
   enter_fault_phase();
@@ -881,5 +906,4 @@ task automatic cioq_scenario();
     default: $fatal(1, "unknown CIOQ test %s", test_name);
   endcase
   cioq_report();
-  cioq.freeze();
 endtask
