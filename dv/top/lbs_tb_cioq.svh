@@ -48,8 +48,9 @@ class lbs_tb_cioq;
   lbs_tb_model model;
 
   // The shadow runs once enabled, and compares while checking. A skew of the arbiter's diagonal
-  // is a planted fault that the checks must catch.
+  // and a bias of the captures are planted faults that the checks must catch.
   int skew = 0;
+  int capture_bias = 0;
   bit enabled = 0;
   bit checking = 1;
   longint next_slot = -1;
@@ -322,7 +323,7 @@ class lbs_tb_cioq;
         if (k / SLICE != slice) continue;
         if (excl[k] || model.peer_down.exists(int'(i * 32 + k))) continue;
         if (role_for(i, r) != VOTER) continue;
-        q = queued(i, k, (r + 1) * nodes - 2);
+        q = queued(i, k, (r + 1) * nodes - 2) + capture_bias;
         row[k] = q > 255 ? 255 : q;
       end
       capture[key(r, i)] = row;

@@ -890,6 +890,7 @@ task automatic cioq_scenario();
   if (!$value$plusargs("seed=%d", cioq_seed)) cioq_seed = 1;
   if (cioq_frame == 0) cioq_frame = 64 * N;
   void'($value$plusargs("cioq_skew=%d", cioq.skew));
+  void'($value$plusargs("cioq_bias=%d", cioq.capture_bias));
   cioq.enabled = 1;
   case (test_name)
     "cioq_exact": cioq_exact();
