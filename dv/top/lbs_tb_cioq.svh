@@ -260,6 +260,7 @@ class lbs_tb_cioq;
     held[n] = 0;
     synced_from[n] = -1;
     for (longint r = round - apply_rounds; r <= round + 1; r++) decided[key(r, n)] = WAITING;
+    foreach (observed[k]) if (k % 64 == n && k / 64 >= slot - 2 * nodes) observed.delete(k);
   endfunction
 
   // The node's first block after the bit took effect; the model must hold no long cell for it
@@ -438,8 +439,9 @@ class lbs_tb_cioq;
       if (!signature.exists(key(r, p)) || signature[key(r, p)] != own_sig) m++;
     end
 
-    // Voter, waiting and holding
-    if (!on[n]) role[n] = WAITING;
+    // Voter, waiting and holding; the bit must be in effect by the end of L(r), the first block
+    // being built four slots ahead of its transmit slot
+    if (!on[n] || blocks_from[n] > (r + 3) * nodes + WINDOW_LEAD + LIST_LAG + 4) role[n] = WAITING;
     else if (role[n] == VOTER) begin
       sig_differs[n] += m;
       if (2 * m > h) begin
@@ -449,7 +451,7 @@ class lbs_tb_cioq;
         $display("CIOQ: node %0d out of step at D(%0d), %0d of %0d voters differ", n, r, m, h);
       end
     end else if (role[n] == WAITING) begin
-      if (frame_start(r * nodes) && blocks_from[n] <= count_window_start(r)) begin
+      if (frame_start(r * nodes)) begin
         role[n] = HOLDING;
         held[n] = 0;
       end
@@ -676,7 +678,7 @@ class lbs_tb_cioq;
     string where;
     where = $sformatf("node %0d, match slot %0d", seen.node, seen.mslot);
     matchings_observed++;
-    if (observed.exists(key(seen.mslot, seen.node))) begin
+    if (observed.exists(key(seen.mslot, seen.node)) && on[seen.node]) begin
       lbs_tb_log::fail("cioq_obs_twice", $sformatf("%s shown twice", where));
     end
     observed[key(seen.mslot, seen.node)] = seen;

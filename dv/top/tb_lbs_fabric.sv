@@ -308,7 +308,11 @@ module `LBS_TB_MODULE;
 
   // Request blocks: each real node's own on the transmit side, and those its receive checks pass
   function automatic void cioq_blocks(longint cycle);
-    while (lbs_tb_cioq_log::pending.size() != 0) cioq.observe(lbs_tb_cioq_log::pending.pop_front());
+    while (lbs_tb_cioq_log::pending.size() != 0) begin
+      lbs_tb_cioq_log::obs_t seen;
+      seen = lbs_tb_cioq_log::pending.pop_front();
+      if (fabmon.node_state[seen.node] == LBS_TB_IN_SERVICE) cioq.observe(seen);
+    end
     if (!timebase.known) return;
 
     // A node in reset or out of service waits, and its copy starts over
