@@ -61,6 +61,9 @@ class lbs_tb_cioq;
   bit on[];
   longint blocks_from[];
 
+  // Slot in which the node entered service, -1 while it is out of service
+  longint service_from[];
+
   // Voter state: current role, rounds held, and the role decided at every decision point
   role_e role[];
   int held[];
@@ -129,6 +132,7 @@ class lbs_tb_cioq;
     en_slot = new[nodes];
     on = new[nodes];
     blocks_from = new[nodes];
+    service_from = new[nodes];
     role = new[nodes];
     held = new[nodes];
     synced_from = new[nodes];
@@ -145,6 +149,7 @@ class lbs_tb_cioq;
       en_written[n] = 0;
       on[n] = 0;
       blocks_from[n] = -1;
+      service_from[n] = -1;
       role[n] = WAITING;
       held[n] = 0;
       synced_from[n] = -1;
@@ -256,6 +261,7 @@ class lbs_tb_cioq;
     $display("CIOQ: node %0d waits from slot %0d", n, slot);
     on[n] = 0;
     blocks_from[n] = -1;
+    service_from[n] = -1;
     role[n] = WAITING;
     held[n] = 0;
     synced_from[n] = -1;
@@ -282,6 +288,10 @@ class lbs_tb_cioq;
                        BLOCK_AT
                        ));
     end
+  endfunction
+
+  function void enter_service(int unsigned n, longint slot);
+    if (service_from[n] < 0) service_from[n] = slot;
   endfunction
 
   // A block taken by node n from sender p in receive slot s, or the node's own block
@@ -363,7 +373,7 @@ class lbs_tb_cioq;
     k = key(r, p);
     if (missed_list.exists(k)) return missed_list[k];
     excl = excluded(r);
-    if (blocks_from[p] < 0 || blocks_from[p] > count_window_start(r)) begin
+    if (service_from[p] < 0 || service_from[p] > count_window_start(r)) begin
       missed_list[k] = 63;
       return 63;
     end
@@ -388,10 +398,21 @@ class lbs_tb_cioq;
     int h;
     int m;
     int own_sig;
+    bit own;
     int row[];
     excl = excluded(r);
     counts_seen = got_count.exists(key(r, n)) ? got_count[key(r, n)] : 0;
     lists_seen = got_list.exists(key(r, n)) ? got_list[key(r, n)] : 0;
+
+    // A node uses its own parts directly once the bit is in effect. The specification leaves the
+    // instant of D(r) open; the design decides about four slots after the last list of L(r) has
+    // arrived, and a node's first status cell with a block is built two slots ahead.
+    own = on[n] && blocks_from[n] - 2 <=
+        (r + 3) * nodes + WINDOW_LEAD + LIST_LAG - 1 + timebase.lambda + 4;
+    if (own) begin
+      counts_seen[n] = 1;
+      lists_seen[n] = 1;
+    end
 
     // Vetoing lists, or every list while no voter is heard
     vetoing = 0;
@@ -422,7 +443,8 @@ class lbs_tb_cioq;
       for (int i = 0; i < int'(nodes); i++) begin
         if (!excl[i] && counts_seen[i] && vetoed[i]) vetoed_rows[n]++;
       end
-      if (blocks_from[n] <= count_window_start(r)) begin
+      if (service_from[n] >= 0 && service_from[n] <= count_window_start(r) &&
+          blocks_from[n] <= count_window_start(r) + nodes) begin
         for (int i = 0; i < int'(nodes); i++) begin
           if (i != int'(n) && !excl[i] && !counts_seen[i]) missed_parts[n]++;
         end
@@ -439,9 +461,8 @@ class lbs_tb_cioq;
       if (!signature.exists(key(r, p)) || signature[key(r, p)] != own_sig) m++;
     end
 
-    // Voter, waiting and holding; the bit must be in effect by the end of L(r), the first block
-    // being built four slots ahead of its transmit slot
-    if (!on[n] || blocks_from[n] > (r + 3) * nodes + WINDOW_LEAD + LIST_LAG + 4) role[n] = WAITING;
+    // Voter, waiting and holding
+    if (!own) role[n] = WAITING;
     else if (role[n] == VOTER) begin
       sig_differs[n] += m;
       if (2 * m > h) begin
@@ -456,7 +477,7 @@ class lbs_tb_cioq;
         held[n] = 0;
       end
     end
-    if (on[n] && role[n] == HOLDING) begin
+    if (own && role[n] == HOLDING) begin
       bit whole;
       whole = 1;
       for (int i = 0; i < int'(nodes); i++) begin
@@ -465,12 +486,11 @@ class lbs_tb_cioq;
       if (!whole) role[n] = WAITING;
       else begin
         held[n]++;
-        if (held[n] >= int'(slice_rounds + apply_rounds) && 2 * m <= h) begin
-          role[n] = VOTER;
-          $display("CIOQ: node %0d becomes a voter at D(%0d), for match round %0d on", n, r,
-                   r + apply_rounds);
-        end
+        if (held[n] >= int'(slice_rounds + apply_rounds) && 2 * m <= h) role[n] = VOTER;
       end
+    end
+    if (decided.exists(key(r - 1, n)) && decided[key(r - 1, n)] != role[n]) begin
+      $display("CIOQ: node %0d %s at D(%0d), h = %0d, m = %0d", n, role[n].name(), r, h, m);
     end
     decided[key(r, n)] = role[n];
   endfunction
@@ -781,7 +801,7 @@ class lbs_tb_cioq;
       end
     end
     if (!present) begin
-      if (on[n] && en_written[n]) begin
+      if (on[n] && en_written[n] && slot >= blocks_from[n] + 4) begin
         lbs_tb_log::fail("cioq_block_missing", $sformatf("%s carries no request block", where));
       end
       if (!is_data || valid_bytes <= BLOCK_AT) begin

@@ -315,10 +315,14 @@ module `LBS_TB_MODULE;
     end
     if (!timebase.known) return;
 
-    // A node in reset or out of service waits, and its copy starts over
+    // A node in reset or out of service waits, and its copy starts over. It entered service at
+    // the latest three slots before its first in-service status cell.
     for (int n = 0; n < REAL_NODES; n++) begin
+      if (node_rst_n[n] === 1'b1 && fabmon.node_state[n] == LBS_TB_IN_SERVICE &&
+          cioq.service_from[n] < 0)
+        cioq.enter_service(n, fabmon.service_entry_slot[n] - 3);
       if ((node_rst_n[n] !== 1'b1 || fabmon.node_state[n] != LBS_TB_IN_SERVICE) &&
-          (cioq.on[n] || cioq.role[n] != lbs_tb_cioq::WAITING)) begin
+          (cioq.on[n] || cioq.role[n] != lbs_tb_cioq::WAITING || cioq.service_from[n] >= 0)) begin
         cioq.leave(n, timebase.slot_of_cycle(cycle));
       end
     end

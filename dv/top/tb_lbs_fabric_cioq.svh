@@ -3,7 +3,7 @@
 
 string cioq_pattern = "uniform";
 int unsigned cioq_frame = 0;
-int unsigned cioq_rounds = 600;
+int unsigned cioq_rounds = 512;
 int unsigned cioq_load_percent = 90;
 int unsigned cioq_samples = 24;
 int unsigned cioq_excluded_node = 0;
@@ -213,17 +213,21 @@ task automatic cioq_wait_voters();
     bit all;
     all = 1;
     for (int i = 0; i < REAL_NODES; i++) begin
-      if (live[i] && cioq.role_for(i, now_slot() / N) != lbs_tb_cioq::VOTER) all = 0;
+      if (live[i] && cioq.role_for(i, now_slot() / N - 1) != lbs_tb_cioq::VOTER) all = 0;
     end
     if (all) break;
     if (longint'(cycle_count) - start > limit) begin
+      for (int i = 0; i < REAL_NODES; i++) begin
+        $display("CIOQ: node %0d is %s, %s for round %0d", i, cioq.role[i].name(),
+                 cioq.role_for(i, now_slot() / N).name(), now_slot() / N);
+      end
       lbs_tb_log::fail("cioq_voters", $sformatf(
                        "the shadow has not made every node a voter %0d cycles after ACTIVE",
                        limit
                        ));
       return;
     end
-    wait_cycles(2 * N);
+    wait_cycles(2 * N + 1);
   end
   cioq_check_roles("once every node votes");
 endtask
@@ -250,34 +254,58 @@ task automatic cioq_check_roles(string when);
   end
 endtask
 
-// The mode's counters against the shadow's own counts since the last clear
+// The mode's counters, less their values when the shadow's counts were last cleared
+longint unsigned cioq_counter_base[int];
+
+int unsigned cioq_counters[$] = '{
+    lbs_reg_pkg::LBS_CNT_CIOQ_OUT_OF_STEP,
+    lbs_reg_pkg::LBS_CNT_CONFLICT,
+    lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT,
+    lbs_reg_pkg::LBS_CNT_CIOQ_VETOED,
+    lbs_reg_pkg::LBS_CNT_CIOQ_MISSED,
+    lbs_reg_pkg::LBS_CNT_CIOQ_SIG
+};
+
+task automatic read_cioq_counter(int unsigned node, int unsigned index,
+                                 output longint unsigned value);
+  read_counter(node, index, value);
+  if (cioq_counter_base.exists(node * 1024 + index)) value -= cioq_counter_base[node*1024+index];
+endtask
+
 task automatic cioq_check_counters(string when, bit all_counters = 1);
   for (int i = 0; i < REAL_NODES; i++) begin
     longint unsigned value;
     string where;
     if (!live[i]) continue;
     where = $sformatf("node %0d %s", i, when);
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_OUT_OF_STEP, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_OUT_OF_STEP, value);
     check_count(where, "CIOQ_OUT_OF_STEP", value, cioq.out_of_step[i]);
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CONFLICT, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CONFLICT, value);
     check_count(where, "CONFLICT", value, 0);
     if (!all_counters) continue;
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT, value);
     check_count(where, "CIOQ_EMPTY_GRANT", value, cioq.empty_grants[i]);
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_VETOED, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_VETOED, value);
     check_count(where, "CIOQ_VETOED", value, cioq.vetoed_rows[i]);
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_MISSED, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_MISSED, value);
     check_count(where, "CIOQ_MISSED", value, cioq.missed_parts[i]);
-    read_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_SIG, value);
+    read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_SIG, value);
     check_count(where, "CIOQ_SIG", value, cioq.sig_differs[i]);
   end
 endtask
 
-// Counters and the shadow's counts restart together at a round boundary
+// The counters' values and the shadow's counts restart together at a round boundary
 task automatic cioq_clear_counters();
   while (lbs_tb_mod(now_slot(), N) != 1) @(posedge clk);
-  write_all(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
   cioq.clear_counts();
+  for (int i = 0; i < REAL_NODES; i++) begin
+    if (!live[i]) continue;
+    foreach (cioq_counters[n]) begin
+      longint unsigned value;
+      read_counter(i, cioq_counters[n], value);
+      cioq_counter_base[i*1024+cioq_counters[n]] = value;
+    end
+  end
 endtask
 
 // VOQ occupancy over the run: the last quarter's peak no more than N above the second's
@@ -323,8 +351,11 @@ task automatic cioq_exact();
   if (slot < 0) return;
   wait_slot(slot + cioq.apply_rounds * N);
   cioq_clear_counters();
+
+  // Whole frames from the second CIOQ frame on, so that every quarter holds the same phases
+  wait_slot(slot + rates.frame_len);
   cioq.start_occupancy(now_slot());
-  wait_slot(now_slot() + longint'(cioq_rounds) * N);
+  wait_slot(slot + rates.frame_len + longint'(cioq_rounds) * N);
   cioq.stop_occupancy();
   cioq_occupancy_report();
   cioq_check_roles("at the end of the run");
@@ -817,7 +848,7 @@ task automatic cioq_flush();
   apb[src].write(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, dst);
   $display("CIOQ: node %0d flushes its queues for %0d in slot %0d", src, dst, now_slot());
   wait_cycles(4 * (cioq.slice_rounds + cioq.apply_rounds) * N);
-  read_counter(src, lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT, empty);
+  read_cioq_counter(src, lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT, empty);
   $display("CIOQ: node %0d counts %0d grants that found no cell", src, empty);
   if (empty == 0) begin
     lbs_tb_log::fail("cioq_empty_grant", $sformatf(

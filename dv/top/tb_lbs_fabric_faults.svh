@@ -235,8 +235,7 @@ task automatic resume_exact();
   if (cioq != null) begin
     cioq.settle_from(timebase.slot_of_cycle(longint'(cycle_count)));
     wait_slot(cioq.compare_from);
-    write_all(lbs_reg_pkg::LBS_REG_COUNTER_CLEAR, 1);
-    cioq.clear_counts();
+    cioq_clear_counters();
   end
   foreach (traffic[i]) traffic[i].enabled = live[i];
 endtask
