@@ -3,7 +3,7 @@
 
 string cioq_pattern = "uniform";
 int unsigned cioq_frame = 0;
-int unsigned cioq_rounds = 512;
+int unsigned cioq_rounds = 0;
 int unsigned cioq_load_percent = 90;
 int unsigned cioq_samples = 24;
 int unsigned cioq_excluded_node = 0;
@@ -352,7 +352,8 @@ task automatic cioq_exact();
   wait_slot(slot + cioq.apply_rounds * N);
   cioq_clear_counters();
 
-  // Whole frames from the second CIOQ frame on, so that every quarter holds the same phases
+  // Whole frames from the second CIOQ frame on, two in each quarter
+  if (cioq_rounds == 0) cioq_rounds = 8 * rates.frame_len / N;
   wait_slot(slot + rates.frame_len);
   cioq.start_occupancy(now_slot());
   wait_slot(slot + rates.frame_len + longint'(cioq_rounds) * N);
@@ -919,7 +920,11 @@ task automatic cioq_scenario();
   void'($value$plusargs("bvn_frame=%d", bvn_frame));
   if (!$value$plusargs("cioq_pattern=%s", cioq_pattern)) cioq_pattern = pattern;
   if (!$value$plusargs("seed=%d", cioq_seed)) cioq_seed = 1;
-  if (cioq_frame == 0) cioq_frame = 64 * N;
+  // The shortest CIOQ frame of at least 64 rounds that is a whole number of capture periods, so
+  // every frame meets the captures in the same phase and the quarters of a run compare alike
+  if (cioq_frame == 0) begin
+    cioq_frame = N * cioq.slice_rounds * ((64 + cioq.slice_rounds - 1) / cioq.slice_rounds);
+  end
   void'($value$plusargs("cioq_skew=%d", cioq.skew));
   void'($value$plusargs("cioq_bias=%d", cioq.capture_bias));
   cioq.enabled = 1;
