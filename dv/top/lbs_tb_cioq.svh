@@ -802,7 +802,12 @@ class lbs_tb_cioq;
     end
     if (!present) begin
       if (on[n] && en_written[n] && slot >= blocks_from[n] + 4) begin
-        lbs_tb_log::fail("cioq_block_missing", $sformatf("%s carries no request block", where));
+        lbs_tb_log::fail("cioq_block_missing", $sformatf(
+                         "%s carries no request block, %0d valid bytes, the first block in slot %0d",
+                         where,
+                         valid_bytes,
+                         blocks_from[n]
+                         ));
       end
       if (!is_data || valid_bytes <= BLOCK_AT) begin
         foreach (bytes[b]) begin

@@ -4,6 +4,7 @@
 string cioq_pattern = "uniform";
 int unsigned cioq_frame = 0;
 int unsigned cioq_rounds = 0;
+int unsigned cioq_frames = 16;
 int unsigned cioq_load_percent = 90;
 int unsigned cioq_samples = 24;
 int unsigned cioq_excluded_node = 0;
@@ -352,8 +353,8 @@ task automatic cioq_exact();
   wait_slot(slot + cioq.apply_rounds * N);
   cioq_clear_counters();
 
-  // Whole frames from the second CIOQ frame on, two in each quarter
-  if (cioq_rounds == 0) cioq_rounds = 8 * rates.frame_len / N;
+  // Whole frames from the second CIOQ frame on, a quarter of them in each quarter
+  if (cioq_rounds == 0) cioq_rounds = cioq_frames * rates.frame_len / N;
   wait_slot(slot + rates.frame_len);
   cioq.start_occupancy(now_slot());
   wait_slot(slot + rates.frame_len + longint'(cioq_rounds) * N);
@@ -915,6 +916,7 @@ endtask
 task automatic cioq_scenario();
   void'($value$plusargs("cioq_frame=%d", cioq_frame));
   void'($value$plusargs("cioq_rounds=%d", cioq_rounds));
+  void'($value$plusargs("cioq_frames=%d", cioq_frames));
   void'($value$plusargs("cioq_load=%d", cioq_load_percent));
   void'($value$plusargs("cioq_samples=%d", cioq_samples));
   void'($value$plusargs("bvn_frame=%d", bvn_frame));
