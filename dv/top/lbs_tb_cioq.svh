@@ -830,8 +830,11 @@ class lbs_tb_cioq;
     rl = list_round(slot);
     blocks_checked++;
 
-    // List part of L(rl)
-    begin
+    // List part of L(rl). The testbench sees a node's entry into service only through its first
+    // in-service status cell, which peers held down can put off by up to N slots, so a window
+    // that begins in that span may carry 63 or the list.
+    if (count_window_start(rl) <= service_from[n] - nodes ||
+        count_window_start(rl) > service_from[n]) begin
       int expected;
       expected = missed(n, rl);
       if (bytes[8][5:0] != 6'(expected)) begin

@@ -329,7 +329,7 @@ module `LBS_TB_MODULE;
     if (cycle % 2 != 0) return;
     for (int n = 0; n < REAL_NODES; n++) begin
       lbs_tb_hdr_t hdr;
-      if (tx_valid[n] !== 1'b1 || $isunknown(tx_data[n])) continue;
+      if (tx_valid[n] !== 1'b1 || $isunknown(tx_data[n]) || node_rst_n[n] !== 1'b1) continue;
       hdr = lbs_tb_header(tx_data[n]);
       if (hdr.crc != lbs_tb_crc::of_cell(tx_data[n]) || fabmon.node_state[n] != LBS_TB_IN_SERVICE)
         continue;

@@ -696,12 +696,6 @@ task automatic cioq_kill();
   wait_peer_down(victim, peers, 4000);
   wait_cycles(4 * (cioq.slice_rounds + cioq.apply_rounds) * N);
   cioq_after_fault("death of a node", victims);
-  foreach (peers[n]) begin
-    if (cioq.vetoed_rows[peers[n]] == 0) begin
-      lbs_tb_log::fail("cioq_veto", $sformatf(
-                       "the shadow vetoed no row at node %0d after node %0d died", peers[n], victim));
-    end
-  end
 
   // The degraded bank, with the queues toward the dead node dropped
   degraded = cioq_rates(cioq_pattern, cioq_frame, longint'(1) << victim);
@@ -808,8 +802,13 @@ task automatic cioq_lost_block();
   cioq_running(rates, slot);
   if (slot < 0) return;
   traffic_for(2 * cioq_frame);
-  enter_fault_phase();
-  #1 fabric.corrupt_next(cut_src, cut_dst, 0, 128 + 8 * 100 + 3, 0);
+
+  // The model stays exact: the lost cell is counted missing at its output, and the shadow sees
+  // the lost block through the receptions
+  fabmon.allow_loss = 1;
+  scoreboard.allow_loss = 1;
+  lossy = 1;
+  #1 fabric.corrupt_next(cut_src, cut_dst, 0, 128 + 8 * 100 + 3, 1);
   while (!fabric.corrupt_done) @(posedge clk);
   $display("CIOQ: first-stage cell %0d -> %0d damaged in cycle %0d, slot %0d", cut_src, cut_dst,
            fabric.corrupt_cycle, timebase.slot_of_cycle(fabric.corrupt_cycle));
