@@ -265,7 +265,10 @@ class lbs_tb_cioq;
     role[n] = WAITING;
     held[n] = 0;
     synced_from[n] = -1;
-    for (longint r = round - apply_rounds; r <= round + 1; r++) decided[key(r, n)] = WAITING;
+    // Lists sent from now on say waiting, even those of windows whose role was decided before
+    for (longint r = list_round(slot) - apply_rounds; r <= round + 1; r++) begin
+      decided[key(r, n)] = WAITING;
+    end
     foreach (observed[k]) if (k % 64 == n && k / 64 >= slot - 2 * nodes) observed.delete(k);
   endfunction
 

@@ -776,6 +776,11 @@ task automatic cioq_link_cut();
   clear_fence(cut_src, cut_dst);
   wait_peer_up(cut_dst, cut_src, 4000);
   wait_peer_up(cut_src, cut_dst, 4000);
+  // Its open cells close first, so that the flush leaves nothing behind in the excluded node
+  while (driver[cut_src].busy) @(posedge clk);
+  apb[cut_src].write(lbs_reg_pkg::LBS_REG_FLUSH_TIMEOUT, 16);
+  model.close_open_cells_of(cut_src);
+  wait_cycles(64 + 2 * N * CFG.classes);
   for (int k = 0; k < N; k++) apb[cut_src].write(lbs_reg_pkg::LBS_REG_VOQ_FLUSH, k);
   quiesce(40_000, cut_src);
   $display("%0d packets toward the excluded node written off", scoreboard.forget(-1, int'(cut_src)));
