@@ -132,6 +132,12 @@ task automatic cioq_wait_active(int unsigned limit);
     end
     if (left == 0) break;
     if (longint'(cycle_count) - start > limit) begin
+      for (int i = 0; i < REAL_NODES; i++) begin
+        if (!active[i]) begin
+          $display("CIOQ: node %0d not ACTIVE, the model holds %0d long cells for it", i,
+                   model.long_cells_of(i));
+        end
+      end
       lbs_tb_log::fail("cioq_active_late", $sformatf(
                        "%0d nodes not ACTIVE %0d cycles after EN", left, limit));
       return;
