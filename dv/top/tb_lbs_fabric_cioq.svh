@@ -103,10 +103,36 @@ task automatic cioq_set_en(bit value);
   resume_traffic(was);
 endtask
 
+task automatic nudge_open_cells(int unsigned node);
+  bit was;
+  was = traffic[node].enabled;
+  traffic[node].enabled = 0;
+  while (driver[node].busy) @(posedge clk);
+  foreach (model.streams[k]) begin
+    if ((k >> 8) != node) continue;
+    if (model.streams[k].total - model.streams[k].open_start > lbs_tb_cioq::BLOCK_AT) begin
+      lbs_tb_packet packet;
+      packet = new();
+      packet.src = node;
+      packet.dst = (k >> 3) & 31;
+      packet.cls = k & 7;
+      packet.fill_random(traffic[node].rng, 64);
+      $display("CIOQ: node %0d gets a packet for %0d class %0d to close its open cell of %0d bytes",
+               node, packet.dst, packet.cls,
+               model.streams[k].total - model.streams[k].open_start);
+      driver[node].send(packet);
+      while (driver[node].busy) @(posedge clk);
+    end
+  end
+  traffic[node].enabled = was;
+endtask
+
 task automatic cioq_wait_active(int unsigned limit);
   longint start;
   bit active[N];
+  bit nudged;
   int unsigned left;
+  nudged = 0;
   start = longint'(cycle_count);
   foreach (active[i]) active[i] = !live[i] || i >= REAL_NODES;
   forever begin
@@ -131,6 +157,13 @@ task automatic cioq_wait_active(int unsigned limit);
       end else left++;
     end
     if (left == 0) break;
+
+    // A queue whose open cell is past 229 bytes and gets no more traffic would hold the bit off
+    // for good, so it gets one short packet, before which the packer closes that cell
+    if (!nudged && longint'(cycle_count) - start > 2000) begin
+      nudged = 1;
+      for (int i = 0; i < REAL_NODES; i++) if (!active[i]) nudge_open_cells(i);
+    end
     if (longint'(cycle_count) - start > limit) begin
       for (int i = 0; i < REAL_NODES; i++) begin
         if (!active[i]) begin
