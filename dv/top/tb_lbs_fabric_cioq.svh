@@ -98,6 +98,9 @@ task automatic cioq_set_en(bit value);
   write_all(lbs_reg_pkg::LBS_REG_CIOQ_CTRL, 32'(value) << lbs_reg_pkg::LBS_CIOQ_CTRL_EN_LSB);
   for (int i = 0; i < REAL_NODES; i++) if (live[i]) cioq.write_en(i, value, now_slot());
   lbs_tb_model::payload_limit = value ? lbs_tb_cioq::BLOCK_AT : LBS_PAYLOAD_BYTES;
+
+  // Packet lengths drawn for the old cell size may exceed the credit a pair can now hold
+  foreach (traffic[i]) foreach (traffic[i].next_length[k]) traffic[i].next_length[k] = 0;
   cioq_en_cycle = longint'(cycle_count);
   $display("CIOQ_CTRL.EN = %0b at every node from slot %0d", value, now_slot());
   resume_traffic(was);
