@@ -10,25 +10,22 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``mutants.m37``: the mutant ends a BvN run one cycle late after a clear or check start of the
-  running bank. Only a step in the very cycle of that clear could see it, the register file
-  refuses every write to the active BvN table, and no proof at one module can use that rule. It
-  survives ``bvn_sel_uniform``, and no waiver is left (``dv/mutants/README.rst``).
-* ``mutants.m45``: the mutant resets ``check_started_q`` of lbs_csr to ones, a value that is
-  always written before it is read. The equivalence proof at lbs_csr matches that register and
-  fails, and no test can see it. No waiver is left.
+There are none at present.
 
 Missed targets
 --------------
 
-* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). With the BvN mode
-  the layout estimate meets the clock in each of seven runs, but the timing report, with an ideal
-  clock and no buffering of wide nets, is negative in six of them. The best figure was that of
-  commit 8c451af, with no negative slack and +40.0 ps at worst. The run of commit 33b9c02, which
-  only adds a change to the receiver's signature check, has -65.5 ps into the gain registers of
-  lbs_bvn_sel through unbuffered nets of 31 to 33 loads. The last run (commit 18ef5fa), which adds
-  the register reset of lbs_top, has -82.0 ps in the flush stage of lbs_voq, whose RTL did not
-  change, with a total of -1,054 ps. Groups of unchanged RTL moved by up to 560 ps between runs.
+* Clock at full size (``make synth``, slow corner, 2,350 ps, before placement). The layout estimate
+  meets the clock in every run, but the timing report, with an ideal clock and no buffering of wide
+  nets, is negative in most. The flush stage of lbs_voq and the gain registers of lbs_bvn_sel, which
+  had -82.0 ps and -65.5 ps, have more than +500 ps in the run of commit 805aaae. That run has
+  -108.3 ps from ``ctl`` of the packer's queue-state stage to ``written_q`` of its partial-cell RAM,
+  through seven nets of 27 to 32 loads with x1 and x2 drivers, on RTL unchanged since release 1.0.
+  Synthesis gives the same netlist for the same RTL, but an edit in one unit redraws the cells of
+  the others, and such paths move by up to 560 ps (see "Synthesis and timing", section "Spread
+  between runs"). With a fan-out limit of 16 added to the synthesis constraints, which would also
+  change the layout build's netlists and is therefore not adopted, the same RTL met the clock with
+  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af).
 
 Features not yet built
 ----------------------
@@ -73,10 +70,20 @@ Weaknesses
   the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
-* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, well over the
-  half-hour aim. The two Verilator builds of ``tb_lbs_csr`` take about 28 minutes each, on one
-  processor each, and finish last. On two cores the run has not been measured. The proof of mutant
-  m27 takes about 10 minutes on one core, so ``make ci`` runs the mutants beside the other checks.
+* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, and 92 minutes
+  in a later clean run, well over the half-hour aim. The Verilator front end of ``tb_lbs_csr``, which
+  took about 28 minutes per build, now takes about a minute, and on six or more processors the
+  coverage builds and the formal proofs are spread better over them. The whole run has not been
+  timed since, on eight cores or on two. The longest unit front end is now that of ``tb_lbs_sched``,
+  with 5.0 minutes of processor time for each of its four coverage builds. Its tasks, copied into
+  every call site, come to about 80 times its source text, as those of ``tb_lbs_csr`` came to 100.
+  ``make ci`` runs the mutants beside the other checks.
+* The register model of ``tb_lbs_csr`` takes a check result that the selector stand-in gives in
+  the access cycle of a write that clears the same table, while the specification ends that check
+  without a result. The listed seeds never meet that cycle. Of 80 runs on other seeds (four
+  builds, four tests, five seeds each) 2 met it with the testbench of release 1.1 and 14 once its
+  accesses ran in a process of their own, and failed on a read of ``TABLE_STATUS``, ``TABLE_CAUSE``
+  or ``TABLEn_SIG``. The design follows the specification there.
 * The majority rule cannot detect this node's own slip when more than half of its peers are silent.
 * A node whose receive path alone gains a slot of latency relocks with its transmit count one slot
   behind and is fenced by every peer, since its stamps are wrong everywhere. Only software brings it
@@ -143,9 +150,10 @@ Weaknesses
   reassembly proofs.
 * The intermediate-store proof follows one symbolic entry, so a stale drop counted twice is found
   only by the same properties in simulation, where every entry is followed.
-* Mutant m27 is proved equivalent in the build without SECDED (``LBS_CFG_N4_MIN``) only. The proof
-  at ``LBS_CFG_N4`` ran past its 1,800 s limit, and the one at ``LBS_CFG_N4_MIN`` took 1,033 s on a
-  loaded machine.
+* The cone proofs of the mutant table find the signals of the mutated line's block from its text:
+  the targets of its assignments, concatenations included. A block that passed a value on in
+  another way, such as a task writing a module variable, would not be followed. No line of the
+  table is in such a block, and a line outside an ``always_comb`` block or an ``assign`` is refused.
 * The simulator sometimes restarts a run at a slower level after an internal fault ("a turn of
   policy did not end"), which made one run of ``top_ram_ded_voq_free`` pass the old 900 s
   wall-clock limit on a loaded machine. The limit is now 1,800 s. At load averages of 50 to 100 on
@@ -172,8 +180,10 @@ Weaknesses
   table errors, denied reads and the second bank rest on simulation. The extended epoch proof uses a
   stand-in for the selector.
 * The table-RAM bit flips of the BvN fault tests reach the RAM through a probe bound into the RAM
-  wrapper, which registers in the simulator only. In the open simulator the probe compiles but
-  never registers, so those tests do not count toward coverage.
+  wrapper. The open simulator writes one class for all bound copies of the probe, whatever the
+  width of their RAM, and that C++ does not compile, so the probe is bound in the team's simulator
+  only. ``top_bvn_ram_sec`` and ``top_bvn_ram_ded`` are listed in ``dv/coverage_not_run.txt`` for
+  that reason.
 * The delay bound of a shaped BvN pair, ⌈(9m + 1)·T_b/ψ_ik⌉ slots for a pair served by m entries,
   follows from the 4-period lag target and is far above what the selector gives (the sequence's
   own wait is at most 887 slots against a bound of 11,159 in ``top_bvn_uniform_t2048``), so the
@@ -181,10 +191,13 @@ Weaknesses
 * A switch armed again between a node's entry to service and its rejoin frame can leave the node's
   announcement less than the specification's slot budget ahead of the rejoin frame. Switches are
   expected to be armed well ahead, and no test rearms in that window.
-* ``fabric_marker_twice`` passes on its listed seed, but fails on about half of the other seeds
-  tried with the release 1.0 RTL and testbench as well, and has not been investigated.
-* Nine cover points of the BvN mode are not hit in ``make coverage`` and are listed with their
-  reasons in ``dv/coverage_not_hit.txt``. Six of them (BvN to BvN switch, the three masked-entry
-  points, relock and rejoin in BvN mode) are reached only by the four-node fabric tests, whose
-  testbench the open simulator cannot build. Stratum 14 has no table with a weight from 16,384 to
-  32,767, and no selector unit test denies a fetch, so the denied fetch and its retry are not hit.
+* A syncing node can enter service several slots later than the end of the slot after the good
+  status cell that the node states of the specification give as the bound. The slot timer waits
+  N + 2 slots of syncing and then steps the loaded timing forward before the entry. In a trace of
+  ``fabric_marker_twice`` at N = 4 such a cell came in slot 293 and the node entered service in
+  slot 298. No test checks this bound.
+* The cover point ``bvn_masked.fence_report`` is not hit in ``make coverage``. It needs a BvN entry
+  masked by an intermediate's fence report in the few slots around a peer's death, which
+  ``top_bvn_peer_dies`` does not reach in Verilator, and no test aims at it. The other 98 were
+  hit, 90 in the CI run of commit 9429916 and eight in runs of ``make coverage`` restricted to the
+  tests that reach them. The whole target has not been run since the four-node model was added.

@@ -120,8 +120,9 @@ module lbs_bvn_sel
 
   assign check_rd_valid = tbl_rd_valid && check_rd_pending[LBS_TBL_RD_LAT-1];
 
-  // Run state. The uses less W are worked out in the cycle after the restart step, in time for
-  // the next step, which is the first to need them.
+  // Run state. The uses and the uses less W are loaded in the cycle after the restart step, from
+  // the run's bank, in time for the next step, which is the first to need them. This keeps the
+  // step's late bank and valid off their 300 enables.
   logic                         restart;
   logic                         restart_q;
   logic                         run_bank_q;
@@ -160,15 +161,12 @@ module lbs_bvn_sel
       end
     end else begin
       restart_q <= restart;
-      if (restart) begin
-        wsum_q <= CREDIT_W'(plan[step.bank].wsum);
-        for (int s = 0; s < STRATA; s++) begin
-          uses_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-        end
-      end
+      if (restart) wsum_q <= CREDIT_W'(plan[step.bank].wsum);
       if (restart_q) begin
         for (int s = 0; s < STRATA; s++) begin
-          uses_less_w_q[s] <= uses_q[s] - wsum_q;
+          uses_q[s] <= CREDIT_W'(plan[run_bank_q].stratum[s].uses);
+          uses_less_w_q[s] <= CREDIT_W'(plan[run_bank_q].stratum[s].uses) -
+              CREDIT_W'(plan[run_bank_q].wsum);
         end
       end
     end
@@ -188,7 +186,8 @@ module lbs_bvn_sel
   credit_t              base_q         [STRATA];
   logic    [STRATA-1:0] charge_q;
 
-  // Step stage: every credit after this step's add
+  // Step stage: every credit after this step's add. The credits load in every cycle, which keeps
+  // the step's late valid off their enables, and only the select stage of a step reads them.
   logic                 select_valid_q;
   logic                 select_used_q;
   credit_t              gain_q         [STRATA];
@@ -202,12 +201,10 @@ module lbs_bvn_sel
       end
     end else begin
       select_valid_q <= step_valid;
-      if (step_valid) begin
-        select_used_q <= !step.excluded;
-        for (int s = 0; s < STRATA; s++) begin
-          if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
-          else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
-        end
+      if (step_valid) select_used_q <= !step.excluded;
+      for (int s = 0; s < STRATA; s++) begin
+        if (step.restart) gain_q[s] <= CREDIT_W'(plan[step.bank].stratum[s].uses);
+        else gain_q[s] <= base_q[s] + (charge_q[s] ? uses_less_w_q[s] : uses_q[s]);
       end
     end
   end
@@ -243,14 +240,33 @@ module lbs_bvn_sel
           visit: fetch_push_visit
       };
 
-  // The queues take the head visit with the restart step, for its own use, and the other prime
-  // visits in the next cycle, which keeps most of the queue load off the step's input paths.
+  // The queues take all their prime visits in the cycle after the restart step. The restart
+  // step's own select sees the head visit from a register that takes it from the step's bank in
+  // every cycle, so that the step's late valid drives no queue load. Each stratum has its own
+  // copy of the restart flag for the load and that select, and the attribute keeps synthesis from
+  // merging the copies.
+  (* dont_touch = "true" *) logic [STRATA-1:0] fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= '0;
+    else fresh_q <= {STRATA{restart}};
+  end
+
   for (genvar s = 0; s < STRATA; s++) begin : gen_queue
-    queued_t prime_head;
-    queued_t prime_rest [1:DEPTH-1];
+    lbs_bvn_visit_t prime_visit_q;
+    logic           prime_full_q;
+    queued_t        prime_head;
+    queued_t        prime_rest    [1:DEPTH-1];
+    queued_t        fifo_head;
+    logic           fifo_empty;
+
+    always_ff @(posedge clk) begin
+      prime_visit_q <= plan[step.bank].prime[s][0];
+      prime_full_q  <= plan[step.bank].stratum[s].count != '0;
+    end
 
     always_comb begin
-      prime_head = '{bad: 1'b0, offset: '0, visit: plan[step.bank].prime[s][0]};
+      prime_head = '{bad: 1'b0, offset: '0, visit: prime_visit_q};
       for (int k = 1; k < DEPTH; k++) begin
         prime_rest[k].bad    = 1'b0;
         prime_rest[k].offset = prime_offset(k, plan[run_bank_q].stratum[s].count);
@@ -264,17 +280,20 @@ module lbs_bvn_sel
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
-        .load      (restart),
-        .load_full (plan[step.bank].stratum[s].count != '0),
+        .load      (fresh_q[s]),
+        .load_full (prime_full_q),
         .load_head (prime_head),
-        .fill      (restart_q),
+        .fill      (fresh_q[s]),
         .fill_visit(prime_rest),
         .push      (fetch_push && (fetch_push_stratum == STRATUM_W'(s))),
         .push_visit(fetch_push_item),
         .pop       (pop_q[s]),
-        .head      (head[s]),
-        .empty     (empty[s])
+        .head      (fifo_head),
+        .empty     (fifo_empty)
     );
+
+    assign head[s]  = fresh_q[s] ? prime_head : fifo_head;
+    assign empty[s] = fresh_q[s] ? !prime_full_q : fifo_empty;
   end
 
   // Select stage: the winner's head visit becomes the pick. Its entry number is added up in every
@@ -433,6 +452,8 @@ module lbs_bvn_sel
   ));
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) select_valid_q |-> $onehot(win));
+  a_fresh_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_q == {STRATA{restart_q}});
   a_err_until_restart :
   assert property (@(posedge clk) disable iff (!rst_n) run_err_q && !restart |=> run_err_q);
   a_fetch_port_first :

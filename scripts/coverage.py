@@ -297,7 +297,8 @@ def main():
     parser.add_argument("-k", "--filter", default="", help="run only tests matching this regex")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
                         help="compilers and tests at once, over every model")
-    parser.add_argument("--builds", type=int, default=2, help="models built at once")
+    parser.add_argument("--builds", type=int, default=0,
+                        help="models built at once (half of -j by default)")
     parser.add_argument("--timeout", type=float, default=900.0, help="limit of one test in s")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--cxx", default="c++", help="C++ compiler of the models")
@@ -329,10 +330,18 @@ def main():
             chosen = {}
             for number, raw in enumerate((DV / "coverage_models.txt").read_text().splitlines(), 1):
                 words = raw.split("#", 1)[0].split()
+                # A word tests=REGEX keeps only the model's tests whose names match
+                only = next((w.split("=", 1)[1] for w in words if w.startswith("tests=")), None)
+                words = [w for w in words if not w.startswith("tests=")]
                 match = [k for k in models if words and (k[0], sorted(k[2])) == (words[0], sorted(words[1:]))]
+                for k in match:
+                    if only is not None:
+                        models[k].tests = [t for t in models[k].tests if re.search(only, t.name)]
+                match = [k for k in match if models[k].tests]
                 if words and not match and not args.filter:
                     check(False, f"models.dv/coverage_models.txt:{number}",
-                          f"no test of the lists runs {' '.join(words)}")
+                          f"no test of the lists runs {' '.join(words)}"
+                          + (f" with a name matching {only}" if only is not None else ""))
                 chosen.update((k, models[k]) for k in match)
             print(f"CI set: {len(chosen)} of {len(models)} models, "
                   f"{sum(len(m.tests) for m in chosen.values())} tests", flush=True)
@@ -350,7 +359,9 @@ def main():
         os.mkfifo(fifo)
         args.token_reader = os.open(fifo, os.O_RDWR)
         args.token_writer = os.open(fifo, os.O_WRONLY)
-        builds = max(1, min(args.builds, args.jobs - 1))
+        # A build spends much of its time in Verilator's front end, on one processor, so half of
+        # the jobs go to builds unless --builds says otherwise
+        builds = max(1, min(args.builds or args.jobs // 2, args.jobs - 1))
         os.write(args.token_writer, b"+" * max(1, args.jobs - builds))
         args.jobserver = f"-j{args.jobs} --jobserver-auth=fifo:{fifo}"
         passed, pending = [], []

@@ -165,18 +165,19 @@ the design review rows B1 to B5 in `doc/design_review.rst`.
 | Packets lost to 40 flushes under traffic, each counted once | 159 lost: 126 in `CNT_FLUSHED_PKTS`, 33 in `CNT_PURGED`, account exact | exact | `make test T=top_flush_sweep` |
 | Line and branch coverage of the RTL, default build (283 tests of 30 models in both builds) | 99.5% lines, 98.1% branches | at least 90% each | `make coverage` |
 | The same, minimal build | 97.6% lines, 94.4% branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | 90 of 99 hit, the other nine listed with their reasons in `dv/coverage_not_hit.txt` | every one | `make coverage` |
+| Cover points of the test plan | 98 of 99 hit (90 in that run, eight in later runs restricted to the tests added for them), `bvn_masked.fence_report` listed with its reason in `dv/coverage_not_hit.txt` | every one | `make coverage` |
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
-nets) and 53 ps in the layout estimate. The two runs after it, on commits 33b9c02 and 18ef5fa, which
-change only the receiver's signature check and the top's register reset, have -65.5 ps into the
-selector's gain registers and -82.0 ps in the flush stage of lbs_voq, with the estimate met by 6 and
-21 ps. Groups of unchanged RTL moved by up to 560 ps between runs. This is listed as a missed
-target. The N = 8 layout build is laid out unit by unit, because as a whole it synthesizes to
-691,384 cells (`make pnr-synth-lbs_top`, commit 18ef5fa). Every unit passes layout at both corners
-at 2,350 ps with every net routed and no router violation, and every routed unit is proved equal to
-its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
+nets) and 53 ps in the layout estimate. Two later runs had -65.5 ps into the selector's gain
+registers and -82.0 ps in the flush stage of lbs_voq. Both paths now have more than 500 ps to spare
+(commit 805aaae), but that run has -108.3 ps into the packer's partial-cell RAM, whose RTL did not
+change, with the estimate met by 92 ps. Synthesis gives the same netlist for the same RTL, but an
+edit in one unit redraws the cells of the others, and paths through wide nets move by up to 560 ps
+in the report. This is listed as a missed target. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
+18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
@@ -208,15 +209,21 @@ The tools are those listed in `tools/README.rst`, on PATH. The test command, whi
 make ci
 ```
 
-It runs `make lint schedules-check test elab formal coverage` and, beside them, `make mutants-ci` on two more jobs,
-whose equivalence proofs take one processor each for several minutes.
+It runs `make lint schedules-check test elab coverage` and, beside them, `make mutants-ci` and
+`make formal` on two more jobs each, because the mutants' equivalence proofs and the longest proof
+tasks take one processor each for several minutes. With fewer than six processors `make formal`
+runs in the sequence instead, after `elab`.
 
 `.ci/run` installs what is missing and runs it. On a clean clone of commit 9429916 with an empty
 home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight cores. The failure was
 `fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
 injects on the second stage as it did on the first. The next commit fixes that check, and the test
 then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
-(m37 and m45) survive and are listed in `doc/known_issues.rst`.
+(m37 and m45) survived in that run as listed failures. Since then m37 is killed by a selector unit
+test and m45 is proved equivalent from a reset, as `dv/mutants/README.rst` describes. The Verilator
+front end of `tb_lbs_csr` has gone from about 28 minutes of processor time per build to about one
+(`doc/coverage.rst`), half of `JOBS` coverage models are built at once, and the formal proofs run
+beside the other checks.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
@@ -241,10 +248,11 @@ checks (with another seed, and with the service counts added). They stand in
 | `top_rejoin_frame` | `top_rejoin_frame_counts` |
 | `top_reset_twice` | `top_reset_twice_counts` |
 
-All seven passed with `make test NIGHTLY=1` on the RTL of commit a6d31ad, and they have not been
-run as a set on the RTL of release 1.1. `dv/unit/lbs_fabric.nightly` holds one more,
-`fabric_long_rejoin_n8`, the rejoin in a 65,536-slot frame at N = 8, whose N = 4 case
-`fabric_long_rejoin` runs in CI.
+`dv/unit/lbs_fabric.nightly` holds one more, `fabric_long_rejoin_n8`, the rejoin in a
+65,536-slot frame at N = 8, whose N = 4 case `fabric_long_rejoin` runs in CI. The eight nightly
+tests were run as a set on the RTL of release 1.1 (commit eb25184), with `make test NIGHTLY=1` and
+`T` naming the eight, and all eight passed. The longest were `top_rejoin_frame` (133 s) and
+`fabric_long_rejoin_n8` (89 s). The tests of the CI lists were not run again in that call.
 
 `make formal` runs the proofs, `make mutants-ci` runs every row of the deliberate test bugs of
 `dv/mutants/mutants.tsv` against its test. `make coverage` measures line and branch coverage and the
