@@ -61,6 +61,13 @@ class lbs_tb_cioq;
   bit on[];
   longint blocks_from[];
 
+  // Last match slot of a long cell while the bit waits to take effect
+  longint long_until[];
+
+  // Slots from the last long cell's dequeue to the bit in effect, and how far ahead of its
+  // match slot the input stage may dequeue a cell
+  localparam int DEQUEUE_LEAD = 4;
+
   // Slot in which the node entered service, -1 while it is out of service
   longint service_from[];
 
@@ -132,6 +139,7 @@ class lbs_tb_cioq;
     en_slot = new[nodes];
     on = new[nodes];
     blocks_from = new[nodes];
+    long_until = new[nodes];
     service_from = new[nodes];
     role = new[nodes];
     held = new[nodes];
@@ -149,6 +157,7 @@ class lbs_tb_cioq;
       en_written[n] = 0;
       on[n] = 0;
       blocks_from[n] = -1;
+      long_until[n] = -1;
       service_from[n] = -1;
       role[n] = WAITING;
       held[n] = 0;
@@ -250,6 +259,7 @@ class lbs_tb_cioq;
   function void write_en(int unsigned n, bit value, longint slot);
     en_written[n] = value;
     en_slot[n] = slot;
+    long_until[n] = -1;
     if (!value) leave(n, slot);
   endfunction
 
@@ -282,6 +292,15 @@ class lbs_tb_cioq;
     if (!en_written[n]) begin
       lbs_tb_log::fail("cioq_on", $sformatf(
                        "node %0d sends request blocks in slot %0d without CIOQ_CTRL.EN", n, slot));
+    end else if (long_until[n] >= 0 &&
+                 slot < long_until[n] + 2 * nodes + 8 - DEQUEUE_LEAD) begin
+      lbs_tb_log::fail("cioq_on", $sformatf(
+                       "node %0d sends request blocks in slot %0d, its last long cell was matched in %0d, %0d slots before",
+                       n,
+                       slot,
+                       long_until[n],
+                       slot - long_until[n]
+                       ));
     end else if (long_cells != 0) begin
       lbs_tb_log::fail("cioq_on", $sformatf(
                        "node %0d sends request blocks in slot %0d with %0d cells over %0d bytes still queued or open",
@@ -407,9 +426,9 @@ class lbs_tb_cioq;
     counts_seen = got_count.exists(key(r, n)) ? got_count[key(r, n)] : 0;
     lists_seen = got_list.exists(key(r, n)) ? got_list[key(r, n)] : 0;
 
-    // A node uses its own parts directly once the bit is in effect. The specification leaves the
-    // instant of D(r) open; the design decides about four slots after the last list of L(r) has
-    // arrived, and a node's first status cell with a block is built two slots ahead.
+    // A node uses its own parts directly once the bit is in effect. We take D(r) about four slots
+    // after the last list of L(r) has arrived, and a node's first status cell with a block is
+    // built two slots ahead.
     own = on[n] && blocks_from[n] - 2 <=
         (r + 3) * nodes + WINDOW_LEAD + LIST_LAG - 1 + timebase.lambda + 4;
     if (own) begin
@@ -464,7 +483,7 @@ class lbs_tb_cioq;
       if (!signature.exists(key(r, p)) || signature[key(r, p)] != own_sig) m++;
     end
 
-    // Voter, waiting and holding
+    // Voter, waiting and holding, changed at the apply point of round r
     if (!own) role[n] = WAITING;
     else if (role[n] == VOTER) begin
       sig_differs[n] += m;
@@ -475,7 +494,7 @@ class lbs_tb_cioq;
         $display("CIOQ: node %0d out of step at D(%0d), %0d of %0d voters differ", n, r, m, h);
       end
     end else if (role[n] == WAITING) begin
-      if (frame_start(r * nodes)) begin
+      if (frame_start((r + apply_rounds) * nodes)) begin
         role[n] = HOLDING;
         held[n] = 0;
       end
@@ -563,17 +582,25 @@ class lbs_tb_cioq;
       longint unsigned req[];
       longint unsigned excl;
       int grant[];
+      // Captures in flight are applied over a frame start, so the copy is a function of agreed
+      // blocks only once the node sent blocks from the count window of the oldest of them
       if (frame_start(t)) begin
-        for (int x = 0; x < nodes * nodes; x++) count[n][x] = 0;
+        for (int x = 0; x < nodes * nodes; x++) begin
+          count[n][x] = 0;
+          grants_since[n][x] = 0;
+        end
         cleared_round[n] = r;
-        if (on[n] && blocks_from[n] <= t && synced_from[n] < 0) synced_from[n] = t;
+        if (on[n] && blocks_from[n] <= count_window_start(r - apply_rounds) &&
+            synced_from[n] < 0)
+          synced_from[n] = t;
       end
 
-      // Apply of the capture A rounds back, and the grants counted from the next capture's end
+      // Apply of the capture A rounds back, less the grants since its capture or the frame
+      // start, and the grants counted from the next capture's end
       if (lbs_tb_mod(t, nodes) == 0) begin
         longint source;
         source = r - apply_rounds;
-        if (source >= cleared_round[n] && applied.exists(key(source, n))) begin
+        if (applied.exists(key(source, n))) begin
           int unsigned slice;
           slice = lbs_tb_mod(source, slice_rounds);
           for (int x = 0; x < int'(nodes * nodes); x++) begin
@@ -599,7 +626,7 @@ class lbs_tb_cioq;
         req[i] = 0;
         for (int k = 0; k < int'(nodes); k++) begin
           if (count[n][i*nodes+k] > 0 && !excl[i] && !excl[k] &&
-              !excl[timebase.intermediate(t)])
+              !excl[timebase.intermediate(t)] && !frame_start(t))
             req[i][k] = 1;
         end
       end
@@ -745,6 +772,9 @@ class lbs_tb_cioq;
     if (!enabled) return;
     if (next_slot < 0) next_slot = now_slot;
     while (next_slot <= now_slot) begin
+      for (int unsigned n = 0; n < nodes; n++) begin
+        if (en_written[n] && !on[n] && model.long_cells_of(n) != 0) long_until[n] = next_slot;
+      end
       step(next_slot);
       sample_occupancy(next_slot);
       next_slot++;
