@@ -501,6 +501,9 @@ class lbs_tb_cioq;
     end
     if (own && role[n] == HOLDING) begin
       bit whole;
+      // The K + A rounds count from the latest frame start, so frames shorter than that make
+      // no voters
+      if (frame_start((r + apply_rounds) * nodes)) held[n] = 0;
       whole = 1;
       for (int i = 0; i < int'(nodes); i++) begin
         if (i != int'(n) && !excl[i] && !vetoed[i] && !counts_seen[i]) whole = 0;

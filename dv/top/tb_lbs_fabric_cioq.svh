@@ -228,18 +228,19 @@ task automatic cioq_check_status(int unsigned bank, int unsigned mode, int unsig
   end
 endtask
 
-// The bit at every node, then a switch to a CIOQ bank at the next allowed frame
+// The bit at every node, then a switch to a CIOQ bank at the next allowed frame. Nodes become
+// voters only in frames of at least K + A rounds, so we wait for them in the first CIOQ frame.
 task automatic cioq_enter(lbs_tb_schedule rates, int unsigned bank, int unsigned epoch,
                           output longint switch_slot);
   cioq_set_en(1);
   cioq_wait_active(20_000);
-  cioq_wait_voters();
   cioq_switch(bank, rates, epoch, switch_slot);
   if (switch_slot >= 0) begin
     wait_slot(switch_slot);
     cioq_check_status(bank, 2, epoch, rates.frame_len);
     $display("CIOQ frames from slot %0d, T = %0d, A = %0d, K = %0d", switch_slot,
              rates.frame_len, cioq.apply_rounds, cioq.slice_rounds);
+    cioq_wait_voters();
   end
 endtask
 
@@ -548,9 +549,10 @@ task automatic cioq_enable();
     resume_traffic(was);
   end
   cioq_wait_active(20_000);
-  cioq_wait_voters();
   cioq_switch(1, rates, 1, slot);
   if (slot < 0) return;
+  wait_slot(slot);
+  cioq_wait_voters();
   wait_slot(slot + 128 * N);
   cioq_check_roles("after the switch");
   cioq_check_counters("after the switch", 0);
@@ -612,9 +614,10 @@ task automatic cioq_efficiency();
   traffic[0].backlog_limit = 24;
   wait_cycles(2000);
   cioq_efficiency_phase("frame", 6000);
-  cioq_wait_voters();
   cioq_switch(1, rates, 1, slot);
   if (slot < 0) return;
+  wait_slot(slot);
+  cioq_wait_voters();
   wait_slot(slot + cioq.apply_rounds * N + N);
   cioq_efficiency_phase("CIOQ", 8000);
   foreach (traffic[0].backlogged[k]) traffic[0].backlogged[k] = 0;
