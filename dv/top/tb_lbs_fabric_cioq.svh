@@ -240,6 +240,10 @@ task automatic cioq_enter(lbs_tb_schedule rates, int unsigned bank, int unsigned
     cioq_check_status(bank, 2, epoch, rates.frame_len);
     $display("CIOQ frames from slot %0d, T = %0d, A = %0d, K = %0d", switch_slot,
              rates.frame_len, cioq.apply_rounds, cioq.slice_rounds);
+
+    // Captures in flight are applied over the frame start, so grants flow as soon as the nodes
+    // vote. We take the counters' base while they hold, when no grant can count.
+    cioq_clear_counters();
     cioq_wait_voters();
   end
 endtask
@@ -302,9 +306,9 @@ endtask
 longint unsigned cioq_counter_base[int];
 
 int unsigned cioq_counters[$] = '{
+    lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT,
     lbs_reg_pkg::LBS_CNT_CIOQ_OUT_OF_STEP,
     lbs_reg_pkg::LBS_CNT_CONFLICT,
-    lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT,
     lbs_reg_pkg::LBS_CNT_CIOQ_VETOED,
     lbs_reg_pkg::LBS_CNT_CIOQ_MISSED,
     lbs_reg_pkg::LBS_CNT_CIOQ_SIG
@@ -342,10 +346,10 @@ endtask
 task automatic cioq_clear_counters();
   while (lbs_tb_mod(now_slot(), N) != 1) @(posedge clk);
   cioq.clear_counts();
-  for (int i = 0; i < REAL_NODES; i++) begin
-    if (!live[i]) continue;
-    foreach (cioq_counters[n]) begin
+  foreach (cioq_counters[n]) begin
+    for (int i = 0; i < REAL_NODES; i++) begin
       longint unsigned value;
+      if (!live[i]) continue;
       read_counter(i, cioq_counters[n], value);
       cioq_counter_base[i*1024+cioq_counters[n]] = value;
     end
@@ -393,8 +397,6 @@ task automatic cioq_exact();
   traffic_for(2000);
   cioq_enter(rates, 1, 1, slot);
   if (slot < 0) return;
-  wait_slot(slot + cioq.apply_rounds * N);
-  cioq_clear_counters();
 
   // Whole frames from the second CIOQ frame on, a quarter of them in each quarter
   if (cioq_rounds == 0) cioq_rounds = cioq_frames * rates.frame_len / N;
@@ -422,8 +424,6 @@ task automatic cioq_latency();
   if (slot < 0) return;
   bound = (cioq.slice_rounds + cioq.apply_rounds) * N + 2 * N - 1;
   fabmon.cioq_target_cycles = 2 * bound + 32;
-  wait_slot(slot + cioq.apply_rounds * N);
-  cioq_clear_counters();
   rng = new(cioq_seed * 17 + 3);
   for (int n = 0; n < cioq_samples; n++) begin
     lbs_tb_packet packet;
@@ -632,8 +632,6 @@ task automatic cioq_running(output lbs_tb_schedule rates, output longint slot);
   traffic_for(2000);
   cioq_enter(rates, 1, 1, slot);
   if (slot < 0) return;
-  wait_slot(slot + cioq.apply_rounds * N);
-  cioq_clear_counters();
 endtask
 
 // Every node but the victims stays a voter; a victim is back by the rules
