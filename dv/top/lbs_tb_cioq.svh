@@ -643,7 +643,10 @@ class lbs_tb_cioq;
       requests[key(t, n)] = req;
       compare(n, t);
     end
-    agree(t);
+
+    // A node that leaves service shows an empty matching in its last slot, and the testbench
+    // learns of the leave a few slots later, so we compare the voters 2N slots behind
+    agree(t - 2 * nodes);
   endfunction
 
   // Every node that votes for the round shows the same matching
