@@ -102,6 +102,7 @@ class lbs_tb_cioq;
 
   // Counters the nodes must show, and the figures of the run
   longint empty_grants[];
+  longint recent_empty[][$];
   longint out_of_step[];
   longint vetoed_rows[];
   longint missed_parts[];
@@ -148,6 +149,7 @@ class lbs_tb_cioq;
     grants_since = new[nodes];
     cleared_round = new[nodes];
     empty_grants = new[nodes];
+    recent_empty = new[nodes];
     out_of_step = new[nodes];
     vetoed_rows = new[nodes];
     missed_parts = new[nodes];
@@ -187,6 +189,7 @@ class lbs_tb_cioq;
   function void clear_counts();
     foreach (empty_grants[n]) begin
       empty_grants[n] = 0;
+      recent_empty[n].delete();
       out_of_step[n] = 0;
       vetoed_rows[n] = 0;
       missed_parts[n] = 0;
@@ -794,7 +797,18 @@ class lbs_tb_cioq;
   endfunction
 
   function void empty_grant(int unsigned i, int unsigned k, longint t);
-    if (on[i]) empty_grants[i]++;
+    if (!on[i]) return;
+    empty_grants[i]++;
+    recent_empty[i].push_back(t);
+    if (recent_empty[i].size() > 16) void'(recent_empty[i].pop_front());
+  endfunction
+
+  // Empty grants of match slots up to the given one
+  function longint empty_grants_to(int unsigned i, longint t);
+    longint total;
+    total = empty_grants[i];
+    foreach (recent_empty[i][x]) if (recent_empty[i][x] > t) total--;
+    return total;
   endfunction
 
   function void served(int unsigned i, int unsigned k, longint t);

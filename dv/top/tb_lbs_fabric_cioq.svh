@@ -303,6 +303,7 @@ task automatic cioq_check_roles(string when);
 endtask
 
 // The mode's counters, less their values when the shadow's counts were last cleared
+localparam int EMPTY_GRANT_LAG = 4;
 longint unsigned cioq_counter_base[int];
 
 int unsigned cioq_counters[$] = '{
@@ -331,7 +332,12 @@ task automatic cioq_check_counters(string when, bit all_counters = 1);
     read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CONFLICT, value);
     check_count(where, "CONFLICT", value, 0);
     if (!all_counters) continue;
+    // The shadow counts an empty grant in its match slot, and the node may count it up to four
+    // slots later, so a read with traffic running may miss the latest ones
     read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_EMPTY_GRANT, value);
+    if (value < cioq.empty_grants[i] &&
+        value >= cioq.empty_grants_to(i, cioq.next_slot - 1 - EMPTY_GRANT_LAG))
+      value = cioq.empty_grants[i];
     check_count(where, "CIOQ_EMPTY_GRANT", value, cioq.empty_grants[i]);
     read_cioq_counter(i, lbs_reg_pkg::LBS_CNT_CIOQ_VETOED, value);
     check_count(where, "CIOQ_VETOED", value, cioq.vetoed_rows[i]);
