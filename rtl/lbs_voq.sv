@@ -764,12 +764,14 @@ module lbs_voq #(
   // Long cells, of more than 229 bytes. A cell's long flag travels with its end count, in the
   // link word and in head and second flags beside head_nends_q and second_nends_q, and every
   // queue counts its long cells. The total takes a cell from the cycle after its handshake and
-  // lets it go two cycles after its dequeue or removal, so every term is registered.
+  // lets it go two cycles after its dequeue or truncation and three after a flush, so every term
+  // is registered.
   logic                        link_next_long;
   logic   [        Queues-1:0] head_long_q;
   logic   [        Queues-1:0] second_long_q;
   count_t [        Queues-1:0] long_count_q;
   logic                        deq_long_q;
+  count_t [       Classes-1:0] flush_part_q;
   count_t                      flush_long;
   count_t                      flush_long_q;
   count_t                      trunc_long_q;
@@ -828,13 +830,22 @@ module lbs_voq #(
     end
   end
 
-  always_comb begin
-    flush_long = '0;
-    for (int c = 0; c < Classes; c++) begin
-      if (detach_hit[queue_of_class(detach_dst, queue_t'(c))]) begin
-        flush_long = flush_long + long_count_q[queue_of_class(detach_dst, queue_t'(c))];
+  // A flush's long cells are picked out in its own cycle and added up in the next, which keeps
+  // the wide select and the sum in separate cycles. The total lets them go a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_part_q <= '0;
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        flush_part_q[c] <= detach_hit[queue_of_class(detach_dst, queue_t'(c))] ?
+            long_count_q[queue_of_class(detach_dst, queue_t'(c))] : '0;
       end
     end
+  end
+
+  always_comb begin
+    flush_long = '0;
+    for (int c = 0; c < Classes; c++) flush_long = flush_long + flush_part_q[c];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -272,6 +272,8 @@ module tb_lbs_voq;
   longint long_in;
   longint long_out;
   longint long_out_prev;
+  longint long_flush_out;
+  longint long_flush_prev[2];
   longint n_dst_checks;
   longint dst_cells_max;
   longint long_cells_max;
@@ -470,6 +472,8 @@ module tb_lbs_voq;
     long_in = 0;
     long_out = 0;
     long_out_prev = 0;
+    long_flush_out = 0;
+    long_flush_prev = '{0, 0};
   endtask
 
   task automatic check_outputs();
@@ -485,12 +489,15 @@ module tb_lbs_voq;
       if (n > dst_cells_max) dst_cells_max = n;
     end
     n_dst_checks++;
-    if (longint'(long_cells) != long_in - long_out_prev) begin
-      tb_error($sformatf(
-               "cycle %0d: long_cells %0d, model %0d", cyc, long_cells, long_in - long_out_prev));
+    // A flush's long cells leave the total one cycle after those of a dequeue or truncation
+    if (longint'(long_cells) != long_in - long_out_prev - long_flush_prev[1]) begin
+      tb_error($sformatf("cycle %0d: long_cells %0d, model %0d", cyc, long_cells,
+                         long_in - long_out_prev - long_flush_prev[1]));
     end
     if (longint'(long_cells) > long_cells_max) long_cells_max = longint'(long_cells);
     long_out_prev = long_out;
+    long_flush_prev[1] = long_flush_prev[0];
+    long_flush_prev[0] = long_flush_out;
 
     // Dequeue responses
     if (deq_exp.size() > 0 && deq_exp[0].due == cyc) begin
@@ -696,7 +703,7 @@ module tb_lbs_voq;
         if (vis[q].size() >= 4096) tb_error("a flush of 4,096 cells is outside the model");
         n_flushed_model += vis[q].size();
         n_flushed_ends_model += ends_of(q);
-        long_out += long_of(q);
+        long_flush_out += long_of(q);
         vis[q].delete();
       end
       flush_skip_exp.push_back(e);
