@@ -35,16 +35,18 @@ Missed targets
   the others, and such paths move by up to 560 ps (see "Synthesis and timing", section "Spread
   between runs"). With a fan-out limit of 16 added to the synthesis constraints, which would also
   change the layout build's netlists and is therefore not adopted, the same RTL met the clock with
-  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af).
+  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af). The one run
+  with the CIOQ mode (commit 6fa4b09) has -100.8 ps and -20.1 ps in the long-cell count of lbs_voq,
+  with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). The first of the
+  two paths was split over two cycles afterwards, with no new run.
 
 Features not yet built
 ----------------------
 
-* Closure of the CIOQ mode. The whole design with lbs_cioq_sched has not been through
-  ``make synth`` to its end (the unit alone met 2,350 ps at N = 32 with +46.3 ps,
-  ``make synth-lbs_cioq_sched``), lbs_cioq_sched and the units changed for the mode have not been
-  laid out again (``make pnr``, ``make eq``, ``make gate``), and the mode has no cover points, no
-  formal proofs and no mutant rows yet.
+* Closure of the CIOQ mode. lbs_cioq_sched and the units changed for the mode have not been laid
+  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points, no formal
+  proofs and no mutant rows yet, and the whole design has been synthesized with it only once
+  (see the clock entry above).
 * The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
   blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
   test, and in the fabric at N = 4 and N = 8.
