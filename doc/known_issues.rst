@@ -13,14 +13,10 @@ Failing tests
 * ``top_cioq_n4_uniform``: the largest VOQ occupancy of the last quarter is 10 cells above the
   second's (59, 69), against at most N = 4, although the design serves every cell where the
   shadow of the rules does.
-* ``top_cioq_reset_alone``: a receiver assertion of the design fails at the other nodes between
-  the victim's last cell and its hold-down, while every check of the testbench holds.
-* ``top_cioq_peer_dies``: the same receiver assertion fails at every surviving node once the
-  victim stops sending, while every check of the testbench holds.
-* ``top_cioq_lock_short``: the same receiver assertion fails when the victim loses lock, while every
-  check of the testbench holds.
 * ``top_cioq_link_cut``: under the rules a one-way cut vetoes the two rows at different nodes
-  unlike, so the voters split and leave, and the receiver assertion fails at the cut's receiver.
+  unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
+  list of the other that names it, and a missing list is no veto. Closing it needs, for example, a
+  relay of vetoes in the next list window, which would lengthen A.
 
 Missed targets
 --------------
