@@ -36,6 +36,12 @@ Missed targets
   with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). The first of the
   two paths was split over two cycles afterwards, with no new run.
 
+* CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
+  (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69
+  cells against 59 in the second, more than N above it. The random and diagonal patterns meet it.
+* A one-way link failure in CIOQ mode does not leave the other nodes in step
+  (``top_cioq_link_cut``): see the failing test above.
+
 Features not yet built
 ----------------------
 

@@ -161,6 +161,34 @@ any frame table, and keeps each run under a minute for CI. The tests of mode cha
 tables, table errors, signatures, degraded tables, relock, reset and joining peers are listed with
 the design review rows B1 to B5 in `doc/design_review.rst`.
 
+### CIOQ mode
+
+The scheduler's unit test runs lbs_cioq_sched at N = 32, 8 and 4 against the fabric model of the
+schedule tool (`dv/sched/lbs_cioq.py`), whose N copies of the scheduler exchange request blocks
+with lost cells, dying and resetting peers, excluded nodes and a corrupted peer. Every pick, request
+matrix, matching, request block, event count and voter state of the unit equals the model's in each
+of its 21 tests (`make test T=cioq_sched`). In the fabric tests four or eight lbs_top nodes switch
+from a frame table to a CIOQ bank, and a shadow CIOQ crossbar of the testbench runs the specified
+arbiter and agreement from its own queue account. Every matching of every node equals the shadow's
+and is maximal over its requests, and every cell reaches its output at its shadow match slot plus
+D(k). Traffic is offered at 0.9 of half the fabric's cell rate, because the mode carries at most half
+of the frame mode's host rate.
+
+| Test | Measured | Target | Make target |
+|---|---|---|---|
+| Random admissible rates, N = 4, 1,056 rounds | no cell lost, largest VOQ occupancy per quarter 50, 57, 57, 59 | last quarter at most N above the second | `make test T=top_cioq_n4_random` |
+| Diagonal, N = 4, 1,056 rounds | no cell lost, 53, 58, 56, 60 | the same | `make test T=top_cioq_n4_diagonal` |
+| Uniform, N = 4, 1,056 rounds | no cell lost, 48, 59, 61, 69 (missed, listed) | the same | `make test T=top_cioq_n4_uniform` |
+| Single cells on an idle fabric, N = 4 | worst 200 cycles from append to acceptance | 95 slots plus 32 cycles (222 cycles) | `make test T=top_cioq_n4_latency` |
+| The same, N = 8 | worst 258 cycles | 127 slots plus 32 cycles (286 cycles) | `make test T=top_cioq_n8_latency` |
+| Payload bytes carrying packet data with `CIOQ_CTRL.EN` in effect, backlogged 64 to 1,518-byte packets | 95.42% in frame mode, 95.42% in CIOQ mode | at least 95% | `make test T=top_cioq_efficiency` |
+| `CIOQ_CTRL.EN` set with 240-byte cells queued and 235-byte cells open | `ACTIVE` only after the drain, every packet byte-exact | no block over packet bytes | `make test T=top_cioq_enable` |
+| A node reset, a node killed, a lost block, a short lock loss, N = 4 | every other node stays in step, no conflict counted | the same | `make test T='top_cioq_(reset_alone\|peer_dies\|lost_block\|lock_short)'` |
+
+The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_random` are in
+`dv/top/lbs_top_cioq.nightly` for their run time. A one-way link cut still splits the nodes
+(`top_cioq_link_cut`, listed in `doc/known_issues.rst`).
+
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,065 cells) | at least 95% | `make test T=top_efficiency_t64` |
