@@ -724,17 +724,27 @@ module lbs_cioq_sched
 `ifndef SYNTHESIS
   // Checks of the time base and the block's slot hold once the time has run on for a few
   // cycles, since a reset, a relock or a timing relearn makes it jump.
+  // The logic tracks only the low bits of the time, which a relearn can leave unchanged while
+  // the upper bits jump, so these checks also follow the whole slot number.
   logic [LBS_SLOT_W-1:0] sva_ahead;
   logic [           3:0] sva_history;
   logic                  sva_steady;
+  logic [LBS_SLOT_W-1:0] sva_expect_slot;
+  logic                  sva_time_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sva_history <= '0;
-    else sva_history <= {sva_history[2:0], time_ok};
+    if (!rst_n) begin
+      sva_history     <= '0;
+      sva_expect_slot <= '0;
+    end else begin
+      sva_history     <= {sva_history[2:0], sva_time_ok};
+      sva_expect_slot <= slot_time.slot + LBS_SLOT_W'(slot_time.odd);
+    end
   end
 
-  assign sva_ahead  = slot_plus(slot_time.slot, 3'd3);
-  assign sva_steady = time_ok && (sva_history == '1);
+  assign sva_time_ok = time_ok && (slot_time.slot == sva_expect_slot);
+  assign sva_ahead   = slot_plus(slot_time.slot, 3'd3);
+  assign sva_steady  = sva_time_ok && (sva_history == '1);
 
   a_step_odd :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> slot_time.odd);
