@@ -229,6 +229,23 @@ def attempt(test, model, args, build):
     return True, "", elapsed, cpu
 
 
+# A job starts only while this much memory is free, or when it would run alone. A four-node or
+# eight-node fabric grows to about 4 GiB in the simulator, and several of them started together
+# on a machine of 24 GiB ran it out of memory.
+MEMORY_FLOOR_GIB = 5.0
+
+
+def available_gib():
+    try:
+        with open("/proc/meminfo") as meminfo:
+            for line in meminfo:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) / 1048576
+    except (OSError, ValueError):
+        pass
+    return float("inf")
+
+
 class Scheduler:
     """Worker threads that take the most urgent task first and hold processor tokens while it
     runs, so that the simulator threads of every job together stay within --cpus."""
@@ -252,6 +269,9 @@ class Scheduler:
             with self.cond:
                 while True:
                     entry = next((e for e in sorted(self.queue) if e[2] <= self.tokens), None)
+                    if entry and self.active > 0 and available_gib() < MEMORY_FLOOR_GIB:
+                        self.cond.wait(timeout=5)
+                        continue
                     if entry or (not self.queue and self.active == 0):
                         break
                     self.cond.wait()
