@@ -424,6 +424,19 @@ module lbs_cioq_agree
     end
   end
 
+  // A decision still in the pipeline when the time jumps belongs to the old time, and the
+  // records it would write were cleared by the jump, so none lands until the time has run on
+  // for as long as the pipeline is deep.
+  logic [3:0] settle_q;
+  logic       settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else settle_q <= {settle_q[2:0], time_ok};
+  end
+
+  assign settled = time_ok && (settle_q == '1);
+
   // Decision, third cycle: the counts of vetoed rows, h and m
   logic               d_valid;
   logic [ VOTE_W-1:0] d_round;
@@ -447,7 +460,7 @@ module lbs_cioq_agree
       d_held    <= 1'b0;
       d_opened  <= 1'b0;
     end else begin
-      d_valid <= v_valid;
+      d_valid <= v_valid && settled;
       if (v_valid) begin
         d_round   <= v_round;
         d_slice   <= v_slice;
