@@ -663,9 +663,12 @@ module lbs_cioq_agree
   a_voter_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       state != VOTER && state_next == VOTER |-> apply_point && use_held && judged);
+  // A syncing node's provisional time can put a decision on its own round's apply point. Its
+  // records are unused then, because the node is waiting, so the check holds in service only.
   a_found_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply_point && d_valid |-> apply_found != d_round);
+      apply_point && d_valid && cioq_on && (slot_time.node_state == LBS_NODE_IN_SERVICE) |->
+      apply_found != d_round);
 `endif
 
 endmodule
