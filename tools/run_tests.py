@@ -142,6 +142,13 @@ class Model:
         folder = test.source.parent.name
         self.rank = 0 if test.top == "tb_lbs_mixed" else 1 if folder == "top" else 2
         self.threads = 1
+        # Largest resident memory of a run of this model so far, in GiB
+        self.peak = 0.0
+        self.guess = GUESS_TOP_GIB if folder == "top" else GUESS_UNIT_GIB
+
+    def reserve(self):
+        """Memory that a run of this model holds back when it starts."""
+        return self.peak * 1.15 + 0.25 if self.peak else self.guess
 
     def prepare(self):
         flist = self.tests[0].source.parent / f"{self.top}.f"
@@ -200,6 +207,7 @@ def attempt(test, model, args, build):
                                     stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as exc:
             return False, f"cannot start {args.simulator}: {exc}", 0.0, 0.0
+        RUNNING_GROUPS[threading.get_ident()] = proc.pid
         expired = threading.Event()
 
         def expire():
@@ -212,6 +220,8 @@ def attempt(test, model, args, build):
         proc.returncode = code = os.waitstatus_to_exitcode(code)
     elapsed = time.monotonic() - start
     cpu = usage.ru_utime + usage.ru_stime
+    # Linux gives the peak in KiB
+    model.peak = max(model.peak, usage.ru_maxrss / 1048576)
     if expired.is_set():
         return False, f"time-out after {args.timeout:.0f} s", elapsed, cpu
 
@@ -229,65 +239,102 @@ def attempt(test, model, args, build):
     return True, "", elapsed, cpu
 
 
-# A job starts only while this much memory is free, or when it would run alone. A four-node or
-# eight-node fabric grows to about 4 GiB in the simulator, and several of them started together
-# on a machine of 24 GiB ran it out of memory.
-MEMORY_FLOOR_GIB = 5.0
+# Memory. A fabric testbench grows to about 4 GiB in the simulator over its first minutes, so
+# the free memory at a job's start says little: several fabric runs started together on a machine
+# of 24 GiB ran it out of memory. Each job therefore reserves the peak that its model has shown
+# (a guess until the model's first run ends), and a job starts only while the free memory, less
+# what the running jobs are still expected to grow by and a margin for the processes that run
+# beside the tests, holds its reservation, or when it would run alone.
+MEMORY_MARGIN_GIB = 2.0
+GUESS_TOP_GIB = 4.5
+GUESS_UNIT_GIB = 1.5
 
 
-def available_gib():
+def meminfo_gib(field):
     try:
         with open("/proc/meminfo") as meminfo:
             for line in meminfo:
-                if line.startswith("MemAvailable:"):
+                if line.startswith(field + ":"):
                     return int(line.split()[1]) / 1048576
     except (OSError, ValueError):
         pass
     return float("inf")
 
 
+def group_rss_gib(pgid):
+    """Resident memory of every process in one process group."""
+    total = 0
+    for entry in os.scandir("/proc"):
+        if not entry.name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry.name}/stat") as stat:
+                fields = stat.read().rsplit(")", 1)[1].split()
+            if int(fields[2]) == pgid:
+                total += int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, ValueError, IndexError):
+            continue
+    return total / 2**30
+
+
+# The process group of the simulation that each worker thread runs now
+RUNNING_GROUPS = {}
+
+
 class Scheduler:
     """Worker threads that take the most urgent task first and hold processor tokens while it
-    runs, so that the simulator threads of every job together stay within --cpus."""
+    runs, so that the simulator threads of every job together stay within --cpus, and that start
+    a job only while memory holds its reservation (see above)."""
 
     def __init__(self, workers, tokens):
         self.tokens = tokens
         self.queue = []
         self.order = 0
-        self.active = 0
+        self.active = {}
         self.cond = threading.Condition()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
 
-    def submit(self, rank, need, task):
+    def submit(self, rank, need, task, memory=lambda: 0.0):
         with self.cond:
-            self.queue.append((rank, self.order, min(need, self.tokens), task))
+            self.queue.append((rank, self.order, min(need, self.tokens), task, memory))
             self.order += 1
             self.cond.notify_all()
+
+    def memory_fits(self, reserve):
+        growth = 0.0
+        for ident, held in self.active.items():
+            pgid = RUNNING_GROUPS.get(ident)
+            grown = group_rss_gib(pgid) if pgid else 0.0
+            growth += max(0.0, held - grown)
+        return meminfo_gib("MemAvailable") - growth - MEMORY_MARGIN_GIB >= reserve
 
     def work(self):
         while True:
             with self.cond:
                 while True:
-                    entry = next((e for e in sorted(self.queue) if e[2] <= self.tokens), None)
-                    if entry and self.active > 0 and available_gib() < MEMORY_FLOOR_GIB:
-                        self.cond.wait(timeout=5)
+                    entry = next((e for e in sorted(self.queue, key=lambda e: e[:2])
+                                  if e[2] <= self.tokens), None)
+                    if entry and self.active and not self.memory_fits(entry[4]()):
+                        self.cond.wait(timeout=2)
                         continue
-                    if entry or (not self.queue and self.active == 0):
+                    if entry or (not self.queue and not self.active):
                         break
                     self.cond.wait()
                 if entry is None:
                     self.cond.notify_all()
                     return
                 self.queue.remove(entry)
-                _, _, need, task = entry
+                _, _, need, task, memory = entry
                 self.tokens -= need
-                self.active += 1
+                ident = threading.get_ident()
+                self.active[ident] = memory()
             try:
                 task()
             finally:
                 with self.cond:
                     self.tokens += need
-                    self.active -= 1
+                    del self.active[ident]
+                    RUNNING_GROUPS.pop(ident, None)
                     self.cond.notify_all()
 
     def run(self):
@@ -419,10 +466,27 @@ def main():
         if done and not args.keep_builds:
             shutil.rmtree(model.cache, ignore_errors=True)
 
+    retried = set()
+
+    def killed_outside(test, reason):
+        """A run killed by signal 9 that the runner did not send (its time-out reports
+        otherwise) was ended by the kernel for memory. It runs once more, reported as such,
+        reserving half again its model's peak."""
+        if not reason.startswith("exit -9") or test.name in retried:
+            return False
+        retried.add(test.name)
+        print(f"RERUN {test.name}: ended by signal 9 from outside the runner (the kernel's "
+              f"memory limit); it runs once more", flush=True)
+        return True
+
     def run_task(test, model):
         ok, reason, elapsed, cpu = run_one(test, model, args, build=False)
         with lock:
             counts["runs"] += cpu
+        if not ok and killed_outside(test, reason):
+            scheduler.submit((model.rank, 1), model.threads, lambda: run_task(test, model),
+                             lambda: model.reserve() * 1.5)
+            return
         report(test, ok, reason, elapsed, cpu)
         finish(model)
 
@@ -437,6 +501,10 @@ def main():
         ok, reason, elapsed, cpu = run_one(first, model, args, build=True)
         with lock:
             counts["build"] += cpu
+        if not ok and killed_outside(first, reason):
+            scheduler.submit((model.rank, 0), args.build_threads, lambda: build_task(model),
+                             lambda: model.reserve() * 1.5)
+            return
         if reason.startswith("build error"):
             model.error = reason
         report(first, ok, reason, elapsed, cpu)
@@ -447,11 +515,13 @@ def main():
             finish(model)
             return build_task(model)
         for test in rest:
-            scheduler.submit((model.rank, 1), model.threads, lambda t=test: run_task(t, model))
+            scheduler.submit((model.rank, 1), model.threads, lambda t=test: run_task(t, model),
+                             model.reserve)
         finish(model)
 
     for model in models.values():
-        scheduler.submit((model.rank, 0), args.build_threads, lambda m=model: build_task(m))
+        scheduler.submit((model.rank, 0), args.build_threads, lambda m=model: build_task(m),
+                         model.reserve)
     scheduler.run()
 
     # A test that reported nothing is a failure, never a skip
