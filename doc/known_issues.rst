@@ -20,8 +20,14 @@ Failing tests
   that. The cause in the stimulus has not been found.
 * ``top_cioq_link_cut``: under the rules a one-way cut vetoes the two rows at different nodes
   unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
-  list of the other that names it, and a missing list is no veto. Closing it needs, for example, a
-  relay of vetoes in the next list window, which would lengthen A.
+  list of the other that names it, and a missing list is no veto. A node that misses a peer's list
+  cannot tell a cut toward itself from a peer that died, which must not stop the others, so no rule
+  on the blocks alone closes it. A relay of vetoes in the next list window would, but it lengthens A
+  by one round, and at *N* = 32 (A − 1 + K) · *N* would then exceed the 255 that 8-bit counts hold.
+  The other way is to keep sending blocks in status cells toward a peer held down, which that peer
+  takes for the block without counting the sender alive. Then only the row of the node that cannot
+  be heard is vetoed, at every node alike. It changes the transmit and liveness rules of both modes
+  and is not built.
 
 Missed targets
 --------------
