@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import json
 import os
 import random
@@ -26,7 +27,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 TABLE_NOTE = ("# Deliberate one-line RTL faults for mutation testing. Each is applied to a copy "
               "of rtl/ under build/mutants/, never to rtl/ itself.")
 UNITS = ["pack", "voq", "sched_tbl", "slot_sel", "fab_tx", "fab_rx", "mid", "slot_timer",
-         "reasm", "egress", "csr", "bvn_sel", "bvn_check"]
+         "reasm", "egress", "csr", "bvn_sel", "bvn_check", "cioq_sched", "cioq_arb",
+         "cioq_counts", "cioq_agree", "cioq_round"]
 MAX_WAIVED = 2
 PROOF_CONFIGS = ("N4", "N4_MIN")
 
@@ -166,6 +168,14 @@ def changed_lines(revision):
     return changed
 
 
+def line_filter(candidate, rule):
+    """Whether a candidate passes one --lines rule, a file pattern with an optional regular
+    expression that the line's text must match, as in rtl/lbs_csr*.sv:(?i)cioq."""
+    pattern, _, regex = rule.partition(":")
+    return fnmatch.fnmatch(candidate["file"], pattern) and \
+        (not regex or re.search(regex, candidate["old"]) is not None)
+
+
 def draw(args):
     out = Path(args.out)
     rows = read_table(out) if out.exists() else []
@@ -177,6 +187,8 @@ def draw(args):
     if args.changed_since:
         changed = changed_lines(args.changed_since)
         pool = [c for c in pool if c["line"] in changed.get(c["file"], ())]
+    if args.lines:
+        pool = [c for c in pool if any(line_filter(c, rule) for rule in args.lines)]
     keys = {f"{c['file']}:{c['line']}": c for c in pool}
     order = [keys[key] for key in shuffled(sorted(keys), args.seed)]
     units = shuffled(sorted({c["unit"] for c in pool}), args.seed)
@@ -582,6 +594,9 @@ def main():
     drawing.add_argument("--add", action="store_true", help="append rows to an existing table")
     drawing.add_argument("--changed-since", metavar="REVISION",
                          help="draw only from rtl/ lines added or changed since this revision")
+    drawing.add_argument("--lines", action="append", default=[], metavar="GLOB[:REGEX]",
+                         help="draw only from files that match GLOB, and there from lines that "
+                         "match REGEX; a line may pass any of several rules")
     running = commands.add_parser("run", help="run every selected mutant against its test")
     running.add_argument("--table", default=str(TABLE))
     running.add_argument("--runner", required=True, help="test runner command")
