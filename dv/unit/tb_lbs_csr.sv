@@ -1669,6 +1669,17 @@ module tb_lbs_csr;
     for (int c = LBS_IRQ_CIOQ_MISSED; c <= LBS_IRQ_CIOQ_EMPTY_GRANT; c++) begin
       if (!data[c]) fail($sformatf("cause %0d not raised", c));
     end
+
+    // Cleared causes stay clear while no event comes
+    write_reg(LBS_REG_IRQ_STATUS, '1);
+    quiet();
+    read_reg(LBS_REG_IRQ_STATUS, data);
+    if (data !== word_t'(status_snapshot)) begin
+      fail($sformatf("IRQ_STATUS %h after a clear, expected %h", data, status_snapshot));
+    end
+    for (int c = LBS_IRQ_CIOQ_MISSED; c <= LBS_IRQ_CIOQ_EMPTY_GRANT; c++) begin
+      if (data[c]) fail($sformatf("cause %0d raised with no event", c));
+    end
     slot_time.node_state = LBS_NODE_UNLOCKED;
   endtask
 
