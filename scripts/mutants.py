@@ -280,9 +280,18 @@ def rtl_sources(root):
 
 def block_targets(text, number):
     """Signals assigned by the always_comb block or assign statement of a line, or None where the
-    line is in neither. Every effect of the line leaves its block through these."""
+    line is in neither. Every effect of the line leaves its block through these. For a line of a
+    function they are the signals of every block that calls it."""
     lines = [l.split("//", 1)[0] for l in text.split("\n")]
     index = number - 1
+    callee = function_of(lines, index)
+    if callee:
+        calls = [i for i, l in enumerate(lines) if re.search(rf"\b{callee}\s*\(", l)
+                 and not re.match(r"\s*function\b", l)]
+        if not calls or any(function_of(lines, i) for i in calls):
+            return None
+        found = [block_targets(text, i + 1) for i in calls]
+        return None if None in found else sorted(set().union(*found))
     if re.match(r"\s*assign\b", lines[index]):
         return re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", lines[index].split("=", 1)[0])[1:]
     start = next((i for i in range(index, -1, -1)
@@ -304,6 +313,16 @@ def block_targets(text, number):
     for group in re.findall(r"\{([^{}]*)\}\s*=(?!=)", block):
         names |= set(re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", group))
     return sorted(names - {"always_comb"})
+
+
+def function_of(lines, index):
+    """The name of the function whose body holds a line, or None."""
+    for i in range(index, -1, -1):
+        if re.match(r"\s*endfunction\b", lines[i]) and i < index:
+            return None
+        if match := re.match(r"\s*function\b.*?(\w+)\s*\(", lines[i]):
+            return match.group(1)
+    return None
 
 
 def read_script(root, top, config, models):
@@ -453,6 +472,12 @@ def prove_reset(row, top, config, models, folder, work, deadline):
     # miter and leaves PDR only the registers that the change touches
     output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; &get; &scorr; &put; "
                        "scleanup; print_stats; pdr"], work, log, deadline)
+    if output is not None and "The network is combinational" in output:
+        # Synthesis merged the two copies, or the merge took every register, and PDR needs one.
+        # The miter as written is then proved by ABC's general prover.
+        output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; print_stats; dprove"],
+                          work, log, deadline)
+        return output is not None and re.search(r"^UNSATISFIABLE\b", output, re.M) is not None
     return output is not None and "Property proved" in output
 
 
