@@ -22,6 +22,11 @@ Failing tests
   unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
   list of the other that names it, and a missing list is no veto. Closing it needs, for example, a
   relay of vetoes in the next list window, which would lengthen A.
+* ``mutants.m56``: the mutant keeps a capture of ``lbs_cioq_counts`` open for every row after its
+  count part or a zero, so that a later count part of the row would overwrite it. The cyclic fabric
+  gives each receiver one cell from each sender per round, so no test can send such a part. A proof
+  would have to assume that pattern, because a block may come twice at the scheduler's ports, and
+  none was tried.
 
 Missed targets
 --------------
@@ -51,8 +56,8 @@ Features not yet built
 ----------------------
 
 * Closure of the CIOQ mode. lbs_cioq_sched and the units changed for the mode have not been laid
-  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points, no formal
-  proofs and no mutant rows yet, and the whole design has been synthesized with it only once
+  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points and no formal
+  proofs yet, and the whole design has been synthesized with it only once
   (see the clock entry above).
 * The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
   blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
@@ -60,6 +65,15 @@ Features not yet built
 
 Weaknesses
 ----------
+
+* The specification ("CIOQ mode", "Request blocks") does not say what a scheduler does with a
+  second count part from one sender in one count window. lbs_cioq_counts keeps the first and the
+  reference model keeps the last. The fabric port cannot deliver one, since each receive slot
+  connects one sender, but the rule is what mutant m56 would need for a test.
+
+* The signature check of ``cioq_smoke`` cannot see a fault that adds the parity of a step's inputs
+  (mutant m50), because the inputs of every step of its traffic had even parity. Why was not looked
+  into. ``cioq_sched_n4_frames`` kills m50.
 
 * After a relock at N = 8 (``top_relock_counts_n8``, the CIOQ bit off) a syncing node's scheduler
   made a decision in the cycle of its own round's apply point, which its assertion
