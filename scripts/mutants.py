@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import json
 import os
 import random
@@ -26,7 +27,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 TABLE_NOTE = ("# Deliberate one-line RTL faults for mutation testing. Each is applied to a copy "
               "of rtl/ under build/mutants/, never to rtl/ itself.")
 UNITS = ["pack", "voq", "sched_tbl", "slot_sel", "fab_tx", "fab_rx", "mid", "slot_timer",
-         "reasm", "egress", "csr", "bvn_sel", "bvn_check"]
+         "reasm", "egress", "csr", "bvn_sel", "bvn_check", "cioq_sched", "cioq_arb",
+         "cioq_counts", "cioq_agree", "cioq_round"]
 MAX_WAIVED = 2
 PROOF_CONFIGS = ("N4", "N4_MIN")
 
@@ -166,6 +168,14 @@ def changed_lines(revision):
     return changed
 
 
+def line_filter(candidate, rule):
+    """Whether a candidate passes one --lines rule, a file pattern with an optional regular
+    expression that the line's text must match, as in rtl/lbs_csr*.sv:(?i)cioq."""
+    pattern, _, regex = rule.partition(":")
+    return fnmatch.fnmatch(candidate["file"], pattern) and \
+        (not regex or re.search(regex, candidate["old"]) is not None)
+
+
 def draw(args):
     out = Path(args.out)
     rows = read_table(out) if out.exists() else []
@@ -177,6 +187,8 @@ def draw(args):
     if args.changed_since:
         changed = changed_lines(args.changed_since)
         pool = [c for c in pool if c["line"] in changed.get(c["file"], ())]
+    if args.lines:
+        pool = [c for c in pool if any(line_filter(c, rule) for rule in args.lines)]
     keys = {f"{c['file']}:{c['line']}": c for c in pool}
     order = [keys[key] for key in shuffled(sorted(keys), args.seed)]
     units = shuffled(sorted({c["unit"] for c in pool}), args.seed)
@@ -268,9 +280,18 @@ def rtl_sources(root):
 
 def block_targets(text, number):
     """Signals assigned by the always_comb block or assign statement of a line, or None where the
-    line is in neither. Every effect of the line leaves its block through these."""
+    line is in neither. Every effect of the line leaves its block through these. For a line of a
+    function they are the signals of every block that calls it."""
     lines = [l.split("//", 1)[0] for l in text.split("\n")]
     index = number - 1
+    callee = function_of(lines, index)
+    if callee:
+        calls = [i for i, l in enumerate(lines) if re.search(rf"\b{callee}\s*\(", l)
+                 and not re.match(r"\s*function\b", l)]
+        if not calls or any(function_of(lines, i) for i in calls):
+            return None
+        found = [block_targets(text, i + 1) for i in calls]
+        return None if None in found else sorted(set().union(*found))
     if re.match(r"\s*assign\b", lines[index]):
         return re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", lines[index].split("=", 1)[0])[1:]
     start = next((i for i in range(index, -1, -1)
@@ -292,6 +313,16 @@ def block_targets(text, number):
     for group in re.findall(r"\{([^{}]*)\}\s*=(?!=)", block):
         names |= set(re.findall(r"(?<![\w.$'])([A-Za-z_]\w*)", group))
     return sorted(names - {"always_comb"})
+
+
+def function_of(lines, index):
+    """The name of the function whose body holds a line, or None."""
+    for i in range(index, -1, -1):
+        if re.match(r"\s*endfunction\b", lines[i]) and i < index:
+            return None
+        if match := re.match(r"\s*function\b.*?(\w+)\s*\(", lines[i]):
+            return match.group(1)
+    return None
 
 
 def read_script(root, top, config, models):
@@ -441,6 +472,12 @@ def prove_reset(row, top, config, models, folder, work, deadline):
     # miter and leaves PDR only the registers that the change touches
     output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; &get; &scorr; &put; "
                        "scleanup; print_stats; pdr"], work, log, deadline)
+    if output is not None and "The network is combinational" in output:
+        # Synthesis merged the two copies, or the merge took every register, and PDR needs one.
+        # The miter as written is then proved by ABC's general prover.
+        output = run_step(["yosys-abc", "-c", f"read_aiger {miter.name}; print_stats; dprove"],
+                          work, log, deadline)
+        return output is not None and re.search(r"^UNSATISFIABLE\b", output, re.M) is not None
     return output is not None and "Property proved" in output
 
 
@@ -582,6 +619,9 @@ def main():
     drawing.add_argument("--add", action="store_true", help="append rows to an existing table")
     drawing.add_argument("--changed-since", metavar="REVISION",
                          help="draw only from rtl/ lines added or changed since this revision")
+    drawing.add_argument("--lines", action="append", default=[], metavar="GLOB[:REGEX]",
+                         help="draw only from files that match GLOB, and there from lines that "
+                         "match REGEX; a line may pass any of several rules")
     running = commands.add_parser("run", help="run every selected mutant against its test")
     running.add_argument("--table", default=str(TABLE))
     running.add_argument("--runner", required=True, help="test runner command")
