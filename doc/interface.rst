@@ -1802,10 +1802,11 @@ holds down). A node uses its own parts directly, so it never misses them.
 
 A receiver takes a block from a good first-stage cell (see `Receive checks`_) whose ``valid_bytes``
 is at most 229 and whose ``present`` bit is 1. It places both parts by the cell's receive slot, which
-is the sender's transmit slot. The missed list names the nodes, other than the sender and those
-excluded for round *r*′, whose count part of C(*r*′) the sender did not receive. A node that
-entered service after the first slot of C(*r*′) sends 63 for it and counts nothing for it in
-``CNT_CIOQ_MISSED``. Every node closes
+is the sender's transmit slot. From each sender it takes at most one count part of C(*r*) and one
+list part of L(*r*′), the first that passes these checks, and it ignores any later one. The missed
+list names the nodes, other than the sender and those excluded for round *r*′, whose count part of
+C(*r*′) the sender did not receive. A node that entered service after the first slot of C(*r*′)
+sends 63 for it and counts nothing for it in ``CNT_CIOQ_MISSED``. Every node closes
 its list of C(*r*′) before L(*r*′) begins, because the last count part of C(*r*′) has passed its
 receive checks at least Δ − λ\ :sub:`max` − 4 = 2 slots before the first cell of L(*r*′) is built.
 
