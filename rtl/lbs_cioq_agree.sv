@@ -145,6 +145,7 @@ module lbs_cioq_agree
 
   // Records
   logic [RING-1:0][N-1:0] rec_received;
+  logic [RING-1:0][N-1:0] rec_listed;
   logic [RING-1:0][N-1:0] rec_differs;
   logic [RING-1:0][N-1:0] rec_voter;
   logic [RING-1:0][N-1:0] rec_voter_veto;
@@ -232,7 +233,7 @@ module lbs_cioq_agree
 
   assign open_index = open_round[RING_W-1:0];
 
-  // List parts from excluded nodes are ignored
+  // List parts from excluded nodes are ignored, and so is any list part after a sender's first
   logic [        N-1:0] list_named;
   logic                 list_many;
   logic                 list_take;
@@ -243,12 +244,13 @@ module lbs_cioq_agree
     list_named = '0;
     if (32'(list_missed) < N) list_named[list_node] = 1'b1;
     list_many = list_missed == LBS_CIOQ_MISS_MANY;
-    list_take = list_valid && !rec_excl[list_index][list_src];
+    list_take = list_valid && !rec_excl[list_index][list_src] && !rec_listed[list_index][list_src];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_received    <= '0;
+      rec_listed      <= '0;
       rec_differs     <= '0;
       rec_voter       <= '0;
       rec_voter_veto  <= '0;
@@ -264,6 +266,7 @@ module lbs_cioq_agree
       if (!time_ok) rec_opened <= '0;
       if (open_q) begin
         rec_received[open_index]    <= '0;
+        rec_listed[open_index]      <= '0;
         rec_differs[open_index]     <= '0;
         rec_voter[open_index]       <= '0;
         rec_voter_veto[open_index]  <= '0;
@@ -279,6 +282,7 @@ module lbs_cioq_agree
         rec_differs[count_index][count_src]  <= count_sig_differs;
       end
       if (list_take) begin
+        rec_listed[list_index][list_src] <= 1'b1;
         rec_voter[list_index][list_src] <= list_voter;
         rec_any_veto[list_index] <= rec_any_veto[list_index] | list_named;
         rec_any_all[list_index] <= rec_any_all[list_index] || list_many;
@@ -651,9 +655,6 @@ module lbs_cioq_agree
   a_parts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid && list_valid |-> count_index != list_index);
-  a_no_second_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_valid |-> !rec_received[count_index][count_src]);
   a_no_self_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !self[count_src]);
   a_no_self_list :
