@@ -367,9 +367,12 @@ class Node:
         return Block(list(counts), sig, missed, self.voter_for(r_list))
 
     def receive(self, slot, src, block):
+        """Only a sender's first part of each window counts."""
         n = self.n
-        self.rx_counts.setdefault(count_window(slot, n), {})[src] = (block.counts, block.sig)
-        self.rx_lists.setdefault(list_window(slot, n), {})[src] = (block.missed, block.voter)
+        self.rx_counts.setdefault(count_window(slot, n), {}).setdefault(
+            src, (block.counts, block.sig))
+        self.rx_lists.setdefault(list_window(slot, n), {}).setdefault(
+            src, (block.missed, block.voter))
 
     def close_window(self, r):
         """End of C(r): the missed list and the missed counter."""
@@ -509,6 +512,7 @@ class Scenario:
         self.light = []  # (i, k, slot): single cells, each delivered within the delay bound
         self.expect_out_of_step_at_start = False  # the unit leaves the voters at a frame start
         self.expect_holding_crossing = False  # the unit holds over a frame start
+        self.repeats = None  # (first, last round): a second block to the unit in its own slots
 
 
 class Fabric:
@@ -571,6 +575,8 @@ class Fabric:
         for sender, receiver, r in sc.lose_list_parts:
             first = list_window_start(base_round + r, n)
             self.lost.add((sender, receiver, self.window_slot(sender, receiver, first)))
+        self.repeat_rng = random.Random(sc.seed + 1000)
+        self.changed_parts = {}  # (sender, slot) -> the parts of the cell to the unit to change
 
     def out_of_step(self, node, r):
         self.out_of_step_nodes.setdefault(node.id, []).append(r)
@@ -645,6 +651,51 @@ class Fabric:
             if block.missed == MISS_NONE and self.rng.random() < sc.loss_rate:
                 return True
         return False
+
+    def changed(self, block, parts):
+        """A block whose count part, list part or both differ from the sender's."""
+        rng = self.repeat_rng
+        counts, sig, missed, voter = list(block.counts), block.sig, block.missed, block.voter
+        if "count" in parts:
+            counts = [(c + 1 + rng.randrange(COUNT_MAX)) % (COUNT_MAX + 1) for c in counts]
+            sig ^= 1 + rng.randrange(0xFFFF)
+        if "list" in parts:
+            codes = [x for x in list(range(self.n)) + [MISS_NONE, MISS_MANY] if x != missed]
+            missed = rng.choice(codes)
+            voter = voter != (rng.randrange(4) == 0)
+        return Block(counts, sig, missed, voter)
+
+    def repeat(self, slot):
+        """A second block to the unit in the slot in which it sends to itself, from a sender
+        whose own cell to it lies in the same count window and the same list window. Of the two
+        parts of each window the first carries the sender's block and the later one other values,
+        so that a unit that keeps a later part gets other requests or vetoes than its peers."""
+        n = self.n
+        sc = self.sc
+        dut = sc.dut
+        r = slot // n - self.first_frame // n
+        if sc.repeats is None or not sc.repeats[0] <= r <= sc.repeats[1]:
+            return
+        excluded = self.frames.of(slot).excluded
+        senders = [p for p in range(n) if p != dut and p not in excluded
+                   and self.nodes[p].in_service and slot >= self.nodes[p].tx_from
+                   and not self.down(p, dut, slot)]
+        if not senders or not self.nodes[dut].host_up:
+            return
+        p = self.repeat_rng.choice(senders)
+        block = self.nodes[p].block_for(slot)
+        count_slot = self.window_slot(p, dut, count_window_start(count_window(slot, n), n))
+        list_slot = self.window_slot(p, dut, list_window_start(list_window(slot, n), n))
+        late = set()
+        for part, other in (("count", count_slot), ("list", list_slot)):
+            if other < slot:
+                late.add(part)
+            else:
+                self.changed_parts.setdefault((p, other), set()).add(part)
+        block = self.changed(block, late)
+        if self.nodes[dut].in_service:
+            self.nodes[dut].receive(slot, p, block)
+        self.trace.rx(slot, p, block)
 
     def run(self):
         n = self.n
@@ -739,10 +790,16 @@ class Fabric:
                 continue
             if self.lose(node.id, q, slot, block):
                 continue
+            parts = self.changed_parts.pop((node.id, slot), None)
+            if parts and q == sc.dut:
+                block = self.changed(block, parts)
             if q != node.id and nodes[q].in_service:
                 nodes[q].receive(slot, node.id, block)
             if q == sc.dut:
                 self.trace.rx(slot, node.id, block)
+
+        if slot % n == 0:
+            self.repeat(slot)
 
         # end of a count window
         if (slot + 1 - WINDOW_LEAD) % n == 0:
@@ -1303,6 +1360,11 @@ def scenarios():
     sc.veto_split.append((1, 52))
     sc.expect_split.add(1)
     sc.expect_out_of_step_at_start = True
+
+    # A second block from one sender in each of this node's own slots, with other values in the
+    # later part of each window
+    sc = add(Scenario("n8_repeat", n, dut=6, lam=2, seed=43, rounds=80))
+    sc.repeats = (0, 75)
 
     # The bit drops and takes effect again at this node, then at a peer
     sc = add(Scenario("n8_bit_off", n, dut=5, lam=3, seed=42, rounds=120))
