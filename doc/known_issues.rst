@@ -28,11 +28,6 @@ Failing tests
   takes for the block without counting the sender alive. Then only the row of the node that cannot
   be heard is vetoed, at every node alike. It changes the transmit and liveness rules of both modes
   and is not built.
-* ``mutants.m56``: the mutant keeps a capture of ``lbs_cioq_counts`` open for every row after its
-  count part or a zero, so that a later count part of the row would overwrite it. The cyclic fabric
-  gives each receiver one cell from each sender per round, so no test can send such a part. A proof
-  would have to assume that pattern, because a block may come twice at the scheduler's ports, and
-  none was tried.
 
 Missed targets
 --------------
@@ -71,11 +66,6 @@ Features not yet built
 
 Weaknesses
 ----------
-
-* The specification ("CIOQ mode", "Request blocks") does not say what a scheduler does with a
-  second count part from one sender in one count window. lbs_cioq_counts keeps the first and the
-  reference model keeps the last. The fabric port cannot deliver one, since each receive slot
-  connects one sender, but the rule is what mutant m56 would need for a test.
 
 * The signature check of ``cioq_smoke`` cannot see a fault that adds the parity of a step's inputs
   (mutant m50), because the inputs of every step of its traffic had even parity. Why was not looked
