@@ -501,13 +501,13 @@ Counts and captures
 A pair's count has at most one capture in flight, because K ≥ A. Beside ``c`` every pair therefore
 keeps the captured count ``q`` of that capture and the count ``g`` of its grants. From match slot
 (*r* + 1)\ *N* on, ``g`` counts the pair's grants, and every frame start sets it back to 0. When the
-count part of C(*r*) from input *i* arrives, the row's values of ``q`` are written, and at the
-decision point the rows that are not applied are set to 0. The apply is done one slot ahead of
-match slot (*r* + *A*)\ *N*: ``c`` is loaded with ``q`` − ``g``, floored at 0, together with its
-flags, so that the request of (*r* + *A*)\ *N* is formed exactly like any other, and the grant of
-(*r* + *A*)\ *N* − 1 is folded into the applied value in the next slot. Keeping ``q`` apart from
-``g`` is what lets a capture in flight over a frame start be applied less only the grants made
-since that frame start.
+first count part of C(*r*) from input *i* arrives, the row's values of ``q`` are written and the row
+stops taking count parts, and at the decision point the rows that are not applied are set to 0. The
+apply is done one slot ahead of match slot (*r* + *A*)\ *N*: ``c`` is loaded with ``q`` − ``g``,
+floored at 0, together with its flags, so that the request of (*r* + *A*)\ *N* is formed exactly
+like any other, and the grant of (*r* + *A*)\ *N* − 1 is folded into the applied value in the next
+slot. Keeping ``q`` apart from ``g`` is what lets a capture in flight over a frame start be applied
+less only the grants made since that frame start.
 
 The frame clear comes in the even cycle of slot *F* − 3 for a frame starting at *F*, one cycle
 after the apply that belongs to match slot *F*. The clear sets every count to 0 except those of a
@@ -528,12 +528,14 @@ lbs_cioq_agree keeps one record per round in flight, four at *N* ≥ 16 and eigh
 opens when the first cell of C(*r*) reaches the receive port, and it takes the round's excluded set
 which comes from the step of the round's first slot, kept in a ring of the same size, because a
 round belongs to the frame that holds its first slot and frames in the other modes can be as short
-as one round. Count parts set the sender's received bit and whether its
-signature differs from our own of round *r*. List parts from nodes that are not excluded set the
-sender's voter bit and add the named node (or every node, for 63) to two veto sets, one from voters'
-lists and one from all lists. Our own list is worked out from the record itself, and is used both in
-the blocks we send and at the decision. A received block is placed in the cycle after it arrives,
-and only a block of the previous receive slot is taken.
+as one round. Count parts set the sender's received bit and whether its signature differs from
+our own of round *r*. List parts from nodes that are not excluded set the sender's listed bit and
+voter bit and add the named node (or every node, for 63) to two veto sets, one from voters' lists
+and one from all lists. A count part whose sender's received bit is set, or a list part whose
+sender's listed bit is set, is ignored, so the sender's first part of each kind is the one that
+counts. Our own list is worked out from the record itself, and is used both in the blocks we send
+and at the decision. A received block is placed in the cycle after it arrives, and only a block of
+the previous receive slot is taken.
 
 The decision of round *r* starts in the even cycle after the last list part of L(*r*) has been
 placed, at receive slot (*r* + 3)\ *N* + W + Δ + 1. Its first cycle takes the record into flops, the

@@ -164,15 +164,16 @@ the design review rows B1 to B5 in `doc/design_review.rst`.
 ### CIOQ mode
 
 The scheduler's unit test runs lbs_cioq_sched at N = 32, 8 and 4 against the fabric model of the
-schedule tool (`dv/sched/lbs_cioq.py`), whose N copies of the scheduler exchange request blocks
-with lost cells, dying and resetting peers, excluded nodes and a corrupted peer. Every pick, request
-matrix, matching, request block, event count and voter state of the unit equals the model's in each
-of its 21 tests (`make test T=cioq_sched`). In the fabric tests four or eight lbs_top nodes switch
-from a frame table to a CIOQ bank, and a shadow CIOQ crossbar of the testbench runs the specified
-arbiter and agreement from its own queue account. Every matching of every node equals the shadow's
-and is maximal over its requests, and every cell reaches its output at its shadow match slot plus
-D(k). Traffic is offered at 0.9 of half the fabric's cell rate, because the mode carries at most half
-of the frame mode's host rate.
+schedule tool (`dv/sched/lbs_cioq.py`), whose N copies of the scheduler exchange request blocks with
+lost cells, dying and resetting peers, excluded nodes and a corrupted peer. One test also gives the
+unit a second block from one sender in a window, whose later parts it must ignore. Every pick,
+request matrix, matching, request block, event count and voter state of the unit equals the model's
+in each of its 22 tests (`make test T=cioq_sched`). In the fabric tests four or eight lbs_top nodes
+switch from a frame table to a CIOQ bank, and a shadow CIOQ crossbar of the testbench runs the
+specified arbiter and agreement from its own queue account. Every matching of every node equals the
+shadow's and is maximal over its requests, and every cell reaches its output at its shadow match
+slot plus D(k). Traffic is offered at 0.9 of half the fabric's cell rate, because the mode carries
+at most half of the frame mode's host rate.
 
 | Test | Measured | Target | Make target |
 |---|---|---|---|
