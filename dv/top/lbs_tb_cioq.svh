@@ -109,6 +109,7 @@ class lbs_tb_cioq;
   longint sig_differs[];
   longint voter_losses[];
   longint agreements = 0;
+  longint copies_compared = 0;
 
   // Counts and signatures are compared from this slot on, once a resync has settled
   longint compare_from = 0;
@@ -652,12 +653,19 @@ class lbs_tb_cioq;
     agree(t - 2 * nodes);
   endfunction
 
-  // Every node that votes for the round shows the same matching
+  // Every node that votes for the round shows the same matching. Behavioral peers act on the
+  // shadow's copies, so with them the voters' copies must agree as well.
+  bit copies_agree = 0;
+
+  // Nodes below this one carry a probed scheduler, the others are behavioral peers
+  int probed_nodes = LBS_MAX_NODES;
+
   function void agree(longint t);
     int first;
     longint r;
     if (!checking) return;
     r = lbs_tb_floor_div(t, nodes);
+    if (copies_agree) agree_copies(t, r);
     first = -1;
     for (int n = 0; n < nodes; n++) begin
       if (role_for(n, r) != VOTER || !observed.exists(key(t, n))) continue;
@@ -687,6 +695,37 @@ class lbs_tb_cioq;
     end
   endfunction
 
+  function void agree_copies(longint t, longint r);
+    int first;
+    first = -1;
+    for (int n = 0; n < nodes; n++) begin
+      if (role_for(n, r) != VOTER || !matching.exists(key(t, n))) continue;
+      if (first < 0) begin
+        first = n;
+        continue;
+      end
+      copies_compared++;
+      for (int i = 0; i < nodes; i++) begin
+        if (matching[key(t, n)][i] != matching[key(t, first)][i]) begin
+          lbs_tb_log::fail("cioq_copies", $sformatf(
+                           "match slot %0d: the copies of voters %0d and %0d grant input %0d outputs %0d and %0d",
+                           t,
+                           first,
+                           n,
+                           i,
+                           matching[key(
+                               t, first
+                           )][i],
+                           matching[key(
+                               t, n
+                           )][i]
+                           ));
+          return;
+        end
+      end
+    end
+  endfunction
+
   // The node's matching and requests against its copy, once the copy is a function of agreed
   // blocks
   function void compare(int unsigned n, longint t);
@@ -694,6 +733,7 @@ class lbs_tb_cioq;
     string where;
     if (!checking || !model.exact || synced_from[n] < 0 || t < synced_from[n] || t < compare_from)
       return;
+    if (int'(n) >= probed_nodes) return;
     where = $sformatf("node %0d, match slot %0d", n, t);
     if (!observed.exists(key(t, n))) begin
       lbs_tb_log::fail("cioq_obs_missing", $sformatf("%s: the scheduler showed no matching", where));
@@ -821,6 +861,28 @@ class lbs_tb_cioq;
 
   // ---------------------------------------------------------------------------------------
   // Request blocks on the transmit side
+
+  // The block that node p's copy puts in its first-stage cell of transmit slot s, for a
+  // behavioral peer: the count part of C(rc) and the list part of L(rl)
+  function void block_of(int unsigned p, longint slot, ref byte unsigned bytes[BLOCK_BYTES]);
+    longint rc;
+    longint rl;
+    int unsigned slice;
+    bit [15:0] sig;
+    rc = count_round(slot);
+    rl = list_round(slot);
+    slice = lbs_tb_mod(rc, slice_rounds);
+    foreach (bytes[b]) bytes[b] = 0;
+    if (capture.exists(key(rc, p))) begin
+      for (int b = 0; b < SLICE; b++) begin
+        if (slice * SLICE + b < nodes) bytes[b] = 8'(capture[key(rc, p)][slice*SLICE+b]);
+      end
+    end
+    sig = signature.exists(key(rc, p)) ? 16'(signature[key(rc, p)]) : 16'hffff;
+    bytes[8] = {1'b1, role_for(p, rl) == VOTER, 6'(missed(p, rl))};
+    bytes[9] = sig[7:0];
+    bytes[10] = sig[15:8];
+  endfunction
 
   function void check_block(int unsigned n, longint slot, lbs_tb_word_t word, bit is_data,
                             int unsigned valid_bytes);

@@ -95,7 +95,7 @@ module lbs_tb_ideal_node
       end
       if (fab_rx_valid) core.rx_word(cycle, fab_rx_data);
       if (flush_request) core.flush(cycle);
-      if (next % 2 == 0) core.match(core.slot_of(next));
+      if (next % 2 == 0) core.match_to(core.slot_of(next));
 
       s_axis_tready <= 1'b1;
       fab_tx_data <= core.tx_word(next);

@@ -33,6 +33,16 @@ package lbs_tb_ideal_pkg;
     // Peers held down, whose entries are masked as output and as intermediate
     bit down[int];
 
+    // CIOQ mode: the stand-in acts on its own row of the shadow scheduler's copy for it, sends
+    // request blocks from that copy and reports the blocks it receives. Epochs and switches come
+    // from the testbench's timebase.
+    lbs_tb_cioq cioq;
+    lbs_tb_timebase timebase;
+    bit cioq_on = 0;
+    longint long_until = -1;
+    longint matched_to = 0;
+    bit match_started = 0;
+
     // Planted faults for the checker self-tests
     int unsigned late_every = 0;
     int unsigned skip_seq_every = 0;
@@ -128,6 +138,14 @@ package lbs_tb_ideal_pkg;
       q = int'(rx_dst * 8 + rx_cls);
       append = cycle + pack_latency;
       closed = 0;
+
+      // An open cell past the CIOQ size is closed before the beat adds to it
+      if (open.exists(q) && open[q] != null) begin
+        if (open[q].data.size() >= lbs_tb_model::payload_limit) begin
+          close_cell(q, append);
+          closed = 1;
+        end
+      end
       for (int b = 0; b < LBS_BEAT_BYTES; b++) begin
         lbs_tb_ideal_cell cell_open;
         if (!keep[b]) continue;
@@ -137,7 +155,8 @@ package lbs_tb_ideal_pkg;
         if (last && (b == LBS_BEAT_BYTES - 1 || !keep[b+1])) begin
           cell_open.ends.push_back(cell_open.data.size() - 1);
         end
-        if (cell_open.data.size() == LBS_PAYLOAD_BYTES || cell_open.ends.size() == LBS_MAX_ENDS ||
+        if (cell_open.data.size() == lbs_tb_model::payload_limit ||
+            cell_open.ends.size() == LBS_MAX_ENDS ||
             (!packing && cell_open.ends.size() != 0)) begin
           close_cell(q, closed ? append + 1 : append);
           closed = 1;
@@ -150,15 +169,68 @@ package lbs_tb_ideal_pkg;
       return voq.exists(q) && voq[q].size() != 0 && voq[q][0].append_slot <= t - LBS_E_SLOTS;
     endfunction
 
+    // Epochs and frames from the timebase once it knows them, else from the cold-start values
+    function bit timed();
+      return timebase != null && timebase.frame_known;
+    endfunction
+
+    function int unsigned epoch_of(longint slot);
+      return timed() ? timebase.epoch_at(slot) : epoch;
+    endfunction
+
+    function bit cioq_slot(longint t);
+      lbs_tb_schedule in_force;
+      if (!timed()) return 0;
+      in_force = timebase.schedule_at(t);
+      return in_force != null && in_force.cioq;
+    endfunction
+
+    // Output of this node's entry for match slot t, -1 for none. In CIOQ frames that is the
+    // node's own row of its copy of the scheduler, served only while the node votes.
+    function int scheduled_output(longint t);
+      lbs_tb_schedule in_force;
+      int unsigned pos;
+      if (!timed()) begin
+        pos = lbs_tb_mod(t - epoch_slot, frame_len);
+        return table_row[pos][5] ? int'(table_row[pos][4:0]) : -1;
+      end
+      in_force = timebase.schedule_at(t);
+      if (in_force.cioq) return cioq.serves(node, t) ? cioq.grant_of(node, t) : -1;
+      pos = timebase.pos_of(t);
+      return in_force.valid(node, pos) ? int'(in_force.out(node, pos)) : -1;
+    endfunction
+
+    // Every match slot up to now, in order. The shadow scheduler may step slot t only in the
+    // cycles of t, so we match CIOQ slots two slots late, which still leaves the launch in time.
+    localparam int CIOQ_MATCH_LAG = 2;
+
+    function void match_to(longint now);
+      if (cioq == null) begin
+        match(now);
+        return;
+      end
+      if (!match_started) begin
+        matched_to = now - 1;
+        match_started = 1;
+      end
+      while (matched_to < now) begin
+        longint t;
+        t = matched_to + 1;
+        if (cioq_slot(t) && t > now - CIOQ_MATCH_LAG) break;
+        match(t);
+        matched_to = t;
+      end
+    endfunction
+
     // Match slot t: the scheduled output, then a class, strict before weighted
     function void match(longint t);
-      int unsigned pos;
       int unsigned k;
       int chosen;
+      int scheduled;
       bit [7:0] weighted;
-      pos = lbs_tb_mod(t - epoch_slot, frame_len);
-      if (!table_row[pos][5]) return;
-      k = table_row[pos][4:0];
+      scheduled = scheduled_output(t);
+      if (scheduled < 0) return;
+      k = scheduled;
       if (down.exists(k) || down.exists(int'(lbs_tb_mod(-t, nodes)))) return;
       if (!current.exists(k)) begin
         current[k]   = 0;
@@ -200,6 +272,7 @@ package lbs_tb_ideal_pkg;
       q = int'(k * 8 + c);
       flow = int'(k * 8 + c);
       cell_out = voq[q].pop_front();
+      if (cioq != null && cell_out.data.size() > lbs_tb_cioq::BLOCK_AT) long_until = t;
       if (!seq.exists(flow)) begin
         seq[flow] = 0;
         end_count[flow] = 0;
@@ -210,7 +283,7 @@ package lbs_tb_ideal_pkg;
       hdr.src = LBS_NODE_W'(node);
       hdr.dst = LBS_NODE_W'(k);
       hdr.cls = LBS_CLASS_W'(c);
-      hdr.epoch = LBS_EPOCH_W'(epoch);
+      hdr.epoch = LBS_EPOCH_W'(epoch_of(t));
       hdr.mslot = LBS_MSLOT_W'(t);
       hdr.seq = LBS_SEQ_W'(seq[flow]);
       hdr.ends = LBS_ENDS_W'(end_count[flow]);
@@ -258,11 +331,70 @@ package lbs_tb_ideal_pkg;
       status.epoch_slot = LBS_SLOT_W'(epoch_slot);
       status.bvn_valid = bvn_valid;
       status.bvn_sig = bvn_sig;
-      hdr.epoch = LBS_EPOCH_W'(epoch);
+      if (timed()) timed_status(slot, status);
+      hdr.epoch = LBS_EPOCH_W'(status.epoch);
       word = '0;
       word[LBS_HDR_W-1:0] = hdr;
       word[LBS_HDR_W+:LBS_TB_STATUS_BITS] = status;
+      if (cioq != null) word = with_block(word, cycle, 0);
       return lbs_tb_crc::seal(word);
+    endfunction
+
+    // Epoch fields of a status cell over switches, and the switch still pending
+    function void timed_status(longint slot, ref lbs_tb_status_t status);
+      int n;
+      n = timebase.epoch_index(slot);
+      status.frame = LBS_FRAME_W'(timebase.frame_of(slot));
+      status.pos = LBS_POS_W'(timebase.pos_of(slot));
+      status.frame_len = LBS_FLEN_W'(timebase.frame_len_at(slot));
+      status.epoch = 4'(timebase.epoch_at(slot));
+      status.prev_epoch = n < 0 ? 4'(timebase.epoch) :
+          n == 0 ? 4'(timebase.epoch) : 4'(timebase.switches[n-1].epoch);
+      status.epoch_slot = LBS_SLOT_W'(n < 0 ? timebase.epoch_slot : timebase.switches[n].start_slot);
+      if (n + 1 < timebase.switches.size()) begin
+        status.switch_armed = 1;
+        status.switch_frame = LBS_FRAME_W'(timebase.switches[n+1].first_frame);
+        status.switch_epoch = 4'(timebase.switches[n+1].epoch);
+        status.switch_len   = LBS_FLEN_W'(timebase.switches[n+1].frame_len);
+      end
+    endfunction
+
+    // CIOQ_CTRL.EN takes effect once no cell over the block's offset is queued or open, and
+    // 2N + 8 slots after the last such cell was matched
+    function void update_cioq_on(longint slot);
+      if (cioq_on || !cioq.en_written[node]) return;
+      foreach (voq[q]) begin
+        foreach (voq[q][n]) begin
+          if (voq[q][n].data.size() > lbs_tb_cioq::BLOCK_AT) return;
+        end
+      end
+      foreach (open[q]) begin
+        if (open[q] != null && open[q].data.size() > lbs_tb_cioq::BLOCK_AT) return;
+      end
+      if (long_until >= 0 && slot < long_until + 2 * nodes + 8) return;
+      cioq_on = 1;
+    endfunction
+
+    // The cioq_on bit, and in first-stage cells the request block of the node's copy. A data
+    // cell is sealed again here, a status cell by its caller.
+    function lbs_tb_word_t with_block(lbs_tb_word_t word, longint cycle, bit reseal);
+      byte unsigned bytes[lbs_tb_cioq::BLOCK_BYTES];
+      longint slot;
+      lbs_tb_hdr_t hdr;
+      slot = slot_of(cycle);
+      hdr  = lbs_tb_header(word);
+      update_cioq_on(slot);
+      if (!cioq_on) return word;
+      if (!hdr.is_data) word[LBS_HDR_W+LBS_TB_CIOQ_ON_BIT] = 1'b1;
+      if (cycle % 2 != 0) return word;
+      if (cioq.blocks_from[node] < 0) begin
+        if (cioq.service_from[node] < 0) cioq.enter_service(node, slot);
+        cioq.first_block(node, slot);
+      end
+      cioq.block_of(node, slot, bytes);
+      cioq.received(node, node, slot);
+      foreach (bytes[b]) word[LBS_HDR_W+8*(lbs_tb_cioq::BLOCK_AT+b)+:8] = bytes[b];
+      return reseal ? lbs_tb_crc::seal(word) : word;
     endfunction
 
     // Word for the transmit port in the given cycle
@@ -274,6 +406,7 @@ package lbs_tb_ideal_pkg;
           lbs_tb_word_t word;
           word = launch[slot];
           launch.delete(slot);
+          if (cioq != null) word = with_block(word, cycle, 1);
           return word;
         end
       end else if (mid.exists(slot)) begin
@@ -285,6 +418,19 @@ package lbs_tb_ideal_pkg;
       return status_word(cycle);
     endfunction
 
+    // A request block in a good first-stage cell of the sender that the slot connects, with at
+    // most 229 valid bytes and its present bit set
+    function void take_block(longint cycle, lbs_tb_hdr_t hdr, lbs_tb_word_t word, bit crc_good);
+      longint rx_slot;
+      rx_slot = slot_of(cycle) - lambda;
+      if (!word[LBS_HDR_W+8*(lbs_tb_cioq::BLOCK_AT+8)+7]) return;
+      if (hdr.src != lbs_tb_mod(longint'(node) - rx_slot, nodes)) return;
+      if (hdr.is_data && hdr.valid_bytes > lbs_tb_cioq::BLOCK_AT) return;
+      if (!hdr.is_data && lbs_tb_status(word).node_state != LBS_TB_IN_SERVICE) return;
+      if (!crc_good && hdr.crc != lbs_tb_crc::of_cell(word)) return;
+      cioq.received(node, hdr.src, rx_slot);
+    endfunction
+
     // Word seen on the receive port in the given cycle
     function void rx_word(longint cycle, lbs_tb_word_t word);
       lbs_tb_hdr_t hdr;
@@ -294,6 +440,7 @@ package lbs_tb_ideal_pkg;
         // Only a change of the reset flag matters, so most status cells skip the CRC
         lbs_tb_status_t status;
         status = lbs_tb_status(word);
+        if (cioq != null && cycle % 2 == 0) take_block(cycle, hdr, word, 0);
         if ((status.reset_flag || (reset_flag_seen.exists(
                 int'(hdr.src)
             ) && reset_flag_seen[hdr.src])) && hdr.crc == lbs_tb_crc::of_cell(
@@ -305,6 +452,7 @@ package lbs_tb_ideal_pkg;
       end
       if (hdr.crc != lbs_tb_crc::of_cell(word)) return;
       rx_slot = slot_of(cycle) - lambda;
+      if (cioq != null && cycle % 2 == 0) take_block(cycle, hdr, word, 1);
       if (cycle % 2 == 0) begin
         longint t;
         longint s2;

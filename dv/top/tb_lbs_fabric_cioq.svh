@@ -96,7 +96,7 @@ task automatic cioq_set_en(bit value);
   bit was[N];
   pause_traffic(was);
   write_all(lbs_reg_pkg::LBS_REG_CIOQ_CTRL, 32'(value) << lbs_reg_pkg::LBS_CIOQ_CTRL_EN_LSB);
-  for (int i = 0; i < REAL_NODES; i++) if (live[i]) cioq.write_en(i, value, now_slot());
+  for (int i = 0; i < N; i++) if (live[i]) cioq.write_en(i, value, now_slot());
   lbs_tb_model::payload_limit = value ? lbs_tb_cioq::BLOCK_AT : LBS_PAYLOAD_BYTES;
 
   // Packet lengths drawn for the old cell size may exceed the credit a pair can now hold
@@ -137,7 +137,7 @@ task automatic cioq_wait_active(int unsigned limit);
   int unsigned left;
   nudged = 0;
   start = longint'(cycle_count);
-  foreach (active[i]) active[i] = !live[i] || i >= REAL_NODES;
+  foreach (active[i]) active[i] = !live[i];
   forever begin
     left = 0;
     for (int i = 0; i < REAL_NODES; i++) begin
@@ -159,13 +159,18 @@ task automatic cioq_wait_active(int unsigned limit);
         end
       end else left++;
     end
+    // Behavioral peers show the bit in effect by their first request block
+    for (int i = REAL_NODES; i < N; i++) begin
+      if (!active[i] && cioq.on[i]) active[i] = 1;
+      if (!active[i]) left++;
+    end
     if (left == 0) break;
 
     // A queue whose open cell is past 229 bytes and gets no more traffic would hold the bit off
     // for good, so it gets one short packet, before which the packer closes that cell
     if (!nudged && longint'(cycle_count) - start > 2000) begin
       nudged = 1;
-      for (int i = 0; i < REAL_NODES; i++) if (!active[i]) nudge_open_cells(i);
+      for (int i = 0; i < N; i++) if (!active[i]) nudge_open_cells(i);
     end
     if (longint'(cycle_count) - start > limit) begin
       for (int i = 0; i < REAL_NODES; i++) begin
@@ -385,9 +390,9 @@ endfunction
 
 function automatic void cioq_report();
   $display(
-      "CIOQ shadow: %0d matchings observed, %0d compared, %0d agreement checks, %0d request blocks checked, %0d grants served",
+      "CIOQ shadow: %0d matchings observed, %0d compared, %0d agreement checks, %0d request blocks checked, %0d grants served, %0d copies of behavioral peers compared",
       cioq.matchings_observed, cioq.matchings_compared, cioq.agreements, cioq.blocks_checked,
-      cioq.served_grants);
+      cioq.served_grants, cioq.copies_compared);
   if (cioq.matchings_compared == 0) begin
     lbs_tb_log::fail("cioq_compared", "no matching was compared with the shadow");
   end
@@ -982,6 +987,11 @@ task automatic cioq_scenario();
   end
   void'($value$plusargs("cioq_skew=%d", cioq.skew));
   void'($value$plusargs("cioq_bias=%d", cioq.capture_bias));
+
+  // Behavioral peers have been in service since the bring-up, and act on the shadow's copies
+  for (int i = REAL_NODES; i < N; i++) cioq.enter_service(i, now_slot());
+  cioq.copies_agree = REAL_NODES < N;
+  cioq.probed_nodes = REAL_NODES;
   cioq.enabled = 1;
   case (test_name)
     "cioq_exact": cioq_exact();

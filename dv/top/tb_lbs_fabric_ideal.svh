@@ -5,6 +5,10 @@ initial begin
   node.core.strict = strict_classes;
   node.core.quantum = quantum;
   node.core.table_row = new[schedule.frame_len];
+  if (cioq != null) begin
+    node.core.cioq = cioq;
+    node.core.timebase = timebase;
+  end
   for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
   if (bvn_cold != null) begin
     int odd_one;
