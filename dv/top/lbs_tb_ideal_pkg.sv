@@ -110,9 +110,16 @@ package lbs_tb_ideal_pkg;
       return open[q];
     endfunction
 
-    // Closes every open cell at once, standing in for the flush timeout at the end of a test
+    // Closes every open cell at once, standing in for the flush timeout at the end of a test.
+    // The model knows no append for such a cell, and in CIOQ mode the shadow scheduler requests
+    // only cells whose append it knows, so we report it as the probe of an lbs_top would.
     function void flush(longint cycle);
-      foreach (open[q]) if (open[q] != null && open[q].data.size() != 0) close_cell(q, cycle);
+      foreach (open[q]) begin
+        if (open[q] != null && open[q].data.size() != 0) begin
+          close_cell(q, cycle);
+          if (cioq != null) cioq.model.observed_append(node, q >> 3, q & 7, cycle);
+        end
+      end
     endfunction
 
     function void close_cell(int q, longint append_cycle);
