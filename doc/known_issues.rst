@@ -13,6 +13,11 @@ Failing tests
 * ``top_cioq_n4_uniform``: the largest VOQ occupancy of the last quarter is 10 cells above the
   second's (59, 69), against at most N = 4, although the design serves every cell where the
   shadow of the rules does.
+* ``top_cioq_n32_uniform``: the largest VOQ occupancy of the last quarter of 512 rounds is 46
+  cells above the second's (159, 205), against at most N = 32. The full-size node matched as its
+  shadow copy did and served every cell at its shadow match slot, and the behavioral peers serve
+  the shadow's grants, so the growth lies in the rules or the stimulus. Its cause has not been
+  found.
 * ``top_bvn_refused``: the testbench's stimulus no longer keeps the backlogged pair 0->3 backlogged
   in BvN frame 116 (its own check ``backlog_stimulus``), so its service check reads 54 of 57. The
   fabric testbench draws another stimulus from the test's seed since the CIOQ shadow was added
@@ -44,6 +49,8 @@ Missed targets
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
   (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69
   cells against 59 in the second, more than N above it. The random and diagonal patterns meet it.
+  At N = 32 the same pattern misses it as well (``top_cioq_n32_uniform``, 205 against 159 over
+  512 rounds), and the random and diagonal patterns meet it there too.
 * A one-way link failure in CIOQ mode does not leave the other nodes in step
   (``top_cioq_link_cut``): see the failing test above.
 
@@ -54,12 +61,18 @@ Features not yet built
   out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points, no formal
   proofs and no mutant rows yet, and the whole design has been synthesized with it only once
   (see the clock entry above).
-* The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
-  blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
-  test, and in the fabric at N = 4 and N = 8.
 
 Weaknesses
 ----------
+
+* In the CIOQ tests at N = 32 (``dv/top/lbs_top_mixed_cioq.tests``) the 31 behavioral peers take
+  their request blocks, agreement and grants from the shadow scheduler's copies for them. The
+  full-size node is therefore checked against the shadow and not against peers of its own design,
+  and an error that the shadow and the peers share cannot show there. Only the node's own
+  receptions, blocks, matchings and launches are independent. The CIOQ fault tests (reset, dying
+  peer, lost block, lock loss, link cut, flush) and the switches between modes run at N = 4 only,
+  and each exact-emulation run at N = 32 covers 8 CIOQ frames (512 rounds), which is what about
+  ten minutes of simulation allow.
 
 * After a relock at N = 8 (``top_relock_counts_n8``, the CIOQ bit off) a syncing node's scheduler
   made a decision in the cycle of its own round's apply point, which its assertion

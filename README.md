@@ -10,8 +10,9 @@ in order with no resequencing. The design follows "The Interleaved Matching Swit
 frame schedules it runs Birkhoff–von Neumann schedules, picked online by a rate-proportional round
 robin, as in Section IV of that paper. A third table mode, the speedup-two CIOQ mode of Section
 III-B, computes a maximal matching for every slot at every node from agreed request counts. It is
-built and tested at the unit level and in the four-node fabric, and it is not yet closed as a
-release (`doc/known_issues.rst` lists what is missing).
+built and tested at the unit level, in the four-node fabric and with the full-size node among 31
+behavioral peers, and it is not yet closed as a release (`doc/known_issues.rst` lists what is
+missing).
 
 This is version 1.1. The targets it misses and its known weaknesses are listed in
 `doc/known_issues.rst`.
@@ -184,6 +185,24 @@ of the frame mode's host rate.
 | Payload bytes carrying packet data with `CIOQ_CTRL.EN` in effect, backlogged 64 to 1,518-byte packets | 95.42% in frame mode, 95.42% in CIOQ mode | at least 95% | `make test T=top_cioq_efficiency` |
 | `CIOQ_CTRL.EN` set with 240-byte cells queued and 235-byte cells open | `ACTIVE` only after the drain, every packet byte-exact | no block over packet bytes | `make test T=top_cioq_enable` |
 | A node reset, a node killed, a lost block, a short lock loss, N = 4 | every other node stays in step, no conflict counted | the same | `make test T='top_cioq_(reset_alone\|peer_dies\|lost_block\|lock_short)'` |
+
+At N = 32 the full-size node (`LBS_CFG_DEFAULT`) runs the mode among 31 behavioral peers
+(`dv/top/lbs_top_mixed_cioq.tests`). The peers close their cells at 229 bytes, send request blocks
+in the count and list windows, tell the shadow which blocks they received and launch their own
+row's grants, all from the shadow's copy of the scheduler for each of them. The full-size node's
+requests, matchings and blocks are compared with its own copy, the copies of all voters with each
+other, and every cell with its shadow match slot plus D(k). No conflict was counted in any run.
+A CIOQ frame is 2,048 slots there, the shortest of at least 64 rounds, and each exact run covers 8
+CIOQ frames from the second one on. On a shared machine the uniform run took 591 s with the
+model's build and the diagonal and random runs 280 s each, so longer runs would not fit the CI
+budget of about ten minutes a test.
+
+| Test, N = 32 | Measured | Target | Make target |
+|---|---|---|---|
+| Uniform, 512 rounds | no cell lost, largest VOQ occupancy per quarter 151, 159, 184, 205 (missed, listed) | last quarter at most N above the second | `make test T=top_cioq_n32_uniform` |
+| Diagonal, 512 rounds | no cell lost, 137, 142, 138, 144 | the same | `make test T=top_cioq_n32_diagonal` |
+| Random admissible rates, 512 rounds | no cell lost, 126, 132, 134, 146 | the same | `make test T=top_cioq_n32_random` |
+| Single cells on an idle fabric, 64 cells | worst 579 cycles from append to acceptance | 319 slots plus 32 cycles (670 cycles) | `make test T=top_cioq_n32_latency` |
 
 The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_random` are in
 `dv/top/lbs_top_cioq.nightly` for their run time. A one-way link cut still splits the nodes
