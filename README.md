@@ -203,6 +203,7 @@ budget of about ten minutes a test.
 | Diagonal, 512 rounds | no cell lost, 137, 142, 138, 144 | the same | `make test T=top_cioq_n32_diagonal` |
 | Random admissible rates, 512 rounds | no cell lost, 126, 132, 134, 146 | the same | `make test T=top_cioq_n32_random` |
 | Single cells on an idle fabric, 64 cells | worst 579 cycles from append to acceptance | 319 slots plus 32 cycles (670 cycles) | `make test T=top_cioq_n32_latency` |
+| Every capture of a copy of the shadow one cell high, planted | caught by the node's block count and request checks | must be caught | `make test T=top_cioq_n32_planted_count` |
 
 The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_random` are in
 `dv/top/lbs_top_cioq.nightly` for their run time. A one-way link cut still splits the nodes
