@@ -653,13 +653,12 @@ class lbs_tb_cioq;
     agree(t - 2 * nodes);
   endfunction
 
-  // Every node that votes for the round shows the same matching. Behavioral peers act on the
-  // shadow's copies, so with them the voters' copies must agree as well.
+  // Behavioral peers act on the shadow's copies, so with them the voters' copies must agree as
+  // well. Nodes below probed_nodes carry a probed scheduler.
   bit copies_agree = 0;
-
-  // Nodes below this one carry a probed scheduler, the others are behavioral peers
   int probed_nodes = LBS_MAX_NODES;
 
+  // Every node that votes for the round shows the same matching
   function void agree(longint t);
     int first;
     longint r;
