@@ -195,7 +195,8 @@ other, and every cell with its shadow match slot plus D(k). No conflict was coun
 A CIOQ frame is 2,048 slots there, the shortest of at least 64 rounds, and each exact run covers 8
 CIOQ frames from the second one on. On a shared machine the uniform run took 591 s with the
 model's build and the diagonal and random runs 280 s each, so longer runs would not fit the CI
-budget of about ten minutes a test.
+budget of about ten minutes a test. The figures below are from one run of each make target on
+the testbench of commit 8e521e7.
 
 | Test, N = 32 | Measured | Target | Make target |
 |---|---|---|---|
