@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This is the one list of failing tests, missed targets, features not yet built and weaknesses
 found by tests, reviews or reasoning. Each entry has one line and its reason. The test runner, the
 formal runner and the mutant runner read the section "Failing tests": a test, proof task
@@ -73,7 +74,6 @@ Weaknesses
 * The signature check of ``cioq_smoke`` cannot see a fault that adds the parity of a step's inputs
   (mutant m50), because the inputs of every step of its traffic had even parity. Why was not looked
   into. ``cioq_sched_n4_frames`` kills m50.
-=======
 * In the CIOQ tests at N = 32 (``dv/top/lbs_top_mixed_cioq.tests``) the 31 behavioral peers take
   their request blocks, agreement and grants from the shadow scheduler's copies for them. The
   full-size node is therefore checked against the shadow and not against peers of its own design,
