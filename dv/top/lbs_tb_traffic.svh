@@ -20,6 +20,7 @@ class lbs_tb_traffic;
   int unsigned max_length = 1518;
   int unsigned class_set[$];
   bit backlogged[];
+  bit fill_ahead[];
   bit dst_enabled[];
   int unsigned backlog_limit = 16;
   bit backlog_first = 0;
@@ -52,11 +53,13 @@ class lbs_tb_traffic;
     history = new[nodes];
     shaped_due = new[nodes];
     backlogged = new[nodes];
+    fill_ahead = new[nodes];
     dst_enabled = new[nodes];
     class_set.push_back(0);
     foreach (credit[k]) begin
       credit[k] = 0;
       backlogged[k] = 0;
+      fill_ahead[k] = 0;
       dst_enabled[k] = 1;
     end
   endfunction
@@ -192,6 +195,7 @@ class lbs_tb_traffic;
   // A new schedule from the given slot on; arrivals keep to its Psi from then on
   function void use_schedule(lbs_tb_schedule new_schedule);
     schedule = new_schedule;
+    foreach (fill_ahead[k]) fill_ahead[k] = 0;
     foreach (credit[k]) credit[k] = 0;
     foreach (next_length[k]) next_length[k] = 0;
   endfunction
@@ -216,7 +220,9 @@ class lbs_tb_traffic;
   endfunction
 
   // Picks a packet that keeps every window within Psi if sent now. With backlog_first the
-  // backlogged outputs are offered the port before the others.
+  // backlogged outputs are offered the port before the others. A backlogged output marked
+  // fill_ahead is filled while the schedule in force gives it no rate, because the port has too
+  // little bandwidth to spare to fill its queue from empty once the next schedule serves it.
   function lbs_tb_packet pick(longint cycle);
     int unsigned start;
     start = rng.below(nodes);
@@ -226,7 +232,8 @@ class lbs_tb_traffic;
       longint slots[$];
       k = (start + n) % nodes;
       if (n < int'(nodes) && !backlogged[k]) continue;
-      if (!dst_enabled[k] || schedule.psi[node][k] == 0) continue;
+      if (!dst_enabled[k]) continue;
+      if (schedule.psi[node][k] == 0 && !(backlogged[k] && fill_ahead[k])) continue;
       if (next_length[k] == 0) choose_next(k);
       if (next_length[k] == 0) continue;
       if (backlogged[k]) begin

@@ -224,8 +224,9 @@ task automatic check_table_status(int unsigned bank, bit bvn, int unsigned epoch
 endtask
 
 // Every pair of live nodes with a rate keeps a queue of cells waiting, so that every position of
-// the expanded launches a cell that the monitors check
-function automatic void backlog_all(lbs_tb_schedule rates);
+// the expanded launches a cell that the monitors check. With ahead, the queues of a schedule not
+// yet in force are filled before its switch.
+function automatic void backlog_all(lbs_tb_schedule rates, bit ahead = 0);
   for (int i = 0; i < N; i++) begin
     if (!live[i]) continue;
     traffic[i].backlog_first = 1;
@@ -233,6 +234,7 @@ function automatic void backlog_all(lbs_tb_schedule rates);
     for (int k = 0; k < N; k++) begin
       if (!live[k] || rates.psi[i][k] == 0) continue;
       traffic[i].backlogged[k] = 1;
+      if (ahead) traffic[i].fill_ahead[k] = 1;
       model.backlogged_pair[i*32+k] = 1;
     end
   end
@@ -506,7 +508,10 @@ task automatic bvn_refused();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_MISS] = (switch_frame - miss_from) * live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_WRITE_REFUSED] = live_real_nodes();
   expected_totals[lbs_reg_pkg::LBS_CNT_TABLE_REFUSED] = live_real_nodes();
-  backlog_all(other.expanded);
+
+  // Pairs without a rate in the first table start from empty queues, so every pair is backlogged
+  // from the arm on and is full when the service check begins a frame after the switch
+  backlog_all(other.expanded, 1);
   run_frames(slot, 8);
   check_table_status(1, 1, 3, other.frame_len);
   check_service(other.expanded, timebase.frame_of(slot) + 1, last_whole_frame());
