@@ -13,11 +13,6 @@ Failing tests
 * ``top_cioq_n4_uniform``: the largest VOQ occupancy of the last quarter is 10 cells above the
   second's (59, 69), against at most N = 4, although the design serves every cell where the
   shadow of the rules does.
-* ``top_bvn_refused``: the testbench's stimulus no longer keeps the backlogged pair 0->3 backlogged
-  in BvN frame 116 (its own check ``backlog_stimulus``), so its service check reads 54 of 57. The
-  fabric testbench draws another stimulus from the test's seed since the CIOQ shadow was added
-  (seed 2419736482 in place of 3861615822), and the test passed on the design and testbench before
-  that. The cause in the stimulus has not been found.
 * ``top_cioq_link_cut``: under the rules a one-way cut vetoes the two rows at different nodes
   unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
   list of the other that names it, and a missing list is no veto. Closing it needs, for example, a
