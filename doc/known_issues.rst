@@ -18,11 +18,6 @@ Failing tests
   shadow copy did and served every cell at its shadow match slot, and the behavioral peers serve
   the shadow's grants, so the growth lies in the rules or the stimulus. Its cause has not been
   found.
-* ``top_bvn_refused``: the testbench's stimulus no longer keeps the backlogged pair 0->3 backlogged
-  in BvN frame 116 (its own check ``backlog_stimulus``), so its service check reads 54 of 57. The
-  fabric testbench draws another stimulus from the test's seed since the CIOQ shadow was added
-  (seed 2419736482 in place of 3861615822), and the test passed on the design and testbench before
-  that. The cause in the stimulus has not been found.
 * ``top_cioq_link_cut``: under the rules a one-way cut vetoes the two rows at different nodes
   unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
   list of the other that names it, and a missing list is no veto. A node that misses a peer's list
