@@ -6,3 +6,4 @@ formal/lbs_order_props.sv
 formal/lbs_arrival_props.sv
 formal/lbs_bvn_sel_ref.sv
 formal/lbs_bvn_sel_props.sv
+formal/lbs_cioq_arb_props.sv
