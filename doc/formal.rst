@@ -3,8 +3,10 @@ Formal proofs
 
 We prove six properties of the datapath with SymbiYosys at N = 4: conservation through the virtual
 output queues, no overwrite in the intermediate store, per-flow order through two nodes, exact gap
-counts in reassembly, one epoch and one table mode per frame, and the BvN selector's sequence. Each
-proof has a harness
+counts in reassembly, one epoch and one table mode per frame, and the BvN selector's sequence. Three
+more proofs cover the scheduler of the CIOQ mode: its arbiter gives a maximal matching, two copies
+fed the same inputs stay alike, and the counts of two copies that differ are alike again after a
+capture and a frame start. Each proof has a harness
 (``formal/lbs_<proof>_formal.sv``) that instantiates the units and replaces their neighbours by free
 inputs held to the specification's rules, and property modules (``formal/*_props.sv``) that hold the
 checks. The same property modules are bound into the units of the top-level testbench, so every
@@ -102,15 +104,16 @@ Proofs
      - Cells every other cycle at most with a legal boundary descriptor and any source, class,
        sequence number and end count. Purges of any source at any time.
    * - ``lbs_epoch``
-     - lbs_slot_timer driving lbs_sched_tbl, with a stand-in for lbs_bvn_sel, N = 4, frames of up
-       to 8 slots
+     - lbs_slot_timer driving lbs_sched_tbl, with stand-ins for lbs_bvn_sel and lbs_cioq_sched,
+       N = 4, frames of up to 8 slots and CIOQ frames of 256
      - Every lookup made in service carries the epoch in force at its match slot, and the lookups
        of one frame carry one epoch. The time base changes its epoch only at a frame start. Every
        lookup of a frame takes its entry from the mode of the table picked for that frame (a step
-       to the selector in a BvN frame, a RAM read of the picked bank in a frame-table frame,
-       neither without a table), a valid match of a BvN lookup is the pick the selector gave for
-       it, a valid match of any other lookup is never a pick, and the lookups of one frame are of
-       one mode.
+       to the selector in a BvN frame, an active step to the scheduler in a CIOQ frame, a RAM read
+       of the picked bank in a frame-table frame, none of them without a table), a valid match of
+       a BvN lookup is the pick the selector gave for it, one of a CIOQ lookup is the scheduler's
+       grant, a valid match of a frame-table lookup is never a pick or a grant, and the lookups of
+       one frame are of one mode.
      - Markers, good cells and misalignment reports are free. A good status cell carries legal
        frame and switch lengths, a position inside its frame, and an epoch that began at a frame
        start. Switches are armed as the register file allows them (in service, none pending, at
@@ -119,7 +122,9 @@ Proofs
        modes, peer states and fence reports are free. The stand-in passes a BvN bank's check at any
        time while software has it ready in BvN mode, with any legal T_b and excluded set, drops it
        at a table write or any change of the bank's configuration, and answers each step two cycles
-       later with a free pick.
+       later with a free pick. Bank modes take all four values, a CIOQ bank's frame length is free,
+       and the CIOQ bit in effect comes and goes at any time. The scheduler stand-in answers every
+       step two cycles later for its own match slot with a free grant.
    * - ``lbs_bvn_sel``
      - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
        weight 1 to 4, SECDED left out
@@ -133,6 +138,33 @@ Proofs
        bank 0 is used. Every table read is granted and answered two cycles later. The first copy's
        check starts in the first cycle after reset, and once it is ready one step comes every slot,
        positions in order from 0 to T_b − 1, as the schedule table sends them.
+   * - ``lbs_cioq_arb``
+     - lbs_cioq_arb, N = 4 (``LBS_CFG_N4``)
+     - The grants of every start are a matching (at most one per input and one per output), every
+       grant is requested and allowed, and no requesting pair that is allowed has its input and
+       its output both free. The grants equal the wrapped wavefront of the specification with the
+       start's diagonal, come two cycles after the start, and agree with the rotated grants.
+     - Start, requests, masks and diagonal are free in every cycle, starts back to back included.
+   * - ``lbs_cioq_copies``
+     - two copies of lbs_cioq_sched, N = 4 (``LBS_CFG_N4``)
+     - Every register of one copy equals the same register of the other in every cycle after
+       reset, so both give the same matching in every slot, and the same picks, request blocks,
+       voter states and events.
+     - Reset in the first cycle. The time base, node number, CIOQ bit, capture inputs, steps and
+       received blocks are free in every cycle and the same for both copies.
+   * - ``lbs_cioq_clear``
+     - two copies of lbs_cioq_counts, each closed through its own lbs_cioq_arb, N = 4
+       (``LBS_CFG_N4``)
+     - Once a capture of the slice has started and a frame-start clear has followed, the counts,
+       captured counts, grant counts, apply records and request flags of both copies are equal
+       from the cycle after the clear on, and their arbiters two cycles later. A cover shows that
+       without the capture the copies can still differ after the second apply that follows the
+       clear.
+     - No reset, so both copies start from any state. Captures, applies, clears, count parts,
+       vetoes, the diagonal and the masks are free and shared, in the cycles the scheduler gives
+       them: the arbiter starts every other cycle, captures, applies and clears come in start
+       cycles, a clear comes with the frame start's empty matching, and count parts and vetoes
+       come one row at a time in the other cycles.
 
 The ``lbs_voq`` proof splits its checks over two bounded tasks: ``pointer`` checks the tracked
 pointer and ``count`` the reference counts of every queue. The ``lbs_order`` proof has two:
@@ -194,6 +226,52 @@ reset before it is taken for a design fault. After the timing master's provision
 added to the slot timer (commit c7aef9c), the four tasks passed again in one ``make formal
 P=lbs_epoch FORMAL_JOBS=2``: ``bmc`` in 92 s, ``cover`` in 84 s, ``relock`` in 76 s and
 ``relock_cover`` in 3 s.
+
+The epoch proof also switches into and out of the CIOQ mode. A CIOQ frame is at least 64 rounds
+(256 slots at N = 4) long, so the harness admits that length beside those of up to 8 slots, for
+the cold start, status cells and switches. From reset a node enters service at a frame start, so
+``bmc`` sees switches from a short frame-table or BvN frame into a CIOQ frame, but never the end of
+one. The ``relock`` task starts from a free state and can return to service late in a CIOQ frame,
+so it is the task that checks the lookups after a switch out of the mode. The covers reach a
+checked match in a CIOQ frame after a frame-table frame at 54 cycles in ``cover``, and one in a
+frame of another mode after a CIOQ frame at 10 cycles in ``relock_cover``.
+
+The three CIOQ proofs run with ``LBS_CFG_N4``, where K = A = 11 and one slice holds every
+destination. ``lbs_cioq_arb.prove`` is a k-induction of depth 6. Every register of the arbiter is
+loaded from its inputs within two cycles, so the induction needs no help.
+
+``lbs_cioq_copies.prove`` shows that the scheduler is a function of its inputs, so no register of it
+escapes the reset and no undefined value reaches its state. The assertion compares every register
+of the two copies, which the harness lists by name, and a k-induction of depth 4 proves it for all
+time. A register left out of the list can only make the induction fail. We first compared the
+outputs alone in a bounded task (ABC ``bmc3``). Each step took about four times as long as the one
+before from 10 cycles on, step 13 took 134 s, and a grant needs about 90 cycles from reset, because
+a capture is applied A − 1 rounds after it starts. The task therefore asserts the registers.
+
+The specification says that a node which holds a frame's first K + A rounds computes the same
+matchings as every voter ("Voters and staying in step"). Two copies that start from different
+count and request states would have to be followed for K + A rounds, 176 cycles at N = 4, which is
+far beyond the 13 cycles that the two schedulers reached above. We split the claim instead. The
+counts and the arbiter hold all the state of the request path, and ``lbs_cioq_clear`` runs two
+copies of them from any state with shared inputs. Its ``prove`` task shows by k-induction (depth 8)
+that once a capture of the slice has started and a clear has followed in a later start cycle, the
+two copies are equal from the cycle after the clear and stay so, and their arbiters from two cycles
+later. The scheduler starts a capture of the slice every K rounds and clears at every frame start,
+and ``lbs_cioq_copies`` shows that the rest of it follows its inputs. Two schedulers whose count and
+request states differ therefore give the same matchings from the first frame start that comes a
+slot or more after a capture start. The tasks of this proof are small (about 20 s) because the
+harness gives the events of the counts directly and needs no time base.
+
+The capture start is needed, and the specification does not name it. The ``in_flight`` task covers
+a trace in which no capture starts after the states were chosen. At the clear the capture in flight
+differs between the copies, it is applied with different counts, the copies then grant differently,
+and after the next capture of the slice is applied they still differ. The harness lets these events
+come in any start cycles, closer together than in the scheduler, so the trace shows the sequence
+and not a run of the whole scheduler. In the scheduler a capture in flight at a frame start is
+applied up to A − 1 rounds into the frame, and the grants made from it are subtracted from the next
+capture, so such a difference can last to the next frame start, past K + A rounds. A joining node
+that holds the blocks of the captures in flight as the voters do meets the condition. Whether every
+node that starts holding at a frame start does was not checked.
 
 Results
 -------
@@ -310,8 +388,48 @@ Results
      - 312 s, in that second run. Whole frames checked at 29 cycles (4 slots, an excluded
        intermediate, a second use), the copies agreeing after a reset and after a gap at 32, and
        whole 12-slot frames at 45 and, for a table of four entries, at 48.
+   * - ``lbs_cioq_arb.prove``
+     - prove
+     - k = 6
+     - pass
+     - 5 s, base case and induction
+   * - ``lbs_cioq_arb.cover``
+     - cover
+     - 6
+     - pass
+     - 3 s. A full matching, one cut short by a taken column, and the matching of a start that
+       followed another directly.
+   * - ``lbs_cioq_copies.prove``
+     - prove
+     - k = 4
+     - pass
+     - 208 s, base case and induction
+   * - ``lbs_cioq_copies.cover``
+     - cover
+     - 12
+     - pass
+     - 24 s. A matching and a pick compared.
+   * - ``lbs_cioq_clear.prove``
+     - prove
+     - k = 8
+     - pass
+     - 13 s, base case and induction
+   * - ``lbs_cioq_clear.cover``
+     - cover
+     - 12
+     - pass
+     - 7 s. Grants of both copies after a clear that followed a capture.
+   * - ``lbs_cioq_clear.in_flight``
+     - cover
+     - 16
+     - pass
+     - 8 s. Counts that still differ after a clear, an apply, a capture start and a second
+       apply, with no capture started before the clear.
 
-No proof is unbounded: unbounded engines (ABC ``pdr``, k-induction) were not tried. Run times are
+The three ``prove`` tasks of the CIOQ proofs are unbounded, by k-induction with Yices. Every other
+proof is bounded, and ABC ``pdr`` was not tried on them. The CIOQ tasks were run with ``make
+formal P=...`` beside the other proofs of this section on the same loaded machine, one or two at a
+time, and their times are wall-clock times of those runs. The other run times are
 wall-clock times of one ``make formal FORMAL_JOBS=2`` on the RTL with the BvN selector, its check
 and the schedule table's BvN lookups, on the shared build machine while it carried a load of 13 to
 17 on eight cores, and include the front end's reading of each design. The whole run took about 15
@@ -463,6 +581,23 @@ other four were not run again.
      - lbs_sched_tbl takes the mode of every lookup from the bank it would pick now, not from the
        pick made at the frame start
      - ``a_lookup_mode``, 46 cycles
+   * - ``cioq_arb_row_reused``
+     - ``lbs_cioq_arb.prove``
+     - lbs_cioq_arb hands the second half the rows as allowed, not as the first half left them, so
+       an input can be granted twice
+     - ``a_matching``, 4 cycles
+   * - ``cioq_arb_second_half``
+     - ``lbs_cioq_arb.prove``
+     - lbs_cioq_arb skips the last step of the wavefront
+     - ``a_maximal``, 4 cycles
+   * - ``cioq_capture_reset_x``
+     - ``lbs_cioq_copies.prove``
+     - lbs_cioq_counts resets its captured counts to an undefined value
+     - ``a_same_registers``, 2 cycles
+   * - ``cioq_grants_kept``
+     - ``lbs_cioq_clear.prove``
+     - lbs_cioq_counts keeps its grant counts at a frame-start clear
+     - ``a_same_counts``, 4 cycles
 
 Simulation
 ----------
@@ -501,6 +636,17 @@ the end of the run (``SVA ... checks``), which shows that it was exercised.
      - lbs_bvn_sel
      - the uses per frame and the picks against the reference of ``lbs_bvn_sel``, and every pick
        equal to the pick at the same position of an earlier frame of the same plan
+   * - ``lbs_cioq_arb_props``
+     - lbs_cioq_arb
+     - the properties of ``lbs_cioq_arb``
+
+``lbs_cioq_arb_props`` is also compiled into the scheduler's unit test, where
+``cioq_sched_random`` and ``cioq_sched_random_init`` passed with it bound and each checked 1,379
+matchings with 17,221 grants at N = 32. The unit keeps its own assertions of a matching and of
+maximality as well. The two-copy properties of ``lbs_cioq_copies`` and ``lbs_cioq_clear`` have no
+form inside one module. In simulation the scheduler's signature rule compares the matchings of
+every node, the unit test compares them with the reference model, and lbs_cioq_counts checks the
+clear itself (``a_clear_keeps_capture``).
 
 Each instance of ``lbs_mid_props`` also prints the late stale drops it matched to a debt, which
 shows that the departure path was exercised.

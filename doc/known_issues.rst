@@ -51,9 +51,11 @@ Features not yet built
 ----------------------
 
 * Closure of the CIOQ mode. lbs_cioq_sched and the units changed for the mode have not been laid
-  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points, no formal
-  proofs and no mutant rows yet, and the whole design has been synthesized with it only once
-  (see the clock entry above).
+  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points and no mutant
+  rows yet, and the whole design has been synthesized with it only once (see the clock entry
+  above). Its formal proofs cover the arbiter, two schedulers fed the same inputs, and the counts
+  after a capture and a frame start, but not the claim of K + A rounds as the specification states
+  it (see the weakness below).
 * The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
   blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
   test, and in the fabric at N = 4 and N = 8.
@@ -213,6 +215,14 @@ Weaknesses
   two entries' outputs exchanged, with their IDs and weights in place, runs the same sequence with
   a wrong row, as a wrong frame-table row does, and only the conflict counters of the
   intermediates show it.
+* "Voters and staying in step" says that a node which holds a frame's first K + A rounds computes
+  the same matchings as every voter. No proof shows this from any count state. ``lbs_cioq_clear``
+  proves it only for schedulers whose capture in flight at the frame start agrees, and its
+  ``in_flight`` cover shows that without that condition the counts can still differ after the next
+  capture of the slice is applied. The specification does not name the condition, and no test or
+  proof checks that every node which starts holding at a frame start meets it.
+* The two-scheduler proof ``lbs_cioq_copies`` compares every register by name. A register added to
+  lbs_cioq_sched or its units later can make the induction fail until it is added to the harness.
 * The BvN selector proof (``make formal P=lbs_bvn_sel``) is bounded and small: up to four entries
   of weight 1 to 4 and frames of up to 12 slots, every read granted, one bank, and the copies task
   to depth 40 only, which covers a second copy's whole frame for 4-slot frames alone. Larger tables,

@@ -28,7 +28,11 @@ module lbs_epoch_formal
     input logic         [     LBS_FLEN_W-1:0]                  arm_len_in,
     input logic         [                1:0]                  tbl_ready_in,
     input logic         [                1:0][LBS_EPOCH_W-1:0] tbl_epoch_in,
-    input logic         [                1:0]                  tbl_mode_in,
+    input logic         [                1:0][            1:0] tbl_mode_in,
+    input logic         [                1:0][ LBS_FLEN_W-1:0] cioq_len_in,
+    input logic                                                cioq_on_in,
+    input logic                                                cioq_grant_in,
+    input logic         [     LBS_NODE_W-1:0]                  cioq_out_in,
     input logic         [                1:0]                  checked_in,
     input logic         [                1:0][ LBS_FLEN_W-1:0] bvn_len_in,
     input logic         [                1:0][          N-1:0] excluded_in,
@@ -40,9 +44,16 @@ module lbs_epoch_formal
 );
 
   localparam int unsigned NODE_BITS = $clog2(N);
+  localparam int unsigned CIOQ_LEN = LBS_CIOQ_MIN_ROUNDS * N;
 
-  function automatic logic legal_len(logic [LBS_FLEN_W-1:0] len);
+  function automatic logic short_len(logic [LBS_FLEN_W-1:0] len);
     return (NODE_BITS'(len) == '0) && (32'(len) >= N) && (32'(len) <= CFG.max_frame);
+  endfunction
+
+  // Frames of up to 8 slots, and the shortest CIOQ frame of 64 rounds, so that the mode can be
+  // switched to. A node that relocks into such a frame near its end also switches out of it.
+  function automatic logic legal_len(logic [LBS_FLEN_W-1:0] len);
+    return short_len(len) || (32'(len) == CIOQ_LEN);
   endfunction
 
   // Reset in the first cycle, free constants from then on
@@ -94,7 +105,7 @@ module lbs_epoch_formal
       assume (LBS_FLEN_W'(good_in.status.pos) < good_in.status.frame_len);
       if (good_in.status.switch_armed) assume (legal_len(good_in.status.switch_len));
       // An epoch starts at a frame start, and every frame since has had the length in force. The
-      // lengths here are 4 or 8, so the mask takes the remainder.
+      // lengths here are powers of two (4, 8 or 256), so the mask takes the remainder.
       assume (!epoch_age[LBS_SLOT_W-1]);
       assume ((epoch_age & LBS_SLOT_W'(good_in.status.frame_len - 1'b1)) == '0);
     end
@@ -209,6 +220,7 @@ module lbs_epoch_formal
       ctrl.tbl[b].ready = tbl_ready_in[b];
       ctrl.tbl[b].epoch = tbl_epoch_in[b];
       ctrl.tbl[b].mode  = lbs_tbl_mode_e'(tbl_mode_in[b]);
+      ctrl.tbl[b].bvn_len = cioq_len_in[b];
     end
   end
 
@@ -254,7 +266,7 @@ module lbs_epoch_formal
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      if (checked_in[b] && !bank_ready[b]) assume (legal_len(bvn_len_in[b]));
+      if (checked_in[b] && !bank_ready[b]) assume (short_len(bvn_len_in[b]));
     end
   end
 
@@ -280,6 +292,31 @@ module lbs_epoch_formal
   end
 
   assign pick_valid = step_q[1];
+
+  // CIOQ scheduler stand-in. The mode in effect comes and goes at any time, and every step is
+  // answered two cycles later for its own match slot with a free grant.
+  logic                  cioq_pick_valid;
+  lbs_cioq_pick_t        cioq_pick;
+  logic [           1:0] cioq_step_q;
+  logic [LBS_SLOT_W-1:0] cioq_mslot_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      cioq_step_q <= '0;
+    end else begin
+      cioq_step_q <= {cioq_step_q[0], cioq_step_valid};
+    end
+    cioq_mslot_q[0] <= cioq_step.mslot;
+    cioq_mslot_q[1] <= cioq_mslot_q[0];
+  end
+
+  always_comb begin
+    cioq_pick_valid = cioq_step_q[1];
+    cioq_pick       = '0;
+    cioq_pick.mslot = cioq_mslot_q[1];
+    cioq_pick.valid = cioq_grant_in;
+    cioq_pick.out   = cioq_out_in;
+  end
 
   always_comb begin
     for (int p = 0; p < LBS_MAX_NODES; p++) begin
@@ -320,11 +357,11 @@ module lbs_epoch_formal
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
       .sig_stop     (1'b0),
-      .cioq_on      (1'b0),
+      .cioq_on      (cioq_on_in),
       .cioq_step_valid(cioq_step_valid),
       .cioq_step    (cioq_step),
-      .cioq_pick_valid(1'b0),
-      .cioq_pick    ('0),
+      .cioq_pick_valid(cioq_pick_valid),
+      .cioq_pick    (cioq_pick),
       .match_valid  (match_valid),
       .match        (match),
       .active_table (active_table),
@@ -358,14 +395,19 @@ module lbs_epoch_formal
       .cioq_ready (u_sched.tbl_ready & u_sched.bank_cioq),
       .cioq_step_valid(cioq_step_valid),
       .cioq_step  (cioq_step),
-      .cioq_pick_valid(1'b0),
-      .cioq_pick  ('0)
+      .cioq_pick_valid(cioq_pick_valid),
+      .cioq_pick  (cioq_pick)
   );
 
   // Reachability of the cases the properties speak about
 `ifdef LBS_FORMAL_RELOCK
   c_relock_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service);
+
+  // Out of CIOQ mode: a checked match of a CIOQ frame followed by one of a frame of another mode
+  c_relock_cioq_out :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  u_props.last_mode[1] && !u_props.wait_mode[1]);
 `else
   c_match_checked :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service);
@@ -390,6 +432,16 @@ module lbs_epoch_formal
                   (u_props.wait_bank != u_props.last_bank));
   c_bvn_match :
   cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].bvn);
+
+  // Into CIOQ mode from a frame-table frame and from a BvN frame, and a valid match from a grant
+  c_frame_to_cioq :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  (u_props.last_mode == 2'b00) && u_props.wait_mode[1]);
+  c_bvn_to_cioq :
+  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
+                  u_props.last_mode[0] && u_props.wait_mode[1]);
+  c_cioq_match :
+  cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].cioq);
 
   // The latest arm: the timer takes it in the lookup cycle for the switch frame's first slot
   logic timer_armed_q = 1'b0;
