@@ -122,8 +122,9 @@ Proofs
        modes, peer states and fence reports are free. The stand-in passes a BvN bank's check at any
        time while software has it ready in BvN mode, with any legal T_b and excluded set, drops it
        at a table write or any change of the bank's configuration, and answers each step two cycles
-       later with a free pick. Bank modes take all four values, a CIOQ bank's frame length is free,
-       and the CIOQ bit in effect comes and goes at any time. The scheduler stand-in answers every
+       later with a free pick. Bank modes take all four values, a CIOQ bank's frame length is
+       one of 4, 8 and 256 slots for the whole run, and the CIOQ bit in effect comes and goes at
+       any time. The scheduler stand-in answers every
        step two cycles later for its own match slot with a free grant.
    * - ``lbs_bvn_sel``
      - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
@@ -456,7 +457,12 @@ the arm's real latency and a depth of 60, ``lbs_epoch.bmc`` fails ``a_match_epoc
 the earlier schedule table (the planted fault ``epoch_late_arm``). The table now steps from the
 switch fields that the timer takes in the next cycle, and the task passes.
 
-The BvN selector proof and the table modes of the epoch proof found no fault of the design. The
+The BvN selector proof and the table modes of the epoch proof found no fault of the design. With
+the CIOQ mode added, ``lbs_epoch.bmc`` first failed ``a_lookup_mode`` at 44 cycles. Software
+changed bank 0 from BvN to CIOQ mode while the bit was not in effect, and in that cycle the stand-in
+still showed the bank's BvN check as passed. The property took that as a usable bank in any mode,
+while the schedule table rightly found no table. The property now counts the check for a BvN bank
+only, and simulation binds the same module. The
 first run of the extended ``lbs_epoch.relock`` failed ``a_match_source`` at 3 cycles, because from
 its free start a match was already in the schedule table's pipeline, from a lookup made before the
 properties left reset. The property now judges only matches whose lookup came after its reset.
@@ -530,7 +536,8 @@ Each proof was shown to fail on a copy of the RTL with one fault planted in it. 
 listed in ``formal/faults.tsv`` and run by ``make formal-faults``. They are test faults for the
 proofs only and never a switch in the design. The five faults of ``lbs_epoch`` and ``lbs_bvn_sel``
 were run again on the RTL with the BvN selector, and each failed its task at the cycle shown. The
-other four were not run again.
+other four were not run again. The faults of the CIOQ proofs and ``epoch_cioq_mid_frame`` were run
+on the RTL with the CIOQ mode.
 
 .. list-table::
    :header-rows: 1
@@ -642,7 +649,10 @@ the end of the run (``SVA ... checks``), which shows that it was exercised.
 
 ``lbs_cioq_arb_props`` is also compiled into the scheduler's unit test, where
 ``cioq_sched_random`` and ``cioq_sched_random_init`` passed with it bound and each checked 1,379
-matchings with 17,221 grants at N = 32. The unit keeps its own assertions of a matching and of
+matchings with 17,221 grants at N = 32. In the fabric, ``top_cioq_switches`` passed with every
+module bound and the changed ``lbs_epoch_props``: each node checked 7,522 matchings with 5,859
+grants in its arbiter and about 7,360 matches of the schedule table, 1,536 of them in BvN frames.
+The unit keeps its own assertions of a matching and of
 maximality as well. The two-copy properties of ``lbs_cioq_copies`` and ``lbs_cioq_clear`` have no
 form inside one module. In simulation the scheduler's signature rule compares the matchings of
 every node, the unit test compares them with the reference model, and lbs_cioq_counts checks the
@@ -732,6 +742,12 @@ delivered cell.
 
 What the proofs leave out
 -------------------------
+
+The CIOQ proofs run at N = 4 only, where one slice holds every destination, so a capture of one
+slice beside the apply of another is not seen. ``lbs_cioq_clear`` takes the events of the counts
+from its harness, in the cycles the scheduler gives them but at any spacing, and leans on
+``lbs_cioq_copies`` for the rest of the scheduler. No proof checks the agreement's decisions
+against the rules of the specification. The unit test does that against the reference model.
 
 SECDED is left out of the intermediate store, the VOQ and reassembly, because decoding a 2,048-bit
 word through a RAM makes each proof step too slow. The VOQ proof uses one class and eight cells, so

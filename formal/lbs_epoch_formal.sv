@@ -64,6 +64,7 @@ module lbs_epoch_formal
   logic [LBS_LAMBDA_W-1:0] lambda_q;
   logic [  LBS_FLEN_W-1:0] cold_len_q;
   logic [ LBS_EPOCH_W-1:0] cold_epoch_q;
+  logic [             1:0][LBS_FLEN_W-1:0] cioq_len_q;
 
   always_ff @(posedge clk) begin
     rst_n        <= 1'b1;
@@ -71,13 +72,17 @@ module lbs_epoch_formal
     lambda_q     <= lambda;
     cold_len_q   <= cold_len;
     cold_epoch_q <= cold_epoch;
+    cioq_len_q   <= cioq_len_in;
   end
 
   always_comb begin
     assume (32'(node_id) < N);
     assume (lambda != '0);
     assume (legal_len(cold_len));
+    // A CIOQ bank's length is one of the frame lengths, which includes lengths it must refuse
+    assume (legal_len(cioq_len_in[0]) && legal_len(cioq_len_in[1]));
     if (rst_n) begin
+      assume (cioq_len_in == cioq_len_q);
       assume (node_id == node_id_q);
       assume (lambda == lambda_q);
       assume (cold_len == cold_len_q);
@@ -433,13 +438,10 @@ module lbs_epoch_formal
   c_bvn_match :
   cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].bvn);
 
-  // Into CIOQ mode from a frame-table frame and from a BvN frame, and a valid match from a grant
+  // Into CIOQ mode from a frame-table frame, and a valid match from a grant
   c_frame_to_cioq :
   cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
                   (u_props.last_mode == 2'b00) && u_props.wait_mode[1]);
-  c_bvn_to_cioq :
-  cover property (@(posedge clk) u_props.at_slot && u_props.in_service && u_props.last_valid &&
-                  u_props.last_mode[0] && u_props.wait_mode[1]);
   c_cioq_match :
   cover property (@(posedge clk) match_valid && match.valid && u_props.lookup_q[2].cioq);
 

@@ -72,7 +72,8 @@ module lbs_epoch_props
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_usable[b] = ctrl.tbl[b].ready && ((ctrl.tbl[b].mode == LBS_TBL_FRAME) || bank_ready[b] ||
+      bank_usable[b] = ctrl.tbl[b].ready && ((ctrl.tbl[b].mode == LBS_TBL_FRAME) ||
+          ((ctrl.tbl[b].mode == LBS_TBL_BVN) && bank_ready[b]) ||
           ((ctrl.tbl[b].mode == LBS_TBL_CIOQ) && cioq_ready[b]));
       bank_hit[b] = bank_usable[b] && (ctrl.tbl[b].epoch == ahead.epoch);
     end
