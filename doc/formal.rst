@@ -353,7 +353,7 @@ Results
      - bmc
      - 60
      - pass
-     - 148 s
+     - 544 s with the CIOQ mode (148 s before it)
    * - ``lbs_epoch.cover``
      - cover
      - 60
@@ -366,12 +366,13 @@ Results
      - bmc
      - 24
      - pass
-     - 105 s
+     - 378 s with the CIOQ mode (105 s before it)
    * - ``lbs_epoch.relock_cover``
      - cover
      - 24
      - pass
-     - 4 s. The first lookup checked after a return to service at 8 cycles.
+     - 18 s with the CIOQ mode (4 s before it). The first lookup checked after a return to
+       service at 8 cycles, and a match of a frame of another mode after one of a CIOQ frame at 10.
    * - ``lbs_bvn_sel.uses``
      - bmc
      - 49
@@ -784,7 +785,9 @@ switch learned from a status cell, a missing table, and the latest arm of a four
 the slot timer takes in the odd cycle of the lookup for the switch frame's first slot (reached at
 51 cycles by ``c_late_arm``, with that slot's match checked at 56). The ``relock`` task covers the return to
 service after a loss of alignment, from a free start, to a depth of 24 cycles, which is 16 cycles
-of lookups after the earliest return. It does not check a switch or a missing table after the
-return, and it starts past the moment the node drops out of service. Lookups across a longer stay
+of lookups after the earliest return. Apart from the end of a CIOQ frame in which the node
+returns, it does not check a switch or a missing table after the return, and it starts past the
+moment the node drops out of service. A switch out of the CIOQ mode is checked only there, because
+from reset the node enters service at a frame start and a CIOQ frame lasts 512 cycles. Lookups across a longer stay
 in service after a relock are covered in simulation, where ``lbs_epoch_props`` runs in
 ``top_switch_during_relock`` and the lock-loss tests.
