@@ -589,6 +589,11 @@ on the RTL with the CIOQ mode.
      - lbs_sched_tbl takes the mode of every lookup from the bank it would pick now, not from the
        pick made at the frame start
      - ``a_lookup_mode``, 46 cycles
+   * - ``epoch_cioq_mid_frame``
+     - ``lbs_epoch.bmc``
+     - lbs_sched_tbl takes the CIOQ mode of every lookup from the bank it would pick now, not from
+       the pick made at the frame start
+     - ``a_lookup_mode``, 46 cycles
    * - ``cioq_arb_row_reused``
      - ``lbs_cioq_arb.prove``
      - lbs_cioq_arb hands the second half the rows as allowed, not as the first half left them, so
