@@ -60,7 +60,6 @@ module lbs_cioq_arb_formal
   cover property (@(posedge clk) rst_n && grant_valid && (u_props.row_taken != '1) &&
                   ((u_props.open_req & ~grant) != '0) && (u_props.row_taken != '0));
   c_back_to_back :
-  cover property (@(posedge clk) rst_n && grant_valid && u_props.taken_q[0].valid &&
-                  (grant != '0));
+  cover property (@(posedge clk) rst_n && grant_valid && u_props.taken_q[0].valid && (grant != '0));
 
 endmodule

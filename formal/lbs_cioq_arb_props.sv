@@ -85,12 +85,12 @@ module lbs_cioq_arb_props
   end
 
   // Rows and columns the matching takes, and a second grant in any of them
-  logic [N-1:0] row_taken;
-  logic [N-1:0] col_taken;
-  logic [N-1:0] row_twice;
-  logic [N-1:0] col_twice;
-  matrix_t      left_open;
-  matrix_t      rotated_back;
+  logic    [N-1:0] row_taken;
+  logic    [N-1:0] col_taken;
+  logic    [N-1:0] row_twice;
+  logic    [N-1:0] col_twice;
+  matrix_t         left_open;
+  matrix_t         rotated_back;
 
   always_comb begin
     row_taken = '0;

@@ -14,23 +14,23 @@ module lbs_cioq_clear_formal
 ) (
     input logic clk,
 
-    input logic                                              tick,
-    input logic                                              clear,
-    input logic                                              restart,
-    input logic [        SLICES-1:0]                         start,
-    input logic [        SLICES-1:0]                         apply,
-    input logic [             N-1:0]                         fold_rows,
-    input logic [        SLICES-1:0]                         fold_slices,
-    input logic [LBS_CIOQ_SLICE-1:0][      LBS_CIOQ_CNT_W-1:0] fold_count,
-    input logic [             N-1:0]                         own_rows,
-    input logic [        SLICES-1:0]                         own_slices,
-    input logic [LBS_CIOQ_SLICE-1:0][      LBS_CIOQ_CNT_W-1:0] own_count,
-    input logic                                              zero_valid,
-    input logic [       SLICE_W-1:0]                         zero_slice,
-    input logic [             N-1:0]                         zero_rows,
-    input logic [     NODE_BITS-1:0]                         diagonal,
-    input logic [             N-1:0]                         row_allow,
-    input logic [             N-1:0]                         col_allow
+    input logic                                          tick,
+    input logic                                          clear,
+    input logic                                          restart,
+    input logic [        SLICES-1:0]                     start,
+    input logic [        SLICES-1:0]                     apply,
+    input logic [             N-1:0]                     fold_rows,
+    input logic [        SLICES-1:0]                     fold_slices,
+    input logic [LBS_CIOQ_SLICE-1:0][LBS_CIOQ_CNT_W-1:0] fold_count,
+    input logic [             N-1:0]                     own_rows,
+    input logic [        SLICES-1:0]                     own_slices,
+    input logic [LBS_CIOQ_SLICE-1:0][LBS_CIOQ_CNT_W-1:0] own_count,
+    input logic                                          zero_valid,
+    input logic [       SLICE_W-1:0]                     zero_slice,
+    input logic [             N-1:0]                     zero_rows,
+    input logic [     NODE_BITS-1:0]                     diagonal,
+    input logic [             N-1:0]                     row_allow,
+    input logic [             N-1:0]                     col_allow
 );
 
   localparam int unsigned COPIES = 2;
@@ -172,8 +172,7 @@ module lbs_cioq_clear_formal
       (gen_copy[0].u_arb.half_col_free == gen_copy[1].u_arb.half_col_free) &&
       (gen_copy[0].u_arb.half_diagonal == gen_copy[1].u_arb.half_diagonal) &&
       (grant[0] == grant[1]) && (grant_rotated[0] == grant_rotated[1]);
-  assign same_arbiter = same_killed &&
-      (gen_copy[0].u_arb.half_req == gen_copy[1].u_arb.half_req);
+  assign same_arbiter = same_killed && (gen_copy[0].u_arb.half_req == gen_copy[1].u_arb.half_req);
 
 `ifdef LBS_FORMAL_IN_FLIGHT
   // Without a capture since the start, a capture in flight at the clear can be applied with

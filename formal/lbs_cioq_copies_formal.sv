@@ -8,15 +8,15 @@ module lbs_cioq_copies_formal
 ) (
     input logic clk,
 
-    input lbs_time_t                                          slot_time,
-    input logic           [   LBS_NODE_W-1:0]                 node_id,
-    input logic                                               cioq_on,
+    input lbs_time_t                                              slot_time,
+    input logic           [   LBS_NODE_W-1:0]                     node_id,
+    input logic                                                   cioq_on,
     input logic           [LBS_MAX_NODES-1:0][LBS_CELL_CNT_W-1:0] dst_cells,
-    input logic           [LBS_MAX_NODES-1:0]                 dst_down,
-    input logic                                               step_valid,
-    input lbs_cioq_step_t                                     step,
-    input logic                                               rx_valid,
-    input lbs_cioq_rx_t                                       rx
+    input logic           [LBS_MAX_NODES-1:0]                     dst_down,
+    input logic                                                   step_valid,
+    input lbs_cioq_step_t                                         step,
+    input logic                                                   rx_valid,
+    input lbs_cioq_rx_t                                           rx
 );
 
   localparam int unsigned COPIES = 2;
@@ -91,154 +91,161 @@ module lbs_cioq_copies_formal
 
   // Every register of the two copies. The proof is by induction over this equality, so a
   // register left out here can only make it fail, never pass.
-`define LBS_SAME(path) (gen_copy[0].u_sched.path == gen_copy[1].u_sched.path)
-
   logic same_sched;
   logic same_agree;
   logic same_counts;
   logic same_arbiter;
   logic same_rings;
 
-  assign same_sched = `LBS_SAME(ahead_diagonal) &&
-      `LBS_SAME(apply_hits_q) &&
-      `LBS_SAME(capture_parity) &&
-      `LBS_SAME(capture_q) &&
-      `LBS_SAME(capture_round) &&
-      `LBS_SAME(capture_slice) &&
-      `LBS_SAME(capture_vote_index) &&
-      `LBS_SAME(col_allow_rotated) &&
-      `LBS_SAME(count_clear) &&
-      `LBS_SAME(count_differs) &&
-      `LBS_SAME(count_index) &&
-      `LBS_SAME(diagonal) &&
-      `LBS_SAME(expect_odd) &&
-      `LBS_SAME(expect_rx_slot) &&
-      `LBS_SAME(expect_slot) &&
-      `LBS_SAME(fold_rows) &&
-      `LBS_SAME(fold_slices) &&
-      `LBS_SAME(ge1_rotated) &&
-      `LBS_SAME(ge2_rotated) &&
-      `LBS_SAME(list_index) &&
-      `LBS_SAME(match_mslot) &&
-      `LBS_SAME(match_ok) &&
-      `LBS_SAME(match_step) &&
-      `LBS_SAME(obs_granted_q) &&
-      `LBS_SAME(obs_live_q) &&
-      `LBS_SAME(obs_mslot_q) &&
-      `LBS_SAME(obs_out_q) &&
-      `LBS_SAME(obs_req_early) &&
-      `LBS_SAME(obs_req_q) &&
-      `LBS_SAME(obs_valid_q) &&
-      `LBS_SAME(odd_tick_q) &&
-      `LBS_SAME(own_parity) &&
-      `LBS_SAME(own_rows) &&
-      `LBS_SAME(own_slices) &&
-      `LBS_SAME(pick_q) &&
-      `LBS_SAME(pick_valid_q) &&
-      `LBS_SAME(row_allow) &&
-      `LBS_SAME(run_ok) &&
-      `LBS_SAME(run_q) &&
-      `LBS_SAME(rx_count_q) &&
-      `LBS_SAME(rx_missed_q) &&
-      `LBS_SAME(rx_q_valid) &&
-      `LBS_SAME(rx_src_q) &&
-      `LBS_SAME(rx_voter_q) &&
-      `LBS_SAME(self_id) &&
-      `LBS_SAME(sig_state) &&
-      `LBS_SAME(slot_q) &&
-      `LBS_SAME(start_hits_q) &&
-      `LBS_SAME(tick_q) &&
-      `LBS_SAME(time_seen) &&
-      `LBS_SAME(tx_q);
-  assign same_agree = `LBS_SAME(u_agree.close_index) &&
-      `LBS_SAME(u_agree.close_q) &&
-      `LBS_SAME(u_agree.d_applied) &&
-      `LBS_SAME(u_agree.d_differ) &&
-      `LBS_SAME(u_agree.d_heard) &&
-      `LBS_SAME(u_agree.d_held) &&
-      `LBS_SAME(u_agree.d_opened) &&
-      `LBS_SAME(u_agree.d_round) &&
-      `LBS_SAME(u_agree.d_slice) &&
-      `LBS_SAME(u_agree.d_valid) &&
-      `LBS_SAME(u_agree.d_vetoed) &&
-      `LBS_SAME(u_agree.decide_q) &&
-      `LBS_SAME(u_agree.decide_round) &&
-      `LBS_SAME(u_agree.ev) &&
-      `LBS_SAME(u_agree.found_differ) &&
-      `LBS_SAME(u_agree.found_held) &&
-      `LBS_SAME(u_agree.found_in_step) &&
-      `LBS_SAME(u_agree.found_valid) &&
-      `LBS_SAME(u_agree.held_rounds) &&
-      `LBS_SAME(u_agree.holding) &&
-      `LBS_SAME(u_agree.open_q) &&
-      `LBS_SAME(u_agree.open_round) &&
-      `LBS_SAME(u_agree.rec_any_all) &&
-      `LBS_SAME(u_agree.rec_any_veto) &&
-      `LBS_SAME(u_agree.rec_differs) &&
-      `LBS_SAME(u_agree.rec_excl) &&
-      `LBS_SAME(u_agree.rec_full) &&
-      `LBS_SAME(u_agree.rec_opened) &&
-      `LBS_SAME(u_agree.rec_received) &&
-      `LBS_SAME(u_agree.rec_voter) &&
-      `LBS_SAME(u_agree.rec_voter_all) &&
-      `LBS_SAME(u_agree.rec_voter_heard) &&
-      `LBS_SAME(u_agree.rec_voter_veto) &&
-      `LBS_SAME(u_agree.round_excl) &&
-      `LBS_SAME(u_agree.sel_any_all) &&
-      `LBS_SAME(u_agree.sel_any_veto) &&
-      `LBS_SAME(u_agree.sel_differs) &&
-      `LBS_SAME(u_agree.sel_excl) &&
-      `LBS_SAME(u_agree.sel_full) &&
-      `LBS_SAME(u_agree.sel_heard) &&
-      `LBS_SAME(u_agree.sel_missing) &&
-      `LBS_SAME(u_agree.sel_opened) &&
-      `LBS_SAME(u_agree.sel_own_voter) &&
-      `LBS_SAME(u_agree.sel_received) &&
-      `LBS_SAME(u_agree.sel_round) &&
-      `LBS_SAME(u_agree.sel_slice) &&
-      `LBS_SAME(u_agree.sel_valid) &&
-      `LBS_SAME(u_agree.sel_voter) &&
-      `LBS_SAME(u_agree.sel_voter_all) &&
-      `LBS_SAME(u_agree.sel_voter_veto) &&
-      `LBS_SAME(u_agree.settle_q) &&
-      `LBS_SAME(u_agree.state) &&
-      `LBS_SAME(u_agree.v_applied) &&
-      `LBS_SAME(u_agree.v_differ) &&
-      `LBS_SAME(u_agree.v_held) &&
-      `LBS_SAME(u_agree.v_opened) &&
-      `LBS_SAME(u_agree.v_peers) &&
-      `LBS_SAME(u_agree.v_round) &&
-      `LBS_SAME(u_agree.v_slice) &&
-      `LBS_SAME(u_agree.v_valid) &&
-      `LBS_SAME(u_agree.v_vetoed) &&
-      `LBS_SAME(u_agree.voter) &&
-      `LBS_SAME(u_agree.voter_round);
-  assign same_counts = `LBS_SAME(u_counts.applied_one) &&
-      `LBS_SAME(u_counts.applied_two) &&
-      `LBS_SAME(u_counts.armed) &&
-      `LBS_SAME(u_counts.captured_q) &&
-      `LBS_SAME(u_counts.count_q) &&
-      `LBS_SAME(u_counts.ge1) &&
-      `LBS_SAME(u_counts.ge2) &&
-      `LBS_SAME(u_counts.granted_q) &&
-      `LBS_SAME(u_counts.open);
-  assign same_arbiter = `LBS_SAME(u_arb.grant) &&
-      `LBS_SAME(u_arb.grant_rotated) &&
-      `LBS_SAME(u_arb.grant_valid) &&
-      `LBS_SAME(u_arb.half_col_free) &&
-      `LBS_SAME(u_arb.half_diagonal) &&
-      `LBS_SAME(u_arb.half_grant) &&
-      `LBS_SAME(u_arb.half_req) &&
-      `LBS_SAME(u_arb.half_row_free) &&
-      `LBS_SAME(u_arb.half_valid);
-  assign same_rings = `LBS_SAME(u_tx_round.gen_residue.sum_q) &&
-      `LBS_SAME(u_rx_round.gen_residue.sum_q) &&
-      `LBS_SAME(own_counts[0]) && `LBS_SAME(own_counts[1]) &&
-      `LBS_SAME(sig_ring[0]) && `LBS_SAME(sig_ring[1]) && `LBS_SAME(sig_ring[2]) &&
-      `LBS_SAME(sig_ring[3]) && `LBS_SAME(sig_ring[4]) && `LBS_SAME(sig_ring[5]) &&
-      `LBS_SAME(sig_ring[6]) && `LBS_SAME(sig_ring[7]);
-
-`undef LBS_SAME
+  assign same_sched =
+      (gen_copy[0].u_sched.ahead_diagonal == gen_copy[1].u_sched.ahead_diagonal) &&
+      (gen_copy[0].u_sched.apply_hits_q == gen_copy[1].u_sched.apply_hits_q) &&
+      (gen_copy[0].u_sched.capture_parity == gen_copy[1].u_sched.capture_parity) &&
+      (gen_copy[0].u_sched.capture_q == gen_copy[1].u_sched.capture_q) &&
+      (gen_copy[0].u_sched.capture_round == gen_copy[1].u_sched.capture_round) &&
+      (gen_copy[0].u_sched.capture_slice == gen_copy[1].u_sched.capture_slice) &&
+      (gen_copy[0].u_sched.capture_vote_index == gen_copy[1].u_sched.capture_vote_index) &&
+      (gen_copy[0].u_sched.col_allow_rotated == gen_copy[1].u_sched.col_allow_rotated) &&
+      (gen_copy[0].u_sched.count_clear == gen_copy[1].u_sched.count_clear) &&
+      (gen_copy[0].u_sched.count_differs == gen_copy[1].u_sched.count_differs) &&
+      (gen_copy[0].u_sched.count_index == gen_copy[1].u_sched.count_index) &&
+      (gen_copy[0].u_sched.diagonal == gen_copy[1].u_sched.diagonal) &&
+      (gen_copy[0].u_sched.expect_odd == gen_copy[1].u_sched.expect_odd) &&
+      (gen_copy[0].u_sched.expect_rx_slot == gen_copy[1].u_sched.expect_rx_slot) &&
+      (gen_copy[0].u_sched.expect_slot == gen_copy[1].u_sched.expect_slot) &&
+      (gen_copy[0].u_sched.fold_rows == gen_copy[1].u_sched.fold_rows) &&
+      (gen_copy[0].u_sched.fold_slices == gen_copy[1].u_sched.fold_slices) &&
+      (gen_copy[0].u_sched.ge1_rotated == gen_copy[1].u_sched.ge1_rotated) &&
+      (gen_copy[0].u_sched.ge2_rotated == gen_copy[1].u_sched.ge2_rotated) &&
+      (gen_copy[0].u_sched.list_index == gen_copy[1].u_sched.list_index) &&
+      (gen_copy[0].u_sched.match_mslot == gen_copy[1].u_sched.match_mslot) &&
+      (gen_copy[0].u_sched.match_ok == gen_copy[1].u_sched.match_ok) &&
+      (gen_copy[0].u_sched.match_step == gen_copy[1].u_sched.match_step) &&
+      (gen_copy[0].u_sched.obs_granted_q == gen_copy[1].u_sched.obs_granted_q) &&
+      (gen_copy[0].u_sched.obs_live_q == gen_copy[1].u_sched.obs_live_q) &&
+      (gen_copy[0].u_sched.obs_mslot_q == gen_copy[1].u_sched.obs_mslot_q) &&
+      (gen_copy[0].u_sched.obs_out_q == gen_copy[1].u_sched.obs_out_q) &&
+      (gen_copy[0].u_sched.obs_req_early == gen_copy[1].u_sched.obs_req_early) &&
+      (gen_copy[0].u_sched.obs_req_q == gen_copy[1].u_sched.obs_req_q) &&
+      (gen_copy[0].u_sched.obs_valid_q == gen_copy[1].u_sched.obs_valid_q) &&
+      (gen_copy[0].u_sched.odd_tick_q == gen_copy[1].u_sched.odd_tick_q) &&
+      (gen_copy[0].u_sched.own_parity == gen_copy[1].u_sched.own_parity) &&
+      (gen_copy[0].u_sched.own_rows == gen_copy[1].u_sched.own_rows) &&
+      (gen_copy[0].u_sched.own_slices == gen_copy[1].u_sched.own_slices) &&
+      (gen_copy[0].u_sched.pick_q == gen_copy[1].u_sched.pick_q) &&
+      (gen_copy[0].u_sched.pick_valid_q == gen_copy[1].u_sched.pick_valid_q) &&
+      (gen_copy[0].u_sched.row_allow == gen_copy[1].u_sched.row_allow) &&
+      (gen_copy[0].u_sched.run_ok == gen_copy[1].u_sched.run_ok) &&
+      (gen_copy[0].u_sched.run_q == gen_copy[1].u_sched.run_q) &&
+      (gen_copy[0].u_sched.rx_count_q == gen_copy[1].u_sched.rx_count_q) &&
+      (gen_copy[0].u_sched.rx_missed_q == gen_copy[1].u_sched.rx_missed_q) &&
+      (gen_copy[0].u_sched.rx_q_valid == gen_copy[1].u_sched.rx_q_valid) &&
+      (gen_copy[0].u_sched.rx_src_q == gen_copy[1].u_sched.rx_src_q) &&
+      (gen_copy[0].u_sched.rx_voter_q == gen_copy[1].u_sched.rx_voter_q) &&
+      (gen_copy[0].u_sched.self_id == gen_copy[1].u_sched.self_id) &&
+      (gen_copy[0].u_sched.sig_state == gen_copy[1].u_sched.sig_state) &&
+      (gen_copy[0].u_sched.slot_q == gen_copy[1].u_sched.slot_q) &&
+      (gen_copy[0].u_sched.start_hits_q == gen_copy[1].u_sched.start_hits_q) &&
+      (gen_copy[0].u_sched.tick_q == gen_copy[1].u_sched.tick_q) &&
+      (gen_copy[0].u_sched.time_seen == gen_copy[1].u_sched.time_seen) &&
+      (gen_copy[0].u_sched.tx_q == gen_copy[1].u_sched.tx_q);
+  assign same_agree =
+      (gen_copy[0].u_sched.u_agree.close_index == gen_copy[1].u_sched.u_agree.close_index) &&
+      (gen_copy[0].u_sched.u_agree.close_q == gen_copy[1].u_sched.u_agree.close_q) &&
+      (gen_copy[0].u_sched.u_agree.d_applied == gen_copy[1].u_sched.u_agree.d_applied) &&
+      (gen_copy[0].u_sched.u_agree.d_differ == gen_copy[1].u_sched.u_agree.d_differ) &&
+      (gen_copy[0].u_sched.u_agree.d_heard == gen_copy[1].u_sched.u_agree.d_heard) &&
+      (gen_copy[0].u_sched.u_agree.d_held == gen_copy[1].u_sched.u_agree.d_held) &&
+      (gen_copy[0].u_sched.u_agree.d_opened == gen_copy[1].u_sched.u_agree.d_opened) &&
+      (gen_copy[0].u_sched.u_agree.d_round == gen_copy[1].u_sched.u_agree.d_round) &&
+      (gen_copy[0].u_sched.u_agree.d_slice == gen_copy[1].u_sched.u_agree.d_slice) &&
+      (gen_copy[0].u_sched.u_agree.d_valid == gen_copy[1].u_sched.u_agree.d_valid) &&
+      (gen_copy[0].u_sched.u_agree.d_vetoed == gen_copy[1].u_sched.u_agree.d_vetoed) &&
+      (gen_copy[0].u_sched.u_agree.decide_q == gen_copy[1].u_sched.u_agree.decide_q) &&
+      (gen_copy[0].u_sched.u_agree.decide_round == gen_copy[1].u_sched.u_agree.decide_round) &&
+      (gen_copy[0].u_sched.u_agree.ev == gen_copy[1].u_sched.u_agree.ev) &&
+      (gen_copy[0].u_sched.u_agree.found_differ == gen_copy[1].u_sched.u_agree.found_differ) &&
+      (gen_copy[0].u_sched.u_agree.found_held == gen_copy[1].u_sched.u_agree.found_held) &&
+      (gen_copy[0].u_sched.u_agree.found_in_step == gen_copy[1].u_sched.u_agree.found_in_step) &&
+      (gen_copy[0].u_sched.u_agree.found_valid == gen_copy[1].u_sched.u_agree.found_valid) &&
+      (gen_copy[0].u_sched.u_agree.held_rounds == gen_copy[1].u_sched.u_agree.held_rounds) &&
+      (gen_copy[0].u_sched.u_agree.holding == gen_copy[1].u_sched.u_agree.holding) &&
+      (gen_copy[0].u_sched.u_agree.open_q == gen_copy[1].u_sched.u_agree.open_q) &&
+      (gen_copy[0].u_sched.u_agree.open_round == gen_copy[1].u_sched.u_agree.open_round) &&
+      (gen_copy[0].u_sched.u_agree.rec_any_all == gen_copy[1].u_sched.u_agree.rec_any_all) &&
+      (gen_copy[0].u_sched.u_agree.rec_any_veto == gen_copy[1].u_sched.u_agree.rec_any_veto) &&
+      (gen_copy[0].u_sched.u_agree.rec_differs == gen_copy[1].u_sched.u_agree.rec_differs) &&
+      (gen_copy[0].u_sched.u_agree.rec_excl == gen_copy[1].u_sched.u_agree.rec_excl) &&
+      (gen_copy[0].u_sched.u_agree.rec_full == gen_copy[1].u_sched.u_agree.rec_full) &&
+      (gen_copy[0].u_sched.u_agree.rec_opened == gen_copy[1].u_sched.u_agree.rec_opened) &&
+      (gen_copy[0].u_sched.u_agree.rec_received == gen_copy[1].u_sched.u_agree.rec_received) &&
+      (gen_copy[0].u_sched.u_agree.rec_voter == gen_copy[1].u_sched.u_agree.rec_voter) &&
+      (gen_copy[0].u_sched.u_agree.rec_voter_all == gen_copy[1].u_sched.u_agree.rec_voter_all) &&
+      (gen_copy[0].u_sched.u_agree.rec_voter_heard == gen_copy[1].u_sched.u_agree.rec_voter_heard) &&
+      (gen_copy[0].u_sched.u_agree.rec_voter_veto == gen_copy[1].u_sched.u_agree.rec_voter_veto) &&
+      (gen_copy[0].u_sched.u_agree.round_excl == gen_copy[1].u_sched.u_agree.round_excl) &&
+      (gen_copy[0].u_sched.u_agree.sel_any_all == gen_copy[1].u_sched.u_agree.sel_any_all) &&
+      (gen_copy[0].u_sched.u_agree.sel_any_veto == gen_copy[1].u_sched.u_agree.sel_any_veto) &&
+      (gen_copy[0].u_sched.u_agree.sel_differs == gen_copy[1].u_sched.u_agree.sel_differs) &&
+      (gen_copy[0].u_sched.u_agree.sel_excl == gen_copy[1].u_sched.u_agree.sel_excl) &&
+      (gen_copy[0].u_sched.u_agree.sel_full == gen_copy[1].u_sched.u_agree.sel_full) &&
+      (gen_copy[0].u_sched.u_agree.sel_heard == gen_copy[1].u_sched.u_agree.sel_heard) &&
+      (gen_copy[0].u_sched.u_agree.sel_missing == gen_copy[1].u_sched.u_agree.sel_missing) &&
+      (gen_copy[0].u_sched.u_agree.sel_opened == gen_copy[1].u_sched.u_agree.sel_opened) &&
+      (gen_copy[0].u_sched.u_agree.sel_own_voter == gen_copy[1].u_sched.u_agree.sel_own_voter) &&
+      (gen_copy[0].u_sched.u_agree.sel_received == gen_copy[1].u_sched.u_agree.sel_received) &&
+      (gen_copy[0].u_sched.u_agree.sel_round == gen_copy[1].u_sched.u_agree.sel_round) &&
+      (gen_copy[0].u_sched.u_agree.sel_slice == gen_copy[1].u_sched.u_agree.sel_slice) &&
+      (gen_copy[0].u_sched.u_agree.sel_valid == gen_copy[1].u_sched.u_agree.sel_valid) &&
+      (gen_copy[0].u_sched.u_agree.sel_voter == gen_copy[1].u_sched.u_agree.sel_voter) &&
+      (gen_copy[0].u_sched.u_agree.sel_voter_all == gen_copy[1].u_sched.u_agree.sel_voter_all) &&
+      (gen_copy[0].u_sched.u_agree.sel_voter_veto == gen_copy[1].u_sched.u_agree.sel_voter_veto) &&
+      (gen_copy[0].u_sched.u_agree.settle_q == gen_copy[1].u_sched.u_agree.settle_q) &&
+      (gen_copy[0].u_sched.u_agree.state == gen_copy[1].u_sched.u_agree.state) &&
+      (gen_copy[0].u_sched.u_agree.v_applied == gen_copy[1].u_sched.u_agree.v_applied) &&
+      (gen_copy[0].u_sched.u_agree.v_differ == gen_copy[1].u_sched.u_agree.v_differ) &&
+      (gen_copy[0].u_sched.u_agree.v_held == gen_copy[1].u_sched.u_agree.v_held) &&
+      (gen_copy[0].u_sched.u_agree.v_opened == gen_copy[1].u_sched.u_agree.v_opened) &&
+      (gen_copy[0].u_sched.u_agree.v_peers == gen_copy[1].u_sched.u_agree.v_peers) &&
+      (gen_copy[0].u_sched.u_agree.v_round == gen_copy[1].u_sched.u_agree.v_round) &&
+      (gen_copy[0].u_sched.u_agree.v_slice == gen_copy[1].u_sched.u_agree.v_slice) &&
+      (gen_copy[0].u_sched.u_agree.v_valid == gen_copy[1].u_sched.u_agree.v_valid) &&
+      (gen_copy[0].u_sched.u_agree.v_vetoed == gen_copy[1].u_sched.u_agree.v_vetoed) &&
+      (gen_copy[0].u_sched.u_agree.voter == gen_copy[1].u_sched.u_agree.voter) &&
+      (gen_copy[0].u_sched.u_agree.voter_round == gen_copy[1].u_sched.u_agree.voter_round);
+  assign same_counts =
+      (gen_copy[0].u_sched.u_counts.applied_one == gen_copy[1].u_sched.u_counts.applied_one) &&
+      (gen_copy[0].u_sched.u_counts.applied_two == gen_copy[1].u_sched.u_counts.applied_two) &&
+      (gen_copy[0].u_sched.u_counts.armed == gen_copy[1].u_sched.u_counts.armed) &&
+      (gen_copy[0].u_sched.u_counts.captured_q == gen_copy[1].u_sched.u_counts.captured_q) &&
+      (gen_copy[0].u_sched.u_counts.count_q == gen_copy[1].u_sched.u_counts.count_q) &&
+      (gen_copy[0].u_sched.u_counts.ge1 == gen_copy[1].u_sched.u_counts.ge1) &&
+      (gen_copy[0].u_sched.u_counts.ge2 == gen_copy[1].u_sched.u_counts.ge2) &&
+      (gen_copy[0].u_sched.u_counts.granted_q == gen_copy[1].u_sched.u_counts.granted_q) &&
+      (gen_copy[0].u_sched.u_counts.open == gen_copy[1].u_sched.u_counts.open);
+  assign same_arbiter =
+      (gen_copy[0].u_sched.u_arb.grant == gen_copy[1].u_sched.u_arb.grant) &&
+      (gen_copy[0].u_sched.u_arb.grant_rotated == gen_copy[1].u_sched.u_arb.grant_rotated) &&
+      (gen_copy[0].u_sched.u_arb.grant_valid == gen_copy[1].u_sched.u_arb.grant_valid) &&
+      (gen_copy[0].u_sched.u_arb.half_col_free == gen_copy[1].u_sched.u_arb.half_col_free) &&
+      (gen_copy[0].u_sched.u_arb.half_diagonal == gen_copy[1].u_sched.u_arb.half_diagonal) &&
+      (gen_copy[0].u_sched.u_arb.half_grant == gen_copy[1].u_sched.u_arb.half_grant) &&
+      (gen_copy[0].u_sched.u_arb.half_req == gen_copy[1].u_sched.u_arb.half_req) &&
+      (gen_copy[0].u_sched.u_arb.half_row_free == gen_copy[1].u_sched.u_arb.half_row_free) &&
+      (gen_copy[0].u_sched.u_arb.half_valid == gen_copy[1].u_sched.u_arb.half_valid);
+  assign same_rings =
+      (gen_copy[0].u_sched.u_tx_round.gen_residue.sum_q == gen_copy[1].u_sched.u_tx_round.gen_residue.sum_q) &&
+      (gen_copy[0].u_sched.u_rx_round.gen_residue.sum_q == gen_copy[1].u_sched.u_rx_round.gen_residue.sum_q) &&
+      (gen_copy[0].u_sched.own_counts[0] == gen_copy[1].u_sched.own_counts[0]) &&
+      (gen_copy[0].u_sched.own_counts[1] == gen_copy[1].u_sched.own_counts[1]) &&
+      (gen_copy[0].u_sched.sig_ring[0] == gen_copy[1].u_sched.sig_ring[0]) &&
+      (gen_copy[0].u_sched.sig_ring[1] == gen_copy[1].u_sched.sig_ring[1]) &&
+      (gen_copy[0].u_sched.sig_ring[2] == gen_copy[1].u_sched.sig_ring[2]) &&
+      (gen_copy[0].u_sched.sig_ring[3] == gen_copy[1].u_sched.sig_ring[3]) &&
+      (gen_copy[0].u_sched.sig_ring[4] == gen_copy[1].u_sched.sig_ring[4]) &&
+      (gen_copy[0].u_sched.sig_ring[5] == gen_copy[1].u_sched.sig_ring[5]) &&
+      (gen_copy[0].u_sched.sig_ring[6] == gen_copy[1].u_sched.sig_ring[6]) &&
+      (gen_copy[0].u_sched.sig_ring[7] == gen_copy[1].u_sched.sig_ring[7]);
 
   a_same_registers :
   assert property (@(posedge clk) !rst_n ||
