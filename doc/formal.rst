@@ -358,10 +358,12 @@ Results
      - cover
      - 60
      - pass
-     - 212 s. The first lookup checked in service and one without a table at 48 cycles, the first
-       BvN frame after a frame-table frame at 50, the latest arm of a four-slot frame at 51, a
-       lookup in the first slot of a new epoch at 52, a valid match from a pick at 54, and a BvN
-       frame followed by a frame-table frame and by a BvN frame of the other bank at 58.
+     - 550 s with the CIOQ mode (212 s before it). The first lookup checked in service and one
+       without a table at 48 cycles, the first BvN frame after a frame-table frame at 50, the
+       latest arm of a four-slot frame at 51, a lookup in the first slot of a new epoch at 52, a
+       valid match from a pick, the first CIOQ frame after a frame-table frame and a valid match
+       from a grant at 54, and a BvN frame followed by a frame-table frame and by a BvN frame of
+       the other bank at 58.
    * - ``lbs_epoch.relock``
      - bmc
      - 24
@@ -429,9 +431,10 @@ Results
        apply, with no capture started before the clear.
 
 The three ``prove`` tasks of the CIOQ proofs are unbounded, by k-induction with Yices. Every other
-proof is bounded, and ABC ``pdr`` was not tried on them. The CIOQ tasks were run with ``make
-formal P=...`` beside the other proofs of this section on the same loaded machine, one or two at a
-time, and their times are wall-clock times of those runs. The other run times are
+proof is bounded, and ABC ``pdr`` was not tried on them. The CIOQ tasks and the four ``lbs_epoch``
+tasks with the CIOQ mode were run with ``make formal P=...``, one or two at a time, while the
+machine carried a load of about 21 on eight cores, and their times are wall-clock times of those
+runs. The other run times are
 wall-clock times of one ``make formal FORMAL_JOBS=2`` on the RTL with the BvN selector, its check
 and the schedule table's BvN lookups, on the shared build machine while it carried a load of 13 to
 17 on eight cores, and include the front end's reading of each design. The whole run took about 15

@@ -221,6 +221,10 @@ Weaknesses
   ``in_flight`` cover shows that without that condition the counts can still differ after the next
   capture of the slice is applied. The specification does not name the condition, and no test or
   proof checks that every node which starts holding at a frame start meets it.
+* With the CIOQ mode the epoch proof's tasks take far longer than the few minutes aimed at:
+  ``lbs_epoch.bmc`` 544 s, ``lbs_epoch.cover`` 550 s and ``lbs_epoch.relock`` 378 s, against 148,
+  212 and 105 s before, under a load of about 21 on eight cores. The bank modes, the CIOQ frame
+  length and the scheduler stand-in's grants add free inputs to every step.
 * The two-scheduler proof ``lbs_cioq_copies`` compares every register by name. A register added to
   lbs_cioq_sched or its units later can make the induction fail until it is added to the harness.
 * The BvN selector proof (``make formal P=lbs_bvn_sel``) is bounded and small: up to four entries
