@@ -124,8 +124,8 @@ Proofs
        at a table write or any change of the bank's configuration, and answers each step two cycles
        later with a free pick. Bank modes take all four values, a CIOQ bank's frame length is
        one of 4, 8 and 256 slots for the whole run, and the CIOQ bit in effect comes and goes at
-       any time. The scheduler stand-in answers every
-       step two cycles later for its own match slot with a free grant.
+       any time. The scheduler stand-in answers every step two cycles later for its own match
+       slot with a free grant.
    * - ``lbs_bvn_sel``
      - two copies of lbs_bvn_sel with their lbs_bvn_check, N = 4, tables of up to 4 entries of
        weight 1 to 4, SECDED left out
@@ -257,11 +257,14 @@ counts and the arbiter hold all the state of the request path, and ``lbs_cioq_cl
 copies of them from any state with shared inputs. Its ``prove`` task shows by k-induction (depth 8)
 that once a capture of the slice has started and a clear has followed in a later start cycle, the
 two copies are equal from the cycle after the clear and stay so, and their arbiters from two cycles
-later. The scheduler starts a capture of the slice every K rounds and clears at every frame start,
-and ``lbs_cioq_copies`` shows that the rest of it follows its inputs. Two schedulers whose count and
-request states differ therefore give the same matchings from the first frame start that comes a
-slot or more after a capture start. The tasks of this proof are small (about 20 s) because the
-harness gives the events of the counts directly and needs no time base.
+later. The scheduler starts a capture of the slice every K rounds and clears at every frame start.
+Two schedulers whose count and request states differ, while their agreement and their own captures
+stay alike, therefore give the same matchings from the first frame start that comes a slot or more
+after a capture start. The matchings made before that clear also enter the signatures of their
+rounds, and through the signature rule the voter state, which decides the node's own captures.
+The proof does not follow that path, and ``lbs_cioq_copies`` shows only that equal states stay
+equal. The tasks of this proof are small (about 20 s) because the harness gives the events of the
+counts directly and needs no time base.
 
 The capture start is needed, and the specification does not name it. The ``in_flight`` task covers
 a trace in which no capture starts after the states were chosen. At the clear the capture in flight

@@ -220,7 +220,9 @@ Weaknesses
   proves it only for schedulers whose capture in flight at the frame start agrees, and its
   ``in_flight`` cover shows that without that condition the counts can still differ after the next
   capture of the slice is applied. The specification does not name the condition, and no test or
-  proof checks that every node which starts holding at a frame start meets it.
+  proof checks that every node which starts holding at a frame start meets it. Matchings that
+  differed before the frame start also differ in their signatures, which reach the voter state and
+  the node's own captures, and no proof follows that path.
 * With the CIOQ mode the epoch proof's tasks take far longer than the few minutes aimed at:
   ``lbs_epoch.bmc`` 544 s, ``lbs_epoch.cover`` 550 s and ``lbs_epoch.relock`` 378 s, against 148,
   212 and 105 s before, under a load of about 21 on eight cores. The bank modes, the CIOQ frame
