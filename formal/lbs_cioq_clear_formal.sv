@@ -1,7 +1,5 @@
-// Proof harness of the CIOQ counts after a frame start: two copies of the counts, each closed
-// through its own arbiter as in the scheduler, start from any state and take the same inputs.
-// The slice's captures, applies, count parts and vetoes, the arbiter's diagonal and masks, and the
-// frame-start clear are free, in the order and cycles the scheduler gives them.
+// Proof harness of the CIOQ counts after a frame start: two copies, each closed through its own
+// arbiter, from any state and with the same inputs
 module lbs_cioq_clear_formal
   import lbs_pkg::*;
 #(

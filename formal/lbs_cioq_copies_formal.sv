@@ -1,5 +1,4 @@
-// Proof harness of two CIOQ schedulers fed the same inputs: the time base, the steps, the capture
-// inputs and the received blocks are free in every cycle, and both copies take the same values
+// Proof harness of two CIOQ schedulers fed the same free inputs in every cycle
 module lbs_cioq_copies_formal
   import lbs_pkg::*;
 #(
