@@ -227,6 +227,9 @@ module lbs_cioq_counts
       a_clear_keeps_capture :
       assert property (@(posedge clk) disable iff (!rst_n)
           clear |=> count_q[i][k] == ($past(applied_two[S]) ? $past(captured_q[i][k]) : '0));
+      a_clear_restarts_grants :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          clear && !start_hit[S] |=> granted_q[i][k] == '0);
     end
   end
 `endif
