@@ -544,7 +544,8 @@ listed in ``formal/faults.tsv`` and run by ``make formal-faults``. They are test
 proofs only and never a switch in the design. The five faults of ``lbs_epoch`` and ``lbs_bvn_sel``
 were run again on the RTL with the BvN selector, and each failed its task at the cycle shown. The
 other four were not run again. The faults of the CIOQ proofs and ``epoch_cioq_mid_frame`` were run
-on the RTL with the CIOQ mode.
+on the RTL with the CIOQ mode, and the three older faults of ``lbs_epoch`` were run again with the
+CIOQ mode in the harness, each failing at the cycle shown.
 
 .. list-table::
    :header-rows: 1
@@ -664,11 +665,13 @@ the end of the run (``SVA ... checks``), which shows that it was exercised.
 matchings with 17,221 grants at N = 32. In the fabric, ``top_cioq_switches`` passed with every
 module bound and the changed ``lbs_epoch_props``: each node checked 7,522 matchings with 5,859
 grants in its arbiter and about 7,360 matches of the schedule table, 1,536 of them in BvN frames.
+It and ``top_cioq_reset_alone`` passed again once lbs_cioq_counts had ``a_clear_restarts_grants``.
 The unit keeps its own assertions of a matching and of
 maximality as well. The two-copy properties of ``lbs_cioq_copies`` and ``lbs_cioq_clear`` have no
 form inside one module. In simulation the scheduler's signature rule compares the matchings of
 every node, the unit test compares them with the reference model, and lbs_cioq_counts checks the
-clear itself (``a_clear_keeps_capture``).
+clear itself (``a_clear_keeps_capture``, and ``a_clear_restarts_grants``, which the planted fault
+``cioq_grants_kept`` breaks).
 
 Each instance of ``lbs_mid_props`` also prints the late stale drops it matched to a debt, which
 shows that the departure path was exercised.
