@@ -433,6 +433,11 @@ Results
      - 8 s. Counts that still differ after a clear, an apply, a capture start and a second
        apply, with no capture started before the clear.
 
+A whole ``make formal JOBS=2`` with the CIOQ proofs then passed all 26 tasks in about 39 minutes,
+under a load of about 20 on eight cores. There the ``lbs_epoch`` tasks took 472, 514, 309 and 17 s
+(``bmc``, ``cover``, ``relock``, ``relock_cover``), ``lbs_cioq_copies.prove`` 107 s, and the BvN
+selector's tasks 720, 1,185 and 582 s, more than twice their times in the table.
+
 The three ``prove`` tasks of the CIOQ proofs are unbounded, by k-induction with Yices. Every other
 proof is bounded, and ABC ``pdr`` was not tried on them. The CIOQ tasks and the four ``lbs_epoch``
 tasks with the CIOQ mode were run with ``make formal P=...``, one or two at a time, while the

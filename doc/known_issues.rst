@@ -226,7 +226,9 @@ Weaknesses
 * With the CIOQ mode the epoch proof's tasks take far longer than the few minutes aimed at:
   ``lbs_epoch.bmc`` 544 s, ``lbs_epoch.cover`` 550 s and ``lbs_epoch.relock`` 378 s, against 148,
   212 and 105 s before, under a load of about 21 on eight cores. The bank modes, the CIOQ frame
-  length and the scheduler stand-in's grants add free inputs to every step.
+  length and the scheduler stand-in's grants add free inputs to every step. A whole ``make formal
+  JOBS=2`` took about 39 minutes under a load of about 20, with ``lbs_bvn_sel.copies`` the longest
+  task at 1,185 s.
 * The two-scheduler proof ``lbs_cioq_copies`` compares every register by name. A register added to
   lbs_cioq_sched or its units later can make the induction fail until it is added to the harness.
 * The BvN selector proof (``make formal P=lbs_bvn_sel``) is bounded and small: up to four entries
