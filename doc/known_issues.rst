@@ -59,9 +59,10 @@ Features not yet built
 ----------------------
 
 * Closure of the CIOQ mode. lbs_cioq_sched and the units changed for the mode have not been laid
-  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points and no formal
-  proofs yet, and the whole design has been synthesized with it only once
-  (see the clock entry above).
+  out again (``make pnr``, ``make eq``, ``make gate``), and the whole design has been synthesized
+  with it only once (see the clock entry above). Its formal proofs cover the arbiter, two
+  schedulers fed the same inputs, and the counts after a capture and a frame start, but not the
+  claim of K + A rounds as the specification states it (see the weakness below).
 
 Weaknesses
 ----------
@@ -230,6 +231,22 @@ Weaknesses
   two entries' outputs exchanged, with their IDs and weights in place, runs the same sequence with
   a wrong row, as a wrong frame-table row does, and only the conflict counters of the
   intermediates show it.
+* "Voters and staying in step" says that a node which holds a frame's first K + A rounds computes
+  the same matchings as every voter. No proof shows this from any count state. ``lbs_cioq_clear``
+  proves it only for schedulers whose capture in flight at the frame start agrees, and its
+  ``in_flight`` cover shows that without that condition the counts can still differ after the next
+  capture of the slice is applied. The specification does not name the condition, and no test or
+  proof checks that every node which starts holding at a frame start meets it. Matchings that
+  differed before the frame start also differ in their signatures, which reach the voter state and
+  the node's own captures, and no proof follows that path.
+* With the CIOQ mode the epoch proof's tasks take far longer than the few minutes aimed at:
+  ``lbs_epoch.bmc`` 544 s, ``lbs_epoch.cover`` 550 s and ``lbs_epoch.relock`` 378 s, against 148,
+  212 and 105 s before, under a load of about 21 on eight cores. The bank modes, the CIOQ frame
+  length and the scheduler stand-in's grants add free inputs to every step. A whole ``make formal
+  JOBS=2`` took about 39 minutes under a load of about 20, with ``lbs_bvn_sel.copies`` the longest
+  task at 1,185 s.
+* The two-scheduler proof ``lbs_cioq_copies`` compares every register by name. A register added to
+  lbs_cioq_sched or its units later can make the induction fail until it is added to the harness.
 * The BvN selector proof (``make formal P=lbs_bvn_sel``) is bounded and small: up to four entries
   of weight 1 to 4 and frames of up to 12 slots, every read granted, one bank, and the copies task
   to depth 40 only, which covers a second copy's whole frame for 4-slot frames alone. Larger tables,
