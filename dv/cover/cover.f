@@ -16,3 +16,4 @@ dv/cover/lbs_cov_sched_bvn.sv
 dv/cover/lbs_cov_fab_rx_sig.sv
 dv/cover/lbs_cov_fab_rx_peer.sv
 dv/cover/lbs_cov_bind.sv
+dv/cover/lbs_cov_cioq_sched.sv

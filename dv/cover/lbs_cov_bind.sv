@@ -25,7 +25,8 @@ bind lbs_slot_sel lbs_cov_slot_sel #(
 ) cover_slot_sel (
     .clk       (clk),
     .rst_n     (rst_n),
-    .pick_valid(pick_valid)
+    .pick_valid(pick_valid),
+    .cioq_empty(cioq_empty)
 );
 
 bind lbs_fab_tx lbs_cov_fab_tx cover_fab_tx (
@@ -80,11 +81,14 @@ bind lbs_csr lbs_cov_csr cover_csr (
 );
 
 bind lbs_top lbs_cov_top cover_top (
-    .clk      (clk),
-    .rst_n    (dp_rst_n),
-    .slot_time(slot_time),
-    .out_valid(out_valid),
-    .out_cell (out_cell)
+    .clk         (clk),
+    .rst_n       (dp_rst_n),
+    .slot_time   (slot_time),
+    .out_valid   (out_valid),
+    .out_cell    (out_cell),
+    .cioq_en     (ctrl.cioq_en),
+    .cioq_drained(cioq_drained),
+    .cioq_on     (cioq_on)
 );
 
 bind lbs_bvn_sel lbs_cov_bvn_sel #(
@@ -123,9 +127,11 @@ bind lbs_sched_tbl lbs_cov_sched_bvn cover_sched_bvn (
     .frame_pick  (lookup_fire && ahead.frame_start && start_ok),
     .start_table (start_table),
     .start_bvn   (start_bvn),
+    .start_cioq  (start_cioq),
     .sel_valid   (sel_valid),
     .sel_table   (sel_table),
     .sel_bvn     (sel_bvn),
+    .sel_cioq    (sel_cioq),
     .mask_entry  (mask_valid && mask_bvn && mask_ok && entry_valid && in_service),
     .out_up      (node_up[out_node]),
     .out_state   (peer_state[out_node]),
@@ -151,4 +157,19 @@ bind lbs_fab_rx_peer lbs_cov_fab_rx_peer #(
     .state_next(state_next),
     .count     (count_q),
     .timeout   (TIMEOUT)
+);
+
+// The agreement's state and decision are read through the scheduler's instance of it
+bind lbs_cioq_sched lbs_cov_cioq_sched cover_cioq_sched (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .live           (cioq_on && in_service),
+    .ev             (ev),
+    .clear          (tick && count_clear),
+    .pending        (|ge1),
+    .step_excluded  (step_valid && step.active && !step.frame_end && step_excl[step_mid]),
+    .decide         (u_agree.sel_valid && u_agree.sel_opened),
+    .list_all       (u_agree.heard ? u_agree.sel_voter_all : u_agree.sel_any_all),
+    .decide_excluded(|u_agree.sel_excl),
+    .state          (u_agree.state)
 );

@@ -1,4 +1,4 @@
-// Cover points of the three ways a class is chosen
+// Cover points of the three ways a class is chosen, and of a CIOQ grant with no cell
 module lbs_cov_slot_sel
   import lbs_pkg::*;
 #(
@@ -6,8 +6,17 @@ module lbs_cov_slot_sel
 ) (
     input logic clk,
     input logic rst_n,
-    input logic pick_valid
+    input logic pick_valid,
+    input logic cioq_empty
 );
+
+  covergroup cioq_grants with function sample (logic empty_in);
+    no_cell: coverpoint empty_in {bins hit = {1};}
+  endgroup
+
+  cioq_grants grants = new();
+
+  always @(posedge clk) if (rst_n) grants.sample(cioq_empty);
 
   // The selection terms live in the selector's class block, which a one-class build leaves out,
   // so they are reached by upward reference from a block of the same condition.

@@ -1,4 +1,5 @@
-// Cover point of a packet that straddles an epoch switch at its output
+// Cover points of a packet that straddles an epoch switch at its output, and of the CIOQ bit
+// held off while long cells drain
 module lbs_cov_top
   import lbs_pkg::*;
 (
@@ -6,7 +7,10 @@ module lbs_cov_top
     input logic          rst_n,
     input lbs_time_t     slot_time,
     input logic          out_valid,
-    input lbs_out_cell_t out_cell
+    input lbs_out_cell_t out_cell,
+    input logic          cioq_en,
+    input logic          cioq_drained,
+    input logic          cioq_on
 );
 
   localparam int unsigned Contexts = LBS_MAX_NODES * LBS_MAX_CLASSES;
@@ -45,6 +49,37 @@ module lbs_cov_top
       last_seq[index]  <= out_cell.seq;
     end
   end
+
+  // CIOQ_CTRL.EN set while long cells are open or queued, and the bit in effect once they left
+  logic drain_wait;
+  logic drained_on;
+  logic waited_q;
+  logic on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= 1'b0;
+      on_q     <= 1'b0;
+    end else begin
+      on_q <= cioq_on;
+      if (!cioq_en || drained_on) waited_q <= 1'b0;
+      else if (drain_wait) waited_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    drain_wait = cioq_en && !cioq_drained && !cioq_on;
+    drained_on = cioq_on && !on_q && waited_q;
+  end
+
+  covergroup cioq_turn_on with function sample (logic wait_in, logic on_in);
+    drain_wait: coverpoint wait_in {bins hit = {1};}
+    active_after_drain: coverpoint on_in {bins hit = {1};}
+  endgroup
+
+  cioq_turn_on turn_on = new();
+
+  always @(posedge clk) if (rst_n) turn_on.sample(drain_wait, drained_on);
 
   covergroup epoch_switch with function sample (logic straddle_in);
     straddling_packet: coverpoint straddle_in {bins hit = {1};}
