@@ -91,6 +91,15 @@ module tb_lbs_cioq_sched;
   logic [35:0] req_mem[MAX_CHANGES];
   logic [71:0] ev_mem[MAX_EVENTS];
 
+  // A word that no line of its file loaded reads X in a four-state simulator. Verilator has no X,
+  // so there every word is first set to a pattern that no file holds, and that marks it instead.
+`ifdef VERILATOR
+  localparam logic [127:0] ABSENT = {4{32'h5a3c_e1f7}};
+`define LBS_TB_ABSENT(word) ((word) == ABSENT[$bits(word)-1:0])
+`else
+`define LBS_TB_ABSENT(word) $isunknown(word)
+`endif
+
   string case_name;
   int dut_node;
   int lambda;
@@ -145,6 +154,15 @@ module tb_lbs_cioq_sched;
   task automatic load_case();
     string stem = {"cioq_", case_name};
     int idx;
+`ifdef VERILATOR
+    foreach (ctl_mem[i]) ctl_mem[i] = ABSENT;
+    foreach (cells_mem[i]) cells_mem[i] = ABSENT[47:0];
+    foreach (rx_mem[i]) rx_mem[i] = ABSENT[95:0];
+    foreach (tx_mem[i]) tx_mem[i] = ABSENT[95:0];
+    foreach (match_mem[i]) match_mem[i] = ABSENT[MATCH_W-1:0];
+    foreach (req_mem[i]) req_mem[i] = ABSENT[35:0];
+    foreach (ev_mem[i]) ev_mem[i] = ABSENT[71:0];
+`endif
     $readmemh(case_file({stem, "_ctl.hex"}), ctl_mem);
     $readmemh(case_file({stem, "_cells.hex"}), cells_mem);
     $readmemh(case_file({stem, "_rx.hex"}), rx_mem);
@@ -154,7 +172,7 @@ module tb_lbs_cioq_sched;
     $readmemh(case_file({stem, "_ev.hex"}), ev_mem);
 
     for (int w = 0; w < HEADER_WORDS; w++) begin
-      if ($isunknown(ctl_mem[w])) $fatal(1, "%s: header word %0d missing", case_name, w);
+      if (`LBS_TB_ABSENT(ctl_mem[w])) $fatal(1, "%s: header word %0d missing", case_name, w);
     end
     if (int'(ctl_mem[0]) != N) $fatal(1, "%s is made for N = %0d", case_name, int'(ctl_mem[0]));
     dut_node = int'(ctl_mem[1]);
@@ -172,7 +190,7 @@ module tb_lbs_cioq_sched;
     idx = HEADER_WORDS;
     while (1) begin
       logic [127:0] word = ctl_mem[idx];
-      if ($isunknown(word)) $fatal(1, "%s: control records not ended", case_name);
+      if (`LBS_TB_ABSENT(word)) $fatal(1, "%s: control records not ended", case_name);
       if (int'(word[127:124]) == REC_END) break;
       if (int'(word[127:124]) == REC_FRAME) begin
         frame_t frame;
@@ -198,13 +216,14 @@ module tb_lbs_cioq_sched;
     end
 
     // dense files must hold exactly their slots
-    if ($isunknown(rx_mem[last_slot-lambda-run_start-1]) ||
-        !$isunknown(rx_mem[last_slot-lambda-run_start]))
+    if (`LBS_TB_ABSENT(rx_mem[last_slot-lambda-run_start-1]) ||
+        !`LBS_TB_ABSENT(rx_mem[last_slot-lambda-run_start]))
       $fatal(1, "%s: receive file does not match the header", case_name);
-    if ($isunknown(tx_mem[last_slot-run_start-1]) || !$isunknown(tx_mem[last_slot-run_start]))
+    if (`LBS_TB_ABSENT(tx_mem[last_slot-run_start-1]) ||
+        !`LBS_TB_ABSENT(tx_mem[last_slot-run_start]))
       $fatal(1, "%s: transmit file does not match the header", case_name);
-    if ($isunknown(match_mem[last_mslot-first_mslot]) ||
-        !$isunknown(match_mem[last_mslot-first_mslot+1]))
+    if (`LBS_TB_ABSENT(match_mem[last_mslot-first_mslot]) ||
+        !`LBS_TB_ABSENT(match_mem[last_mslot-first_mslot+1]))
       $fatal(1, "%s: match file does not match the header", case_name);
   endtask
 
@@ -281,7 +300,7 @@ module tb_lbs_cioq_sched;
       logic [71:0] word = ev_mem[idx];
       event_t e;
       int kind;
-      if ($isunknown(word)) $fatal(1, "%s: event file not ended", case_name);
+      if (`LBS_TB_ABSENT(word)) $fatal(1, "%s: event file not ended", case_name);
       kind = int'(word[71:68]);
       if (kind == REC_END) break;
       if (kind < 1 || kind >= EV_KINDS) $fatal(1, "%s: event kind %0d", case_name, kind);
@@ -337,7 +356,7 @@ module tb_lbs_cioq_sched;
     // dst_cells changes and the held-down peers
     while (cells_ptr < MAX_CHANGES && cells_mem[cells_ptr] !== '1 &&
            longint'(cells_mem[cells_ptr][45:22]) <= c) begin
-      if ($isunknown(cells_mem[cells_ptr])) $fatal(1, "%s: cell file not ended", case_name);
+      if (`LBS_TB_ABSENT(cells_mem[cells_ptr])) $fatal(1, "%s: cell file not ended", case_name);
       dst_cells[cells_mem[cells_ptr][21:17]] <= cells_mem[cells_ptr][16:0];
       cells_ptr++;
     end
@@ -512,7 +531,7 @@ module tb_lbs_cioq_sched;
     // requests: the model's changes up to this slot
     while (req_ptr < MAX_CHANGES && req_mem[req_ptr] !== '1 &&
            base_slot + longint'(req_mem[req_ptr][33:10]) <= t) begin
-      if ($isunknown(req_mem[req_ptr])) $fatal(1, "%s: request file not ended", case_name);
+      if (`LBS_TB_ABSENT(req_mem[req_ptr])) $fatal(1, "%s: request file not ended", case_name);
       want_req[req_mem[req_ptr][9:5]][req_mem[req_ptr][4:0]] ^= 1'b1;
       req_ptr++;
     end
@@ -751,3 +770,5 @@ module tb_lbs_cioq_sched;
   end
 
 endmodule
+
+`undef LBS_TB_ABSENT
