@@ -119,13 +119,14 @@ The minimal build has no test of its own for the selector, so its lines of ``lbs
 fetch and queue modules come from the schedule unit with the real selector
 (``sched_bvn_sel_min``) and from ``tb_lbs_top``.
 
-Three BvN scenarios of the four-node fabric are in ``make coverage``: the switch between the two
-BvN banks (``top_bvn_rebank``), a peer that dies (``top_bvn_peer_dies``) and a node that loses the
-marker and rejoins (``top_bvn_lock_short``), all in BvN mode. They are the only tests that reach
-six of the cover points. A line of ``dv/coverage_models.txt`` can end in ``tests=REGEX``, which
-keeps only the model's tests whose names match, and the ``tb_lbs_fabric`` line runs these three,
-because the model's other 57 tests at ``LBS_CFG_N4`` would take far longer than their share of the
-run. Verilator reads the schedule files of ``tb_lbs_fabric`` into fixed arrays, because it loads no
+Five scenarios of the four-node fabric are in ``make coverage``. Three are in BvN mode: the switch
+between the two BvN banks (``top_bvn_rebank``), a peer that dies (``top_bvn_peer_dies``) and a node
+that loses the marker and rejoins (``top_bvn_lock_short``). Two are in CIOQ mode: ``CIOQ_CTRL.EN``
+set while long cells are queued (``top_cioq_enable``), and the run from frame to CIOQ, BvN, CIOQ and
+frame tables again (``top_cioq_switches``). They are the only tests that reach eight of the cover
+points. A line of ``dv/coverage_models.txt`` can end in ``tests=REGEX``, which keeps only the
+model's tests whose names match, and the ``tb_lbs_fabric`` line runs these five, because the
+model's other 68 tests at ``LBS_CFG_N4`` would take far longer than their share of the run. Verilator reads the schedule files of ``tb_lbs_fabric`` into fixed arrays, because it loads no
 dynamic array with ``$readmemh``, and the probe that flips table-RAM bits is not bound there (see
 `Tests not run`_).
 
@@ -142,6 +143,43 @@ syncing, which is the one way from syncing back to unlocked.
 
 Results
 -------
+
+The CIOQ tests have not yet run in the whole target, so the figures of both builds below do not
+include them. Each new model ran in ``make coverage`` restricted by ``T`` to its CIOQ tests, with
+``JOBS=2``, on a machine shared with other jobs at load averages of 19 to 32 on eight cores. The
+tests of the joined schedulers and the scheduler's cases at N = 4 and N = 8 all passed. Two of
+these runs were stopped after their tests had passed and before their report, so the figures below
+were merged from the tests' data files by the rules of the target's report.
+
+Over the scheduler's tests, the lines and branches of the five ``lbs_cioq_*`` modules come to the
+figures below. They count every instance and parameter set as one point,
+as the figures above do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Build
+     - Tests merged
+     - Lines
+     - Branches
+   * - Default
+     - the six joined-scheduler tests and the scheduler's cases at N = 4 and N = 8
+     - 95.1% (136/143)
+     - 97.2% (212/218)
+   * - Minimal
+     - the scheduler's two cases at ``LBS_CFG_N4_MIN``
+     - 95.1% (136/143)
+     - 95.9% (209/218)
+
+The lines left are the bodies of the functions that compute the signature masks of
+``lbs_cioq_sched`` and the share table of ``lbs_cioq_round``, which run only at elaboration. In the
+default build the branches left are one in the signature mask function, two in the function that
+codes the missed list (``lbs_cioq_agree``, lines 110 and 111), the held-round count at its limit
+(line 555) and a count of 256 cells or more at a capture (``lbs_cioq_sched``, line 399). The two
+cases at N = 4 also leave a voter's own list of 63, the way from holding back to waiting
+and the clear of a count whose capture was applied twice (``lbs_cioq_agree``, lines 379 and 551,
+``lbs_cioq_counts``, line 159) in the minimal build. None of them is excluded.
 
 With the BvN mode, ``make coverage`` ran to its end in ``.ci/run`` on a clean clone of commit
 9429916 on eight cores: 30 models built and 283 tests ran, all but one passed and were merged, both
@@ -497,6 +535,51 @@ cores. Its tests then took 568 s (``top_bvn_rebank``), 773 s (``top_bvn_lock_sho
 build and its longest test together come to about 30 minutes at that load, so it sets the length of
 ``make coverage``. The whole target has not been run since these models and tests were added.
 
+CIOQ cover points
+~~~~~~~~~~~~~~~~~
+
+The cover points of the CIOQ mode sit in ``lbs_cov_cioq_sched``, bound into ``lbs_cioq_sched``, and
+in three of the modules above. ``lbs_cov_cioq_sched`` reads the agreement's voter state and decision
+through the scheduler's instance of ``lbs_cioq_agree``. Its points are these:
+
+* ``cioq_vetoes.one_row``, a decision that zeroes exactly one row, and ``cioq_vetoes.all_rows``, a
+  decision in which a peer's list of 63 counts, so that every row is vetoed (see "CIOQ mode",
+  "The agreement" in the specification).
+* ``cioq_frames.clear``, the counts cleared at a frame start while some pair still requests,
+  ``cioq_frames.excluded_slot``, a match slot left empty because its intermediate is excluded, and
+  ``cioq_frames.excluded_rows``, a decision of a round with excluded nodes.
+* ``cioq_states``, the voter state at the apply points: waiting to holding, holding to voter, and
+  holding to waiting after a round that was not held. ``out_of_step`` is a voter that leaves by the
+  signature rule, and ``rejoin_holding`` and ``rejoin_voter`` are the same node holding and then a
+  voter again, with no reset or loss of service in between.
+
+``lbs_cov_sched_bvn`` watches the bank picked at a frame start against the one in force before it,
+and its ``cioq_switch`` points are the four switches into and out of a CIOQ bank. The BvN switches
+no longer count a switch from or to a CIOQ bank. ``lbs_cov_slot_sel`` counts a CIOQ grant that
+found no eligible class (``cioq_grants.no_cell``, the event of ``CNT_CIOQ_EMPTY_GRANT``), and
+``lbs_cov_top`` counts ``CIOQ_CTRL.EN`` set while a long cell is open or queued
+(``cioq_turn_on.drain_wait``) and the bit taking effect after such a wait
+(``cioq_turn_on.active_after_drain``).
+
+These points are covergroup bins like the others, not cover properties. The Verilator build of
+``tb_lbs_fabric`` switches its assertions off with ``$assertoff`` (see `Tests not run`_), and a
+small model showed that this switches off every cover property as well, so the points that only the
+fabric reaches would never count there.
+
+The CIOQ scheduler's own tests reach every point of ``lbs_cov_cioq_sched`` cheaply, so
+``make coverage`` runs them in small models. The scheduler's unit testbench runs its two cases at
+N = 4 in the default and the minimal build and ``cioq_sched_n8_frames`` and
+``cioq_sched_n8_out_of_step`` at N = 8. The testbench of four joined schedulers runs its six tests
+at N = 4, among them ``cioq_late_node_lost``, in which a late node loses a block while it holds and
+so goes back to waiting. The scheduler is the same in both builds, and the N = 4 cases at
+``LBS_CFG_N4_MIN`` give the minimal build its lines. A list of 63 that vetoes every row comes
+from a peer whose list window began before it was in service, which every case has at its start,
+so ``cioq_sched_list63`` at N = 32 is left to ``make coverage-all``.
+
+The unit testbench finds the end of each vector file by the words that no line loaded, which read X
+in the simulator of the test suite. Verilator has no X, so in its build every word is first set to
+a pattern that no file holds.
+
 Tests not run
 -------------
 
@@ -508,8 +591,9 @@ and keeps the sampled values of their assertions for the first node only, so in 
 properties read stale values and fail as soon as traffic is delivered, and an ``$assertoff`` with a
 scope switches off every copy. The same tests run with every assertion in ``make test``.
 
-``make coverage`` runs 297 tests of 31 models and leaves out 202 tests, which ``make coverage-all``
-runs: 55 tests of the four-node ``tb_lbs_fabric`` at ``LBS_CFG_N4`` and its other define sets (13
+``make coverage`` runs 326 tests of 35 models and leaves out 240 tests, which ``make coverage-all``
+runs: 68 tests of the four-node ``tb_lbs_fabric`` at ``LBS_CFG_N4`` and its other define sets (14
 tests in three), ``tb_lbs_mixed`` (21), ``tb_lbs_harness`` (24), ``tb_lbs_fabric_hooks`` (6), the
-unit tests at ``LBS_CFG_N8`` and ``LBS_CFG_DEFAULT`` and the other unit define sets (48), the
-further ``tb_lbs_top`` sets (14), and 19 further parameter sets of the shared modules. ``make coverage-all`` has not been run to its end.
+unit tests at ``LBS_CFG_N8`` and ``LBS_CFG_DEFAULT`` and the other unit define sets (74, among them
+the 11 CIOQ scheduler cases at N = 32 and six at N = 8), the further ``tb_lbs_top`` sets (14), and 19
+further parameter sets of the shared modules. ``make coverage-all`` has not been run to its end.
