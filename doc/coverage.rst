@@ -123,8 +123,8 @@ Five scenarios of the four-node fabric are in ``make coverage``. Three are in Bv
 between the two BvN banks (``top_bvn_rebank``), a peer that dies (``top_bvn_peer_dies``) and a node
 that loses the marker and rejoins (``top_bvn_lock_short``). Two are in CIOQ mode: ``CIOQ_CTRL.EN``
 set while long cells are queued (``top_cioq_enable``), and the run from frame to CIOQ, BvN, CIOQ and
-frame tables again (``top_cioq_switches``). They are the only tests that reach eight of the cover
-points. A line of ``dv/coverage_models.txt`` can end in ``tests=REGEX``, which keeps only the
+frame tables again (``top_cioq_switches``). They are the only tests that reach six of the BvN cover
+points and the two turn-on points of the CIOQ mode. A line of ``dv/coverage_models.txt`` can end in ``tests=REGEX``, which keeps only the
 model's tests whose names match, and the ``tb_lbs_fabric`` line runs these five, because the
 model's other 68 tests at ``LBS_CFG_N4`` would take far longer than their share of the run. Verilator reads the schedule files of ``tb_lbs_fabric`` into fixed arrays, because it loads no
 dynamic array with ``$readmemh``, and the probe that flips table-RAM bits is not bound there (see
@@ -579,6 +579,45 @@ so ``cioq_sched_list63`` at N = 32 is left to ``make coverage-all``.
 The unit testbench finds the end of each vector file by the words that no line loaded, which read X
 in the simulator of the test suite. Verilator has no X, so in its build every word is first set to
 a pattern that no file holds.
+
+The hits below are summed over the tests of the runs listed under `Results`_: the six tests of the
+joined schedulers, the scheduler's cases at N = 4 in both builds and at N = 8, and
+``top_cioq_enable`` and ``top_cioq_switches``. ``cioq_late_node_lost`` was run from its model with
+its list line's seed and plusargs, outside the target, because its run in the target had not
+finished. Every point was hit, so none is listed in ``dv/coverage_not_hit.txt``.
+
+==========================================  =========  ==============================================
+Cover point                                 Hits       Tests that reach it
+==========================================  =========  ==============================================
+``cioq_vetoes.one_row``                     135        all but ``cioq_sched_n8_out_of_step``
+``cioq_vetoes.all_rows``                    81         every scheduler and fabric test
+``cioq_frames.clear``                       160        every scheduler and fabric test
+``cioq_frames.excluded_slot``               800        ``cioq_excluded``, ``cioq_sched_n8_frames``
+``cioq_frames.excluded_rows``               691        ``cioq_excluded``, ``cioq_sched_n8_frames``
+``cioq_states.waiting_to_holding``          43         every scheduler and fabric test
+``cioq_states.holding_to_voter``            42         every scheduler and fabric test
+``cioq_states.holding_to_waiting``          1          ``cioq_late_node_lost``
+``cioq_states.out_of_step``                 4          ``cioq_split``, the out-of-step cases
+``cioq_states.rejoin_holding``              4          ``cioq_split``, the out-of-step cases
+``cioq_states.rejoin_voter``                4          ``cioq_split``, the out-of-step cases
+``cioq_switch.frame_to_cioq``               8          ``top_cioq_enable``, ``top_cioq_switches``
+``cioq_switch.cioq_to_frame``               4          ``top_cioq_switches``
+``cioq_switch.bvn_to_cioq``                 4          ``top_cioq_switches``
+``cioq_switch.cioq_to_bvn``                 4          ``top_cioq_switches``
+``cioq_grants.no_cell``                     142        ``top_cioq_enable``, ``top_cioq_switches``
+``cioq_turn_on.drain_wait``                 16,298     ``top_cioq_enable``, ``top_cioq_switches``
+``cioq_turn_on.active_after_drain``         8          ``top_cioq_enable``, ``top_cioq_switches``
+==========================================  =========  ==============================================
+
+The CIOQ tests of the schedule unit (``sched_cioq``, ``sched_cioq_node3`` and ``sched_cioq_min``)
+were already in the run. Their run here had not finished, so the table does not count them.
+
+The four new models add about 270 s of processor time to ``make coverage``: the Verilator front
+end took 1.5 to 3.2 s of each and the C++ compilers 58 to 70 s, most of it the start-up of small
+files, and their 12 tests take under 3 s together. The two fabric tests add 186 s
+(``top_cioq_enable``) and 267 s (``top_cioq_switches``) to the fabric model, whose build is
+unchanged. That is about 12 minutes in all, and the fabric tests, which run beside the others,
+lengthen the run by less than that.
 
 Tests not run
 -------------
