@@ -205,7 +205,7 @@ The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_rando
 | Packets lost to 40 flushes under traffic, each counted once | 159 lost: 126 in `CNT_FLUSHED_PKTS`, 33 in `CNT_PURGED`, account exact | exact | `make test T=top_flush_sweep` |
 | Line and branch coverage of the RTL, default build (283 tests of 30 models in both builds) | 99.5% lines, 98.1% branches | at least 90% each | `make coverage` |
 | The same, minimal build | 97.6% lines, 94.4% branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | 98 of 99 hit (90 in that run, eight in later runs restricted to the tests added for them), `bvn_masked.fence_report` listed with its reason in `dv/coverage_not_hit.txt` | every one | `make coverage` |
+| Cover points of the test plan | 118 of 119 hit (90 in that run, 28 in later runs restricted to the tests added for them, 20 of these in CIOQ mode), `bvn_masked.fence_report` listed with its reason in `dv/coverage_not_hit.txt` | every one | `make coverage` |
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
