@@ -149,9 +149,8 @@ include them. Each new model ran in ``make coverage`` restricted by ``T`` to its
 ``JOBS=2`` (for the fabric ``make coverage T='^top_cioq_(enable|switches)$$' JOBS=2``), on a machine shared with other jobs at load averages of 19 to 32 on eight cores. The
 tests of the joined schedulers, the scheduler's cases at N = 4 and N = 8, and ``top_cioq_enable``
 and ``top_cioq_switches`` all passed. Two of these runs were stopped after their tests had passed
-and before their report, and ``cioq_late_node_lost`` ran from its built model with its list line's
-seed and plusargs, so the figures below were merged from the tests' data files by the rules of the
-target's report.
+and before their report, so the figures below were merged from the tests' data files by the rules
+of the target's report.
 
 Over the scheduler's tests, the lines and branches of the five ``lbs_cioq_*`` modules come to the
 figures below. They count every instance and parameter set as one point,
@@ -583,10 +582,10 @@ in the simulator of the test suite. Verilator has no X, so in its build every wo
 a pattern that no file holds.
 
 The hits below are summed over the tests of the runs listed under `Results`_: the six tests of the
-joined schedulers, the scheduler's cases at N = 4 in both builds and at N = 8, and
-``top_cioq_enable`` and ``top_cioq_switches``. ``cioq_late_node_lost`` was run from its model with
-its list line's seed and plusargs, outside the target, because its run in the target had not
-finished. Every point was hit, so none is listed in ``dv/coverage_not_hit.txt``.
+joined schedulers, the scheduler's cases at N = 4 in both builds and at N = 8, the CIOQ tests of
+the schedule unit that were already in the run (``sched_cioq`` and ``sched_cioq_node3``), and
+``top_cioq_enable`` and ``top_cioq_switches``. Every point was hit, so none is listed in
+``dv/coverage_not_hit.txt``.
 
 ==========================================  =========  ==============================================
 Cover point                                 Hits       Tests that reach it
@@ -602,17 +601,16 @@ Cover point                                 Hits       Tests that reach it
 ``cioq_states.out_of_step``                 4          ``cioq_split``, the out-of-step cases
 ``cioq_states.rejoin_holding``              4          ``cioq_split``, the out-of-step cases
 ``cioq_states.rejoin_voter``                4          ``cioq_split``, the out-of-step cases
-``cioq_switch.frame_to_cioq``               8          ``top_cioq_enable``, ``top_cioq_switches``
-``cioq_switch.cioq_to_frame``               4          ``top_cioq_switches``
-``cioq_switch.bvn_to_cioq``                 4          ``top_cioq_switches``
-``cioq_switch.cioq_to_bvn``                 4          ``top_cioq_switches``
-``cioq_grants.no_cell``                     142        ``top_cioq_enable``, ``top_cioq_switches``
+``cioq_switch.frame_to_cioq``               10         ``sched_cioq*``, both fabric tests
+``cioq_switch.cioq_to_frame``               6          ``sched_cioq*``, ``top_cioq_switches``
+``cioq_switch.bvn_to_cioq``                 6          ``sched_cioq*``, ``top_cioq_switches``
+``cioq_switch.cioq_to_bvn``                 6          ``sched_cioq*``, ``top_cioq_switches``
+``cioq_grants.no_cell``                     1,697      ``sched_cioq*``, both fabric tests
 ``cioq_turn_on.drain_wait``                 16,298     ``top_cioq_enable``, ``top_cioq_switches``
 ``cioq_turn_on.active_after_drain``         8          ``top_cioq_enable``, ``top_cioq_switches``
 ==========================================  =========  ==============================================
 
-The CIOQ tests of the schedule unit (``sched_cioq``, ``sched_cioq_node3`` and ``sched_cioq_min``)
-were already in the run. Their run here had not finished, so the table does not count them.
+The schedule unit's minimal test ``sched_cioq_min`` was not run here.
 
 The four new models add about 270 s of processor time to ``make coverage``: the Verilator front
 end took 1.5 to 3.2 s of each and the C++ compilers 58 to 70 s, most of it the start-up of small
