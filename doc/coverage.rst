@@ -148,7 +148,7 @@ The CIOQ tests have not yet run in the whole target, so the figures of both buil
 include them. Each new model ran in ``make coverage`` restricted by ``T`` to its CIOQ tests, with
 ``JOBS=2`` (for the fabric ``make coverage T='^top_cioq_(enable|switches)$$' JOBS=2``), on a machine shared with other jobs at load averages of 19 to 32 on eight cores. The
 tests of the joined schedulers, the scheduler's cases at N = 4 and N = 8, and ``top_cioq_enable``
-and ``top_cioq_switches`` all passed. Two of these runs were stopped after their tests had passed
+and ``top_cioq_switches`` all passed. Three of these runs were stopped after their tests had passed
 and before their report, so the figures below were merged from the tests' data files by the rules
 of the target's report.
 
