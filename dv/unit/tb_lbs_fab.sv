@@ -325,15 +325,23 @@ module tb_lbs_fab;
     return with_crc(w);
   endfunction
 
+  // With inj_with_block set, the CRC faults of the first stage only hit cells that carry a block
+  bit inj_with_block = 1'b0;
+
   function automatic bit inj_match(inj_e kind, word_t w, bit odd);
     lbs_hdr_t h;
     lbs_status_t st;
-    h  = w[LBS_HDR_W-1:0];
-    st = w[LBS_HDR_W+:$bits(lbs_status_t)];
+    lbs_cioq_block_t blk;
+    h   = w[LBS_HDR_W-1:0];
+    st  = w[LBS_HDR_W+:$bits(lbs_status_t)];
+    blk = w[LBS_HDR_W+BLOCK_LSB+:BLOCK_W];
     case (kind)
-      INJ_CRC_S1, INJ_STAMP_S1, INJ_EPOCH_S1: return h.is_data && !odd;
+      INJ_CRC_S1: return h.is_data && !odd && (!inj_with_block || blk.present);
+      INJ_STAMP_S1, INJ_EPOCH_S1: return h.is_data && !odd;
       INJ_CRC_S2, INJ_DST_S2: return h.is_data && odd;
-      INJ_CRC_STATUS: return !h.is_data && !odd && (st.node_state == LBS_NODE_IN_SERVICE);
+      INJ_CRC_STATUS:
+      return !h.is_data && !odd && (st.node_state == LBS_NODE_IN_SERVICE) &&
+          (!inj_with_block || blk.present);
       INJ_STAMP_STATUS: return !h.is_data && (st.node_state == LBS_NODE_IN_SERVICE);
       default: return 1'b0;
     endcase
@@ -1583,11 +1591,13 @@ module tb_lbs_fab;
     traffic  = 1'b1;
     wait_cycles(100);
     inj_node = target;
+    inj_with_block = 1'b1;
     inj_kind = INJ_CRC_S1;
     wait_injected();
     wait_cycles(60);
     inj_kind = INJ_CRC_STATUS;
     wait_injected();
+    inj_with_block = 1'b0;
     traffic = 1'b0;
     wait_cycles(2 * (4 * N + L + 8));
     expect_eq("crc_err_s1", cnt_crc_s1[target], 2);
