@@ -785,18 +785,24 @@ module lbs_voq #(
     logic   clear;
     logic   append_long;
     count_t long_kept;
+    count_t long_left;
 
     assign deq_hit = gen_queue[q].deq_hit;
     assign arrive_hit = gen_queue[q].arrive_hit;
     assign clear = gen_queue[q].clear;
     assign append_long = append_hit[q] && append_long_q;
-    assign long_kept = clear ? count_t'(append_long) : long_count_q[q] + count_t'(append_long);
+
+    // Both sums come from registers, and the late dequeue and clear only pick among them
+    assign long_kept = long_count_q[q] + count_t'(append_long);
+    assign long_left = long_kept - count_t'(head_long_q[q]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         long_count_q[q] <= '0;
       end else if (deq_hit) begin
-        long_count_q[q] <= long_kept - count_t'(head_long_q[q]);
+        long_count_q[q] <= long_left;
+      end else if (clear) begin
+        long_count_q[q] <= count_t'(append_long);
       end else begin
         long_count_q[q] <= long_kept;
       end
