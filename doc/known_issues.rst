@@ -36,10 +36,11 @@ Missed targets
   the others, and such paths move by up to 560 ps (see "Synthesis and timing", section "Spread
   between runs"). With a fan-out limit of 16 added to the synthesis constraints, which would also
   change the layout build's netlists and is therefore not adopted, the same RTL met the clock with
-  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af). The one run
+  +52.7 ps at worst. Without it, the best figure is still +40.0 ps (commit 8c451af). The first run
   with the CIOQ mode (commit 6fa4b09) has -100.8 ps and -20.1 ps in the long-cell count of lbs_voq,
-  with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). The first of the
-  two paths was split over two cycles afterwards, with no new run.
+  with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). After the flush
+  sum was split over two cycles, the second (commit e24ef61) has -31.5 ps into the per-queue long
+  counts alone, and their arithmetic was then taken off the late dequeue and clear (commit b0de6af).
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
   (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69

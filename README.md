@@ -214,7 +214,8 @@ registers and -82.0 ps in the flush stage of lbs_voq. Both paths now have more t
 (commit 805aaae), but that run has -108.3 ps into the packer's partial-cell RAM, whose RTL did not
 change, with the estimate met by 92 ps. Synthesis gives the same netlist for the same RTL, but an
 edit in one unit redraws the cells of the others, and paths through wide nets move by up to 560 ps
-in the report. This is listed as a missed target. The N = 8 layout build is laid out unit by
+in the report. This is listed as a missed target. With the CIOQ mode, the run of commit e24ef61 has
+one failing group, -31.5 ps into the long-cell counts of lbs_voq, with the estimate met by 6 ps. The N = 8 layout build is laid out unit by
 unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
 18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
