@@ -9,8 +9,8 @@ PNR_CORES ?= 4
 PNR_NICE ?= nice -n 10
 
 # Smallest first, by the cell counts of make pnr-synth-units
-PNR_UNITS ?= lbs_slot_sel lbs_sched_tbl lbs_slot_timer lbs_csr lbs_bvn_sel lbs_mid lbs_fab_rx \
-  lbs_fab_tx lbs_voq lbs_pack lbs_egress lbs_reasm
+PNR_UNITS ?= lbs_slot_sel lbs_sched_tbl lbs_slot_timer lbs_csr lbs_cioq_sched lbs_bvn_sel lbs_mid \
+  lbs_fab_rx lbs_fab_tx lbs_voq lbs_pack lbs_egress lbs_reasm
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_flow = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) LBS_UNIT=$(1) \

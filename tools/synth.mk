@@ -19,7 +19,7 @@ SYNTH_FILES ?= rtl/lbs.f
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_SEED ?= 0
 SYNTH_UNITS := lbs_pack lbs_voq lbs_sched_tbl lbs_bvn_sel lbs_slot_sel lbs_fab_tx lbs_fab_rx lbs_mid \
-  lbs_slot_timer lbs_reasm lbs_egress lbs_csr
+  lbs_slot_timer lbs_reasm lbs_egress lbs_csr lbs_cioq_sched
 
 SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
   SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS=$(SYNTH_THREADS) \
