@@ -29,9 +29,10 @@ module lbs_cioq_arb
     output logic [N-1:0][N-1:0] grant_rotated
 );
 
-  // The second half also rotates the grants back, so the first half takes one step more. Where
-  // the split lies does not change the matching.
-  localparam int unsigned HALF = N / 2 + 1;
+  // Each half takes N/2 steps. The second half also rotates the grants back, but at N = 32 it
+  // still had some 270 ps to spare where the first half missed the clock with one step more.
+  // Where the split lies does not change the matching.
+  localparam int unsigned HALF = N / 2;
 
   typedef logic [N-1:0][N-1:0] matrix_t;
 
