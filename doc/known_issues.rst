@@ -41,6 +41,9 @@ Missed targets
   with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). After the flush
   sum was split over two cycles, the second (commit e24ef61) has -31.5 ps into the per-queue long
   counts alone, and their arithmetic was then taken off the late dequeue and clear (commit b0de6af).
+  The third (commit b0de6af) has the long counts at +155.5 ps and -86.1 ps in the first half of the
+  CIOQ arbiter, whose RTL did not change and which had +30.8 ps in the second. The arbiter's halves
+  were then balanced (commit 965cfd9).
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
   (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69
@@ -51,10 +54,11 @@ Missed targets
 Features not yet built
 ----------------------
 
-* Closure of the CIOQ mode. lbs_cioq_sched and the units changed for the mode have not been laid
-  out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover points, no formal
-  proofs and no mutant rows yet, and the whole design has been synthesized with it only once
-  (see the clock entry above).
+* Closure of the CIOQ mode. lbs_cioq_sched passes layout at N = 8 and is proved equal to its RTL
+  (commit b0de6af, before the arbiter's halves were balanced), but the units changed for the mode
+  have not been laid out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover
+  points, no formal proofs and no mutant rows yet, and the whole design has been synthesized with it
+  three times (see the clock entry above).
 * The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
   blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
   test, and in the fabric at N = 4 and N = 8.

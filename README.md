@@ -215,7 +215,9 @@ registers and -82.0 ps in the flush stage of lbs_voq. Both paths now have more t
 change, with the estimate met by 92 ps. Synthesis gives the same netlist for the same RTL, but an
 edit in one unit redraws the cells of the others, and paths through wide nets move by up to 560 ps
 in the report. This is listed as a missed target. With the CIOQ mode, the run of commit e24ef61 has
-one failing group, -31.5 ps into the long-cell counts of lbs_voq, with the estimate met by 6 ps. The N = 8 layout build is laid out unit by
+one failing group, -31.5 ps into the long-cell counts of lbs_voq, and the run of commit b0de6af,
+which takes those counts apart, has -86.1 ps in the first half of the CIOQ arbiter instead, with
+the estimate met by 6 and 42 ps. The N = 8 layout build is laid out unit by
 unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
 18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
@@ -227,6 +229,7 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 | lbs_slot_timer | 6,041 | 83.9 / 13.6 | 261.2 / 14.7 | 0 | proved | 8c451af |
 | lbs_sched_tbl | 9,184 | 60.4 / 11.7 | 249.3 / 13.2 | 0 | proved | d4f2cbf |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
+| lbs_cioq_sched | 20,241 | 255.0 / 14.7 | 837.1 / 14.9 | 0 | proved | b0de6af |
 | lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
 | lbs_fab_rx | 51,637 | 113.8 / 14.1 | 284.7 / 13.1 | 0 | proved | 33b9c02 |
