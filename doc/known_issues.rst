@@ -43,7 +43,8 @@ Missed targets
   counts alone, and their arithmetic was then taken off the late dequeue and clear (commit b0de6af).
   The third (commit b0de6af) has the long counts at +155.5 ps and -86.1 ps in the first half of the
   CIOQ arbiter, whose RTL did not change and which had +30.8 ps in the second. The arbiter's halves
-  were then balanced (commit 965cfd9).
+  were then balanced (commit 965cfd9), and the fourth run has them at +155.3 ps and one endpoint
+  of the egress bank write, whose RTL did not change, at -6.0 ps.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
   (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69

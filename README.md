@@ -216,8 +216,9 @@ change, with the estimate met by 92 ps. Synthesis gives the same netlist for the
 edit in one unit redraws the cells of the others, and paths through wide nets move by up to 560 ps
 in the report. This is listed as a missed target. With the CIOQ mode, the run of commit e24ef61 has
 one failing group, -31.5 ps into the long-cell counts of lbs_voq, and the run of commit b0de6af,
-which takes those counts apart, has -86.1 ps in the first half of the CIOQ arbiter instead, with
-the estimate met by 6 and 42 ps. The N = 8 layout build is laid out unit by
+which takes those counts apart, has -86.1 ps in the first half of the CIOQ arbiter instead. With
+the arbiter's halves balanced (commit 965cfd9) the only miss is -6.0 ps at one endpoint of the
+egress bank write, whose RTL did not change, and the estimate is met by 7 ps. The N = 8 layout build is laid out unit by
 unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
 18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
