@@ -59,7 +59,7 @@ Features not yet built
   (commit b0de6af, before the arbiter's halves were balanced), but the units changed for the mode
   have not been laid out again (``make pnr``, ``make eq``, ``make gate``), the mode has no cover
   points, no formal proofs and no mutant rows yet, and the whole design has been synthesized with it
-  three times (see the clock entry above).
+  four times (see the clock entry above).
 * The mixed N = 32 testbench runs no CIOQ test. Its behavioral peers would have to send request
   blocks and run the whole agreement, so the mode is tested at N = 32 only in the scheduler's unit
   test, and in the fabric at N = 4 and N = 8.
