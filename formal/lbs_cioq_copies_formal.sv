@@ -176,6 +176,7 @@ module lbs_cioq_copies_formal
       (gen_copy[0].u_sched.u_agree.rec_differs == gen_copy[1].u_sched.u_agree.rec_differs) &&
       (gen_copy[0].u_sched.u_agree.rec_excl == gen_copy[1].u_sched.u_agree.rec_excl) &&
       (gen_copy[0].u_sched.u_agree.rec_full == gen_copy[1].u_sched.u_agree.rec_full) &&
+      (gen_copy[0].u_sched.u_agree.rec_listed == gen_copy[1].u_sched.u_agree.rec_listed) &&
       (gen_copy[0].u_sched.u_agree.rec_opened == gen_copy[1].u_sched.u_agree.rec_opened) &&
       (gen_copy[0].u_sched.u_agree.rec_received == gen_copy[1].u_sched.u_agree.rec_received) &&
       (gen_copy[0].u_sched.u_agree.rec_voter == gen_copy[1].u_sched.u_agree.rec_voter) &&
