@@ -118,8 +118,10 @@ class lbs_tb_cioq;
   longint grants_total = 0;
   longint blocks_checked = 0;
   longint occupancy[$];
+  longint occupancy_total[$];
   longint occupancy_from = -1;
   longint served_grants = 0;
+  longint served_of[];
 
   // Constants of the mode: W, Delta, the largest fabric latency, destinations per block and the
   // first payload byte of the block
@@ -151,6 +153,7 @@ class lbs_tb_cioq;
     cleared_round = new[nodes];
     empty_grants = new[nodes];
     recent_empty = new[nodes];
+    served_of = new[nodes];
     out_of_step = new[nodes];
     vetoed_rows = new[nodes];
     missed_parts = new[nodes];
@@ -168,6 +171,7 @@ class lbs_tb_cioq;
       count[n] = new[nodes * nodes];
       grants_since[n] = new[nodes * nodes];
       cleared_round[n] = 0;
+      served_of[n] = 0;
     end
     if (nodes == 4) check_example();
   endfunction
@@ -852,6 +856,7 @@ class lbs_tb_cioq;
 
   function void served(int unsigned i, int unsigned k, longint t);
     served_grants++;
+    served_of[i]++;
   endfunction
 
   function bit serves(int unsigned i, longint t);
@@ -1034,9 +1039,11 @@ class lbs_tb_cioq;
 
   function void sample_occupancy(longint t);
     longint largest;
+    longint all;
     if (occupancy_from < 0) return;
     if (lbs_tb_mod(t, nodes) != 0) return;
     largest = 0;
+    all = 0;
     for (int unsigned i = 0; i < nodes; i++) begin
       longint total;
       total = 0;
@@ -1044,12 +1051,15 @@ class lbs_tb_cioq;
         if ((index >> 8) == i) total += model.streams[index].waiting.size();
       end
       if (total > largest) largest = total;
+      all += total;
     end
     occupancy.push_back(largest);
+    occupancy_total.push_back(all);
   endfunction
 
   function void start_occupancy(longint slot);
     occupancy.delete();
+    occupancy_total.delete();
     occupancy_from = slot;
   endfunction
 
@@ -1067,5 +1077,20 @@ class lbs_tb_cioq;
       if (occupancy[n] > peak) peak = occupancy[n];
     end
     return peak;
+  endfunction
+
+  // Mean over one of equal parts of the measured rounds, in hundredths: of the largest input
+  // total, or of the sum over all inputs
+  function longint part_mean(int part, int parts, bit summed);
+    longint sum;
+    int size;
+    int from;
+    int to;
+    size = occupancy.size();
+    from = part * size / parts;
+    to = (part + 1) * size / parts;
+    sum = 0;
+    for (int n = from; n < to; n++) sum += summed ? occupancy_total[n] : occupancy[n];
+    return to > from ? sum * 100 / (to - from) : 0;
   endfunction
 endclass

@@ -7,6 +7,7 @@ int unsigned cioq_rounds = 0;
 int unsigned cioq_frames = 16;
 int unsigned cioq_load_percent = 90;
 int unsigned cioq_samples = 24;
+int unsigned cioq_parts = 4;
 int unsigned cioq_excluded_node = 0;
 longint unsigned cioq_seed = 1;
 longint cioq_en_cycle = 0;
@@ -375,6 +376,14 @@ function automatic void cioq_occupancy_report();
   last = cioq.quarter_peak(3);
   $display("CIOQ occupancy: %0d rounds, largest VOQ occupancy per quarter %0d, %0d, %0d, %0d",
            cioq.occupancy.size(), cioq.quarter_peak(0), second, cioq.quarter_peak(2), last);
+  for (int p = 0; p < int'(cioq_parts); p++) begin
+    longint largest;
+    longint all;
+    largest = cioq.part_mean(p, cioq_parts, 0);
+    all = cioq.part_mean(p, cioq_parts, 1);
+    $display("CIOQ occupancy: part %0d of %0d, mean of the largest input %0d.%02d, mean of all inputs %0d.%02d cells",
+             p + 1, cioq_parts, largest / 100, largest % 100, all / 100, all % 100);
+  end
   if (cioq.occupancy.size() < 400) begin
     lbs_tb_log::fail("cioq_rounds", $sformatf(
                      "only %0d rounds measured, at least 400 needed", cioq.occupancy.size()));
@@ -385,6 +394,32 @@ function automatic void cioq_occupancy_report();
                      last,
                      second
                      ));
+  end
+endfunction
+
+// Offered load, served grants and empty grants of every input over the measured slots
+function automatic void cioq_load_report(longint from, lbs_tb_schedule rates,
+                                         longint cells_from[N], longint empty_from[N],
+                                         longint served_from[N]);
+  longint slots;
+  longint frames;
+  slots = now_slot() - from;
+  frames = slots / rates.frame_len;
+  for (int i = 0; i < N; i++) begin
+    longint cells;
+    longint empty;
+    longint served;
+    int unsigned offered;
+    cells = model.cells_of[i] - cells_from[i];
+    empty = cioq.empty_grants[i] - empty_from[i];
+    served = cioq.served_of[i] - served_from[i];
+    offered = 0;
+    for (int k = 0; k < N; k++) offered += rates.psi[i][k];
+    $display("CIOQ load of input %0d over %0d slots: %0d cells formed (%0d.%04d per slot, Psi row %0d per %0d slots, %0d.%04d per slot), %0d grants served, %0d empty grants (%0d.%02d per frame)",
+             i, slots, cells, cells * 10000 / slots / 10000, cells * 10000 / slots % 10000,
+             offered, rates.frame_len, offered * 10000 / rates.frame_len / 10000,
+             offered * 10000 / rates.frame_len % 10000, served, empty,
+             frames ? empty * 100 / frames / 100 : 0, frames ? empty * 100 / frames % 100 : 0);
   end
 endfunction
 
@@ -404,6 +439,10 @@ endfunction
 task automatic cioq_exact();
   lbs_tb_schedule rates;
   longint slot;
+  longint cells_from[N];
+  longint empty_from[N];
+  longint served_from[N];
+  longint measured_from;
   rates = cioq_rates(cioq_pattern, cioq_frame, 0);
   traffic_for(2000);
   cioq_enter(rates, 1, 1, slot);
@@ -413,8 +452,15 @@ task automatic cioq_exact();
   if (cioq_rounds == 0) cioq_rounds = cioq_frames * rates.frame_len / N;
   wait_slot(slot + rates.frame_len);
   cioq.start_occupancy(now_slot());
+  for (int i = 0; i < N; i++) begin
+    cells_from[i] = model.cells_of[i];
+    empty_from[i] = cioq.empty_grants[i];
+    served_from[i] = cioq.served_of[i];
+  end
+  measured_from = now_slot();
   wait_slot(slot + rates.frame_len + longint'(cioq_rounds) * N);
   cioq.stop_occupancy();
+  cioq_load_report(measured_from, rates, cells_from, empty_from, served_from);
   cioq_occupancy_report();
   cioq_check_roles("at the end of the run");
   cioq_check_counters("at the end of the run");
@@ -977,6 +1023,7 @@ task automatic cioq_scenario();
   void'($value$plusargs("cioq_frames=%d", cioq_frames));
   void'($value$plusargs("cioq_load=%d", cioq_load_percent));
   void'($value$plusargs("cioq_samples=%d", cioq_samples));
+  void'($value$plusargs("cioq_parts=%d", cioq_parts));
   void'($value$plusargs("bvn_frame=%d", bvn_frame));
   if (!$value$plusargs("cioq_pattern=%s", cioq_pattern)) cioq_pattern = pattern;
   if (!$value$plusargs("seed=%d", cioq_seed)) cioq_seed = 1;
