@@ -10,9 +10,23 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``top_cioq_n4_uniform``: the largest VOQ occupancy of the last quarter is 10 cells above the
-  second's (59, 69), against at most N = 4, although the design serves every cell where the
-  shadow of the rules does.
+* ``top_cioq_n4_uniform``: the largest per-input VOQ total of the last quarter is 69 cells against
+  59 in the second, more than N = 4 above it, yet the queues do not grow. Over its 16 CIOQ frames
+  every input formed 1,701 to 1,746 cells and was served within 26 cells of that, and the mean
+  occupancy summed over the inputs is 111.7, 121.1, 126.5 and 128.6 cells per quarter, so the second
+  quarter still lies in the run's warm-up. We ran the same test with 64 and with 128 CIOQ frames at
+  seeds 301, 411 and 521 (temporary copies, not in the lists). After the first eight frames their
+  summed means wander between 125 and 142 cells, and over a whole 128-frame run the cells formed
+  less the grants served come to +20, +24 and −1 cells. Their quarter peaks still spread from 64 to
+  81 cells, and the 64-frame run at seed 411 fails the same check (78 against 69) with quarter means
+  of 126.0, 134.5, 131.5 and 134.2. The 128-frame runs pass at all three seeds. The failure
+  therefore comes from the warm-up and from the spread of a quarter's maximum, which is wider than a
+  margin of N, and not from a growth of the queues. Empty grants do not explain it either. A frame
+  start leaves the counts at 0 until the next apply point, and the capture applied there is not
+  reduced by the grants made between that capture and the frame start, so those grants are requested
+  again. This costs at most K rounds without requests and 40 grants per input and frame. The runs
+  show 2.2 to 18.4 empty grants per input and frame, while each input has about 155 match slots per
+  frame more than its cells need.
 * ``top_cioq_n32_uniform``: the largest VOQ occupancy of the last quarter of 512 rounds is 46
   cells above the second's (159, 205), against at most N = 32. The full-size node matched as its
   shadow copy did and served every cell at its shadow match slot, and the behavioral peers serve
@@ -53,10 +67,12 @@ Missed targets
   two paths was split over two cycles afterwards, with no new run.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
-  (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69
-  cells against 59 in the second, more than N above it. The random and diagonal patterns meet it.
-  At N = 32 the same pattern misses it as well (``top_cioq_n32_uniform``, 205 against 159 over
-  512 rounds), and the random and diagonal patterns meet it there too.
+  (``top_cioq_n4_uniform``): the run of 1,056 rounds fails its check, 69 cells against 59, and at
+  N = 32 ``top_cioq_n32_uniform`` fails as well (205 against 159 over 512 rounds). The random and
+  diagonal patterns meet it at both sizes. The failing tests above give the measurements. At N = 4
+  the queues are stable and runs of 128 CIOQ frames meet the check, so the target is missed by the
+  length of the committed runs and the margin of the check rather than by the scheduler, and the
+  load actually offered is lower than 0.9 (see the weakness on the CIOQ stimulus below).
 * A one-way link failure in CIOQ mode does not leave the other nodes in step
   (``top_cioq_link_cut``): see the failing test above.
 
@@ -71,6 +87,13 @@ Features not yet built
 Weaknesses
 ----------
 
+* The arrival process of the CIOQ throughput tests offers less than load 0.9 of half the cell
+  rate, which is 0.45 cells per slot and input. At N = 4 the Psi row of a 264-slot frame is
+  4 × 29 = 116 cells (0.439 per slot) where 0.45 · 264 = 118.8, and the inputs form 0.403 to 0.414
+  cells per slot, about 94 % of Psi, because a pair's unused credit is capped at one frame's Psi
+  and at most Psi cells are appended in any T slots. At N = 32 the Psi row is 896 cells of 2,048
+  slots (0.4375 per slot) and the inputs form 0.398 to 0.408 cells per slot. The uniform tests
+  therefore run at about 0.82 of half the cell rate.
 * The signature check of ``cioq_smoke`` cannot see a fault that adds the parity of a step's inputs
   (mutant m50), because the inputs of every step of its traffic had even parity. Why was not looked
   into. ``cioq_sched_n4_frames`` kills m50.
