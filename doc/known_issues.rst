@@ -27,11 +27,15 @@ Failing tests
   again. This costs at most K rounds without requests and 40 grants per input and frame. The runs
   show 2.2 to 18.4 empty grants per input and frame, while each input has about 155 match slots per
   frame more than its cells need.
-* ``top_cioq_n32_uniform``: the largest VOQ occupancy of the last quarter of 512 rounds is 46
-  cells above the second's (159, 205), against at most N = 32. The full-size node matched as its
-  shadow copy did and served every cell at its shadow match slot, and the behavioral peers serve
-  the shadow's grants, so the growth lies in the rules or the stimulus. Its cause has not been
-  found.
+* ``top_cioq_n32_uniform``: the largest per-input VOQ total over the quarters of its 512 rounds is
+  151, 159, 184 and 205 cells, and the check allows the last at most N = 32 above the second. The
+  full-size node matched as its shadow copy did, and the behavioral peers serve the shadow's grants.
+  The mean of the largest input total is 111.0, 117.8, 124.0 and 134.6 cells per quarter and the
+  mean summed over the 32 inputs 2,449.6, 2,502.6, 2,535.8 and 2,553.9 cells, a growth that slows
+  from quarter to quarter. Over the run the inputs formed 211,916 cells and were served 211,732, so
+  the queues gained 184 cells in all. The empty grants are 1.4 to 20.6 per input and frame of 2,048
+  slots, against about 1,220 match slots per frame that an input's cells leave free, so they do not
+  explain it. The run is too short to tell a warm-up like the one at N = 4 from a slow growth.
 * ``top_bvn_refused``: the testbench's stimulus no longer keeps the backlogged pair 0->3 backlogged
   in BvN frame 116 (its own check ``backlog_stimulus``), so its service check reads 54 of 57. The
   fabric testbench draws another stimulus from the test's seed since the CIOQ shadow was added
