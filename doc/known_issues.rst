@@ -32,10 +32,15 @@ Failing tests
   full-size node matched as its shadow copy did, and the behavioral peers serve the shadow's grants.
   The mean of the largest input total is 111.0, 117.8, 124.0 and 134.6 cells per quarter and the
   mean summed over the 32 inputs 2,449.6, 2,502.6, 2,535.8 and 2,553.9 cells, a growth that slows
-  from quarter to quarter. Over the run the inputs formed 211,916 cells and were served 211,732, so
-  the queues gained 184 cells in all. The empty grants are 1.4 to 20.6 per input and frame of 2,048
-  slots, against about 1,220 match slots per frame that an input's cells leave free, so they do not
-  explain it. The run is too short to tell a warm-up like the one at N = 4 from a slow growth.
+  from quarter to quarter. We ran the same test with 16 CIOQ frames (a temporary copy, same seed),
+  whose first half repeats these figures. In its second half the summed mean stays between 2,558.6
+  and 2,564.6 cells per eighth of the run, the inputs formed 105 cells more than they were served
+  over the whole run against 184 over the first half, and the quarter peaks are 159, 205, 198 and
+  196, which pass. The mean of the largest input total still creeps from 135.3 to 140.5 cells over
+  that half. The empty grants are 1.4 to 20.6 per input and frame of 2,048 slots, against about
+  1,220 match slots per frame that an input's cells leave free, so they do not explain it. The
+  failure is therefore the warm-up of the first half, as at N = 4, and no longer run has been made
+  to see whether the largest input total settles too.
 * ``top_bvn_refused``: the testbench's stimulus no longer keeps the backlogged pair 0->3 backlogged
   in BvN frame 116 (its own check ``backlog_stimulus``), so its service check reads 54 of 57. The
   fabric testbench draws another stimulus from the test's seed since the CIOQ shadow was added
@@ -70,13 +75,14 @@ Missed targets
   with lbs_cioq_sched itself met (+18.5 ps alone, ``make synth-lbs_cioq_sched``). The first of the
   two paths was split over two cycles afterwards, with no new run.
 
-* CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
-  (``top_cioq_n4_uniform``): the run of 1,056 rounds fails its check, 69 cells against 59, and at
-  N = 32 ``top_cioq_n32_uniform`` fails as well (205 against 159 over 512 rounds). The random and
-  diagonal patterns meet it at both sizes. The failing tests above give the measurements. At N = 4
-  the queues are stable and runs of 128 CIOQ frames meet the check, so the target is missed by the
-  length of the committed runs and the margin of the check rather than by the scheduler, and the
-  load actually offered is lower than 0.9 (see the weakness on the CIOQ stimulus below).
+* CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
+  the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32
+  ``top_cioq_n32_uniform`` fails as well (205 against 159 over 512 rounds). The random and diagonal
+  patterns meet it at both sizes. The failing tests above give the measurements. The summed
+  occupancy settles at both sizes, and runs of 128 CIOQ frames at N = 4 (three seeds) and of 16 at N
+  = 32 (one seed) meet the check, so the target is missed by the length of the committed runs and
+  the margin of the check rather than by the scheduler. The load actually offered is lower than 0.9
+  (see the weakness on the CIOQ stimulus below).
 * A one-way link failure in CIOQ mode does not leave the other nodes in step
   (``top_cioq_link_cut``): see the failing test above.
 
