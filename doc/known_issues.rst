@@ -79,10 +79,10 @@ Missed targets
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32
   ``top_cioq_n32_uniform`` fails as well (205 against 159 over 512 rounds). The random and diagonal
   patterns meet it at both sizes. The failing tests above give the measurements. The summed
-  occupancy settles at both sizes, and runs of 128 CIOQ frames at N = 4 (three seeds) and of 16 at N
-  = 32 (one seed) meet the check, so the target is missed by the length of the committed runs and
-  the margin of the check rather than by the scheduler. The load actually offered is lower than 0.9
-  (see the weakness on the CIOQ stimulus below).
+  occupancy settles at both sizes, and runs of 128 CIOQ frames at N = 4 (three seeds) and of 16
+  at N = 32 (one seed) meet the check, so the target is missed by the length of the committed runs
+  and the margin of the check rather than by the scheduler. The load actually offered is lower
+  than 0.9 (see the weakness on the CIOQ stimulus below).
 * A one-way link failure in CIOQ mode does not leave the other nodes in step
   (``top_cioq_link_cut``): see the failing test above.
 
