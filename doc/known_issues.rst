@@ -10,14 +10,20 @@ reported as ``KNOWN``, but does not fail the run.
 Failing tests
 -------------
 
-* ``top_cioq_n4_uniform``: the largest VOQ occupancy of the last quarter is 10 cells above the
-  second's (59, 69), against at most N = 4, although the design serves every cell where the
-  shadow of the rules does.
-* ``top_cioq_n32_uniform``: the largest VOQ occupancy of the last quarter of 512 rounds is 46
-  cells above the second's (159, 205), against at most N = 32. The full-size node matched as its
-  shadow copy did and served every cell at its shadow match slot, and the behavioral peers serve
-  the shadow's grants, so the growth lies in the rules or the stimulus. Its cause has not been
-  found.
+* ``top_cioq_n4_uniform``: the largest per-input VOQ total of the last quarter is 69 cells against
+  59 in the second, more than N = 4 above it, yet the queues do not grow. Every input was served
+  within 26 cells of the 1,701 to 1,746 it formed, and the summed mean occupancy per quarter (111.7,
+  121.1, 126.5, 128.6) shows that the second quarter still lies in the warm-up. Temporary copies with
+  128 CIOQ frames pass at seeds 301, 411 and 521, while one with 64 frames fails at seed 411 (78
+  against 69) with flat quarter means, so the spread of a quarter's maximum is wider than N. Empty
+  grants (2.2 to 18.4 per input and frame, against about 155 spare match slots) do not explain it.
+* ``top_cioq_n32_uniform``: the largest per-input VOQ total per quarter of its 512 rounds is 151,
+  159, 184 and 205 cells, against at most N = 32 above the second. The full-size node matched as its
+  shadow copy did. The summed mean per quarter (2,449.6 to 2,553.9 cells) grows more slowly from
+  quarter to quarter, and a temporary copy with 16 CIOQ frames at the same seed is flat in its second
+  half (2,558.6 to 2,564.6) and passes (159, 205, 198, 196), so the failure is the warm-up, as at
+  N = 4. Whether the largest input total settles as well (135.3 to 140.5 in that half) was not run
+  long enough to show.
 * ``top_cioq_link_cut``: under the rules a one-way cut vetoes the two rows at different nodes
   unlike, so the voters split and leave. Once the two nodes hold each other down, neither hears the
   list of the other that names it, and a missing list is no veto. A node that misses a peer's list
@@ -52,11 +58,14 @@ Missed targets
   were then balanced (commit 965cfd9), and the fourth run has them at +155.3 ps and one endpoint
   of the egress bank write, whose RTL did not change, at -6.0 ps.
 
-* CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate
-  (``top_cioq_n4_uniform``): the largest VOQ occupancy of the last quarter of 1,056 rounds is 69
-  cells against 59 in the second, more than N above it. The random and diagonal patterns meet it.
-  At N = 32 the same pattern misses it as well (``top_cioq_n32_uniform``, 205 against 159 over
-  512 rounds), and the random and diagonal patterns meet it there too.
+* CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
+  the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32
+  ``top_cioq_n32_uniform`` fails as well (205 against 159 over 512 rounds). The random and diagonal
+  patterns meet it at both sizes. The failing tests above give the measurements. The summed
+  occupancy settles at both sizes, and runs of 128 CIOQ frames at N = 4 (three seeds) and of 16
+  at N = 32 (one seed) meet the check, so the target is missed by the length of the committed runs
+  and the margin of the check rather than by the scheduler. The load actually offered is lower
+  than 0.9 (see the weakness on the CIOQ stimulus below).
 * A one-way link failure in CIOQ mode does not leave the other nodes in step
   (``top_cioq_link_cut``): see the failing test above.
 
@@ -73,6 +82,13 @@ Features not yet built
 Weaknesses
 ----------
 
+* The arrival process of the CIOQ throughput tests offers less than load 0.9 of half the cell
+  rate, which is 0.45 cells per slot and input. At N = 4 the Psi row of a 264-slot frame is
+  4 × 29 = 116 cells (0.439 per slot) where 0.45 · 264 = 118.8, and the inputs form 0.403 to 0.414
+  cells per slot, about 94 % of Psi, because a pair's unused credit is capped at one frame's Psi
+  and at most Psi cells are appended in any T slots. At N = 32 the Psi row is 896 cells of 2,048
+  slots (0.4375 per slot) and the inputs form 0.398 to 0.408 cells per slot. The uniform tests
+  therefore run at about 0.82 of half the cell rate.
 * The signature check of ``cioq_smoke`` cannot see a fault that adds the parity of a step's inputs
   (mutant m50), because the inputs of every step of its traffic had even parity. Why was not looked
   into. ``cioq_sched_n4_frames`` kills m50.
