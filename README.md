@@ -281,16 +281,15 @@ It runs `make lint schedules-check test elab coverage` and, beside them, `make m
 tasks take one processor each for several minutes. With fewer than six processors `make formal`
 runs in the sequence instead, after `elab`.
 
-`.ci/run` installs what is missing and runs it. On a clean clone of commit 9429916 with an empty
-home folder it passed 1,017 checks and failed one, in 52.9 minutes on eight cores. The failure was
-`fabric_slip_min` in the coverage build, on a testbench check that did not allow for the slip it
-injects on the second stage as it did on the first. The next commit fixes that check, and the test
-then passed alone in both simulators; the whole run was not repeated. Two of the mutant rows
-(m37 and m45) survived in that run as listed failures. Since then m37 is killed by a selector unit
-test and m45 is proved equivalent from a reset, as `dv/mutants/README.rst` describes. The Verilator
-front end of `tb_lbs_csr` has gone from about 28 minutes of processor time per build to about one
-(`doc/coverage.rst`), half of `JOBS` coverage models are built at once, and the formal proofs run
-beside the other checks.
+`.ci/run` installs what is missing and runs it. The last run on eight cores that went through to
+its end, on a clean clone of commit 9429916 with an empty home folder, passed 1,017 checks and failed
+one in 52.9 minutes; the failure was fixed in the next commit. A later clean run failed on four
+eight-node fabric tests that the kernel ended for memory, and the test runner now reserves each
+job's memory (`tools/README.rst`). A clean run of commit 6205638 on a machine shared with other
+work, with an empty home folder, then passed every test of `make test` (562 passed, 0 failed), the
+formal proofs (19 passed) and the mutant rows of that commit (39 passed); in its coverage stage the
+open simulator failed `fabric_cioq` on a stimulus check, which a later commit fixes, and that run
+was stopped there. The whole run has not been timed on two cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
