@@ -150,14 +150,16 @@ Weaknesses
   the run of commit 557029b (``make synth``).
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
-* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, and 92 minutes
-  in a later clean run, well over the half-hour aim. The Verilator front end of ``tb_lbs_csr``, which
-  took about 28 minutes per build, now takes about a minute, and on six or more processors the
-  coverage builds and the formal proofs are spread better over them. The whole run has not been
-  timed since, on eight cores or on two. The longest unit front end is now that of ``tb_lbs_sched``,
-  with 5.0 minutes of processor time for each of its four coverage builds. Its tasks, copied into
-  every call site, come to about 80 times its source text, as those of ``tb_lbs_csr`` came to 100.
-  ``make ci`` runs the mutants beside the other checks.
+* ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, 92 minutes in a
+  later clean run, and 72.7 minutes in the run of commit e24ef61 (which four eight-node tests
+  failed, ended by the kernel for memory), well over the half-hour aim. The eight-node fabric tests
+  take 400 to 660 s of processor time each and are the largest part of ``make test``. The Verilator
+  front end of ``tb_lbs_csr``, which took about 28 minutes per build, now takes about a minute, and
+  on six or more processors the coverage builds and the formal proofs are spread better over them.
+  The whole run has not been timed on two cores. The longest unit front end is
+  now that of ``tb_lbs_sched``, with 5.0 minutes of processor time for each of its four coverage
+  builds. Its tasks, copied into every call site, come to about 80 times its source text, as those
+  of ``tb_lbs_csr`` came to 100. ``make ci`` runs the mutants beside the other checks.
 * The register model of ``tb_lbs_csr`` once took a check result that the selector stand-in gives
   in the access cycle of a write that clears the same table, while the specification ends that
   check without a result, and failed on a read of ``TABLE_STATUS`` on some seeds (``csr_bvn_n8``
