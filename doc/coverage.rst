@@ -517,16 +517,16 @@ Cover point                            Hits       Test
 ``mode_switch.bvn_to_bvn``             3          ``top_bvn_rebank``
 ``bvn_masked.output_down``             468        ``top_bvn_peer_dies``
 ``bvn_masked.output_joining``          79         ``top_bvn_lock_short``
-``bvn_masked.fence_report``            Not hit    ``top_bvn_peer_dies``
+``bvn_masked.fence_report``            20         ``make coverage`` of commit 99f8c35
 ``bvn_recovery.relock``                1          ``top_bvn_lock_short``
 ``bvn_recovery.rejoin``                1          ``top_bvn_lock_short``
 =====================================  =========  =============================================
 
-``bvn_masked.fence_report`` stays listed in ``dv/coverage_not_hit.txt``. It needs a BvN entry whose
-output and intermediate are both up at the node while the intermediate's fence report already
-holds that output down. That is a window of a few slots around a peer's death, which
-``top_bvn_peer_dies`` does not reach in Verilator (its seed gives another run there than in
-``make test``), and no test aims at it.
+``bvn_masked.fence_report`` was not hit in these runs, as it needs a BvN entry whose output and
+intermediate are both up at the node while the intermediate's fence report already holds that
+output down. The whole ``make coverage`` of commit 99f8c35, with the fabric's CIOQ tests added to
+the four-node model, hit it 20 times, and it has left ``dv/coverage_not_hit.txt``. Which test
+reached it was not looked up.
 
 The four-node model took 10.0 minutes in the Verilator front end and 548 s of processor time
 (9.3 minutes on two jobs) in the C++ compilers, on a machine at a load average of about 22 on eight

@@ -293,8 +293,3 @@ Weaknesses
   N + 2 slots of syncing and then steps the loaded timing forward before the entry. In a trace of
   ``fabric_marker_twice`` at N = 4 such a cell came in slot 293 and the node entered service in
   slot 298. No test checks this bound.
-* The cover point ``bvn_masked.fence_report`` is not hit in ``make coverage``. It needs a BvN entry
-  masked by an intermediate's fence report in the few slots around a peer's death, which
-  ``top_bvn_peer_dies`` does not reach in Verilator, and no test aims at it. The other 98 were
-  hit, 90 in the CI run of commit 9429916 and eight in runs of ``make coverage`` restricted to the
-  tests that reach them. The whole target has not been run since the four-node model was added.
