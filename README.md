@@ -289,7 +289,12 @@ job's memory (`tools/README.rst`). A clean run of commit 6205638 on a machine sh
 work, with an empty home folder, then passed every test of `make test` (562 passed, 0 failed), the
 formal proofs (19 passed) and the mutant rows of that commit (39 passed); in its coverage stage the
 open simulator failed `fabric_cioq` on a stimulus check, which a later commit fixes, and that run
-was stopped there. The whole run has not been timed on two cores.
+was stopped there. A clean run of commit 99f8c35 with an empty home folder then took 94 minutes on
+eight cores, shared with another coverage run for its first 25, and passed 1,193 checks: every test
+(571), formal proof (26) and mutant row (49), and coverage at 98.9% and 98.2% of lines and branches
+in the default build and 97.0% and 94.6% in the minimal one. Its one failure was the cover point
+`bvn_masked.fence_report`, hit while still listed as not hit; the next commit takes it off that
+list. The whole run has not been timed on two cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
