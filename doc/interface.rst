@@ -1170,15 +1170,16 @@ Buffer space is taken chunk by chunk as a packet arrives. The buffer has six ban
 each (*B* = 1,024 at full size, one sixth of the buffer), each with its own free list, and any chunk
 of a packet can go to any bank. A chunk is in use from the cycle it is taken until the reader reads
 it. That covers the stored chunks of every packet waiting for egress or being sent, the stored
-chunks of every partial packet plus one chunk reserved for its next chunk, and the chunks of every
-purged or dropped packet until the reader has walked them. Every other chunk is free, except those
-lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up to three cycles
-late.
+chunks of every partial packet whose first chunk is stored, plus one chunk reserved for its next
+chunk, and the chunks of every purged or dropped packet until the reader has walked them. Bytes
+that do not yet fill a packet's first chunk wait in reassembly and take none. Every other chunk is
+free, except those lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up
+to three cycles late.
 
 A cell's chunks are stored three per cycle. A cycle takes at most four free chunks, all from
-different banks: the first chunk of each packet that starts in it, and the chunk reserved for the
-next chunk of each chunk stored in it that does not end its packet. The allocator takes them from
-the banks with the most free chunks, so in normal traffic the banks fill alike.
+different banks: the first chunk of each packet whose first chunk is stored in it, and the chunk
+reserved for the next chunk of each chunk stored in it that does not end its packet. The allocator
+takes them from the banks with the most free chunks, so in normal traffic the banks fill alike.
 
 Overflow. A packet is dropped whole when a chunk that it needs finds no bank left with a free
 chunk. Its stored chunks are freed, and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk
