@@ -2240,22 +2240,25 @@ the reset is used again. Every packet and cell in the node's buffers is lost wit
 The node becomes unlocked, its flows restart at sequence number 0, every peer is joining with its
 heard flag clear, and every reassembly context has no baseline. After initialization the node stays
 quiet for 2N + λ + 4 slots, then locks and syncs with ``reset_flag`` set in its status cells, and
-rejoins at its announced rejoin frame. Register accesses work throughout. Writes of commands that
-act on the datapath (``VOQ_FLUSH``, ``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused
-while the datapath is isolated or initializing.
+rejoins at its announced rejoin frame. Its peers declare it down during the initialization, so it
+syncs and rejoins only once software has cleared its fence at its peers, as after a register reset.
+Register accesses work throughout. Writes of commands that act on the datapath (``VOQ_FLUSH``,
+``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused while the datapath is isolated or
+initializing.
 
 Register reset alone (``preset_n``). Every register returns to its reset value while the datapath
 runs, and the datapath sees this as one configuration change at the edge where isolation lifts.
 ``NODE_ID`` and ``LAMBDA`` alone are taken one cycle later, in the first cycle in which the node
 sends nothing, so the cell already on the fabric port keeps the numbering it was built with. Until
-then it keeps the old values, and events of the datapath during the reset are not counted.
-Because ``CTRL.ENABLE`` resets to 0 the node becomes unlocked and stops transmitting, and its peers
-fence it after 2N slots. Both tables become not ready and both are frame tables again, because
-``TABLEn_CFG`` resets to 0, and the BvN check results, plans and signatures are cleared. A BvN table
-must then be configured and checked afresh. The counters read zero and ``irq`` is low.
-Packets in the buffers are kept, ingress goes on under the default thresholds and egress keeps
-draining. Software then programs the node again, sets ``CTRL.ENABLE`` and clears the node's fence at
-its peers, and the node rejoins like after a long loss of lock.
+then it keeps the old values and the input stage keeps matching from the schedule tables. Events of
+the datapath during the reset are not counted. Because ``CTRL.ENABLE`` resets to 0 the node becomes
+unlocked and stops transmitting, and its peers fence it after 2N slots. Both tables become not ready
+and both are frame tables again, because ``TABLEn_CFG`` resets to 0, and the BvN check results,
+plans and signatures are cleared. A BvN table must then be configured and checked afresh. The
+counters read zero and ``irq`` is low. Packets in the buffers are kept, ingress goes on under the
+default thresholds and egress keeps draining. Software then programs the node again, sets
+``CTRL.ENABLE`` and clears the node's fence at its peers, and the node rejoins like after a long
+loss of lock.
 
 Concurrent requests
 -------------------
