@@ -698,9 +698,14 @@ A cell that passes goes to the intermediate store (even cycle), to reassembly (o
 status logic (status cell). Such a cell is a good cell and refreshes the liveness of *p*, a check
 that does not apply to it counting as passed. A cell that fails any check does not, so a peer whose
 cells always fail, say through a wrong ``LAMBDA``, is timed out like a silent one. An unlocked node
-applies none of these checks, and a CRC-good status cell or even-cycle data cell only teaches it the
-slot phase. A syncing node knows its slot count only modulo *N*, so it applies checks 1, 2 and 4
-(see `Node states`_).
+without the marker lock applies none of these checks. With the lock it applies check 1 and counts
+every CRC-good data cell in ``CNT_NOT_IN_SERVICE``, and a CRC-good status cell or even-cycle data
+cell teaches it the slot phase. A syncing node knows its slot count only modulo *N*, so it applies
+checks 1, 2, 4 and 5 (see `Node states`_).
+
+A cell is checked in the node state of the cycle in which it arrives at the port, and as unlocked
+from the cycle in which a cleared ``CTRL.ENABLE`` reaches the datapath (cycle *a* + 2 of a write
+whose access ends in cycle *a*, or the edge where the isolation of a register reset lifts).
 
 Intermediate store
 ~~~~~~~~~~~~~~~~~~
