@@ -799,12 +799,13 @@ A node is unlocked, syncing or in service.
 
 A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
 in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
-service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause. The marker is registered at the port, so a
-missing marker is acted on in the odd cycle of its slot and a misplaced one in the even cycle of the
-next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, the node sends nothing
-from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
-the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
-Every cell that does go out was prepared while the node was in the state it carries.
+service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause, except a datapath reset,
+which counts nothing. The marker is registered at the port, so a missing marker is acted on in the
+odd cycle of its slot and a misplaced one in the even cycle of the next slot. When the marker fails
+in the even cycles of slots *b* and *b* + 1, the node sends nothing from slot *b* + 2 on. When the
+second fault is a misplaced marker in the odd cycle of slot *b* + 1, the even cycle of slot *b* + 2
+can still carry a cell and nothing is sent from its odd cycle on. Every cell that does go out was
+prepared while the node was in the state it carries.
 
 Marker lock. Apart from its state, a node holds a lock on the marker phase, which
 ``NODE_STATUS.LOCKED`` shows. A datapath reset clears it. The first cycle after the reset in which
@@ -937,18 +938,19 @@ from the first slot of frame F. The entry to service is counted in ``CNT_IN_SERV
 Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
 yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
 sends syncing status cells in every slot. ``NODE_STATUS`` reads syncing from the cycle after the
-master's conditions are met, and its first syncing status cell goes out at the earliest in the
-cycle after that. Until the slot phase is known, the master checks received cells as an unlocked
-node does and has no 2N-slot time-out. Its own cells come back to it in the slot that connects it
-to itself, and the first CRC-good cell it receives (its own or another node's) gives it the slot
-phase. At that slot its receive count takes the value (*i* − ``src``) mod *N*, and frame 0 is taken
-to start at slot 0. A move to unlocked before the phase is known is counted in ``CNT_LOCK_LOST``
-like any other move from syncing. After *N* more slots without a status cell from a node in service, it enters
-service with the epoch and frame length of ``COLD_FRAME``, epoch 0 starting at slot 0 and no switch
-pending. If a status cell from a node in service comes first, it syncs to that like any other node.
-The other nodes learn the slot phase from the master's cells and their timing from its first status
-cells in service. ``CTRL.MASTER`` is cleared when the node first enters service by either path, and
-a node whose ``CTRL.MASTER`` is clear never originates timing.
+master's conditions are met, and its first syncing status cell goes out at the earliest in the cycle
+after that. Until the slot phase is known, the master checks received cells as an unlocked node does
+and has no 2N-slot time-out. Its own cells come back to it in the slot that connects it to itself,
+and the first CRC-good cell it receives (its own or another node's) gives it the slot phase. At that
+slot its receive count takes the value (*i* − ``src``) mod *N*. A move to unlocked before the phase
+is known is counted in ``CNT_LOCK_LOST`` like any other move from syncing. After *N* more slots
+without a status cell from a node in service, it enters service at its next slot that is 0 modulo
+*N*, which becomes transmit slot 0 (receive slot −λ), the first slot of frame 0 and of its epoch,
+with the epoch and frame length of ``COLD_FRAME`` and no switch pending. If a status cell from a
+node in service comes first, it syncs to that like any other node. The other nodes learn the slot
+phase from the master's cells and their timing from its first status cells in service.
+``CTRL.MASTER`` is cleared when the node first enters service by either path, and a node whose
+``CTRL.MASTER`` is clear never originates timing.
 
 Peer states
 ~~~~~~~~~~~

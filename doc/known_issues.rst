@@ -122,10 +122,6 @@ Weaknesses
   request to lbs_reset_ctrl while a reset is being released, and, in the minimal build only, the
   repair and replay paths of the packer and the isolation step of lbs_reset_ctrl
   (``doc/coverage.rst`` lists them all).
-* The specification does not say in so many words whether the move to unlocked at a datapath
-  reset counts in ``CNT_LOCK_LOST``. Node states count every entry to unlocked "whatever its
-  cause", while Resets holds the event outputs of an isolated domain at zero. ``top_relock_counts``
-  expects no count, which is what the design does.
 * The context pre-read of lbs_egress takes the context of lane 0 for the whole chunk group, so it
   relies on lbs_reasm giving every lane of a group the same context. Simulation assertions check
   this, and no proof does.
