@@ -977,8 +977,8 @@ ignored in ``FENCE_SET`` and ``FENCE_CLEAR``. It reads 1 in ``PEER_UP`` and 0 in
    * - joining
      - up
      - At the first slot of frame F, if a good status cell from *p* announced rejoin frame F before
-       it began. If *p* announced nothing, at the first frame start after a good cell from *p* in
-       service.
+       it began. If *p* announced nothing, at the first frame start that comes at least λ + 2
+       slots after the receive slot of a good cell from *p* in service.
    * - up, joining
      - down
      - The heard flag is set and no good cell has come from *p* for 2N receive slots.
@@ -995,8 +995,8 @@ pending move to up at its rejoin frame is cancelled, so a peer that relocks and 
 before its rejoin frame is down within 2N + 2 slots of its last good cell. If the last good cell
 from *p* came in receive slot *g*, *p* is declared down by the end of receive slot *g* + 2N + 1, and
 from then on ``fab_tx_valid`` is low in every cycle toward *p*. This is within 2N + 2 slots of the
-last good cell. Each declaration is counted in ``CNT_PEER_DOWN`` and each move to up in
-``CNT_PEER_UP``.
+last good cell. Each move to down, by the timeout or by ``FENCE_SET``, is counted in
+``CNT_PEER_DOWN`` and each move to up in ``CNT_PEER_UP``.
 
 While the node itself is not in service the peer states do not change and no timeout runs. When it
 leaves service every up peer becomes joining with its heard flag kept, and when it enters service

@@ -236,7 +236,7 @@ COUNTERS = [
     ("STAMP_ERR", "rx_ev.stamp_err", "Connection or slot-stamp mismatches"),
     ("EPOCH_ERR", "rx_ev.epoch_err", "Epoch mismatches"),
     ("DST_ERR", "rx_ev.dst_err", "Cells with a wrong destination"),
-    ("PEER_DOWN", "rx_ev.peer_down", "Peers declared down"),
+    ("PEER_DOWN", "rx_ev.peer_down", "Moves of a peer to down, by the timeout or FENCE_SET"),
     ("PEER_UP", "rx_ev.peer_up", "Peers that became up"),
     ("MISALIGN", "rx_ev.misalign", "Losses of alignment by the majority rule"),
     ("DATA_S1", "rx_ev.data_s1", "Good first-stage data cells received"),
