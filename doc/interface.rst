@@ -545,8 +545,8 @@ dequeued are not affected. Ingress may stall for up to *C* + 3 cycles per flush 
 are emptied, and ``VOQ_FREE`` recovers the removed cells gradually. For each flushed queue the
 flow's next sequence number and end count are advanced by the number of cells and packet ends
 removed, so the output sees the flush as a gap and discards the packets concerned. If the number of
-removed cells is a multiple of 4,096, the sequence number is advanced by one more so that the gap
-cannot be hidden.
+removed cells is a non-zero multiple of 4,096, the sequence number is advanced by one more so that
+the gap cannot be hidden.
 
 ``CNT_FLUSHED_PKTS`` counts the ends in the removed cells, which makes it the number of packets
 whose end was flushed. A packet that lost only its head or a middle cell to a flush and kept its end
