@@ -1249,17 +1249,18 @@ Epochs
 Each schedule table (``TABLE0`` and ``TABLE1``) has an epoch number and a ready bit in
 ``TABLE0_CFG`` and ``TABLE1_CFG``. At the first slot of every frame (transmit count) the input stage
 picks the table for that frame. It is the ready table whose epoch equals the epoch in force, or
-table 0 if both qualify. A frame table is ready while its ``READY`` bit is set, and a BvN table
-once its check has accepted it (see `Table check`_). A picked BvN table is used only if its
-*T*\ :sub:`b` equals the frame length in force. If no table qualifies, or the picked BvN table's
-length differs, the input stage matches nothing for the whole frame, counts one in
-``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once per frame and
-only while the node is in service. The picked table is the active table, shown in
-``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active table. Its window
-cannot be written, and neither can the configuration of an active BvN table or CIOQ bank (see
-`Concurrent requests`_). A picked CIOQ bank, like a BvN table, is used only if its
-``TABLEn_BVN.FRAME`` equals the frame length in force. The pick is made 3 slots before the frame starts, so clearing a ready bit or changing
-an epoch applies from the next pick.
+table 0 if both qualify. A frame table is ready while its ``READY`` bit is set, and a BvN table once
+its check has accepted it (see `Table check`_). A picked BvN table is used only if its *T*\ :sub:`b`
+equals the frame length in force. Otherwise it is not the active table:
+``TABLE_STATUS.ACTIVE_VALID`` reads 0 and status cells carry ``bvn_valid`` = 0. If no table
+qualifies, or the picked BvN table's length differs, the input stage matches nothing for the whole
+frame, counts one in ``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS``
+counts once per frame and only while the node is in service. A picked table that is used is the
+active table, shown in ``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active
+table. Its window cannot be written, and neither can the configuration of an active BvN table or
+CIOQ bank (see `Concurrent requests`_). A picked CIOQ bank, like a BvN table, is used only if its
+``TABLEn_BVN.FRAME`` equals the frame length in force. The pick is made 3 slots before the frame
+starts, so clearing a ready bit or changing an epoch applies from the next pick.
 
 Neither reset initializes the table words. A register reset clears the ready bits and the results
 of BvN table checks, and a datapath reset keeps both. A word that has not been written since
@@ -1646,12 +1647,12 @@ Signature exchange
 ~~~~~~~~~~~~~~~~~~
 
 Every status cell carries ``bvn_valid`` and ``bvn_sig`` (see `Status-cell payload`_). ``bvn_valid``
-is 1 when the table that the sender picked at its latest frame start is a ready BvN bank whose
-epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
-``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the
-cell's epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the
-start of an epoch, and from entering service in mid-frame until three slots after its next frame
-start. Receivers skip such cells.
+is 1 when the sender's active table of its latest frame start (see `Epochs`_) is a ready BvN bank
+whose epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
+``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the cell's
+epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the start
+of an epoch, and from entering service in mid-frame until three slots after its next frame start.
+Receivers skip such cells.
 
 A node compares the signature of a good status cell with its own when the cell comes from an up
 peer other than itself, its ``epoch`` equals the node's epoch in force, and both the cell and the

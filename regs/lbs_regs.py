@@ -92,8 +92,9 @@ REGISTERS = [
     ]) for t in range(2)
 ] + [
     ("TABLE_STATUS", 0x040, "ro", "Active table, table checks and epoch in force", [
-        ("ACTIVE", 0, 1, 0, "Table picked at the last frame start"),
-        ("ACTIVE_VALID", 1, 1, 0, "A table was picked at the last frame start"),
+        ("ACTIVE", 0, 1, 0, "Active table, while ACTIVE_VALID is set"),
+        ("ACTIVE_VALID", 1, 1, 0, "The table picked at the last frame start is in use as the "
+         "active table"),
         ("MODE", 2, 2, 0, "MODE of the active table while ACTIVE_VALID is set, else 0"),
         ("READY", 4, 2, 0, "Bit n: table n may be picked (a BvN table only once checked, a CIOQ "
          "bank only while CIOQ_STATUS.ACTIVE is set and its FRAME is a valid CIOQ length)"),
