@@ -204,6 +204,13 @@ REGISTERS = [
     ]) for t in range(2)
 ]
 
+# Resets that the table gives by reference, because they depend on the node's own id and on which
+# reset was asserted. The package keeps the field value of 0 for them.
+RESET_REFERENCES = {
+    "PEER_UP": "see `Peer states`_",
+    "PEER_JOINING": "see `Peer states`_",
+}
+
 # Counters, in address order from COUNTER_BASE: (name, source, description)
 COUNTER_BASE = 0x400
 COUNTERS = [
@@ -455,6 +462,7 @@ def rst_doc():
     rows = []
     for name, addr, access, desc, fields in REGISTERS:
         reset = "build" if build_dependent(fields) else f"0x{reset_word(fields):08X}"
+        reset = RESET_REFERENCES.get(name, reset)
         rows.append([f"0x{addr:04X}", f"``{name}``", ACCESS[access], reset, desc])
     rows.append([f"0x{COUNTER_BASE:04X}", "``CNT_*``", "RO", "0x00000000",
                  "Counters, one word each (table below)"])
@@ -469,6 +477,7 @@ def rst_doc():
         for field, lsb, width, reset, desc in fields:
             bits = f"{lsb}" if width == 1 else f"{lsb + width - 1}:{lsb}"
             value = "build" if reset is None else f"{reset:#x}"
+            value = RESET_REFERENCES.get(name, value)
             rows.append([f"``{name}``", f"``{field}``", bits, value, desc])
     for field, lsb, width, desc in TABLE_FIELDS:
         bits = f"{lsb}" if width == 1 else f"{lsb + width - 1}:{lsb}"
