@@ -11,7 +11,7 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # buffering out the whole insertion delay.
 set reference [lindex [all_registers -clock_pins] 0]
 
-# Neighbours are registered on both sides and take 60% of the cycle. Their fastest path is a
+# Neighbours are registered on both sides and take 40% of the cycle. Their fastest path is a
 # clock-to-output delay on the inputs, and a hold time on the outputs.
 set in_max [expr {$clk_period * 0.4}]
 set in_min 30
