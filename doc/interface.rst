@@ -545,8 +545,8 @@ dequeued are not affected. Ingress may stall for up to *C* + 3 cycles per flush 
 are emptied, and ``VOQ_FREE`` recovers the removed cells gradually. For each flushed queue the
 flow's next sequence number and end count are advanced by the number of cells and packet ends
 removed, so the output sees the flush as a gap and discards the packets concerned. If the number of
-removed cells is a multiple of 4,096, the sequence number is advanced by one more so that the gap
-cannot be hidden.
+removed cells is a non-zero multiple of 4,096, the sequence number is advanced by one more so that
+the gap cannot be hidden.
 
 ``CNT_FLUSHED_PKTS`` counts the ends in the removed cells, which makes it the number of packets
 whose end was flushed. A packet that lost only its head or a middle cell to a flush and kept its end
@@ -698,9 +698,14 @@ A cell that passes goes to the intermediate store (even cycle), to reassembly (o
 status logic (status cell). Such a cell is a good cell and refreshes the liveness of *p*, a check
 that does not apply to it counting as passed. A cell that fails any check does not, so a peer whose
 cells always fail, say through a wrong ``LAMBDA``, is timed out like a silent one. An unlocked node
-applies none of these checks, and a CRC-good status cell or even-cycle data cell only teaches it the
-slot phase. A syncing node knows its slot count only modulo *N*, so it applies checks 1, 2 and 4
-(see `Node states`_).
+without the marker lock applies none of these checks. With the lock it applies check 1 and counts
+every CRC-good data cell in ``CNT_NOT_IN_SERVICE``, and a CRC-good status cell or even-cycle data
+cell teaches it the slot phase. A syncing node knows its slot count only modulo *N*, so it applies
+checks 1, 2, 4 and 5 (see `Node states`_).
+
+A cell is checked in the node state of the cycle in which it arrives at the port, and as unlocked
+from the cycle in which a cleared ``CTRL.ENABLE`` reaches the datapath (cycle *a* + 2 of a write
+whose access ends in cycle *a*, or the edge where the isolation of a register reset lifts).
 
 Intermediate store
 ~~~~~~~~~~~~~~~~~~
@@ -794,12 +799,13 @@ A node is unlocked, syncing or in service.
 
 A missing marker is a low ``fab_rx_sos`` in an even cycle and a misplaced one a high ``fab_rx_sos``
 in an odd cycle. Each slot with either is counted in ``CNT_DRIFT``, and every entry to unlocked from
-service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause. The marker is registered at the port, so a
-missing marker is acted on in the odd cycle of its slot and a misplaced one in the even cycle of the
-next slot. When the marker fails in the even cycles of slots *b* and *b* + 1, the node sends nothing
-from slot *b* + 2 on. When the second fault is a misplaced marker in the odd cycle of slot *b* + 1,
-the even cycle of slot *b* + 2 can still carry a cell and nothing is sent from its odd cycle on.
-Every cell that does go out was prepared while the node was in the state it carries.
+service or syncing is counted in ``CNT_LOCK_LOST``, whatever its cause, except a datapath reset,
+which counts nothing. The marker is registered at the port, so a missing marker is acted on in the
+odd cycle of its slot and a misplaced one in the even cycle of the next slot. When the marker fails
+in the even cycles of slots *b* and *b* + 1, the node sends nothing from slot *b* + 2 on. When the
+second fault is a misplaced marker in the odd cycle of slot *b* + 1, the even cycle of slot *b* + 2
+can still carry a cell and nothing is sent from its odd cycle on. Every cell that does go out was
+prepared while the node was in the state it carries.
 
 Marker lock. Apart from its state, a node holds a lock on the marker phase, which
 ``NODE_STATUS.LOCKED`` shows. A datapath reset clears it. The first cycle after the reset in which
@@ -932,18 +938,19 @@ from the first slot of frame F. The entry to service is counted in ``CNT_IN_SERV
 Cold start. Software enables every node and sets ``CTRL.MASTER`` on exactly one. Nobody transmits
 yet, so the master, once it has seen the marker, goes syncing with a provisional slot count and
 sends syncing status cells in every slot. ``NODE_STATUS`` reads syncing from the cycle after the
-master's conditions are met, and its first syncing status cell goes out at the earliest in the
-cycle after that. Until the slot phase is known, the master checks received cells as an unlocked
-node does and has no 2N-slot time-out. Its own cells come back to it in the slot that connects it
-to itself, and the first CRC-good cell it receives (its own or another node's) gives it the slot
-phase. At that slot its receive count takes the value (*i* − ``src``) mod *N*, and frame 0 is taken
-to start at slot 0. A move to unlocked before the phase is known is counted in ``CNT_LOCK_LOST``
-like any other move from syncing. After *N* more slots without a status cell from a node in service, it enters
-service with the epoch and frame length of ``COLD_FRAME``, epoch 0 starting at slot 0 and no switch
-pending. If a status cell from a node in service comes first, it syncs to that like any other node.
-The other nodes learn the slot phase from the master's cells and their timing from its first status
-cells in service. ``CTRL.MASTER`` is cleared when the node first enters service by either path, and
-a node whose ``CTRL.MASTER`` is clear never originates timing.
+master's conditions are met, and its first syncing status cell goes out at the earliest in the cycle
+after that. Until the slot phase is known, the master checks received cells as an unlocked node does
+and has no 2N-slot time-out. Its own cells come back to it in the slot that connects it to itself,
+and the first CRC-good cell it receives (its own or another node's) gives it the slot phase. At that
+slot its receive count takes the value (*i* − ``src``) mod *N*. A move to unlocked before the phase
+is known is counted in ``CNT_LOCK_LOST`` like any other move from syncing. After *N* more slots
+without a status cell from a node in service, it enters service at its next slot that is 0 modulo
+*N*, which becomes transmit slot 0 (receive slot −λ), the first slot of frame 0 and of its epoch,
+with the epoch and frame length of ``COLD_FRAME`` and no switch pending. If a status cell from a
+node in service comes first, it syncs to that like any other node. The other nodes learn the slot
+phase from the master's cells and their timing from its first status cells in service.
+``CTRL.MASTER`` is cleared when the node first enters service by either path, and a node whose
+``CTRL.MASTER`` is clear never originates timing.
 
 Peer states
 ~~~~~~~~~~~
@@ -970,8 +977,8 @@ ignored in ``FENCE_SET`` and ``FENCE_CLEAR``. It reads 1 in ``PEER_UP`` and 0 in
    * - joining
      - up
      - At the first slot of frame F, if a good status cell from *p* announced rejoin frame F before
-       it began. If *p* announced nothing, at the first frame start after a good cell from *p* in
-       service.
+       it began. If *p* announced nothing, at the first frame start that comes at least λ + 2
+       slots after the receive slot of a good cell from *p* in service.
    * - up, joining
      - down
      - The heard flag is set and no good cell has come from *p* for 2N receive slots.
@@ -988,8 +995,8 @@ pending move to up at its rejoin frame is cancelled, so a peer that relocks and 
 before its rejoin frame is down within 2N + 2 slots of its last good cell. If the last good cell
 from *p* came in receive slot *g*, *p* is declared down by the end of receive slot *g* + 2N + 1, and
 from then on ``fab_tx_valid`` is low in every cycle toward *p*. This is within 2N + 2 slots of the
-last good cell. Each declaration is counted in ``CNT_PEER_DOWN`` and each move to up in
-``CNT_PEER_UP``.
+last good cell. Each move to down, by the timeout or by ``FENCE_SET``, is counted in
+``CNT_PEER_DOWN`` and each move to up in ``CNT_PEER_UP``.
 
 While the node itself is not in service the peer states do not change and no timeout runs. When it
 leaves service every up peer becomes joining with its heard flag kept, and when it enters service
@@ -1170,15 +1177,16 @@ Buffer space is taken chunk by chunk as a packet arrives. The buffer has six ban
 each (*B* = 1,024 at full size, one sixth of the buffer), each with its own free list, and any chunk
 of a packet can go to any bank. A chunk is in use from the cycle it is taken until the reader reads
 it. That covers the stored chunks of every packet waiting for egress or being sent, the stored
-chunks of every partial packet plus one chunk reserved for its next chunk, and the chunks of every
-purged or dropped packet until the reader has walked them. Every other chunk is free, except those
-lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up to three cycles
-late.
+chunks of every partial packet whose first chunk is stored, plus one chunk reserved for its next
+chunk, and the chunks of every purged or dropped packet until the reader has walked them. Bytes
+that do not yet fill a packet's first chunk wait in reassembly and take none. Every other chunk is
+free, except those lost to double-bit errors (see below). ``EGRESS_FREE`` shows the free chunks, up
+to three cycles late.
 
 A cell's chunks are stored three per cycle. A cycle takes at most four free chunks, all from
-different banks: the first chunk of each packet that starts in it, and the chunk reserved for the
-next chunk of each chunk stored in it that does not end its packet. The allocator takes them from
-the banks with the most free chunks, so in normal traffic the banks fill alike.
+different banks: the first chunk of each packet whose first chunk is stored in it, and the chunk
+reserved for the next chunk of each chunk stored in it that does not end its packet. The allocator
+takes them from the banks with the most free chunks, so in normal traffic the banks fill alike.
 
 Overflow. A packet is dropped whole when a chunk that it needs finds no bank left with a free
 chunk. Its stored chunks are freed, and ``CNT_OVERFLOW_DROP`` counts it once, when its last chunk
@@ -1241,17 +1249,18 @@ Epochs
 Each schedule table (``TABLE0`` and ``TABLE1``) has an epoch number and a ready bit in
 ``TABLE0_CFG`` and ``TABLE1_CFG``. At the first slot of every frame (transmit count) the input stage
 picks the table for that frame. It is the ready table whose epoch equals the epoch in force, or
-table 0 if both qualify. A frame table is ready while its ``READY`` bit is set, and a BvN table
-once its check has accepted it (see `Table check`_). A picked BvN table is used only if its
-*T*\ :sub:`b` equals the frame length in force. If no table qualifies, or the picked BvN table's
-length differs, the input stage matches nothing for the whole frame, counts one in
-``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS`` counts once per frame and
-only while the node is in service. The picked table is the active table, shown in
-``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active table. Its window
-cannot be written, and neither can the configuration of an active BvN table or CIOQ bank (see
-`Concurrent requests`_). A picked CIOQ bank, like a BvN table, is used only if its
-``TABLEn_BVN.FRAME`` equals the frame length in force. The pick is made 3 slots before the frame starts, so clearing a ready bit or changing
-an epoch applies from the next pick.
+table 0 if both qualify. A frame table is ready while its ``READY`` bit is set, and a BvN table once
+its check has accepted it (see `Table check`_). A picked BvN table is used only if its *T*\ :sub:`b`
+equals the frame length in force. Otherwise it is not the active table:
+``TABLE_STATUS.ACTIVE_VALID`` reads 0 and status cells carry ``bvn_valid`` = 0. If no table
+qualifies, or the picked BvN table's length differs, the input stage matches nothing for the whole
+frame, counts one in ``CNT_TABLE_MISS`` and raises the missing-table cause. ``CNT_TABLE_MISS``
+counts once per frame and only while the node is in service. A picked table that is used is the
+active table, shown in ``TABLE_STATUS``, whose ``MODE`` shows the ``TABLEn_CFG.MODE`` of the active
+table. Its window cannot be written, and neither can the configuration of an active BvN table or
+CIOQ bank (see `Concurrent requests`_). A picked CIOQ bank, like a BvN table, is used only if its
+``TABLEn_BVN.FRAME`` equals the frame length in force. The pick is made 3 slots before the frame
+starts, so clearing a ready bit or changing an epoch applies from the next pick.
 
 Neither reset initializes the table words. A register reset clears the ready bits and the results
 of BvN table checks, and a datapath reset keeps both. A word that has not been written since
@@ -1638,12 +1647,12 @@ Signature exchange
 ~~~~~~~~~~~~~~~~~~
 
 Every status cell carries ``bvn_valid`` and ``bvn_sig`` (see `Status-cell payload`_). ``bvn_valid``
-is 1 when the table that the sender picked at its latest frame start is a ready BvN bank whose
-epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
-``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the
-cell's epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the
-start of an epoch, and from entering service in mid-frame until three slots after its next frame
-start. Receivers skip such cells.
+is 1 when the sender's active table of its latest frame start (see `Epochs`_) is a ready BvN bank
+whose epoch is the epoch of the cell's slot, and ``bvn_sig`` is then that bank's signature. With
+``bvn_valid`` = 0, ``bvn_sig`` has no meaning. Because the pick is made for the frame and the cell's
+epoch changes at the switch slot, a node sends ``bvn_valid`` = 0 in up to three slots at the start
+of an epoch, and from entering service in mid-frame until three slots after its next frame start.
+Receivers skip such cells.
 
 A node compares the signature of a good status cell with its own when the cell comes from an up
 peer other than itself, its ``epoch`` equals the node's epoch in force, and both the cell and the
@@ -2239,22 +2248,25 @@ the reset is used again. Every packet and cell in the node's buffers is lost wit
 The node becomes unlocked, its flows restart at sequence number 0, every peer is joining with its
 heard flag clear, and every reassembly context has no baseline. After initialization the node stays
 quiet for 2N + λ + 4 slots, then locks and syncs with ``reset_flag`` set in its status cells, and
-rejoins at its announced rejoin frame. Register accesses work throughout. Writes of commands that
-act on the datapath (``VOQ_FLUSH``, ``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused
-while the datapath is isolated or initializing.
+rejoins at its announced rejoin frame. Its peers declare it down during the initialization, so it
+syncs and rejoins only once software has cleared its fence at its peers, as after a register reset.
+Register accesses work throughout. Writes of commands that act on the datapath (``VOQ_FLUSH``,
+``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused while the datapath is isolated or
+initializing.
 
 Register reset alone (``preset_n``). Every register returns to its reset value while the datapath
 runs, and the datapath sees this as one configuration change at the edge where isolation lifts.
 ``NODE_ID`` and ``LAMBDA`` alone are taken one cycle later, in the first cycle in which the node
 sends nothing, so the cell already on the fabric port keeps the numbering it was built with. Until
-then it keeps the old values, and events of the datapath during the reset are not counted.
-Because ``CTRL.ENABLE`` resets to 0 the node becomes unlocked and stops transmitting, and its peers
-fence it after 2N slots. Both tables become not ready and both are frame tables again, because
-``TABLEn_CFG`` resets to 0, and the BvN check results, plans and signatures are cleared. A BvN table
-must then be configured and checked afresh. The counters read zero and ``irq`` is low.
-Packets in the buffers are kept, ingress goes on under the default thresholds and egress keeps
-draining. Software then programs the node again, sets ``CTRL.ENABLE`` and clears the node's fence at
-its peers, and the node rejoins like after a long loss of lock.
+then it keeps the old values and the input stage keeps matching from the schedule tables. Events of
+the datapath during the reset are not counted. Because ``CTRL.ENABLE`` resets to 0 the node becomes
+unlocked and stops transmitting, and its peers fence it after 2N slots. Both tables become not ready
+and both are frame tables again, because ``TABLEn_CFG`` resets to 0, and the BvN check results,
+plans and signatures are cleared. A BvN table must then be configured and checked afresh. The
+counters read zero and ``irq`` is low. Packets in the buffers are kept, ingress goes on under the
+default thresholds and egress keeps draining. Software then programs the node again, sets
+``CTRL.ENABLE`` and clears the node's fence at its peers, and the node rejoins like after a long
+loss of lock.
 
 Concurrent requests
 -------------------

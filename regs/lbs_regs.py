@@ -92,8 +92,9 @@ REGISTERS = [
     ]) for t in range(2)
 ] + [
     ("TABLE_STATUS", 0x040, "ro", "Active table, table checks and epoch in force", [
-        ("ACTIVE", 0, 1, 0, "Table picked at the last frame start"),
-        ("ACTIVE_VALID", 1, 1, 0, "A table was picked at the last frame start"),
+        ("ACTIVE", 0, 1, 0, "Active table, while ACTIVE_VALID is set"),
+        ("ACTIVE_VALID", 1, 1, 0, "The table picked at the last frame start is in use as the "
+         "active table"),
         ("MODE", 2, 2, 0, "MODE of the active table while ACTIVE_VALID is set, else 0"),
         ("READY", 4, 2, 0, "Bit n: table n may be picked (a BvN table only once checked, a CIOQ "
          "bank only while CIOQ_STATUS.ACTIVE is set and its FRAME is a valid CIOQ length)"),
@@ -203,6 +204,13 @@ REGISTERS = [
     ]) for t in range(2)
 ]
 
+# Resets that the table gives by reference, because they depend on the node's own id and on which
+# reset was asserted. The package keeps the field value of 0 for them.
+RESET_REFERENCES = {
+    "PEER_UP": "see `Peer states`_",
+    "PEER_JOINING": "see `Peer states`_",
+}
+
 # Counters, in address order from COUNTER_BASE: (name, source, description)
 COUNTER_BASE = 0x400
 COUNTERS = [
@@ -236,7 +244,7 @@ COUNTERS = [
     ("STAMP_ERR", "rx_ev.stamp_err", "Connection or slot-stamp mismatches"),
     ("EPOCH_ERR", "rx_ev.epoch_err", "Epoch mismatches"),
     ("DST_ERR", "rx_ev.dst_err", "Cells with a wrong destination"),
-    ("PEER_DOWN", "rx_ev.peer_down", "Peers declared down"),
+    ("PEER_DOWN", "rx_ev.peer_down", "Moves of a peer to down, by the timeout or FENCE_SET"),
     ("PEER_UP", "rx_ev.peer_up", "Peers that became up"),
     ("MISALIGN", "rx_ev.misalign", "Losses of alignment by the majority rule"),
     ("DATA_S1", "rx_ev.data_s1", "Good first-stage data cells received"),
@@ -454,6 +462,7 @@ def rst_doc():
     rows = []
     for name, addr, access, desc, fields in REGISTERS:
         reset = "build" if build_dependent(fields) else f"0x{reset_word(fields):08X}"
+        reset = RESET_REFERENCES.get(name, reset)
         rows.append([f"0x{addr:04X}", f"``{name}``", ACCESS[access], reset, desc])
     rows.append([f"0x{COUNTER_BASE:04X}", "``CNT_*``", "RO", "0x00000000",
                  "Counters, one word each (table below)"])
@@ -468,6 +477,7 @@ def rst_doc():
         for field, lsb, width, reset, desc in fields:
             bits = f"{lsb}" if width == 1 else f"{lsb + width - 1}:{lsb}"
             value = "build" if reset is None else f"{reset:#x}"
+            value = RESET_REFERENCES.get(name, value)
             rows.append([f"``{name}``", f"``{field}``", bits, value, desc])
     for field, lsb, width, desc in TABLE_FIELDS:
         bits = f"{lsb}" if width == 1 else f"{lsb + width - 1}:{lsb}"
