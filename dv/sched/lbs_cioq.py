@@ -236,8 +236,9 @@ class Node:
         self.first_match = slot + 3
         self.start_slot = slot
         self.entry = kind
-        # the first block presented in service is for slot + 5, so earlier cells carry none
-        self.tx_from = slot + 5
+        # the first cells sent in service, data or status, are those of slot + 3, and each
+        # carries a block
+        self.tx_from = slot + 3
         # after the bit comes back the counts are only known again from the next frame start
         self.compare_from = self.first_match
         if kind == "bit":
@@ -770,10 +771,11 @@ class Fabric:
                     node.capture(slot)
         self.arrivals(slot)
 
-        # this node's block four slots ahead, as the unit presents it
+        # this node's block three slots ahead, as the unit makes it in the even cycle
         self.trace.service[slot] = dut.in_service
-        if dut.in_service and slot >= dut.start_slot + 1:
-            self.trace.tx(slot + 4, dut.block_for(slot + 4))
+        self.trace.host[slot] = dut.host_up
+        if dut.in_service and slot >= dut.start_slot:
+            self.trace.tx(slot + 3, dut.block_for(slot + 3))
 
         # first-stage cells of transmit slot slot; a node whose bit is off sends no block and
         # uses none, though the unit is still given the blocks it receives
@@ -970,6 +972,7 @@ class DutTrace:
         self.applies = {}
         self.pair_grants = {}
         self.service = {}
+        self.host = {}
         self.resets = []
         self.bits = []
 
@@ -1148,24 +1151,31 @@ class Vectors:
                 else:
                     out.write(f"{0:024x}\n")
 
-        # own blocks by transmit slot
+        # own blocks by the slot in whose even cycle they are made
         with open(stem + "_tx.hex", "w") as out:
             out.write(header)
             out.write(f"// one word per slot from slot {start - self.base}, for the block of the slot "
-                      "four later: valid [95], check count [94], check sig [93], check list [92], "
+                      "three later: valid [95], check count [94], check sig [93], check list [92], "
                       "compare [91], block [87:0]\n")
             in_reset = set()
             for stop, _ in trace.resets:
                 in_reset |= {stop, stop + 1, stop + 2}
-            # the block presented in the slot in which the bit drops is not compared
+            # the block made in the slot in which the bit drops is not compared
             for off, _ in trace.bits:
                 in_reset.add(off)
+            # after its own reset the unit syncs with the bit in effect, and its blocks, which are
+            # never sent, are those of a node that was in service for none of their rounds
+            syncing = Block([0] * SLICE, 0xFFFF, MISS_MANY, False).pack()
             for slot in range(start, last_slot):
-                if slot + 4 in trace.tx_words:
-                    word, count_known, sig_known, list_known = trace.tx_words[slot + 4]
+                if slot + 3 in trace.tx_words:
+                    word, count_known, sig_known, list_known = trace.tx_words[slot + 3]
                     flags = 1 << 95 | count_known << 94 | sig_known << 93 | list_known << 92
                     out.write(f"{flags | 1 << 91 | word:024x}\n")
-                elif not trace.service[slot] and slot not in in_reset:
+                elif slot in in_reset:
+                    out.write(f"{0:024x}\n")
+                elif not trace.host[slot]:
+                    out.write(f"{1 << 95 | 1 << 94 | 1 << 92 | 1 << 91 | syncing:024x}\n")
+                elif not trace.service[slot]:
                     out.write(f"{1 << 91:024x}\n")
                 else:
                     out.write(f"{0:024x}\n")
@@ -1314,6 +1324,11 @@ def scenarios():
     # A datapath reset of the unit itself in mid-traffic: waiting for the rest of the frame
     sc = add(Scenario("n32_dut_reset", n, dut=13, lam=2, seed=20, rounds=36))
     sc.resets[13] = 22
+
+    # Entries to service at the run start and after a reset of the unit, which its unit test
+    # also runs with the time jumping at each entry
+    sc = add(Scenario("n32_entry", n, dut=26, lam=5, seed=25, rounds=40))
+    sc.resets[26] = 18
 
     n = 8
     sc = add(Scenario("n8_dut_reset", n, dut=4, lam=3, seed=24, rounds=90))

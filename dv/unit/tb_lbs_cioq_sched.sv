@@ -109,7 +109,10 @@ module tb_lbs_cioq_sched;
   longint last_mslot;
   longint last_slot;
   longint run_start;  // first slot in service, the first receive and transmit slot of the files
-  longint tx_from;  // first slot whose tx_block is compared
+  // With +entry_jump_rounds=R the unit syncs on a time R rounds off before each entry to service,
+  // and enters as the slot timer makes it: the time jumps at the even cycle of the entry slot and
+  // the node is in service from its odd cycle.
+  int entry_jump_rounds = 0;
   longint first_frame;
   longint last_cycle;
 
@@ -184,7 +187,7 @@ module tb_lbs_cioq_sched;
     last_slot = base_slot + longint'(ctl_mem[8]);
     run_start = base_slot + longint'(ctl_mem[10]);
     first_frame = base_slot + longint'(ctl_mem[11]);
-    tx_from = run_start + 1;
+    void'($value$plusargs("entry_jump_rounds=%d", entry_jump_rounds));
     last_cycle = 2 * (last_slot - base_slot) + 1;
 
     idx = HEADER_WORDS;
@@ -239,6 +242,21 @@ module tb_lbs_cioq_sched;
       if (slot >= base_slot + reset_at[j] / 2 && slot < back_at[j]) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Entries to service: the run start and the return after each reset
+  function automatic bit before_entry(longint c);
+    if (c < 2 * (run_start - base_slot)) return 1'b1;
+    foreach (reset_at[j]) begin
+      if (c >= reset_at[j] && c < 2 * (back_at[j] - base_slot)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit entry_cycle(longint c);
+    if (c == 2 * (run_start - base_slot)) return 1'b1;
+    foreach (back_at[j]) if (c == 2 * (back_at[j] - base_slot)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int frame_of(longint slot);
@@ -333,6 +351,7 @@ module tb_lbs_cioq_sched;
     f = frame_of(slot);
     st = '0;
     st.node_state = in_service(slot) ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
+    if (entry_jump_rounds != 0 && entry_cycle(c)) st.node_state = LBS_NODE_SYNCING;
     st.locked = !in_reset(c);
     st.tx_enable = !in_reset(c);
     st.input_enable = in_service(slot);
@@ -340,6 +359,10 @@ module tb_lbs_cioq_sched;
     st.frame_start = slot == frames[f].start;
     st.slot = LBS_SLOT_W'(slot);
     st.rx_slot = LBS_SLOT_W'(slot - lambda);
+    if (entry_jump_rounds != 0 && before_entry(c)) begin
+      st.slot = st.slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
+      st.rx_slot = st.rx_slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
+    end
     st.frame = LBS_FRAME_W'(frames[f].start / frames[f].length);
     st.pos = LBS_POS_W'(slot - frames[f].start);
     st.frame_len = LBS_FLEN_W'(frames[f].length);
@@ -392,6 +415,9 @@ module tb_lbs_cioq_sched;
         if (word[95]) begin
           lbs_cioq_rx_t r;
           r.slot = LBS_SLOT_W'(s);
+          // the receiver stamps a block with its own receive slot
+          if (entry_jump_rounds != 0 && before_entry(c))
+            r.slot = r.slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
           r.src = word[92:88];
           r.block = word[87:0];
           rx_valid <= 1'b1;
@@ -406,7 +432,7 @@ module tb_lbs_cioq_sched;
   // ---------------------------------------------------------------------------------------------
 
   // The pick and the matching of match slot t are compared in the odd cycle of transmit slot
-  // t - 2, tx_block in both cycles of every slot from the second one in service. An ev count
+  // t - 2, tx_block in the two cycles that show each block made from the entry slot on. An ev count
   // may come from the cycle in which the last block that decides it arrives to one cycle after
   // the model's latest point (the list window's first build for a missed count, the odd cycle
   // of slot (r + A)N - 2 for a decision D(r) or the apply point of round r).
@@ -428,15 +454,26 @@ module tb_lbs_cioq_sched;
     );
   endfunction
 
+  // The block of slot s + 3 is made in the even cycle of slot s and shown from its odd cycle to
+  // the end of the next even cycle
+  function automatic longint made_slot(longint c);
+    return base_slot + (c - 1) / 2;
+  endfunction
+
+  function automatic bit tx_due(longint c);
+    longint made = made_slot(c);
+    return c > 0 && made >= run_start && made < last_slot && tx_mem[made-run_start][91];
+  endfunction
+
   function automatic void check_tx(longint c);
-    longint slot = base_slot + c / 2;
+    longint made = made_slot(c);
+    longint shown;
     logic [95:0] word;
     lbs_cioq_block_t want;
     lbs_cioq_block_t got;
     bit bad;
-    if (slot < tx_from || slot >= last_slot) return;
-    word = tx_mem[slot-run_start];
-    if (!word[91]) return;
+    if (!tx_due(c)) return;
+    word = tx_mem[made-run_start];
     want = word[87:0];
     got = tx_block.block;
     if (!word[95]) begin
@@ -445,7 +482,11 @@ module tb_lbs_cioq_sched;
         fail($sformatf("%s cycle %0d: tx_block valid out of service", case_name, c));
       return;
     end
-    bad = !tx_block.valid || tx_block.slot !== LBS_SLOT_W'(slot + 4);
+    // a block made while syncing before an entry carries the unit's time of then
+    shown = made + 3;
+    if (entry_jump_rounds != 0 && before_entry(2 * (made - base_slot)))
+      shown += longint'(entry_jump_rounds) * N;
+    bad = !tx_block.valid || tx_block.slot !== LBS_SLOT_W'(shown);
     if (tx_block.valid) begin
       if (word[94] && got.count !== want.count) bad = 1'b1;
       if (word[93] && got.sig !== want.sig) bad = 1'b1;
@@ -459,7 +500,7 @@ module tb_lbs_cioq_sched;
            case_name,
            c,
            run_slot(
-               slot + 4
+               made + 3
            ),
            block_text(
                want
@@ -730,7 +771,7 @@ module tb_lbs_cioq_sched;
     for (longint t = first_mslot; t <= last_mslot; t++)
       expected_matches += match_mem[t-first_mslot][5] && !match_mem[t-first_mslot][LOOSE_BIT];
     expected_tx = 0;
-    for (longint slot = tx_from; slot < last_slot; slot++) expected_tx += 2 * tx_mem[slot-run_start][91];
+    for (longint c = 0; c < last_cycle; c++) expected_tx += !in_reset(c) && tx_due(c);
     if (expected_matches == 0 || expected_tx == 0) fail($sformatf("%s: nothing to compare", case_name));
     if (pick_checked != expected_matches || obs_checked != expected_matches ||
         req_checked != expected_matches || maximal_checked != expected_matches)
