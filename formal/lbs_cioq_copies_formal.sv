@@ -131,6 +131,8 @@ module lbs_cioq_copies_formal
       (gen_copy[0].u_sched.own_parity == gen_copy[1].u_sched.own_parity) &&
       (gen_copy[0].u_sched.own_rows == gen_copy[1].u_sched.own_rows) &&
       (gen_copy[0].u_sched.own_slices == gen_copy[1].u_sched.own_slices) &&
+      (gen_copy[0].u_sched.parts_fresh == gen_copy[1].u_sched.parts_fresh) &&
+      (gen_copy[0].u_sched.parts_q == gen_copy[1].u_sched.parts_q) &&
       (gen_copy[0].u_sched.pick_q == gen_copy[1].u_sched.pick_q) &&
       (gen_copy[0].u_sched.pick_valid_q == gen_copy[1].u_sched.pick_valid_q) &&
       (gen_copy[0].u_sched.row_allow == gen_copy[1].u_sched.row_allow) &&
@@ -143,10 +145,11 @@ module lbs_cioq_copies_formal
       (gen_copy[0].u_sched.rx_voter_q == gen_copy[1].u_sched.rx_voter_q) &&
       (gen_copy[0].u_sched.self_id == gen_copy[1].u_sched.self_id) &&
       (gen_copy[0].u_sched.sig_state == gen_copy[1].u_sched.sig_state) &&
-      (gen_copy[0].u_sched.slot_q == gen_copy[1].u_sched.slot_q) &&
       (gen_copy[0].u_sched.start_hits_q == gen_copy[1].u_sched.start_hits_q) &&
       (gen_copy[0].u_sched.tick_q == gen_copy[1].u_sched.tick_q) &&
       (gen_copy[0].u_sched.time_seen == gen_copy[1].u_sched.time_seen) &&
+      (gen_copy[0].u_sched.tx_count_round == gen_copy[1].u_sched.tx_count_round) &&
+      (gen_copy[0].u_sched.tx_list_round == gen_copy[1].u_sched.tx_list_round) &&
       (gen_copy[0].u_sched.tx_q == gen_copy[1].u_sched.tx_q);
   assign same_agree =
       (gen_copy[0].u_sched.u_agree.close_index == gen_copy[1].u_sched.u_agree.close_index) &&

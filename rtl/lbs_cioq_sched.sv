@@ -43,7 +43,8 @@ module lbs_cioq_sched
     input logic rx_valid,
     input rx_t  rx,
 
-    // Own block for the first-stage cell of transmit slot slot_time.slot + 4
+    // Own block for the first-stage cell of transmit slot slot_time.slot + 3, made in the even
+    // cycle and held from the odd cycle to the end of the next even cycle
     output tx_t tx_block,
 
     output logic voter,
@@ -229,21 +230,20 @@ module lbs_cioq_sched
 
   // Everything below runs on decodes of the time base made a cycle ahead, so that they come
   // from flops, and each is used only while the time has run on by one cycle.
-  logic                  tick;
-  logic                  odd_tick;
-  logic                  capture;
-  logic                  tick_q;
-  logic                  odd_tick_q;
-  logic                  capture_q;
-  logic [    SLICES-1:0] start_hits_q;
-  logic [    SLICES-1:0] apply_hits_q;
-  logic [    RING_W-1:0] capture_round;
-  logic [    VOTE_W-1:0] capture_vote_index;
-  logic                  capture_parity;
-  logic [   SLICE_W-1:0] capture_slice;
-  logic [    SLICES-1:0] start_hits;
-  logic [    SLICES-1:0] apply_hits;
-  logic [LBS_SLOT_W-1:0] slot_q;
+  logic               tick;
+  logic               odd_tick;
+  logic               capture;
+  logic               tick_q;
+  logic               odd_tick_q;
+  logic               capture_q;
+  logic [ SLICES-1:0] start_hits_q;
+  logic [ SLICES-1:0] apply_hits_q;
+  logic [ RING_W-1:0] capture_round;
+  logic [ VOTE_W-1:0] capture_vote_index;
+  logic               capture_parity;
+  logic [SLICE_W-1:0] capture_slice;
+  logic [ SLICES-1:0] start_hits;
+  logic [ SLICES-1:0] apply_hits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +256,6 @@ module lbs_cioq_sched
       capture_slice      <= '0;
       start_hits_q       <= '0;
       apply_hits_q       <= '0;
-      slot_q             <= '0;
     end else begin
       tick_q             <= next_even;
       odd_tick_q         <= next_odd;
@@ -274,7 +273,6 @@ module lbs_cioq_sched
             next_slice, SLICE_W'((A - 1) % K)
         ) == SLICE_W'(x));
       end
-      slot_q <= slot_time.slot;
     end
   end
 
@@ -313,7 +311,7 @@ module lbs_cioq_sched
 
   // The step of t - 1 comes in the odd cycle of slot t - 4, so its diagonal t mod N is the slot
   // plus 4, registered in the even cycle so that the rotations start from a flop.
-  logic [NODE_BITS-1:0] ahead_diagonal;
+  logic [NODE_BITS-1:0]        ahead_diagonal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ahead_diagonal <= '0;
@@ -417,6 +415,12 @@ module lbs_cioq_sched
         own_counts[capture_parity] <= capture_counts;
         own_parity <= capture_parity;
         own_rows[self_id] <= 1'b1;
+      end
+      // A node that is not voting captures zeros, but a capture from before it left service
+      // could still be read for a round of its new time, so both are cleared.
+      if (!cioq_on || !in_service) begin
+        own_counts[0] <= '0;
+        own_counts[1] <= '0;
       end
     end
   end
@@ -683,40 +687,76 @@ module lbs_cioq_sched
     end
   end
 
-  // Own block, registered for the slot of the next cycle, which is slot_q + 1 in either phase.
-  // Its count part is that of the count window holding the block's slot and its list part that
-  // of the list window.
-  logic [LBS_SLOT_W-1:0] block_slot;
+  // Own block of slot s, in three steps: the rounds of its two parts from the time of the even
+  // cycle of slot s - 4, the parts in the odd cycle, and the block with its slot number from the
+  // time of the even cycle of slot s - 3. A node enters service in the odd cycle after its time
+  // jumps, so the block of its first cell in service already has the new slot number. Its parts
+  // were looked up on the old time, so in the cycle of a jump they are replaced by those of a
+  // node that was in service for none of their rounds. The transmitter adds a block only to
+  // cells that it sends in service, and valid does not wait for the node state.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NODE_BITS+RING_W-1:0] tx_count_shift;
   logic [NODE_BITS+INDEX_W-1:0] tx_list_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_W-1:0] tx_count_round;
   logic [INDEX_W-1:0] tx_list_round;
+  lbs_cioq_block_t parts_next;
+  lbs_cioq_block_t parts_q;
+  logic parts_fresh;
   tx_t tx_next;
   tx_t tx_q;
 
   always_comb begin
-    block_slot = slot_plus(slot_q, 3'd5);
-    tx_count_shift = block_slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET);
-    tx_list_shift = block_slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(LIST_OFFSET);
-    tx_count_round = tx_count_shift[NODE_BITS+:RING_W];
-    tx_list_round = tx_list_shift[NODE_BITS+:INDEX_W];
-    tx_list_index = tx_list_round[RING_W-1:0];
+    tx_count_shift = slot_time.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(COUNT_OFFSET - 4);
+    tx_list_shift = slot_time.slot[NODE_BITS+INDEX_W-1:0] - (NODE_BITS + INDEX_W)'(LIST_OFFSET - 4);
+  end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_count_round <= '0;
+      tx_list_round  <= '0;
+    end else if (!slot_time.odd) begin
+      tx_count_round <= tx_count_shift[NODE_BITS+:RING_W];
+      tx_list_round  <= tx_list_shift[NODE_BITS+:INDEX_W];
+    end
+  end
+
+  always_comb begin
+    tx_list_index = tx_list_round[RING_W-1:0];
+    parts_next = '0;
+    parts_next.count = own_counts[tx_count_round[0]];
+    parts_next.sig = sig_ring[tx_count_round];
+    parts_next.missed = tx_missed;
+    parts_next.voter = voter_round[tx_list_round[VOTE_W-1:0]];
+    parts_next.present = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parts_q     <= '0;
+      parts_fresh <= 1'b0;
+    end else if (slot_time.odd) begin
+      parts_q     <= parts_next;
+      parts_fresh <= time_ok;
+    end
+  end
+
+  always_comb begin
     tx_next = '0;
-    tx_next.valid = cioq_on && in_service;
-    tx_next.slot = block_slot;
-    tx_next.block.count = own_counts[tx_count_round[0]];
-    tx_next.block.sig = sig_ring[tx_count_round];
-    tx_next.block.missed = tx_missed;
-    tx_next.block.voter = voter_round[tx_list_round[VOTE_W-1:0]];
-    tx_next.block.present = 1'b1;
+    tx_next.valid = cioq_on && slot_time.tx_enable;
+    tx_next.slot = slot_plus(slot_time.slot, 3'd3);
+    tx_next.block = parts_q;
+    if (!time_ok || !parts_fresh) begin
+      tx_next.block.count  = '0;
+      tx_next.block.sig    = SIG_INIT;
+      tx_next.block.missed = LBS_CIOQ_MISS_MANY;
+      tx_next.block.voter  = 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tx_q <= '0;
-    else tx_q <= tx_next;
+    else if (!slot_time.odd) tx_q <= tx_next;
   end
 
   assign tx_block = tx_q;
@@ -776,16 +816,15 @@ module lbs_cioq_sched
   a_empty_when_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
       tick && (row_allow == '0) |=> ##1 grant == '0);
-  a_block_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sva_steady && slot_time.odd |-> tx_block.slot == $past(
-      tx_block.slot
-  ));
+  // The block is for three slots on in an odd cycle that follows on from its even cycle, the
+  // first cycle after a jump included, and holds over the next even cycle
   a_block_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_steady |-> tx_block.slot == slot_plus(
-      slot_time.slot, 3'd4
+      slot_time.odd && sva_time_ok |-> tx_block.slot == slot_plus(
+      slot_time.slot, 3'd3
   ));
+  a_block_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(slot_time.odd) |-> $stable(tx_block));
   a_rx_slot_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && sva_steady && rx.block.present |-> rx_age == 8'd1);

@@ -34,8 +34,8 @@ module lbs_fab_tx
     // Signature of the BvN table in force, for status cells
     input bvn_sig_t bvn_sig,
 
-    // Request block of the first-stage cell of slot cioq_block.slot (this slot plus 4), and the
-    // CIOQ bit in effect for status cells
+    // Request block of the first-stage cell of slot cioq_block.slot (this slot plus 3 in the odd
+    // cycle, plus 2 in the even cycle), and the CIOQ bit in effect for status cells
     input cioq_tx_t cioq_block,
     input logic     cioq_on,
 
@@ -267,25 +267,8 @@ module lbs_fab_tx
     end
   end
 
-  // -----------------------------------------------------------------------------------------
-  // Request blocks, delayed to the builds: one slot for data cells, two for status cells
-  // -----------------------------------------------------------------------------------------
-
   localparam int unsigned BlockW = $bits(lbs_cioq_block_t);
   localparam int unsigned BlockLsb = LBS_HDR_W + 8 * LBS_CIOQ_PAYLOAD_BYTES;
-
-  cioq_tx_t data_block_q;
-  cioq_tx_t status_block_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_block_q   <= '0;
-      status_block_q <= '0;
-    end else if (slot_time.odd) begin
-      data_block_q   <= cioq_block;
-      status_block_q <= data_block_q;
-    end
-  end
 
   // -----------------------------------------------------------------------------------------
   // Data cell build, odd cycle of slot s - 3
@@ -328,11 +311,11 @@ module lbs_fab_tx
     ded_drop = rsp_meta.read && cbuf_rsp_valid && cbuf_rsp.ded;
 
     // A cell longer than 229 bytes keeps its bytes, and the assertion below reports it
-    data_block_due = data_block_q.valid && (data_block_q.slot[LBS_MSLOT_W-1:0] == rsp_meta.slot);
+    data_block_due = cioq_block.valid && (cioq_block.slot[LBS_MSLOT_W-1:0] == rsp_meta.slot);
     data_block_on = data_block_due &&
         (cbuf_rsp.desc.valid_bytes <= LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES));
     data_word = {cbuf_rsp.payload, data_hdr};
-    if (data_block_on) data_word[BlockLsb+:BlockW] = data_block_q.block;
+    if (data_block_on) data_word[BlockLsb+:BlockW] = cioq_block.block;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -423,9 +406,9 @@ module lbs_fab_tx
   logic                  unused_zero_valid;
 
   always_comb begin
-    status_block_on = in_service && status_block_q.valid && (status_block_q.slot == ahead.slot);
+    status_block_on = in_service && cioq_block.valid && (cioq_block.slot == ahead.slot);
     status_word = {(LBS_PAYLOAD_W - STATUS_W)'(0), status, status_hdr};
-    if (status_block_on) status_word[BlockLsb+:BlockW] = status_block_q.block;
+    if (status_block_on) status_word[BlockLsb+:BlockW] = cioq_block.block;
     block_word = '0;
     block_word[BlockLsb+:BlockW] = status_block_bits_q;
   end
@@ -460,7 +443,7 @@ module lbs_fab_tx
       status_hold_bits_q  <= '0;
       block_delta_q       <= '0;
     end else if (!slot_time.odd) begin
-      status_block_bits_q <= status_block_on ? status_block_q.block : '0;
+      status_block_bits_q <= status_block_on ? cioq_block.block : '0;
       status_hold_bits_q  <= status_block_bits_q;
       block_delta_q       <= block_crc ^ zero_crc;
     end
@@ -707,14 +690,13 @@ module lbs_fab_tx
       status.bvn_valid |-> in_service && bvn_sig.valid && (status.epoch == bvn_sig.epoch));
   assert property (@(posedge clk) disable iff (!rst_n)
       !in_service |-> (status.bvn_valid == 1'b0) && (status.bvn_sig == '0));
-  // Request blocks: the scheduler's block is for this slot plus 4 and holds over the slot, and a
-  // data cell due a block leaves room for it
+  // Request blocks: in service the scheduler's block is for this slot plus 3 in the odd cycle,
+  // held over the next even cycle, and a data cell due a block leaves room for it
   assert property (@(posedge clk) disable iff (!rst_n)
-      cioq_block.valid && in_service |-> cioq_block.slot == slot_time.slot + LBS_SLOT_W'(4));
-  assert property (@(posedge clk) disable iff (!rst_n) slot_time.odd && $past(
-      !slot_time.odd
-  ) && cioq_block.valid && $past(
-      cioq_block.valid
+      cioq_block.valid && in_service |->
+      cioq_block.slot == slot_time.slot + LBS_SLOT_W'(slot_time.odd ? 3 : 2));
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_time.odd && $past(
+      slot_time.odd
   ) |-> $stable(
       cioq_block
   ));

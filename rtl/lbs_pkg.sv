@@ -646,7 +646,7 @@ package lbs_pkg;
   // lbs_cioq_sched to lbs_fab_tx: the block for a cell built for transmit slot slot, which holds
   // the count part of its count window and the list part of its list window
   typedef struct packed {
-    logic                  valid;  // the bit in effect and the node in service
+    logic                  valid;  // the bit in effect, the node syncing or in service
     logic [LBS_SLOT_W-1:0] slot;
     lbs_cioq_block_t       block;
   } lbs_cioq_tx_t;

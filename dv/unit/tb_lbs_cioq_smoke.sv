@@ -56,6 +56,7 @@ module tb_lbs_cioq_smoke;
     slot_time            = '0;
     slot_time.node_state = LBS_NODE_IN_SERVICE;
     slot_time.locked     = rst_n;
+    slot_time.tx_enable  = rst_n;
     slot_time.odd        = odd;
     slot_time.slot       = slot;
     slot_time.rx_slot    = slot - LAMBDA;

@@ -696,6 +696,9 @@ module tb_lbs_fab;
   bit       cioq_short;  // launched cells hold at most 229 bytes
   bit       blk_en                                               [N];
   bit       blk_slot_valid                                       [N];
+  longint   blk_slot                                             [N];
+  bit       blk_made_valid                                       [N];
+  longint   blk_made_slot                                        [N];
   bit       blk_offered                                          [N] [longint];
   blk_exp_t blk_exp                                              [N] [$];
   longint   peer_exp                                             [N] [$];
@@ -728,15 +731,20 @@ module tb_lbs_fab;
     quiet = (gc - cioq_on_changed[n] > 8);
     quiet_check = (gc - cioq_on_changed[n] > 8 + LBS_RX_LAT);
 
-    // Offer for slot s + 4, fixed in the even cycle and held over the slot
+    // Offer for slot s + 3, made in the even cycle of slot s from its time, whatever the node
+    // state, and shown from the odd cycle to the end of the next even cycle
     if (!tm[n].odd) begin
-      blk_slot_valid[n]   = blk_en[n] && (tm[n].node_state == LBS_NODE_IN_SERVICE);
-      blk_offered[n][s+4] = blk_slot_valid[n];
+      blk_made_valid[n] = blk_en[n] && tm[n].tx_enable;
+      blk_made_slot[n]  = s + 3;
+    end else begin
+      blk_slot_valid[n] = blk_made_valid[n];
+      blk_slot[n] = blk_made_slot[n];
+      blk_offered[n][blk_slot[n]] = blk_slot_valid[n];
       if (blk_offered[n].exists(s - 64)) blk_offered[n].delete(s - 64);
     end
     cioq_block[n].valid = blk_slot_valid[n];
-    cioq_block[n].slot  = LBS_SLOT_W'(s + 4);
-    cioq_block[n].block = block_of(n, s + 4);
+    cioq_block[n].slot  = LBS_SLOT_W'(blk_slot[n]);
+    cioq_block[n].block = block_of(n, blk_slot[n]);
 
     // Transmit port: blocks of even-cycle status cells, none in odd cycles, and the CIOQ bit
     if (tx_valid[n]) begin
@@ -752,7 +760,8 @@ module tb_lbs_fab;
       rest[$bits(lbs_status_t)-1:0] = '0;
       if (!h.is_data) begin
         logic [BLOCK_W-1:0] want;
-        want = (!tm[n].odd && block_due(n, s)) ? block_of(n, s) : '0;
+        want = (!tm[n].odd && (st.node_state == LBS_NODE_IN_SERVICE) && block_due(n, s)) ?
+            block_of(n, s) : '0;
         if ((bits != want) || (rest != '0)) begin
           $error("node %0d: status cell of slot %0d odd %0d carries block %h, expected %h", n, s,
                  tm[n].odd, bits, want);
@@ -1333,6 +1342,7 @@ module tb_lbs_fab;
       end else begin
         cioq_block[n] = '0;
         blk_slot_valid[n] = 1'b0;
+        blk_made_valid[n] = 1'b0;
         blk_exp[n].delete();
         peer_exp[n].delete();
         launch_valid[n] = 1'b0;
@@ -2923,6 +2933,9 @@ module tb_lbs_fab;
       cioq_on_changed[n] = 0;
       blk_en[n] = 1'b0;
       blk_slot_valid[n] = 1'b0;
+      blk_made_valid[n] = 1'b0;
+      blk_slot[n] = 0;
+      blk_made_slot[n] = 0;
       for (int k = 1; k < 4; k++) begin
         tx_hist_data[n][k]  = '0;
         tx_hist_valid[n][k] = 1'b0;
