@@ -517,7 +517,9 @@ The matching of *F* is empty, so the request of *F* + 1 is simply ``q`` > 0 for 
 This node's own counts are taken from ``dst_cells`` in the odd cycle of slot (*r* + 1)\ *N* − 1,
 saturated to 8 bits and zeroed for destinations held down, excluded or missing, or all of them
 while the node is not a voter for round *r*. They go straight into the node's own row and into the
-blocks it sends in C(*r*). The slice of a round is *r* mod K. K is not a power of two at *N* ≤ 16,
+blocks it sends in C(*r*). Both kept captures are cleared while the node is out of service or the
+bit is not in effect, because after a relock a round of the new time can read a capture made
+before the node left service. The slice of a round is *r* mod K. K is not a power of two at *N* ≤ 16,
 so lbs_cioq_round adds up the residues of the round number's 4-bit chunks from a constant table
 and reduces the sum by a second table after a register.
 
@@ -612,10 +614,27 @@ the slot's bits, so each result bit is the parity of those bits under a constant
 from the serial rule at elaboration, and one match slot takes one cycle. The value of each round is
 kept in a ring of four or eight by round.
 
-The block for the first-stage cell of transmit slot *s* is registered in the cycle before slot
-*s* − 4 begins and held over both cycles of that slot. Its count part is the own capture and
-signature of the count window holding *s*, and its list part our missed list and voter state for
-the list window holding *s*. Time-base decodes throughout the unit are made a cycle ahead and
-registered, because the time base arrives late in the cycle. While the node is locked its time only
-runs forward, and a node whose time jumps leaves service, so a decode that is one cycle late after
-a jump does no harm.
+The block for the first-stage cell of transmit slot *s* holds the own capture and signature of the
+count window that holds *s*, and our missed list and voter state for the list window that holds
+*s*. It is made in three register steps. The rounds of the two windows are taken from the time in
+the even cycle of slot *s* − 4, the parts are read in its odd cycle, and in the even cycle of slot
+*s* − 3 the block is registered with its slot number, which comes from the time of that cycle.
+lbs_fab_tx puts it into a data cell built in the odd cycle of *s* − 3 or a status cell built in the
+even cycle of *s* − 2, and only into cells that it builds in service. The block's valid bit is the
+CIOQ bit in effect while the node is syncing or in service.
+
+This lead of three slots is the shortest that the transmitter allows, and the entry to service
+needs it. The slot timer loads the new time in the even cycle of the entry slot *e*, and the node
+is in service from the odd cycle. Its first cell in service goes out in slot *e* + 3, and the block
+of that slot is the first one made on the new time. Say a node syncs on a count that is 37 rounds
+off and enters service in slot 1,000. The block of slot 1,003 gets its slot number in the even
+cycle of slot 1,000, after the jump, but its parts were read on the old time. In the cycle of a
+jump the parts are therefore replaced by those of a node that was in service for none of their
+rounds: counts 0, list 63 and voter bit 0, as the specification gives them for the first blocks
+after an entry, and the signature's initial value 0xFFFF. From the block of slot 1,004 on the parts
+are read on the new time. The own captures, the voter ring and the window marks were cleared while
+the node was out of service, so those blocks are right as well.
+
+Time-base decodes throughout the unit are made a cycle ahead and registered, because the time base
+arrives late in the cycle. While the node is locked its time only runs forward, and a node whose
+time jumps leaves service, so a decode that is one cycle late after a jump does no harm.
