@@ -336,7 +336,7 @@ module lbs_epoch_formal
   ) u_sched (
       .clk          (clk),
       .rst_n        (unit_rst_n),
-      .preset_n     (unit_rst_n),
+      .por_n        (unit_rst_n),
       .slot_time    (slot_time),
       .ctrl         (ctrl),
       .peer_state   (peer_state),

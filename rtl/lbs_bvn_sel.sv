@@ -41,7 +41,9 @@ module lbs_bvn_sel
     input  logic                      tbl_rd_sec,
     input  logic                      tbl_rd_ded,
 
-    output ev_t ev
+    output ev_t ev,
+    // The check's own events, in the register domain
+    output ev_t check_ev
 );
 
   localparam int unsigned STRATA = LBS_BVN_STRATA;
@@ -73,11 +75,6 @@ module lbs_bvn_sel
   logic                      check_rd_gnt;
   logic                      check_rd_valid;
   logic [LBS_TBL_RD_LAT-1:0] check_rd_pending;
-  // The check's own uncorrectable errors refuse the table and are counted there, so only its
-  // single-bit errors join the selector's events.
-  /* verilator lint_off UNUSEDSIGNAL */
-  ev_t                       check_ev;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lbs_bvn_check #(
       .CFG   (CFG),
@@ -433,6 +430,8 @@ module lbs_bvn_sel
   assign pick_valid = pick_valid_q;
   assign pick       = pick_q;
 
+  // The check's own uncorrectable errors refuse the table and are counted there, so only its
+  // single-bit errors join the selector's events
   always_comb begin
     ev            = '0;
     ev.check_done = check_ev.check_done;

@@ -25,8 +25,8 @@ module lbs_sched_tbl
 ) (
     input logic clk,
     input logic rst_n,
-    // Register-domain reset, for the table RAM alone
-    input logic preset_n,
+    // Power-on reset, for the table RAM and its read port alone
+    input logic por_n,
 
     // Only the timing fields, the marker lock, the node state and the input role are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -51,7 +51,8 @@ module lbs_sched_tbl
     // Only T_b, the excluded set and the signature of a plan are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  plan_t                plan         [2],
-    // Only the refused and stop pulses are used; read errors are counted at the read port.
+    // Only the fetch's uncorrectable errors are used. Read errors are counted at the read port,
+    // and the registers take refused tables from the check itself.
     input  bvn_ev_t              bvn_ev,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -378,8 +379,7 @@ module lbs_sched_tbl
       .CFG(CFG)
   ) u_ram (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .preset_n   (preset_n),
+      .por_n      (por_n),
       .wr_en      (ram_we),
       .wr_addr    (ram_waddr),
       .wr_word    (tbl_wr.word),
@@ -578,7 +578,8 @@ module lbs_sched_tbl
 
   // Events. A miss counts once per frame, at its first lookup. A frame word with an uncorrectable
   // error and a stop by a BvN table error both count as bvn_ded; when they meet, the stop is
-  // counted a cycle later.
+  // counted a cycle later. The check's refusals are not among them, because the registers take
+  // those from the register domain.
   ev_t  ev_next;
   logic frame_ded;
   logic ded_pending_q;
@@ -591,7 +592,6 @@ module lbs_sched_tbl
     ev_next.epoch_switch  = lookup_fire && in_service && ahead.frame_start &&
         (ahead.epoch_slot != slot_time.epoch_slot);
     ev_next.write_refused = wr_refused;
-    ev_next.tbl_refused = bvn_ev.refused;
     ev_next.bvn_sec = word_sec;
     ev_next.bvn_ded = frame_ded || ded_new || ded_pending_q;
     ev_next.sig_stop = sig_new;

@@ -1,6 +1,9 @@
 // Schedule table RAM of both banks, with SECDED where the build has it and one shared read port.
 // The frame-mode lookup has the port first and the selector gets every other cycle. A read's
-// word leaves the decode register two cycles after it was granted.
+// word leaves the decode register two cycles after it was granted. The port serves readers in
+// both reset domains (the lookup and the selector's fetches in the datapath, the table check in
+// the register domain), so its flags are reset only at power-on and each reader follows its own
+// reads.
 module lbs_sched_tbl_ram
   import lbs_pkg::*;
 #(
@@ -8,8 +11,7 @@ module lbs_sched_tbl_ram
     localparam int unsigned ADDR_W = $clog2(CFG.max_frame)
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic preset_n,
+    input logic por_n,
 
     // Table writes, already checked against the bank in use
     input logic                      wr_en,
@@ -82,16 +84,14 @@ module lbs_sched_tbl_ram
 
   end
 
-  // The tables outlive a datapath reset and take writes from the register file during one, so
-  // the RAM's pending-write flag follows the register domain. The read address is chosen late in
-  // the cycle, after the frame lookup's bank pick.
+  // The read address is chosen late in the cycle, after the frame lookup's bank pick
   lbs_ram_1r1w #(
       .DEPTH    (2 * DEPTH),
       .WIDTH    (CODE_W),
       .LATE_ADDR(1'b1)
   ) u_table_ram (
       .clk  (clk),
-      .rst_n(preset_n),
+      .rst_n(por_n),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
@@ -104,8 +104,8 @@ module lbs_sched_tbl_ram
   logic frame_read_q;
   logic sel_read_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       frame_read_q <= 1'b0;
       sel_read_q   <= 1'b0;
       frame_valid  <= 1'b0;
@@ -128,17 +128,17 @@ module lbs_sched_tbl_ram
 
 `ifndef SYNTHESIS
   a_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(frame_read && sel_read));
+  assert property (@(posedge clk) disable iff (!por_n) !(frame_read && sel_read));
   a_sel_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!por_n)
       sel_read |-> 32'(sel_addr[LBS_TBL_ADDR_W-1:0]) < DEPTH);
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!por_n)
       frame_read || sel_read |-> ##2 (frame_valid || sel_valid));
   a_flags_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(frame_valid && sel_valid));
+  assert property (@(posedge clk) disable iff (!por_n) !(frame_valid && sel_valid));
   a_errors_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_sec && rd_ded));
+  assert property (@(posedge clk) disable iff (!por_n) !(rd_sec && rd_ded));
 `endif
 
 endmodule

@@ -59,6 +59,7 @@ module lbs_top
   // ---------------------------------------------------------------------------------------------
 
   logic por_n;
+  logic tbl_rst_n;
   logic dp_rst_n;
   logic dp_iso;
   logic reg_rst_n;
@@ -82,6 +83,12 @@ module lbs_top
       .rst_out_n(reg_rst_n),
       .iso      (reg_iso)
   );
+
+  // The schedule table's read port serves both domains, so it is reset only while both are. The
+  // two internal resets never move in opposite directions at one edge, because a lone reset of one
+  // domain ends several cycles before one of the other can begin, and any overlap of the inputs
+  // is power-on. The OR therefore cannot glitch.
+  assign tbl_rst_n = dp_rst_n | reg_rst_n;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration into the datapath
@@ -167,6 +174,10 @@ module lbs_top
   logic tbl_rd_sec;
   logic tbl_rd_ded;
   lbs_bvn_ev_t bvn_ev;
+  // The check's done and uncorrectable pulses have no counter of their own
+  /* verilator lint_off UNUSEDSIGNAL */
+  lbs_bvn_ev_t check_ev;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Signature of the BvN table in force, to the status cells and their compare, and the input
   // stop of a signature that differs from most peers
   lbs_bvn_sig_t bvn_sig;
@@ -366,7 +377,7 @@ module lbs_top
   ) u_sched_tbl (
       .clk            (clk),
       .rst_n          (dp_rst_n),
-      .preset_n       (reg_rst_n),
+      .por_n          (tbl_rst_n),
       .slot_time      (slot_time),
       .ctrl           (ctrl),
       .peer_state     (peer_state),
@@ -440,7 +451,8 @@ module lbs_top
       .tbl_rd_data  (tbl_rd_data),
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
-      .ev           (bvn_ev)
+      .ev           (bvn_ev),
+      .check_ev     (check_ev)
   );
 
   // The scheduler's rows hold down only the peers this node holds down
@@ -651,7 +663,18 @@ module lbs_top
     end
   end
 
-  // Events cross into the register block only while the datapath is not isolated
+  // Events cross into the register block only while the datapath is not isolated. The table
+  // check runs in the register domain and goes on through a datapath reset, so its refusals and
+  // corrected words reach the counters without the gate. A corrected word that the check reads
+  // also comes through the datapath's events in the same cycle, and the OR counts it once.
+  lbs_sched_ev_t csr_sched_ev;
+
+  always_comb begin
+    csr_sched_ev = dp_iso ? '0 : sched_ev;
+    csr_sched_ev.tbl_refused = check_ev.refused;
+    csr_sched_ev.bvn_sec = csr_sched_ev.bvn_sec || check_ev.sec;
+  end
+
   lbs_csr #(
       .CFG(CFG)
   ) u_csr (
@@ -680,7 +703,7 @@ module lbs_top
       .tbl_len     (tbl_len),
       .pack_ev     (dp_iso ? '0 : pack_ev),
       .voq_ev      (dp_iso ? '0 : voq_ev),
-      .sched_ev    (dp_iso ? '0 : sched_ev),
+      .sched_ev    (csr_sched_ev),
       .tx_ev       (dp_iso ? '0 : tx_ev),
       .rx_ev       (dp_iso ? '0 : rx_ev),
       .mid_ev      (dp_iso ? '0 : mid_ev),
@@ -731,6 +754,9 @@ module lbs_top
   ) && $stable(
       ctrl.lambda
   ))) [* 2]);
+  // The table read port enters reset at power-on alone, never by a lone reset of either domain
+  a_table_reset_power_on :
+  assert property (@(posedge clk) disable iff (!por_n) !$fell(tbl_rst_n));
   // slot start only on a first-stage cycle
   assert property (@(posedge clk) disable iff (!dp_rst_n) fab_tx_sos |-> !slot_time.odd);
   // The transmitter takes the next flow skip before the VOQ's spacing has passed, so the
