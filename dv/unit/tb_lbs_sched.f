@@ -7,4 +7,6 @@ rtl/lbs_bvn_sel_fifo.sv
 rtl/lbs_bvn_sel_fetch.sv
 rtl/lbs_bvn_sel.sv
 rtl/lbs_slot_sel.sv
+dv/models/fakeregfile_32x46.sv
+dv/models/fakeregfile_64x64.sv
 dv/unit/tb_lbs_sched.sv

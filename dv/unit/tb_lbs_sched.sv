@@ -20,7 +20,8 @@ module tb_lbs_sched;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic preset_n = 1'b1;  // low only at power-on, so the later resets are the datapath's alone
+  logic por_n = 1'b1;
+  logic preset_n = 1'b1;  // low at power-on and in the register-reset test alone
 
   always #5 clk = ~clk;
 
@@ -51,6 +52,7 @@ module tb_lbs_sched;
   lbs_bvn_cause_e                       bank_cause     [            2];
   lbs_bvn_plan_t                        plan           [            2];
   lbs_bvn_ev_t                          bvn_ev;
+  lbs_bvn_ev_t                          check_ev;
   logic                                 step_valid;
   lbs_bvn_step_t                        bvn_step;
   logic                                 pick_in_valid;
@@ -81,7 +83,7 @@ module tb_lbs_sched;
   ) u_tbl (
       .clk          (clk),
       .rst_n        (rst_n),
-      .preset_n     (preset_n),
+      .por_n        (por_n),
       .slot_time    (slot_time),
       .ctrl         (ctrl),
       .peer_state   (peer_state),
@@ -155,7 +157,8 @@ module tb_lbs_sched;
       .tbl_rd_data  (tbl_rd_data),
       .tbl_rd_sec   (tbl_rd_sec),
       .tbl_rd_ded   (tbl_rd_ded),
-      .ev           (bvn_ev)
+      .ev           (bvn_ev),
+      .check_ev     (check_ev)
   );
 `endif
 
@@ -200,6 +203,9 @@ module tb_lbs_sched;
   int empty_responses = 0;
   longint reset_done = -1;
   bit reset_request = 1'b1;  // applied at the start of the next cycle
+  bit preg_request = 1'b0;  // register reset alone, likewise
+  int preg_cycles = 0;
+  int preg_reads = 0;
   string test_name;
   int node;
   longint cycle;
@@ -253,6 +259,7 @@ module tb_lbs_sched;
   bit [N-1:0] bvn_excl[2];
   logic [LBS_BVN_SIG_W-1:0] bvn_signature[2];
   int bvn_weight[2][DEPTH];
+  int bvn_id[2][DEPTH];
   int bvn_out[2][DEPTH];  // output, or -1 for none
   int bvn_seq[2][LBS_BVN_MAX_FRAME];  // entry used at each position, or -1 when excluded
   // The first use of a visit that the selector fetches from the RAM rather than takes from the
@@ -285,7 +292,6 @@ module tb_lbs_sched;
   logic [1:0] config_clear;  // a configuration write, with a check start for READY in BvN mode
   logic [1:0] config_check;
   logic [1:0] refused_now;
-  bit refused_request;
   bit exp_frame_read;
   bit exp_step;
 
@@ -723,9 +729,6 @@ module tb_lbs_sched;
     end
     bank_checking = 2'(noise());
     bvn_ev = '0;
-    bvn_ev.refused = refused_request;
-    if (refused_request) want_tbl_refused++;
-    refused_request = 0;
     pick_in_valid = pick_pipe[1].valid;
     pick_in = pick_pipe[1].pick;
 
@@ -759,6 +762,7 @@ module tb_lbs_sched;
            "slot %0d: table read data %0b, expected %0b", slot, tbl_rd_valid, read_pipe[1].valid));
     end else if (read_pipe[1].valid) begin
       reads_checked++;
+      if (!preset_n) preg_reads++;
       if (read_pipe[1].error == 2) begin
         if (!tbl_rd_ded || tbl_rd_sec) fail("double error not flagged on a selector read");
       end else if (tbl_rd_data !== read_pipe[1].word || tbl_rd_ded ||
@@ -944,6 +948,19 @@ module tb_lbs_sched;
   // reach a multiple of N - d, and at most one excluded intermediate. The selector stand-in
   // accepts it some cycles after READY is written.
   task automatic load_bvn(int b, int epoch);
+    prepare_bvn(b, epoch);
+`ifdef LBS_TB_REAL_SEL
+    await_check(b);
+    if (!bank_ready[b] || bank_cause[b] != LBS_BVN_OK)
+      fail($sformatf("BvN table %0d: ready %0b cause %0d", b, bank_ready[b], bank_cause[b]));
+`else
+    repeat (bvn_entries[b] + 16) step();
+    bvn_ready[b] = 1;
+`endif
+  endtask
+
+  // The words and configuration of a BvN table, with its check started in the next cycle
+  task automatic prepare_bvn(int b, int epoch);
     int weights[$];
     int real_entries;
     int d;
@@ -972,6 +989,7 @@ module tb_lbs_sched;
       bvn_weight[b][h] = weights[h];
       bvn_out[b][h] = (padding || noise() % 5 == 0) ? -1 : int'(noise() % N);
       entry.id = LBS_BVN_ID_W'(noise());
+      bvn_id[b][h] = int'(entry.id);
       entry.valid = bvn_out[b][h] >= 0;
       entry.out = entry.valid ? LBS_NODE_W'(bvn_out[b][h]) : LBS_NODE_W'(noise());
       entry.wcode = LBS_BVN_WCODE_W'(weights[h] - 1);
@@ -988,19 +1006,16 @@ module tb_lbs_sched;
     ctrl_next.tbl[b].ready = 1'b1;
     config_clear[b] = 1'b1;
     config_check[b] = 1'b1;
-`ifdef LBS_TB_REAL_SEL
-    // The check reads every entry once and may lose every other cycle to frame lookups
-    step();
-    for (int c = 0; !bank_ready[b]; c++) begin
-      if (c > 2 * (bvn_entries[b] + 64))
-        $fatal(1, "BvN table %0d not accepted (cause %0d)", b, bank_cause[b]);
+  endtask
+
+  // The check reads every entry once and may lose every other cycle to frame lookups
+  task automatic await_check(int b);
+    repeat (2) step();
+    if (!bank_checking[b]) fail($sformatf("BvN table %0d: check not running", b));
+    for (int c = 0; bank_checking[b]; c++) begin
+      if (c > 2 * (bvn_entries[b] + 70)) $fatal(1, "BvN table %0d: check did not end", b);
       step();
     end
-    if (bank_cause[b] != LBS_BVN_OK) fail($sformatf("BvN table %0d: cause %0d", b, bank_cause[b]));
-`else
-    repeat (bvn_entries[b] + 16) step();
-    bvn_ready[b] = 1;
-`endif
   endtask
 
   // Flip one or two data bits of a stored word that has no error yet
@@ -1013,6 +1028,9 @@ module tb_lbs_sched;
 
   // Flips land at the start of the next cycle, before its reads
   task automatic apply_flips();
+`ifdef LBS_RAM_MACROS
+    if (flips.size() != 0) $fatal(1, "bit flips need the flop build of the table RAM");
+`else
     foreach (flips[f]) begin
       int row = flips[f][0] * DEPTH + flips[f][1];
       for (int i = 0; i < flips[f][3]; i++) begin
@@ -1022,6 +1040,7 @@ module tb_lbs_sched;
       word_error[flips[f][0]][flips[f][1]] = flips[f][3];
     end
     flips.delete();
+`endif
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1069,7 +1088,12 @@ module tb_lbs_sched;
 
     // Inputs of this cycle
     rst_n = !reset_request;
-    if (!reset_request) preset_n = 1'b1;
+    if (!reset_request) begin
+      preset_n = 1'b1;
+      por_n = 1'b1;
+    end
+    if (preg_request) preset_n = 1'b0;
+    if (preg_request) preg_cycles++;
     slot_time     = with_epoch_span(tt);
     slot_time.odd = odd;
     ctrl          = ctrl_next;
@@ -1249,7 +1273,10 @@ module tb_lbs_sched;
     got_sec += ev.bvn_sec;
     got_ded += ev.bvn_ded;
     got_sig_stop += ev.sig_stop;
-    got_tbl_refused += ev.tbl_refused;
+`ifdef LBS_TB_REAL_SEL
+    got_tbl_refused += check_ev.refused;
+`endif
+    if (ev.tbl_refused) fail("refused table among the datapath's events");
     want_sec += sec_due[0];
     want_ded += ded_due[0];
     for (int i = 0; i < 3; i++) begin
@@ -1378,6 +1405,13 @@ module tb_lbs_sched;
 
   task automatic do_reset();
     if (cycle[0]) step();
+    hold_reset();
+    repeat (4) step();
+    release_reset();
+  endtask
+
+  // Datapath reset from the next cycle on. Table reads in flight still return their words.
+  task automatic hold_reset();
     reset_request = 1'b1;
     reset_done = -1;
     want_deq.delete();
@@ -1386,15 +1420,17 @@ module tb_lbs_sched;
       rsp_pipe[i] = '{default: 0};
       rsp_ok_pipe[i] = 0;
     end
-    for (int i = 0; i < 2; i++) begin
-      pick_pipe[i] = '{default: 0};
-      read_pipe[i] = '{default: 0};
-    end
+    for (int i = 0; i < 2; i++) pick_pipe[i] = '{default: 0};
+    sel_valid    = 0;
     restart_seen = 0;
     err_latched  = 0;
     sec_due      = '{default: 0};
     ded_due      = '{default: 0};
-    repeat (4) step();
+  endtask
+
+  // Released in an even cycle, so that the first lookup has its look-ahead time
+  task automatic release_reset();
+    if (cycle[0]) step();
     reset_request = 1'b0;
     reset_done = cycle;
     pick_valid.delete();
@@ -1778,6 +1814,140 @@ module tb_lbs_sched;
     if (matches_epoch[2] == 0 || matches_epoch[3] == 0) fail("an epoch was never matched");
   endtask
 
+  // Register resets alone in mid-traffic, short and long, with the selector stand-in reading: the
+  // table RAM goes on serving frame lookups and reads, and takes a write in the first cycle after
+  // each reset. No write is in flight when a reset starts, as the register block's isolation
+  // ensures.
+  task automatic test_preg();
+    int e0[];
+    int e1[];
+    start(2 * N, 2, 30 * N + 3);
+    random_classes();
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    random_entries(e0, DEPTH, 100);
+    load_table(0, 2, e0);
+    random_entries(e1, DEPTH, 100);
+    load_table(1, 5, e1);
+    read_rate = 80;
+    run_slots(4 * N);
+    for (int round = 0; round < 6; round++) begin
+      int length = (round % 2 == 0) ? 4 + $urandom_range(8) : 40 + $urandom_range(160);
+      repeat (3 + $urandom_range(4)) step();
+      preg_request = 1;
+      repeat (length) step();
+      preg_request = 0;
+      table_write(1, $urandom_range(2 * N - 1), $urandom_range(N - 1));
+      for (int r = 0; r < 2 * N; r++) begin
+        random_enqueues(15);
+        step();
+        step();
+      end
+    end
+    if (preg_cycles < 100 || preg_reads < 20) fail("register resets too short or without reads");
+  endtask
+
+  // CRC-32/BZIP2 of the specification's signature stream, most significant bit first per byte
+  function automatic logic [31:0] crc_le32(logic [31:0] crc_in, logic [31:0] value);
+    logic [31:0] crc = crc_in;
+    for (int i = 0; i < 32; i++) begin
+      bit feedback = crc[31] ^ value[8*(i/8)+7-(i%8)];
+      crc = crc << 1;
+      if (feedback) crc = crc ^ 32'h04c1_1db7;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] table_signature(int ids[], int weights[], logic [31:0] excluded,
+                                                  int frame_len);
+    logic [31:0] crc = 32'hffff_ffff;
+    foreach (weights[h]) crc = crc_le32(crc, {6'd0, 10'(ids[h]), 16'(weights[h] - 1)});
+    crc = crc_le32(crc, excluded);
+    crc = crc_le32(crc, 32'(frame_len));
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] bank_signature(int b);
+    int ids[] = new[bvn_entries[b]];
+    int weights[] = new[bvn_entries[b]];
+    foreach (ids[h]) begin
+      ids[h] = bvn_id[b][h];
+      weights[h] = bvn_weight[b][h];
+    end
+    return table_signature(ids, weights, 32'(bvn_excl[b]), bvn_len[b]);
+  endfunction
+
+  // An accepted BvN bank as the registers show it
+  task automatic expect_accepted(int b, string what);
+    logic [31:0] want = bank_signature(b);
+    if (!bank_ready[b] || bank_cause[b] != LBS_BVN_OK || tbl_sig[b] !== want)
+      fail($sformatf("%s: ready %0b cause %0d signature %h, expected 1 0 %h", what, bank_ready[b],
+                     bank_cause[b], tbl_sig[b], want));
+  endtask
+
+  // Table checks while the datapath alone is in reset: one started in the reset, one started a
+  // few cycles before it, and a table whose T_b is not a multiple of N, refused with cause LENGTH
+  // and counted in the reset
+  task automatic test_dpreset();
+    int e0[];
+    int ids[] = '{0, 1, 2, 3};
+    int weights[] = '{3, 2, 2, 1};
+    if (table_signature(ids, weights, 0, 8) !== 32'hc0ab_a6ae)
+      fail("signature reference differs from the specification's example");
+`ifndef LBS_TB_REAL_SEL
+    $fatal(1, "the dpreset test needs the table check");
+`endif
+    start(2 * N, 3, 40 * N + 5);
+    random_classes();
+    for (int q = 0; q < QUEUES; q++) backlogged[q] = 1;
+    random_entries(e0, 2 * N, 90);
+    load_table(0, 3, e0);
+    run_slots(4 * N);
+
+    // Started in the reset, after the isolation time
+    hold_reset();
+    repeat (6) step();
+    prepare_bvn(1, 4);
+    await_check(1);
+    expect_accepted(1, "check in a reset");
+    repeat (10) step();
+    release_reset();
+    run_slots(4 * N);
+    expect_accepted(1, "check in a reset, after the release");
+
+    // Started a few cycles before the reset, on a bank cleared first
+    ctrl_next.tbl[1].ready = 1'b0;
+    config_clear[1] = 1'b1;
+    repeat (2) step();
+    prepare_bvn(1, 4);
+    repeat (2 + $urandom_range(3)) step();
+    if (cycle[0]) step();
+    hold_reset();
+    await_check(1);
+    expect_accepted(1, "check running into a reset");
+    repeat (10) step();
+    release_reset();
+    run_slots(4 * N);
+    expect_accepted(1, "check running into a reset, after the release");
+
+    // A wrong length, refused and counted in the reset
+    ctrl_next.tbl[1].ready = 1'b0;
+    config_clear[1] = 1'b1;
+    repeat (2) step();
+    if (cycle[0]) step();
+    hold_reset();
+    repeat (6) step();
+    prepare_bvn(1, 4);
+    ctrl_next.tbl[1].bvn_len = LBS_FLEN_W'(bvn_len[1] + 1);
+    want_tbl_refused++;
+    await_check(1);
+    repeat (4) step();
+    if (bank_ready[1] || bank_cause[1] != LBS_BVN_LENGTH || tbl_sig[1] !== '0)
+      fail($sformatf("wrong length: ready %0b cause %0d signature %h, expected 0 %0d 0",
+                     bank_ready[1], bank_cause[1], tbl_sig[1], LBS_BVN_LENGTH));
+    release_reset();
+    run_slots(4 * N);
+  endtask
+
   // A BvN bank beside a frame bank: switches both ways, a refused write to the BvN bank in use, a
   // pick error and a signature stop that each stop the input stage for the rest of the epoch, and
   // a switch to a length other than the bank's T_b, which misses every frame
@@ -1806,9 +1976,6 @@ module tb_lbs_sched;
     table_write(1, 0, 0);
     step();
     step();
-`ifndef LBS_TB_REAL_SEL
-    refused_request = 1;
-`endif
     run_slots(2 * len);
     if (bvn_matches == 0) fail("no match from the BvN bank");
 
@@ -1874,7 +2041,7 @@ module tb_lbs_sched;
 `ifdef LBS_TB_REAL_SEL
     if (picks_checked == 0 || want_sig_stop != 1) fail("no pick checked or no stop made");
 `else
-    if (want_ded != 1 || want_sig_stop != 1 || want_tbl_refused != 1) fail("a stop was not made");
+    if (want_ded != 1 || want_sig_stop != 1) fail("a stop was not made");
 `endif
   endtask
 
@@ -2004,6 +2171,7 @@ module tb_lbs_sched;
   initial begin
     #1 rst_n = 1'b0;
     preset_n = 1'b0;
+    por_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "load";
     if (!$value$plusargs("node=%d", node)) node = 0;
     if ($value$plusargs("noise=%d", noise_seed)) noise_state ^= longint'(noise_seed) << 20;
@@ -2016,7 +2184,6 @@ module tb_lbs_sched;
     tbl_wr = '0;
     slot_time = '0;
     sig_stop_request = 0;
-    refused_request = 0;
     tbl_clear = '0;
     config_clear = '0;
     config_check = '0;
@@ -2090,6 +2257,8 @@ module tb_lbs_sched;
       "bvn": test_bvn();
       "ecc": test_ecc();
       "cioq": test_cioq();
+      "preg": test_preg();
+      "dpreset": test_dpreset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
