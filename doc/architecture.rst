@@ -49,8 +49,10 @@ Block diagram
                   | lbs_reasm |--------->| lbs_egress |--> host egress (AXI4-Stream)
                   +-----------+          +------------+
 
-Every unit runs on the one clock. The register file and the schedule tables form a second reset
-domain, so that a node can reset its datapath without losing its configuration.
+Every unit runs on the one clock. The register file and the BvN table check form a second reset
+domain, so that a node can reset its datapath without losing its configuration. The schedule table
+RAM and its read port serve both domains and are reset only at power-on (see `Schedule lookups in
+both modes`_).
 
 Slots and the cyclic core
 -------------------------
@@ -379,7 +381,8 @@ is dropped without a result, because the write may have changed a word that was 
 software starts a new one by writing READY = 1 again. A check uses H, T_b and the excluded mask as
 they were at its start, which is safe because every change of them comes with a clear. If
 software's READY bit falls or the mode leaves BvN, the check is dropped in the same way. The check, its plans and the ready state are in the register reset domain, so they
-survive a datapath reset.
+survive a datapath reset. A check that is started during a datapath reset, or that is running when
+one begins, goes on reading its words and ends with its result as usual.
 Schedule lookups in both modes
 ------------------------------
 
@@ -408,6 +411,19 @@ The selector's requests (its fetches and the table check's reads) get every othe
 cycle while a BvN bank is in use. A request is granted in its own cycle and its word follows two
 cycles later.
 
+The read port has readers in both reset domains: the frame lookup and the selector's fetches in the
+datapath, and the table check in the register domain. Its flags are therefore reset only when both
+domains are. These are the RAM wrapper's read and pending-write flags, the read owners and the
+decode register's error flags. Their reset is the OR of the two domains' internal resets, which is
+low only from power-on until the first domain leaves reset. A lone reset of one domain ends several
+cycles before one of the other can begin, so the OR never glitches. Each reader follows its own
+reads in its own domain and ignores words it did not ask for, so a reset of one domain never cuts
+the other's reads. While the register block alone is in reset the frame lookups and fetches go on
+from the tables, with the RAM macros exactly as with flops, and while the datapath alone is in reset
+a table check still gets every word it is granted. A domain in reset sends no request, and the
+register block's table writes stop with its isolation, so no write is pending when its reset
+asserts.
+
 A write to the bank in use is refused in both modes. Every window write also comes with a clear
 pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
 the register block in the cycle of the write, and we drop the clear of a refused write, so that a
@@ -425,9 +441,14 @@ Event              When it is counted
 ``bvn_ded``        A frame lookup whose word is uncorrectable (that slot matches nothing), and a BvN
                    stop for a pick error or an uncorrectable fetch, once per epoch.
 ``sig_stop``       A stop because this node's signature differs from most peers, once per epoch.
-``tbl_refused``    A BvN bank refused by its check.
 ``table_miss``     A frame with no usable bank, once per frame.
 ================== =================================================================================
+
+A BvN bank refused by its check is counted from the check itself, which reaches the register block
+without the datapath's isolation gate in lbs_top, so a check that ends during a datapath reset is
+counted and raises its cause. The check's corrected words come the same way beside ``bvn_sec``.
+Such a word is also in ``bvn_sec`` in the same cycle when the datapath is running, and lbs_top ORs
+the two, so it is counted once.
 
 A pick error, an uncorrectable fetch or a signature stop stops the input stage for the rest of the
 epoch. We keep each stop together with the first slot of the epoch it belongs to, rather than as a

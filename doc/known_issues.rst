@@ -187,8 +187,7 @@ Weaknesses
   are counted.
 * After a fatal error in a reassembly context the lost-packet counts are no longer exact.
 * In macro builds a RAM write issued in the cycle before a reset asserts is dropped. Every user
-  re-initializes its RAM after reset except the schedule tables, which are not reset by the
-  datapath.
+  re-initializes its RAM after reset, and the schedule table RAM is reset only at power-on.
 * The register port checks an access against the state of its wait cycle, one cycle before a
   write takes effect.
 * ``CNT_LOST_PKTS`` cannot see a flush on a flow that has no reassembly baseline yet, and a gap
