@@ -128,9 +128,12 @@ endtask
 
 // The open simulator writes one class for every bound copy of the probe, whatever the width of
 // its RAM, and the C++ of that class does not compile. There the probe is left out, and the tests
-// that flip table bits find no RAM.
+// that flip table bits find no RAM. The build with the RAM macro models has no flop array to
+// probe, so it leaves the probe out too.
 `ifndef VERILATOR
+`ifndef LBS_RAM_MACROS
 bind lbs_ram_1r1w lbs_tb_ram_probe ram_probe ();
+`endif
 `endif
 
 function automatic lbs_tb_ram_pkg::lbs_tb_ram_handle table_ram(int unsigned node);

@@ -711,6 +711,10 @@ function automatic void ram_access(string ram, int index, int flip, output int d
   depth = 0;
   width = 0;
   word  = '0;
+  // The build with the RAM macro models keeps its storage inside the macros, out of reach
+`ifdef LBS_RAM_MACROS
+  $fatal(1, "no flop storage of RAM %s in the build with the RAM macro models", ram);
+`else
   case (ram)
     `LBS_TB_RAM_CASE("voq_link", gen_node[0].gen_real.node.u_voq.u_link.u_ram)
     `LBS_TB_RAM_CASE("voq_free0", gen_node[0].gen_real.node.u_voq.u_free.gen_ring[0].u_ram)
@@ -728,6 +732,7 @@ function automatic void ram_access(string ram, int index, int flip, output int d
     `LBS_TB_RAM_CASE("reasm_ctx", gen_node[0].gen_real.node.u_reasm.u_ctl_ram)
     default: $fatal(1, "no RAM named %s", ram);
   endcase
+`endif
 endfunction
 
 `undef LBS_TB_RAM_CASE

@@ -1,4 +1,16 @@
 -f rtl/lbs.f
+dv/models/fakeram7_128x64.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x256.sv
+dv/models/fakeram7_256x32.sv
+dv/models/fakeram7_256x34.sv
+dv/models/fakeram7_64x21.sv
+dv/models/fakeram7_64x25.sv
+dv/models/fakeram7_64x256.sv
+dv/models/fakeram7_64x28.sv
+dv/models/fakeregfile_128x64.sv
+dv/models/fakeregfile_32x46.sv
+dv/models/fakeregfile_64x64.sv
 +incdir+dv/top
 dv/top/lbs_tb_apb_if.sv
 dv/top/lbs_tb_axis_if.sv
