@@ -230,6 +230,7 @@ module tb_lbs_top;
       "reg_commands": test_reg_commands();
       "tables": test_tables();
       "bvn_regs": test_bvn_regs();
+      "bvn_dp_reset": test_bvn_dp_reset();
       "straddle": test_straddle();
       "dp_alone": test_dp_alone();
       "reg_alone": test_reg_alone();

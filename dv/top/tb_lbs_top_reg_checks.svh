@@ -83,6 +83,8 @@
   endfunction
 
   int unsigned bvn_refusals;
+  logic [31:0] bvn_last_sig;
+  int bvn_reset_after = -1;
 
   // Load bank t with the given weights, check it, and compare the outcome with the cause and the
   // signature that the specification gives
@@ -109,12 +111,27 @@
     push_word(stream, excluded & ((N == 32) ? 32'hffff_ffff : ((32'h1 << N) - 1)));
     push_word(stream, frame);
     expected_sig = crc_bzip2(stream);
+    bvn_last_sig = expected_sig;
 
     reg_write(t ? LBS_REG_TABLE1_BVN : LBS_REG_TABLE0_BVN, frame);
     reg_write(t ? LBS_REG_TABLE1_EXCL : LBS_REG_TABLE0_EXCL, excluded);
     reg_write(t ? LBS_REG_TABLE1_CFG : LBS_REG_TABLE0_CFG,
               (32'(entries < 0 ? weights.size() : entries) << LBS_TABLE0_CFG_ENTRIES_LSB) |
               (32'h1 << LBS_TABLE0_CFG_MODE_LSB) | (32'h1 << LBS_TABLE0_CFG_READY_LSB) | 32'(t + 1));
+
+    // A datapath reset that falls while the check runs
+    if (bvn_reset_after >= 0) begin
+      automatic int unsigned delay = bvn_reset_after;
+      fork
+        begin
+          wait_cycles(delay);
+          dp_reset_assert();
+          $display("%s: datapath reset from cycle %0d, check started in cycle %0d", what, dp_fall,
+                   apb_done_cycle);
+        end
+      join_none
+      bvn_reset_after = -1;
+    end
 
     // The check shows as running from the cycle after the write, and ends within H + 70 cycles
     reg_read(LBS_REG_TABLE_STATUS, status);
@@ -205,4 +222,68 @@
     wait_cycles(12);
     shadow_reset();
     check_idle_map("after a register reset");
+  endtask
+
+  // Weights of h entries, heaviest first, whose sum is a multiple of N
+  function automatic void bvn_weights(int unsigned h, ref int unsigned weights[$],
+                                      output int unsigned frame);
+    int unsigned sum;
+    weights.delete();
+    sum = 0;
+    for (int n = 0; n < h; n++) weights.push_back(rng.range(1, 400));
+    weights.rsort();
+    foreach (weights[n]) sum += weights[n];
+    weights[0] += (N - sum % N) % N;
+    frame = sum + (N - sum % N) % N;
+  endfunction
+
+  // Table checks while the datapath is in reset: register accesses work throughout, so a good
+  // table is accepted with its signature and kept through the release, and a bad one refused
+  task automatic bvn_checks_in_reset(string what, bit started_before);
+    int unsigned weights[$];
+    int unsigned frame;
+    int unsigned bad_weights[$];
+    int unsigned bad_frame;
+    logic [31:0] signature;
+    bvn_weights(rng.range(8, 40), weights, frame);
+    if (started_before) bvn_reset_after = rng.range(1, 6);
+    else begin
+      dp_reset_assert();
+      wait_cycles(ISOLATED_AFTER + 4 + rng.below(8));
+    end
+    bvn_case({what, ", good table in bank 1"}, 1, weights, 32'h0, frame, -1, 0, 1);
+    signature = bvn_last_sig;
+    if (rst_n !== 1'b0) fail("tb", {what, ": the datapath reset ended before the check"});
+
+    bvn_weights(rng.range(8, 40), bad_weights, bad_frame);
+    bvn_case({what, ", frame not a multiple of N in bank 0"}, 0, bad_weights, 32'h0,
+             bad_frame + 1 + rng.below(N - 1), -1, 2);
+    reg_check(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED, 32'h1 << LBS_IRQ_TABLE_REFUSED);
+    reg_write(LBS_REG_IRQ_STATUS, 32'h1 << LBS_IRQ_TABLE_REFUSED);
+    if (rst_n !== 1'b0) fail("tb", {what, ": the datapath reset ended before the checks"});
+    $display("%s: both checks done in cycle %0d, datapath reset from cycle %0d", what, cyc(),
+             dp_fall);
+
+    // The release keeps both results
+    dp_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    reg_check(LBS_REG_TABLE_STATUS, 32'h2 << LBS_TABLE_STATUS_READY_LSB,
+              32'h3 << LBS_TABLE_STATUS_READY_LSB);
+    reg_check(LBS_REG_TABLE_CAUSE, 32'h2 << LBS_TABLE_CAUSE_CAUSE0_LSB,
+              (32'h7 << LBS_TABLE_CAUSE_CAUSE0_LSB) | (32'h7 << LBS_TABLE_CAUSE_CAUSE1_LSB));
+    reg_check(LBS_REG_TABLE1_SIG, signature);
+    reg_check(LBS_REG_TABLE0_SIG, 32'h0);
+    counter_check(LBS_CNT_TABLE_REFUSED, bvn_refusals, {what, ", after the release"});
+  endtask
+
+  task automatic test_bvn_dp_reset();
+    wait_until(20);
+    dp_reset_release();
+    reg_reset_release();
+    wait_init_done(INIT_LIMIT + 200);
+    irq_expect = 0;
+    irq_expect_from = cyc();
+    bvn_refusals = 0;
+    bvn_checks_in_reset("written during the reset", 0);
+    bvn_checks_in_reset("check started before the reset", 1);
   endtask
