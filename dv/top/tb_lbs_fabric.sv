@@ -444,6 +444,12 @@ module `LBS_TB_MODULE;
   lbs_tb_bvn_table bvn_cold;
 
   task automatic load_schedule(string pattern, int unsigned frame_len);
+`ifndef LBS_TB_IDEAL_NODES
+    if (pattern == "shift") begin
+      schedule = shift_schedule(frame_len);
+      return;
+    end
+`endif
     schedule = read_schedule(pattern, frame_len);
   endtask
 
@@ -535,6 +541,7 @@ module `LBS_TB_MODULE;
   `include "tb_lbs_fabric_bvn.svh"
   `include "tb_lbs_fabric_bvn_faults.svh"
   `include "tb_lbs_fabric_cioq.svh"
+  `include "tb_lbs_fabric_reg_reset.svh"
 `endif
   `include "tb_lbs_fabric_bvn_tables.svh"
 
@@ -684,7 +691,7 @@ module `LBS_TB_MODULE;
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
           "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
           "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error",
-          "reg_alone", "enable_off", "relock_count", "egress_bound":
+          "reg_alone", "enable_off", "relock_count", "egress_bound", "table_reg_reset":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
       "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",

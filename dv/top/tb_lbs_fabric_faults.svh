@@ -41,6 +41,7 @@ task automatic run_scenario();
     "ram_error": ram_error();
     "relock_count": relock_count();
     "egress_bound": egress_bound();
+    "table_reg_reset": table_reg_reset();
     "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
         "bvn_peer_dies":
     bvn_scenario();
