@@ -130,6 +130,10 @@ Weaknesses
   wrapper's assertion against a read in the cycle after its write runs in every build.
 * The layout is unit by unit, so reset recovery and removal from the reset controller into the
   units, and the paths between units, are not timed after layout.
+* The reset of the schedule table's read port is the OR of the two internal resets in lbs_top. A
+  register reset that begins on the edge where a datapath reset ends can pulse it low. No table
+  read is in flight then, so the pulse only clears idle flags, but the net is not glitch-free by
+  construction, and no test makes the two edges meet.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short

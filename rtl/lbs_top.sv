@@ -84,10 +84,10 @@ module lbs_top
       .iso      (reg_iso)
   );
 
-  // The schedule table's read port serves both domains, so it is reset only while both are. The
-  // two internal resets never move in opposite directions at one edge, because a lone reset of one
-  // domain ends several cycles before one of the other can begin, and any overlap of the inputs
-  // is power-on. The OR therefore cannot glitch.
+  // The schedule table's read port serves both domains, so it is reset only while both are, which
+  // is power-on. A lone register reset can begin on the edge where a datapath reset ends, and the
+  // OR can then pulse low. At that edge the datapath has issued no read yet and the register
+  // domain goes into reset, so no read in flight outlives the pulse.
   assign tbl_rst_n = dp_rst_n | reg_rst_n;
 
   // ---------------------------------------------------------------------------------------------
