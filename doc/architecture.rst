@@ -255,9 +255,13 @@ out.
 A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
 missing marker it learns the slot phase from the next good cell (a status cell until its own last
 cells have come back), and after its own slip it takes the phase from the cell that completed the
-count of disagreeing peers. It then announces itself with syncing status cells, takes its timing
-from the first status cell of a node in service, and rejoins at a frame boundary that it announces
-in advance, so that every peer brings it up in the same frame. Loss and relock together are short
+count of disagreeing peers. A cell gives only the slot number modulo N, so the slot timer replaces
+the low bits of the transmit count and of the frame position alike and sets the receive count
+exactly λ below the new transmit count. Until the node learns its timing, its frames therefore
+still start on round boundaries and its two counts keep the distance they have in service. It
+then announces itself with syncing status cells, takes its timing from the first status cell of a
+node in service, and rejoins at a frame boundary that it announces in advance, so that every peer
+brings it up in the same frame. Loss and relock together are short
 enough that peers never fence a node for a brief slip.
 
 BvN selector

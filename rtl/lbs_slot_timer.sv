@@ -156,6 +156,8 @@ module lbs_slot_timer
   logic                               heard_status;
   logic                               status_usable;
   logic            [   NODE_BITS-1:0] rx_low;
+  logic            [   NODE_BITS-1:0] phase_low;
+  time_t                              phased;
   logic                               go_unlocked;
 
   // A slot count less a short amount (an age or the fabric latency). The subtract works on the
@@ -169,6 +171,23 @@ module lbs_slot_timer
       low[LBS_AGE_W] ? slot[LBS_SLOT_W-1:LBS_AGE_W] - 1'b1 : slot[LBS_SLOT_W-1:LBS_AGE_W],
       low[LBS_AGE_W-1:0]
     };
+  endfunction
+
+  // A slot count less the fabric latency. Each upper bit toggles on the borrow when every upper
+  // bit below it is clear, so the phase reload gets no 48-bit borrow chain.
+  function automatic logic [LBS_SLOT_W-1:0] slot_less_lambda(logic [LBS_SLOT_W-1:0] slot,
+                                                             logic [LBS_LAMBDA_W-1:0] amount);
+    logic [LBS_LAMBDA_W:0] low;
+    logic [LBS_SLOT_W-1:0] below;
+    logic [LBS_SLOT_W-1:0] result;
+    low = {1'b0, slot[LBS_LAMBDA_W-1:0]} - {1'b0, amount};
+    result = slot;
+    result[LBS_LAMBDA_W-1:0] = low[LBS_LAMBDA_W-1:0];
+    for (int unsigned i = LBS_LAMBDA_W; i < LBS_SLOT_W; i++) begin
+      below = (LBS_SLOT_W'(1) << i) - (LBS_SLOT_W'(1) << LBS_LAMBDA_W);
+      result[i] = slot[i] ^ (low[LBS_LAMBDA_W] && ((slot & below) == '0));
+    end
+    return result;
   endfunction
 
   // Spans saturate, so a frame length only needs its low bits and a flag for the rest
@@ -330,6 +349,20 @@ module lbs_slot_timer
     master = ctrl.master_start;
   end
 
+  // Slot phase from a received cell, for a relock or a slip. Only the low bits of the transmit
+  // count are known, and we move the frame position with them and put the receive count exactly
+  // lambda behind. Frame starts then stay on round boundaries and the two counts stay in the same
+  // round until the timing is learned, which the CIOQ scheduler's window and apply decodes need.
+  always_comb begin
+    phase_low = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
+    phased = boundary ? cur_stepped : cur_q;
+    phased.odd = odd_next;
+    phased.slot[NODE_BITS-1:0] = phase_low;
+    phased.rx_slot = slot_less_lambda(phased.slot, lambda_q);
+    phased.pos[NODE_BITS-1:0] = phase_low;
+    phased.frame_start = phased.pos == '0;
+  end
+
   // Rejoin frame. The lead above is a budget in slots for the announcement to reach every peer,
   // counted in frames of N slots. In longer frames we take the first frame start at least that
   // many slots away, and short frames keep the lead in frames unless a switch to long frames
@@ -388,8 +421,7 @@ module lbs_slot_timer
         // are back we take the slot phase from status cells only.
         if (locked_q && ctrl.enable && quiet_done && rx_good_valid &&
             (rx_good.is_status || echo_done)) begin
-          cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
-          cur_next.slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
+          cur_next = phased;
           cur_jump = 1'b1;
           state_next = LBS_NODE_SYNCING;
           provisional_next = 1'b0;
@@ -448,12 +480,11 @@ module lbs_slot_timer
       LBS_NODE_IN_SERVICE: begin
         if (misalign) begin
           // Most peers disagree: relock to the phase of the cell that completed the count
-          cur_next.rx_slot[NODE_BITS-1:0] = rx_low + NODE_BITS'(boundary);
-          cur_next.slot[NODE_BITS-1:0]    = rx_low + NODE_BITS'(boundary) + NODE_BITS'(lambda_q);
-          cur_jump                        = 1'b1;
-          state_next                      = LBS_NODE_SYNCING;
-          input_enable_next               = 1'b0;
-          rejoin_valid_next               = 1'b0;
+          cur_next          = phased;
+          cur_jump          = 1'b1;
+          state_next        = LBS_NODE_SYNCING;
+          input_enable_next = 1'b0;
+          rejoin_valid_next = 1'b0;
         end else if (boundary && cur_stepped.frame_start && rejoin_valid_q && rejoin_due_q) begin
           input_enable_next = 1'b1;
           rejoin_valid_next = 1'b0;
@@ -663,6 +694,12 @@ module lbs_slot_timer
       (state_q == LBS_NODE_IN_SERVICE) && !misalign && boundary && cur_stepped.frame_start &&
       rejoin_valid_q && rejoin_due_q
       |-> (cur_stepped.slot - entry_slot_check) >= LBS_SLOT_W'(rejoin_slots_q - LBS_FLEN_W'(N - 1)));
+  // A slot phase taken from a cell puts the receive count exactly lambda behind
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q != LBS_NODE_SYNCING) && (state_next == LBS_NODE_SYNCING)
+      |=> (cur_q.slot - cur_q.rx_slot) == LBS_SLOT_W'($past(
+      lambda_q
+  )));
   // Right after a lock loss only a status cell gives the slot phase
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == LBS_NODE_UNLOCKED) && (state_next == LBS_NODE_SYNCING) && !echo_done

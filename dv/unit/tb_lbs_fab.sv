@@ -890,6 +890,7 @@ module tb_lbs_fab;
   logic            [   LBS_SLOT_W-1:0] prev_slot      [N];
   lbs_node_state_e                     prev_node_state[N];
   bit                                  debug;
+  bit                                  time_wrong     [N];
   longint                              slip_changed   [N];
   longint                              epoch_changed  [N];
   longint                              bvn_changed    [N];
@@ -1025,6 +1026,18 @@ module tb_lbs_fab;
 
     if (slip[n] != slip_prev[n]) slip_changed[n] = gc;
     slip_prev[n] = slip[n];
+
+    // Slot numbering, from the first slot phase on: frames start at multiples of N, so a frame
+    // position is congruent to its slot, and the receive count is lambda behind the transmit count
+    if (tm_raw[n].locked && (tm_raw[n].node_state != LBS_NODE_UNLOCKED) && !time_wrong[n]) begin
+      if ((mod_n(longint'(tm_raw[n].pos)) != mod_n(longint'(tm_raw[n].slot))) ||
+          (LBS_SLOT_W'(tm_raw[n].slot - tm_raw[n].rx_slot) != LBS_SLOT_W'(ctrl[n].lambda))) begin
+        $error("node %0d (%s) in cycle %0d: slot %0d, receive slot %0d, frame position %0d", n,
+               tm_raw[n].node_state.name(), gc, tm_raw[n].slot, tm_raw[n].rx_slot, tm_raw[n].pos);
+        errors++;
+        time_wrong[n] = 1'b1;
+      end
+    end
 
     // Transmit port; a status cell built before a reload of the count is not checked
     jumped[n] = (tm[n].slot != prev_slot[n] + 1) && (tm[n].slot != prev_slot[n]);
@@ -1438,6 +1451,7 @@ module tb_lbs_fab;
       ref_epoch_slot[n] = '0;
       ref_own_sig[n] = '0;
       stop_wrong[n] = 1'b0;
+      time_wrong[n] = 1'b0;
       sig_pipe[n][0].valid = 1'b0;
       sig_pipe[n][1].valid = 1'b0;
       for (int q = 0; q < N; q++) begin
@@ -1623,6 +1637,30 @@ module tb_lbs_fab;
       $error("CIOQ cases not all exercised");
       errors++;
     end
+  endtask
+
+  // The receive path of one node gains a slot, marker and cells alike. The node declares its own
+  // slip, takes the slot phase of the late cells, and syncs. The monitor holds its time base to
+  // the slot numbering all along.
+  task automatic test_slip_rx();
+    int victim;
+    longint t0;
+    victim = 1;
+    start_fabric();
+    load_pct = 50;
+    traffic  = 1'b1;
+    wait_cycles(300);
+    @(negedge clk);
+    rx_delay[victim] = 3;
+    t0 = gc;
+    wait_out_of_service(victim, 4 * N + 20);
+    wait_cycles(2 * (N + 1));
+    traffic = 1'b0;
+    $display("slip_rx: node %0d slipped in cycle %0d, misaligned in cycle %0d, slot %0d/%0d", victim,
+             t0, first_misalign[victim], tm_raw[victim].slot, tm_raw[0].slot);
+    expect_eq("misalign", cnt_misalign[victim], 1);
+    expect_eq("slot count against the fabric, modulo N",
+              mod_n(longint'(tm_raw[victim].slot) - longint'(tm_raw[0].slot)), N - 1);
   endtask
 
   // Uncorrectable cell-buffer reads are dropped, freed and counted
@@ -2963,6 +3001,7 @@ module tb_lbs_fab;
       "sig_reset": test_sig_reset();
       "bad_stamp": test_bad_stamp();
       "cioq": test_cioq();
+      "slip_rx": test_slip_rx();
       default: begin
         $error("unknown test %s", test);
         errors++;
