@@ -623,3 +623,8 @@ the list window holding *s*. Time-base decodes throughout the unit are made a cy
 registered, because the time base arrives late in the cycle. While the node is locked its time only
 runs forward, and a node whose time jumps leaves service, so a decode that is one cycle late after
 a jump does no harm.
+
+Status cells carry the node's CIOQ bit in effect. The receive side compares it in every good status
+cell of an up peer in service, and like every counter of the mode the difference is counted only
+while our own bit is in effect and we are in service. A node that has not turned the mode on yet
+therefore counts nothing, while its peers that have count each of its status cells.

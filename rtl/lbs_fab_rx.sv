@@ -277,7 +277,8 @@ module lbs_fab_rx
     block = lbs_cioq_block_t'(word_q[BlockLsb+:BlockW]);
     block_valid = in_service && good_full && !odd_q && block.present &&
         (hdr.valid_bytes <= LBS_BYTE_IDX_W'(LBS_CIOQ_PAYLOAD_BYTES));
-    cioq_differs = in_service && good_full && is_status && status_in_service &&
+    // Like every counter of the mode, this one counts only while our own bit is in effect
+    cioq_differs = cioq_on && in_service && good_full && is_status && status_in_service &&
         (sender != node_q) && (peer_state[sender] == LBS_PEER_UP) && (status.cioq_on != cioq_on);
   end
 
@@ -516,6 +517,8 @@ module lbs_fab_rx
   assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |=> !cioq_rx_valid);
   assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> cioq_rx.block.present);
   assert property (@(posedge clk) disable iff (!rst_n) cioq_rx_valid |-> good_q);
+  // A differing CIOQ bit is reported only while our own bit is in effect
+  assert property (@(posedge clk) disable iff (!rst_n) ev.cioq_on_peer |-> $past(cioq_on));
   // Rejoin window against the whole subtraction
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q |-> rejoin_close == ((status.rejoin_frame - slot_time.frame) >> (LBS_REJOIN_WAIT_W + 1) == '0));

@@ -702,6 +702,7 @@ module tb_lbs_fab;
   longint   cioq_on_changed                                      [N];
   int n_tx_data_blocks, n_tx_status_blocks, n_tx_plain, n_tx_odd;
   int n_rx_blocks, n_rx_absent, n_crc_blocked, n_peer_diff;
+  int peer_diff_at[N];
 
   function automatic bit block_due(int n, longint s);
     return blk_offered[n].exists(s) && blk_offered[n][s];
@@ -798,6 +799,7 @@ module tb_lbs_fab;
     end
 
     // Status cells whose CIOQ bit differs, from up peers, also LBS_RX_LAT cycles on
+    peer_diff_at[n] += rx_ev[n].cioq_on_peer;
     if (quiet_check) begin
       if (rx_ev[n].cioq_on_peer) begin
         if ((peer_exp[n].size() == 0) || (peer_exp[n][0] != gc)) begin
@@ -852,8 +854,10 @@ module tb_lbs_fab;
       end
       if (!tm[n].odd && good && !rblk.present) n_rx_absent++;
       if (!tm[n].odd && !crc_ok && rblk.present) n_crc_blocked++;
+      // Counted only while the receiver's own bit is in effect, as every counter of the mode
       if (quiet && good && !rh.is_data && (rst.node_state == LBS_NODE_IN_SERVICE) &&
-          (sender != n) && (peer_state[n][sender] == LBS_PEER_UP) && (rst.cioq_on != cioq_on[n]))
+          (sender != n) && (peer_state[n][sender] == LBS_PEER_UP) && cioq_on[n] &&
+          (rst.cioq_on != cioq_on[n]))
         peer_exp[n].push_back(gc + LBS_RX_LAT);
     end
   endtask
@@ -1594,6 +1598,8 @@ module tb_lbs_fab;
     cioq_short = 1'b1;
     start_fabric();
     for (int n = 0; n < N; n++) blk_en[n] = 1'b1;
+    // The bit changes between clock edges, as a register does
+    @(negedge clk);
     set_cioq_on(0, 1'b1);
     run_traffic(300, 70);
     if (n_peer_diff == 0) begin
@@ -1616,6 +1622,7 @@ module tb_lbs_fab;
     wait_cycles(2 * (4 * N + L + 8));
     expect_eq("crc_err_s1", cnt_crc_s1[target], 2);
 
+    @(negedge clk);
     for (int n = 0; n < N; n++) set_cioq_on(n, 1'b1);
     blk_en[1] = 1'b0;
     begin
@@ -1637,6 +1644,35 @@ module tb_lbs_fab;
       $error("CIOQ cases not all exercised");
       errors++;
     end
+  endtask
+
+  // Peers whose CIOQ bit is in effect, beside a node whose bit is clear. That node counts none
+  // of their status cells, and each of them counts the node's.
+  task automatic test_cioq_bit_off();
+    int target;
+    int counted[N];
+    target = 2;
+    start_fabric();
+    @(negedge clk);
+    for (int n = 0; n < N; n++) set_cioq_on(n, n != target);
+    // Status cells built before the change still carry the old bit
+    wait_cycles(4 * (LAMBDA + 4));
+    for (int n = 0; n < N; n++) counted[n] = peer_diff_at[n];
+    load_pct = 30;
+    traffic  = 1'b1;
+    wait_cycles(2 * 4 * N);
+    traffic = 1'b0;
+    wait_cycles(2 * 4 * N);
+    expect_eq("differing CIOQ bits counted by the node whose bit is clear",
+              peer_diff_at[target] - counted[target], 0);
+    for (int n = 0; n < N; n++) begin
+      if ((n != target) && (peer_diff_at[n] == counted[n])) begin
+        $error("node %0d counted no status cell of node %0d with its bit clear", n, target);
+        errors++;
+      end
+    end
+    expect_no_errors_counted(-1);
+    $display("cioq_bit_off: %0d differing bits counted in all", n_peer_diff);
   endtask
 
   // The receive path of one node gains a slot, marker and cells alike. The node declares its own
@@ -3001,6 +3037,7 @@ module tb_lbs_fab;
       "sig_reset": test_sig_reset();
       "bad_stamp": test_bad_stamp();
       "cioq": test_cioq();
+      "cioq_bit_off": test_cioq_bit_off();
       "slip_rx": test_slip_rx();
       default: begin
         $error("unknown test %s", test);
