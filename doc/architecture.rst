@@ -571,6 +571,14 @@ every open record, so that no decision uses a record from before it, drops the d
 for their apply points and the captures in flight, and leaves the node waiting. The scheduler then
 takes up its windows from the next round boundary.
 
+The scheduler runs in every node state and in every mode, and its decodes stay apart only while
+frames start on round boundaries and the receive count trails the transmit count by at most
+λ\ :sub:`max`. A frame clear then comes in slot *N* − 3 of a round, a capture start in slot
+*N* − 2 and an apply in slot *N* − 4, and a decision lands 9 − λ slots before its own round's apply
+point. The slot timer keeps both conditions through a relock or a slip, as described above. With
+``LAMBDA`` above λ\ :sub:`max`, which is legal while the mode is off, a decision can meet its own
+apply point, and nothing uses the records then.
+
 State
 ~~~~~
 

@@ -101,12 +101,6 @@ Weaknesses
   and each exact-emulation run at N = 32 covers 8 CIOQ frames (512 rounds), which is what about
   ten minutes of simulation allow.
 
-* After a relock at N = 8 (``top_relock_counts_n8``, the CIOQ bit off) a syncing node's scheduler
-  made a decision in the cycle of its own round's apply point, which its assertion
-  ``a_found_apart`` refused. The node is waiting then and its records are unused, so the assertion
-  now holds only in service with the bit in effect. Why the provisional time puts the two together
-  was not found, and no test relocks a node at N = 8 with the bit in effect.
-
 * The single-cell delay of the CIOQ mode ("CIOQ mode", "Delay") needs its 32-cycle allowance.
   Without it the bound of (K + A) · *N* + 2\ *N* − 1 slots is missed at *N* = 4 and 8 for every
   ``LAMBDA``. The reference model checks the bound with the allowance for every output, at

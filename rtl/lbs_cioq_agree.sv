@@ -23,7 +23,7 @@ module lbs_cioq_agree
 ) (
     input logic clk,
     input logic rst_n,
-    input logic time_ok,  // the time base ran on by one cycle
+    input logic time_ok, // the time base ran on by one cycle
 
     // Only the slots, the cycle phase, the lock and the node state are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -168,7 +168,7 @@ module lbs_cioq_agree
   localparam int unsigned FULL_OFFSET = W + N;
 
   logic [NODE_BITS+RING_W-1:0] full_shift;
-  logic [        RING-1:0] rec_full;
+  logic [            RING-1:0] rec_full;
 
   assign full_shift = slot_time.slot[NODE_BITS+RING_W-1:0] - (NODE_BITS + RING_W)'(FULL_OFFSET);
 
@@ -295,8 +295,9 @@ module lbs_cioq_agree
     end
   end
 
-  assign tx_missed = rec_full[tx_list_index] ? missed_code(rec_missing[tx_list_index]) :
-      LBS_CIOQ_MISS_MANY;
+  assign tx_missed = rec_full[tx_list_index] ? missed_code(
+      rec_missing[tx_list_index]
+  ) : LBS_CIOQ_MISS_MANY;
 
   // Decision, first cycle: the round's record and our own voter state, taken into flops. A
   // record not opened since the time base last jumped holds nothing received.
@@ -487,15 +488,15 @@ module lbs_cioq_agree
   // Apply point of round r at match slot (r + A)N, taken in the odd cycle of transmit slot
   // (r + A)N - 3, where the step of that match slot tells whether it starts a frame. The pick of
   // the match slot is made in the next cycle with the new state.
-  logic                  apply_point;
-  logic                  apply_first;
-  logic [    VOTE_W-1:0] apply_round;
-  logic [    VOTE_W-1:0] apply_found;
-  logic                  use_valid;
-  logic                  use_held;
-  logic                  use_in_step;
-  logic [   COUNT_W-1:0] use_differ;
-  logic [NODE_BITS-1:0] apply_low;
+  logic                              apply_point;
+  logic                              apply_first;
+  logic [   VOTE_W-1:0]              apply_round;
+  logic [   VOTE_W-1:0]              apply_found;
+  logic                              use_valid;
+  logic                              use_held;
+  logic                              use_in_step;
+  logic [  COUNT_W-1:0]              use_differ;
+  logic [NODE_BITS-1:0]              apply_low;
 
   always_comb begin
     apply_low = slot_time.slot[NODE_BITS-1:0];
@@ -556,7 +557,7 @@ module lbs_cioq_agree
           state_next = WAITING;
           held_next  = '0;
         end else begin
-          held_next = (32'(held_base) < HOLD_ROUNDS) ? held_base + 1'b1 : held_base;
+          held_next  = (32'(held_base) < HOLD_ROUNDS) ? held_base + 1'b1 : held_base;
           state_next = (32'(held_next) >= HOLD_ROUNDS && use_in_step) ? VOTER : HOLDING;
         end
       end
@@ -588,7 +589,7 @@ module lbs_cioq_agree
   // Rows not applied, whatever the voter state, so that every node's counts stay alike
   assign zero_valid = d_valid;
   assign zero_slice = d_slice;
-  assign zero_rows = ~d_applied;
+  assign zero_rows  = ~d_applied;
 
   // Events, while the bit is in effect and the node in service
   ev_t ev_next;
@@ -664,11 +665,13 @@ module lbs_cioq_agree
   a_voter_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       state != VOTER && state_next == VOTER |-> apply_point && use_held && judged);
-  // A syncing node's provisional time can put a decision on its own round's apply point. Its
-  // records are unused then, because the node is waiting, so the check holds in service only.
+  // A decision lands at least three slots before its own round's apply point while the receive
+  // count trails by no more than the mode's largest latency. A larger LAMBDA is legal with the
+  // mode off, and at 9 slots the two meet.
   a_found_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply_point && d_valid && cioq_on && (slot_time.node_state == LBS_NODE_IN_SERVICE) |->
+      apply_point && d_valid &&
+      (LBS_SLOT_W'(slot_time.slot - slot_time.rx_slot) <= LBS_SLOT_W'(LBS_CIOQ_LAMBDA_MAX)) |->
       apply_found != d_round);
 `endif
 
