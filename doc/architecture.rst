@@ -257,9 +257,13 @@ out.
 A node that loses its slot alignment stops transmitting at once and relocks to the marker. After a
 missing marker it learns the slot phase from the next good cell (a status cell until its own last
 cells have come back), and after its own slip it takes the phase from the cell that completed the
-count of disagreeing peers. It then announces itself with syncing status cells, takes its timing
-from the first status cell of a node in service, and rejoins at a frame boundary that it announces
-in advance, so that every peer brings it up in the same frame. Loss and relock together are short
+count of disagreeing peers. A cell gives only the slot number modulo N, so the slot timer replaces
+the low bits of the transmit count and of the frame position alike and sets the receive count
+exactly λ below the new transmit count. Until the node learns its timing, its frames therefore
+still start on round boundaries and its two counts keep the distance they have in service. It
+then announces itself with syncing status cells, takes its timing from the first status cell of a
+node in service, and rejoins at a frame boundary that it announces in advance, so that every peer
+brings it up in the same frame. Loss and relock together are short
 enough that peers never fence a node for a brief slip.
 
 BvN selector
@@ -590,6 +594,14 @@ every open record, so that no decision uses a record from before it, drops the d
 for their apply points and the captures in flight, and leaves the node waiting. The scheduler then
 takes up its windows from the next round boundary.
 
+The scheduler runs in every node state and in every mode, and its decodes stay apart only while
+frames start on round boundaries and the receive count trails the transmit count by at most
+λ\ :sub:`max`. A frame clear then comes in slot *N* − 3 of a round, a capture start in slot
+*N* − 2 and an apply in slot *N* − 4, and a decision lands 9 − λ slots before its own round's apply
+point. The slot timer keeps both conditions through a relock or a slip, as described above. With
+``LAMBDA`` above λ\ :sub:`max`, which is legal while the mode is off, a decision can meet its own
+apply point, and nothing uses the records then.
+
 State
 ~~~~~
 
@@ -659,3 +671,8 @@ the node was out of service, so those blocks are right as well.
 Time-base decodes throughout the unit are made a cycle ahead and registered, because the time base
 arrives late in the cycle. While the node is locked its time only runs forward, and a node whose
 time jumps leaves service, so a decode that is one cycle late after a jump does no harm.
+
+Status cells carry the node's CIOQ bit in effect. The receive side compares it in every good status
+cell of an up peer in service, and like every counter of the mode the difference is counted only
+while our own bit is in effect and we are in service. A node that has not turned the mode on yet
+therefore counts nothing, while its peers that have count each of its status cells.
