@@ -61,6 +61,14 @@ class lbs_tb_cioq;
   bit on[];
   longint blocks_from[];
 
+  // The bit has been seen in effect and EN has stayed set since. Leaving service does not take
+  // the bit out of effect, so such a node's first in-service cell already carries a block.
+  bit in_effect[];
+  longint effect_from[];
+
+  // Count parts that a peer must have taken from a real node once the node was back in service
+  bit entry_blocks_checked = 0;
+
   // Last match slot of a long cell while the bit waits to take effect
   longint long_until[];
 
@@ -68,8 +76,11 @@ class lbs_tb_cioq;
   // match slot the input stage may dequeue a cell
   localparam int DEQUEUE_LEAD = 4;
 
-  // Slot in which the node entered service, -1 while it is out of service
+  // Slot in which the node entered service, -1 while it is out of service, and the slot of its
+  // latest leave. The entry can read as the old one for a while after a datapath reset, because
+  // the testbench sees the state only in status cells.
   longint service_from[];
+  longint last_leave[];
 
   // Voter state: current role, rounds held, and the role decided at every decision point
   role_e role[];
@@ -143,8 +154,11 @@ class lbs_tb_cioq;
     en_slot = new[nodes];
     on = new[nodes];
     blocks_from = new[nodes];
+    in_effect = new[nodes];
+    effect_from = new[nodes];
     long_until = new[nodes];
     service_from = new[nodes];
+    last_leave = new[nodes];
     role = new[nodes];
     held = new[nodes];
     synced_from = new[nodes];
@@ -163,8 +177,10 @@ class lbs_tb_cioq;
       en_written[n] = 0;
       on[n] = 0;
       blocks_from[n] = -1;
+      in_effect[n] = 0;
       long_until[n] = -1;
       service_from[n] = -1;
+      last_leave[n] = -1;
       role[n] = WAITING;
       held[n] = 0;
       synced_from[n] = -1;
@@ -268,7 +284,10 @@ class lbs_tb_cioq;
     en_written[n] = value;
     en_slot[n] = slot;
     long_until[n] = -1;
-    if (!value) leave(n, slot);
+    if (!value) begin
+      in_effect[n] = 0;
+      leave(n, slot);
+    end
   endfunction
 
   // A datapath reset, leaving service, or the bit off: the node waits and its copy starts over
@@ -280,6 +299,7 @@ class lbs_tb_cioq;
     on[n] = 0;
     blocks_from[n] = -1;
     service_from[n] = -1;
+    last_leave[n] = slot;
     role[n] = WAITING;
     held[n] = 0;
     synced_from[n] = -1;
@@ -296,6 +316,12 @@ class lbs_tb_cioq;
     on[n] = 1;
     blocks_from[n] = slot;
     long_cells = model.long_cells_of(n);
+    if (in_effect[n]) begin
+      $display("CIOQ: node %0d sends a request block again in slot %0d", n, slot);
+      return;
+    end
+    in_effect[n] = 1;
+    effect_from[n] = slot;
     $display("CIOQ: node %0d sends its first request block in slot %0d", n, slot);
     if (!en_written[n]) begin
       lbs_tb_log::fail("cioq_on", $sformatf(
@@ -442,6 +468,32 @@ class lbs_tb_cioq;
     if (own) begin
       counts_seen[n] = 1;
       lists_seen[n] = 1;
+    end
+
+    // A real node back in service sends a block in every first-stage cell, so no peer misses its
+    // count part of a window that begins at or after its first in-service status cell. A real
+    // receiver must have been in service for the whole window as well.
+    if (entry_blocks_checked && checking &&
+        (int'(n) >= probed_nodes || (service_from[n] >= 0 && last_leave[n] <= service_from[n] &&
+                                     service_from[n] + 3 <= count_window_start(r)))) begin
+      for (int i = 0; i < probed_nodes && i < int'(nodes); i++) begin
+        if (i == int'(n) || !in_effect[i] || excl[i] || service_from[i] < 0 ||
+            last_leave[i] > service_from[i])
+          continue;
+        if (count_window_start(r) < service_from[i] + 3 || count_window_start(r) < effect_from[i] ||
+            counts_seen[i])
+          continue;
+        lbs_tb_log::fail("cioq_entry_block", $sformatf(
+                         "node %0d missed the count part of C(%0d) from node %0d, in service from slot %0d with the bit in effect; the window began in slot %0d",
+                         n,
+                         r,
+                         i,
+                         service_from[i],
+                         count_window_start(
+                             r
+                         )
+                         ));
+      end
     end
 
     // Vetoing lists, or every list while no voter is heard
@@ -920,13 +972,23 @@ class lbs_tb_cioq;
       end
     end
     if (!present) begin
-      if (on[n] && en_written[n] && slot >= blocks_from[n] + 4) begin
-        lbs_tb_log::fail("cioq_block_missing", $sformatf(
-                         "%s carries no request block, %0d valid bytes, the first block in slot %0d",
-                         where,
-                         valid_bytes,
-                         blocks_from[n]
-                         ));
+      if (en_written[n] && (on[n] ? slot >= blocks_from[n] + 4 : in_effect[n])) begin
+        if (on[n]) begin
+          lbs_tb_log::fail("cioq_block_missing", $sformatf(
+                           "%s carries no request block, %0d valid bytes, the first block in slot %0d",
+                           where,
+                           valid_bytes,
+                           blocks_from[n]
+                           ));
+        end else begin
+          lbs_tb_log::fail("cioq_block_missing", $sformatf(
+                           "%s carries no request block (byte 237 is %h), %0d valid bytes, in service again from slot %0d with the bit in effect",
+                           where,
+                           bytes[8],
+                           valid_bytes,
+                           service_from[n]
+                           ));
+        end
       end
       if (!is_data || valid_bytes <= BLOCK_AT) begin
         foreach (bytes[b]) begin

@@ -682,8 +682,8 @@ module `LBS_TB_MODULE;
 `endif
       end
       "peer_dies", "reset_alone", "reset_master", "rejoin_wrap", "dies_joining", "lock_short",
-          "lock_long", "slot_slip", "link_cut", "switch", "switch_missing", "switch_relock",
-          "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error",
+          "lock_long", "slot_slip", "receive_slip", "link_cut", "switch", "switch_missing",
+          "switch_relock", "egress_stall", "wrong_stamp", "reset_twice", "flush_burst", "flush_fence", "ram_error",
           "reg_alone", "enable_off", "relock_count", "egress_bound":
       ;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
@@ -692,7 +692,8 @@ module `LBS_TB_MODULE;
       ;
       "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm", "bvn_odd_sig": ;
       "cioq_exact", "cioq_latency", "cioq_enable", "cioq_efficiency", "cioq_reset", "cioq_lock",
-          "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches":
+          "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches",
+          "cioq_sig_gate", "cioq_slip":
       ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -750,6 +750,47 @@ task automatic cioq_lock();
   cioq_after_fault("loss of lock", victims);
 endtask
 
+// The receive path of the victim gains a slot while CIOQ frames run, so it declares the slip,
+// relocks and rejoins like after a loss of lock
+task automatic cioq_slip();
+  lbs_tb_schedule rates;
+  longint slot;
+  longint slip_at;
+  longint entries;
+  longint took;
+  longint unsigned misaligned;
+  int unsigned victims[$];
+  cioq_running(rates, slot);
+  if (slot < 0) return;
+  victims.push_back(victim);
+  recovery_cycles = 4 * cioq_frame;
+  traffic_for(traffic_cycles / 2);
+  enter_fault_phase();
+  reasm_checked[victim] = 0;
+  cell_counts_checked   = 0;
+  read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
+  entries = fabmon.service_entries[victim];
+  receive_slip_event(slip_at);
+  wait_rejoin(victim, entries, 20_000, took);
+  check_rejoin_frame(victim);
+  begin
+    longint unsigned now;
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, now);
+    check_count($sformatf("node %0d after a receive slip", victim), "MISALIGN", now - misaligned,
+                1);
+  end
+  cioq_wait_back(victim, rates.frame_len);
+  quiesce(40_000);
+  foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
+  fabmon.quiet_from.delete();
+  resume_exact();
+  traffic_for(traffic_cycles / 2);
+  cioq_after_fault("receive slip", victims);
+  fault_expectations();
+  expected_totals[lbs_reg_pkg::LBS_CNT_EPOCH_ERR] = -1;
+  expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = -1;
+endtask
+
 // A node dies: its rows are vetoed everywhere and every other node goes on voting, then software
 // excludes it with a degraded CIOQ bank
 task automatic cioq_kill();
@@ -1017,6 +1058,90 @@ task automatic cioq_switches();
   end
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// Peers whose status cells carry cioq_on = 1 while this node's bit is not in effect, first with
+// CIOQ_CTRL.EN clear and then between the write of EN and ACTIVE. Neither CNT_CIOQ_SIG nor the
+// CIOQ_SIG cause may move, because the mode's counters count only while the bit is in effect.
+
+task automatic cioq_sig_check(int unsigned node, longint unsigned base, string when);
+  longint unsigned value;
+  logic [31:0] causes;
+  read_counter(node, lbs_reg_pkg::LBS_CNT_CIOQ_SIG, value);
+  apb[node].read(lbs_reg_pkg::LBS_REG_IRQ_STATUS, causes);
+  $display("CIOQ: node %0d %s: CNT_CIOQ_SIG %0d, IRQ_STATUS %h", node, when, value - base, causes);
+  check_count($sformatf("node %0d %s", node, when), "CIOQ_SIG", value - base, 0);
+  if (causes[lbs_reg_pkg::LBS_IRQ_CIOQ_SIG]) begin
+    lbs_tb_log::fail("cioq_sig_cause", $sformatf(
+                     "node %0d %s: IRQ_STATUS.CIOQ_SIG is set, IRQ_STATUS %h", node, when, causes));
+  end
+endtask
+
+// Waits until every stand-in sends its blocks and cioq_on, then the given number of slots
+task automatic cioq_wait_stand_ins(int unsigned slots);
+  longint start;
+  start = longint'(cycle_count);
+  for (int i = REAL_NODES; i < N; i++) begin
+    while (!cioq.on[i]) begin
+      @(posedge clk);
+      if (longint'(cycle_count) - start > 8 * N) $fatal(1, "stand-in %0d never set cioq_on", i);
+    end
+  end
+  wait_slot(now_slot() + slots);
+endtask
+
+task automatic cioq_sig_gate();
+  longint unsigned base;
+  logic [31:0] status;
+  lbs_tb_packet packet;
+  foreach (traffic[i]) traffic[i].enabled = 0;
+  wait_cycles(4 * N);
+  read_counter(0, lbs_reg_pkg::LBS_CNT_CIOQ_SIG, base);
+  cioq_sig_check(0, base, "before the peers set the bit");
+
+  // EN clear at node 0, in effect at every stand-in, whose queues are empty
+  for (int i = REAL_NODES; i < N; i++) cioq.write_en(i, 1, now_slot());
+  cioq_wait_stand_ins(4 * N);
+  cioq_sig_check(0, base, $sformatf("after %0d slots of peers with cioq_on and EN clear", 4 * N));
+
+  // An open cell of 235 bytes holds node 0's bit off after EN, as long as its queue gets no
+  // byte and FLUSH_TIMEOUT is 0
+  packet = new();
+  packet.src = 0;
+  packet.dst = 1;
+  packet.cls = 0;
+  packet.fill_random(traffic[0].rng, 235);
+  driver[0].send(packet);
+  while (driver[0].busy) @(posedge clk);
+  wait_cycles(16);
+  apb[0].write(lbs_reg_pkg::LBS_REG_CIOQ_CTRL, 32'h1 << lbs_reg_pkg::LBS_CIOQ_CTRL_EN_LSB);
+  cioq.write_en(0, 1, now_slot());
+  lbs_tb_model::payload_limit = lbs_tb_cioq::BLOCK_AT;
+  cioq_en_cycle = longint'(cycle_count);
+  wait_slot(now_slot() + 4 * N);
+  apb[0].read(lbs_reg_pkg::LBS_REG_CIOQ_STATUS, status);
+  if (status[lbs_reg_pkg::LBS_CIOQ_STATUS_ACTIVE_LSB]) begin
+    lbs_tb_log::fail("cioq_active_early", $sformatf(
+                     "node 0 ACTIVE with an open cell of 235 bytes, CIOQ_STATUS %h", status));
+  end
+  cioq_sig_check(0, base, $sformatf("%0d slots after EN, before ACTIVE", 4 * N));
+
+  // A short packet closes the long cell, after which the bit takes effect and matches the peers
+  packet = new();
+  packet.src = 0;
+  packet.dst = 1;
+  packet.cls = 0;
+  packet.fill_random(traffic[0].rng, 64);
+  driver[0].send(packet);
+  while (driver[0].busy) @(posedge clk);
+  cioq_wait_active(20_000);
+
+  // From here the bit is in effect at every node, so the count starts afresh and stays still
+  read_counter(0, lbs_reg_pkg::LBS_CNT_CIOQ_SIG, base);
+  apb[0].write(lbs_reg_pkg::LBS_REG_IRQ_STATUS, 32'h1 << lbs_reg_pkg::LBS_IRQ_CIOQ_SIG);
+  wait_slot(now_slot() + 4 * N);
+  cioq_sig_check(0, base, $sformatf("%0d slots after ACTIVE", 4 * N));
+endtask
+
 task automatic cioq_scenario();
   void'($value$plusargs("cioq_frame=%d", cioq_frame));
   void'($value$plusargs("cioq_rounds=%d", cioq_rounds));
@@ -1034,6 +1159,7 @@ task automatic cioq_scenario();
   end
   void'($value$plusargs("cioq_skew=%d", cioq.skew));
   void'($value$plusargs("cioq_bias=%d", cioq.capture_bias));
+  void'($value$plusargs("cioq_entry_blocks=%d", cioq.entry_blocks_checked));
 
   // Behavioral peers have been in service since the bring-up, and act on the shadow's copies
   for (int i = REAL_NODES; i < N; i++) cioq.enter_service(i, now_slot());
@@ -1052,6 +1178,8 @@ task automatic cioq_scenario();
     "cioq_lost_block": cioq_lost_block();
     "cioq_flush": cioq_flush();
     "cioq_switches": cioq_switches();
+    "cioq_sig_gate": cioq_sig_gate();
+    "cioq_slip": cioq_slip();
     default: $fatal(1, "unknown CIOQ test %s", test_name);
   endcase
   cioq_report();

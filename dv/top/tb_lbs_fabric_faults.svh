@@ -26,6 +26,7 @@ task automatic run_scenario();
     "lock_short": lock_loss(0);
     "lock_long": lock_loss(1);
     "slot_slip": slot_slip();
+    "receive_slip": receive_slip();
     "link_cut": link_cut_oneway();
     "switch": epoch_switch(-1, -1);
     "switch_missing": epoch_switch(int'(victim), -1);
@@ -47,7 +48,8 @@ task automatic run_scenario();
     "bvn_joining", "bvn_sec", "bvn_ded", "bvn_swap", "bvn_bad_table", "bvn_arm",
         "bvn_odd_sig": bvn_fault_run();
     "cioq_exact", "cioq_latency", "cioq_enable", "cioq_efficiency", "cioq_reset", "cioq_lock",
-        "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches":
+        "cioq_kill", "cioq_link_cut", "cioq_lost_block", "cioq_flush", "cioq_switches",
+        "cioq_sig_gate", "cioq_slip":
     cioq_scenario();
     default: traffic_for(traffic_cycles);
   endcase
@@ -1122,6 +1124,89 @@ task automatic slot_slip();
   traffic_for(traffic_cycles / 2);
   fault_expectations();
   expected_totals[lbs_reg_pkg::LBS_CNT_EPOCH_ERR] = -1;
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// The receive path of one node gains a slot, marker and cells alike. The marker keeps its even
+// phase, so only the majority rule can act: every cell now comes from the sender of the slot
+// before, CNT_MISALIGN counts one and the first syncing status cell leaves within the slip bound.
+// The node takes its new slot phase from the late cells. We lift the delay N / 2 slots after that
+// cell, before the node can enter service on the late timing, so it then hears no good cell,
+// times out to unlocked, learns the phase again and rejoins.
+
+task automatic receive_slip_event(output longint slip_at);
+  longint syncing_at;
+  longint limit;
+  while (cycle_count % 2 != 1) @(posedge clk);
+  between_edges();
+  fabric.delay_rx(victim, 1);
+  slip_at = longint'(cycle_count) + 1;
+  fabmon.unchecked[victim] = 1;
+  fabmon.syncing_since[victim] = slip_at;
+  fabmon.first_syncing[victim] = -1;
+  limit = slip_at + 2 * slip_resync_slots() + 1;
+  fabmon.watch_lock_loss(victim, limit + 1);
+  $display("node %0d: receive path one slot late from cycle %0d", victim, slip_at);
+  while (longint'(cycle_count) <= limit + 4 * N && fabmon.first_syncing[victim] < 0) begin
+    @(posedge clk);
+  end
+  syncing_at = fabmon.first_syncing[victim];
+  if (syncing_at < 0 || syncing_at > limit) begin
+    lbs_tb_log::fail("slip_relock", $sformatf(
+                     "node %0d slipped in cycle %0d, first syncing status cell in cycle %0d, limit %0d",
+                     victim,
+                     slip_at,
+                     syncing_at,
+                     limit
+                     ));
+  end else begin
+    $display("receive slip of node %0d in cycle %0d: syncing status cell %0d slots later, bound %0d",
+             victim, slip_at, (syncing_at - slip_at) / 2, slip_resync_slots());
+  end
+  wait_cycles(N);
+  between_edges();
+  fabric.delay_rx(victim, 0);
+  fabmon.unchecked[victim] = 0;
+  $display("node %0d: receive path on time again from cycle %0d", victim, cycle_count + 1);
+endtask
+
+task automatic receive_slip();
+  int unsigned peers[$];
+  longint slip_at;
+  longint entries;
+  longint took;
+  longint unsigned misaligned;
+  others_than(victim, peers);
+  traffic_for(traffic_cycles / 2);
+
+  // The traffic runs on through the slip. The node's own transmit path is not moved, so the
+  // stand-ins get no misrouted cell, and what the node drops is lost like in a loss of lock.
+  enter_fault_phase();
+  reasm_checked[victim] = 0;
+  cell_counts_checked   = 0;
+  read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
+  entries = fabmon.service_entries[victim];
+  receive_slip_event(slip_at);
+  wait_rejoin(victim, entries, 20_000, took);
+  check_rejoin_frame(victim);
+  begin
+    longint unsigned now;
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, now);
+    check_count($sformatf("node %0d after a receive slip", victim), "MISALIGN", now - misaligned,
+                1);
+  end
+  $display("node %0d back in service %0d cycles after its receive slip", victim,
+           longint'(cycle_count) - slip_at);
+  check_others_aligned(victim);
+  traffic_for(recovery_cycles);
+  quiesce(40_000);
+  foreach (fabmon.expected_fence[i]) fabmon.expected_fence[i] = 0;
+  fabmon.quiet_from.delete();
+  resume_exact();
+  traffic_for(traffic_cycles / 2);
+  fault_expectations();
+  expected_totals[lbs_reg_pkg::LBS_CNT_EPOCH_ERR] = -1;
+  expected_totals[lbs_reg_pkg::LBS_CNT_PEER_DOWN] = -1;
 endtask
 
 // No peer went 2N receive slots without a good cell from the node, so none may time it out
