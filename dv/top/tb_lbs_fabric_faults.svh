@@ -1171,6 +1171,7 @@ task automatic receive_slip_event(output longint slip_at);
 endtask
 
 task automatic receive_slip();
+  int unsigned slip_step = N;
   int unsigned peers[$];
   longint slip_at;
   longint entries;
@@ -1184,19 +1185,25 @@ task automatic receive_slip();
   enter_fault_phase();
   reasm_checked[victim] = 0;
   cell_counts_checked   = 0;
-  read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
-  entries = fabmon.service_entries[victim];
-  receive_slip_event(slip_at);
-  wait_rejoin(victim, entries, 20_000, took);
-  check_rejoin_frame(victim);
-  begin
+  void'($value$plusargs("slip_step=%d", slip_step));
+
+  // One slip for every slip_step-th phase of the round, each counted once in CNT_MISALIGN
+  for (int phase = 0; phase < int'(N); phase += slip_step) begin
     longint unsigned now;
+    read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
+    entries = fabmon.service_entries[victim];
+    while (lbs_tb_mod(timebase.slot_of_cycle(longint'(cycle_count)) + 1, N) != phase) begin
+      @(posedge clk);
+    end
+    receive_slip_event(slip_at);
+    wait_rejoin(victim, entries, 20_000, took);
+    check_rejoin_frame(victim);
     read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, now);
     check_count($sformatf("node %0d after a receive slip", victim), "MISALIGN", now - misaligned,
                 1);
+    $display("node %0d back in service %0d cycles after its receive slip", victim,
+             longint'(cycle_count) - slip_at);
   end
-  $display("node %0d back in service %0d cycles after its receive slip", victim,
-           longint'(cycle_count) - slip_at);
   check_others_aligned(victim);
   traffic_for(recovery_cycles);
   quiesce(40_000);
