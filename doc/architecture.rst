@@ -408,6 +408,14 @@ whether or not the input role is on, so the selector's sequence stays in step wi
 position. A frame lookup only reads positions below the build's maximum frame, even though
 positions now run to 65,535.
 
+The epoch and length compares of the pick are made a cycle before the lookup. lbs_top hands the
+schedule table the bank configurations that ``ctrl`` will hold in the next cycle (the register
+block's copy, or the held one while the register block is isolated), and the table compares them
+with the time that ``ahead`` is about to hold. The pick is therefore exactly the one that ``ctrl``
+gives in the lookup cycle. Only the selector's ready bits and the CIOQ mode in effect still come in
+that cycle, which keeps the path from the configuration port to the CIOQ step short, because
+lbs_cioq_sched takes the step in the same cycle.
+
 The table RAM holds both banks, each max_frame words of 32 bits, plus 7 check bits in builds with
 SECDED. Words are encoded as the register file writes them and decoded on every read. The RAM has
 one read port. The frame lookup takes it first, and it only reads in odd cycles of frame-bank slots.

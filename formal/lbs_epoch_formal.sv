@@ -195,18 +195,32 @@ module lbs_epoch_formal
     end
   end
 
-  // The top level registers the switch fields once more. The other fields are free or constant,
-  // so they come straight in.
-  logic                   ctrl_armed_q = 1'b0;
-  logic [LBS_FRAME_W-1:0] ctrl_frame_q;
-  logic [LBS_EPOCH_W-1:0] ctrl_epoch_q;
-  logic [ LBS_FLEN_W-1:0] ctrl_len_q;
+  // The top level registers the switch fields once more, and the bank fields, which the
+  // schedule table also takes a cycle early. The other fields are free or constant, so they come
+  // straight in.
+  logic                           ctrl_armed_q = 1'b0;
+  logic         [LBS_FRAME_W-1:0] ctrl_frame_q;
+  logic         [LBS_EPOCH_W-1:0] ctrl_epoch_q;
+  logic         [ LBS_FLEN_W-1:0] ctrl_len_q;
+  lbs_tbl_cfg_t [            1:0] tbl_cfg_next;
+  lbs_tbl_cfg_t [            1:0] tbl_cfg_held_q;
+
+  always_comb begin
+    tbl_cfg_next = '0;
+    for (int b = 0; b < 2; b++) begin
+      tbl_cfg_next[b].ready = tbl_ready_in[b];
+      tbl_cfg_next[b].epoch = tbl_epoch_in[b];
+      tbl_cfg_next[b].mode = lbs_tbl_mode_e'(tbl_mode_in[b]);
+      tbl_cfg_next[b].bvn_len = cioq_len_in[b];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    ctrl_armed_q <= rst_n && armed_q;
-    ctrl_frame_q <= arm_frame_q;
-    ctrl_epoch_q <= arm_epoch_q;
-    ctrl_len_q   <= arm_len_q;
+    ctrl_armed_q   <= rst_n && armed_q;
+    ctrl_frame_q   <= arm_frame_q;
+    ctrl_epoch_q   <= arm_epoch_q;
+    ctrl_len_q     <= arm_len_q;
+    tbl_cfg_held_q <= tbl_cfg_next;
   end
 
   always_comb begin
@@ -221,10 +235,11 @@ module lbs_epoch_formal
     ctrl.switch_frame   = ctrl_frame_q;
     ctrl.switch_epoch   = ctrl_epoch_q;
     ctrl.switch_len     = ctrl_len_q;
+    // The CIOQ lengths are constant from the first cycle, so they come straight in as well
     for (int b = 0; b < 2; b++) begin
-      ctrl.tbl[b].ready = tbl_ready_in[b];
-      ctrl.tbl[b].epoch = tbl_epoch_in[b];
-      ctrl.tbl[b].mode  = lbs_tbl_mode_e'(tbl_mode_in[b]);
+      ctrl.tbl[b].ready = tbl_cfg_held_q[b].ready;
+      ctrl.tbl[b].epoch = tbl_cfg_held_q[b].epoch;
+      ctrl.tbl[b].mode  = tbl_cfg_held_q[b].mode;
       ctrl.tbl[b].bvn_len = cioq_len_in[b];
     end
   end
@@ -339,6 +354,7 @@ module lbs_epoch_formal
       .por_n        (unit_rst_n),
       .slot_time    (slot_time),
       .ctrl         (ctrl),
+      .tbl_cfg_next (tbl_cfg_next),
       .peer_state   (peer_state),
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid),

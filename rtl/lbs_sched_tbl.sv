@@ -33,6 +33,8 @@ module lbs_sched_tbl
     input time_t slot_time,
     // Only the node id, the fabric latency, the switch and the table fields are used.
     input ctrl_t ctrl,
+    // Bank configurations as ctrl will hold them in the next cycle. The BvN entry count is unused.
+    input lbs_tbl_cfg_t [1:0] tbl_cfg_next,
     /* verilator lint_on UNUSEDSIGNAL */
     input lbs_peer_state_e peer_state[LBS_MAX_NODES],
     input logic [LBS_MAX_NODES-1:0] fence_view[LBS_MAX_NODES],
@@ -231,12 +233,44 @@ module lbs_sched_tbl
   logic       start_cioq;
   logic       start_ok;
 
+  // Epoch and CIOQ length compares, made a cycle early from the configuration that ctrl is about
+  // to hold and from the time that ahead is about to hold. This keeps them off the paths from ctrl
+  // to the steps, so the result is that of ctrl and ahead in every cycle.
+  logic [1:0] pick_frame_q;
+  logic [1:0] pick_bvn_q;
+  logic [1:0] pick_cioq_q;
+  logic [1:0] cioq_fit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_frame_q <= '0;
+      pick_bvn_q   <= '0;
+      pick_cioq_q  <= '0;
+      cioq_fit_q   <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        pick_frame_q[b] <= tbl_cfg_next[b].ready && (tbl_cfg_next[b].mode == LBS_TBL_FRAME) &&
+            (tbl_cfg_next[b].epoch == ahead_next.epoch);
+        pick_bvn_q[b] <= tbl_cfg_next[b].ready && (tbl_cfg_next[b].mode == LBS_TBL_BVN) &&
+            (tbl_cfg_next[b].epoch == ahead_next.epoch);
+        pick_cioq_q[b] <= tbl_cfg_next[b].ready && (tbl_cfg_next[b].mode == LBS_TBL_CIOQ) &&
+            (tbl_cfg_next[b].epoch == ahead_next.epoch) &&
+            (tbl_cfg_next[b].bvn_len[NODE_BITS-1:0] == '0) &&
+            (32'(tbl_cfg_next[b].bvn_len) >= LBS_CIOQ_MIN_ROUNDS * N) &&
+            (32'(tbl_cfg_next[b].bvn_len) <= LBS_BVN_MAX_FRAME);
+        cioq_fit_q[b] <= (tbl_cfg_next[b].mode == LBS_TBL_CIOQ) &&
+            (tbl_cfg_next[b].bvn_len == ahead_next.frame_len);
+      end
+    end
+  end
+
   // Each bank's length is compared before the choice, off the path through the bank select
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      epoch_hit[b] = tbl_ready[b] && (ctrl.tbl[b].epoch == ahead.epoch);
+      epoch_hit[b] = pick_frame_q[b] || (pick_bvn_q[b] && bank_ready[b]) ||
+          (pick_cioq_q[b] && cioq_on);
       length_fit[b] = bank_frame[b] || (bank_bvn[b] && (plan[b].tb == ahead.frame_len)) ||
-          (bank_cioq[b] && (ctrl.tbl[b].bvn_len == ahead.frame_len));
+          cioq_fit_q[b];
     end
     start_valid = |epoch_hit;
     start_table = !epoch_hit[0];
@@ -314,8 +348,10 @@ module lbs_sched_tbl
     cioq_step.mslot = ahead.slot;
     cioq_step.frame_start = ahead.frame_start;
     cioq_step.frame_end = 32'(ahead.pos) + 1 == 32'(ahead.frame_len);
-    cioq_step.active = use_valid && use_cioq;
-    cioq_step.excluded = (use_valid && use_cioq) ? ctrl.tbl[use_table].excluded : '0;
+    // A CIOQ bank's fit is its own length compare, so the BvN compare stays off the step
+    cioq_step.active = ahead.frame_start ? (start_valid && cioq_fit_q[start_table]) :
+        (sel_valid && sel_cioq);
+    cioq_step.excluded = cioq_step.active ? ctrl.tbl[use_table].excluded : '0;
   end
 
   // Lookup pipeline. A pick error stops the lookup made in its own cycle too, which would
@@ -690,6 +726,18 @@ module lbs_sched_tbl
   ));
   a_cioq_ready_on :
   assert property (@(posedge clk) disable iff (!rst_n) (tbl_ready & bank_cioq) != '0 |-> cioq_on);
+
+  // Early bank qualification
+  a_cfg_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ctrl.tbl == $past(tbl_cfg_next));
+  for (genvar b = 0; b < 2; b++) begin : g_early_pick
+    a_epoch_hit_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        1'b1 |=> epoch_hit[b] == (tbl_ready[b] && (ctrl.tbl[b].epoch == ahead.epoch)));
+    a_cioq_fit_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        1'b1 |=> cioq_fit_q[b] == (bank_cioq[b] && (ctrl.tbl[b].bvn_len == ahead.frame_len)));
+  end
 `endif
 
 endmodule

@@ -129,6 +129,11 @@ module lbs_top
     else reg_iso_q <= reg_iso;
   end
 
+  // Bank configurations that ctrl takes at the next edge, for the schedule table's early compares
+  lbs_tbl_cfg_t [1:0] tbl_cfg_next;
+
+  assign tbl_cfg_next = reg_iso ? ctrl.tbl : csr_ctrl.tbl;
+
   // ---------------------------------------------------------------------------------------------
   // Unit interconnect
   // ---------------------------------------------------------------------------------------------
@@ -380,6 +385,7 @@ module lbs_top
       .por_n          (tbl_rst_n),
       .slot_time      (slot_time),
       .ctrl           (ctrl),
+      .tbl_cfg_next   (tbl_cfg_next),
       .peer_state     (peer_state),
       .fence_view     (fence_view),
       .tbl_wr_valid   (tbl_wr_valid_csr && !reg_iso),

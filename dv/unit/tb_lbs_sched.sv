@@ -28,6 +28,7 @@ module tb_lbs_sched;
   // DUT ports
   lbs_time_t                            slot_time;
   lbs_ctrl_t                            ctrl;
+  lbs_tbl_cfg_t    [               1:0] tbl_cfg_next;
   lbs_peer_state_e                      peer_state     [LBS_MAX_NODES];
   logic            [ LBS_MAX_NODES-1:0] fence_view     [LBS_MAX_NODES];
   logic                                 tbl_wr_valid;
@@ -86,6 +87,7 @@ module tb_lbs_sched;
       .por_n        (por_n),
       .slot_time    (slot_time),
       .ctrl         (ctrl),
+      .tbl_cfg_next (tbl_cfg_next),
       .peer_state   (peer_state),
       .fence_view   (fence_view),
       .tbl_wr_valid (tbl_wr_valid),
@@ -219,6 +221,10 @@ module tb_lbs_sched;
   masks_t masks_at[longint];  // by cycle
   masks_t masks_now;
   lbs_ctrl_t ctrl_next;
+
+  // Each step drives ctrl from ctrl_next as the tests left it, so this is the next cycle's ctrl
+  assign tbl_cfg_next = ctrl_next.tbl;
+
   bit wr_pending;
   int wr_table;
   int wr_addr;
