@@ -245,16 +245,10 @@ module lbs_epoch_formal
   logic            [LBS_TBL_WORD_W-1:0] tbl_rd_data;
   logic                                 tbl_rd_sec;
   logic                                 tbl_rd_ded;
-  logic            [               1:0] tbl_ready;
-  logic            [               1:0] tbl_checking;
-  lbs_bvn_cause_e                       tbl_cause    [            2];
-  logic            [ LBS_BVN_SIG_W-1:0] tbl_sig      [            2];
-  logic            [    LBS_FLEN_W-1:0] tbl_len      [            2];
   lbs_bvn_sig_t                         bvn_sig;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 cioq_step_valid;
   lbs_cioq_step_t                       cioq_step;
-  lbs_bvn_cause_e                       bank_cause   [            2];
 
   // BvN selector stand-in. A bank passes its check at any time while software has it ready in BvN
   // mode, with any legal T_b and excluded set, and loses the result with a table write or any
@@ -266,8 +260,6 @@ module lbs_epoch_formal
   lbs_tbl_cfg_t    [               1:0] tbl_cfg_q;
   logic            [               1:0] step_q;
   logic                                 pick_valid;
-
-  assign bank_cause = '{LBS_BVN_OK, LBS_BVN_OK};
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -346,8 +338,6 @@ module lbs_epoch_formal
       .tbl_clear    ({tbl_wr_valid && tbl_wr.table_sel, tbl_wr_valid && !tbl_wr.table_sel}),
       .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
-      .bank_checking(2'b00),
-      .bank_cause   (bank_cause),
       .plan         (plan),
       .bvn_ev       ('0),
       .step_valid   (step_valid),
@@ -371,11 +361,6 @@ module lbs_epoch_formal
       .match        (match),
       .active_table (active_table),
       .active_valid (active_valid),
-      .tbl_ready    (tbl_ready),
-      .tbl_checking (tbl_checking),
-      .tbl_cause    (tbl_cause),
-      .tbl_sig      (tbl_sig),
-      .tbl_len      (tbl_len),
       .bvn_sig      (bvn_sig),
       .ev           (sched_ev)
   );

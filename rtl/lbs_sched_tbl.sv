@@ -43,17 +43,15 @@ module lbs_sched_tbl
     input tbl_wr_t       tbl_wr,
     input logic    [1:0] tbl_clear,
 
-    // BvN selector: bank clears, bank state and plans
-    output logic           [1:0] bank_clear,
-    input  logic           [1:0] bank_ready,
-    input  logic           [1:0] bank_checking,
-    input  lbs_bvn_cause_e       bank_cause   [2],
+    // BvN selector: bank clears, check results and plans
+    output logic    [1:0] bank_clear,
+    input  logic    [1:0] bank_ready,
     // Only T_b, the excluded set and the signature of a plan are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  plan_t                plan         [2],
+    input  plan_t         plan      [2],
     // Only the fetch's uncorrectable errors are used. Read errors are counted at the read port,
     // and the registers take refused tables from the check itself.
-    input  bvn_ev_t              bvn_ev,
+    input  bvn_ev_t       bvn_ev,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // BvN selector: steps and picks
@@ -89,13 +87,6 @@ module lbs_sched_tbl
 
     output logic active_table,
     output logic active_valid,
-
-    // Table status for the registers
-    output logic           [              1:0] tbl_ready,
-    output logic           [              1:0] tbl_checking,
-    output lbs_bvn_cause_e                     tbl_cause   [2],
-    output logic           [LBS_BVN_SIG_W-1:0] tbl_sig     [2],
-    output logic           [   LBS_FLEN_W-1:0] tbl_len     [2],
 
     // Signature of the table in force for the current slot's frame
     output sig_t bvn_sig,
@@ -194,11 +185,14 @@ module lbs_sched_tbl
 
   // Bank mode and effective ready: the software bit for a frame bank, for a BvN bank also the
   // selector's check, and for a CIOQ bank also the mode in effect and a valid frame length. A
-  // bank of mode 3 is never ready.
+  // bank of mode 3 is never ready. This is the datapath's own view, from its copy of the
+  // configuration. The registers show the check's results straight from the check, because this
+  // copy reads zero through a datapath reset.
   logic [1:0] bank_bvn;
   logic [1:0] bank_cioq;
   logic [1:0] bank_frame;
   logic [1:0] cioq_len_ok;
+  logic [1:0] tbl_ready;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -210,10 +204,6 @@ module lbs_sched_tbl
           (32'(ctrl.tbl[b].bvn_len) <= LBS_BVN_MAX_FRAME);
       tbl_ready[b] = ctrl.tbl[b].ready && (bank_frame[b] || (bank_bvn[b] && bank_ready[b]) ||
           (bank_cioq[b] && cioq_on && cioq_len_ok[b]));
-      tbl_checking[b] = bank_checking[b];
-      tbl_cause[b] = bank_cause[b];
-      tbl_sig[b] = plan[b].sig;
-      tbl_len[b] = plan[b].tb;
     end
   end
 

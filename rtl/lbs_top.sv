@@ -150,9 +150,6 @@ module lbs_top
   lbs_match_t match;
   logic active_table;
   logic active_valid;
-  logic [1:0] tbl_ready;
-  logic [1:0] tbl_checking;
-  lbs_bvn_cause_e tbl_cause[2];
   logic [LBS_BVN_SIG_W-1:0] tbl_sig[2];
   logic [LBS_FLEN_W-1:0] tbl_len[2];
 
@@ -387,8 +384,6 @@ module lbs_top
       .tbl_clear      (reg_iso ? 2'b00 : csr_ctrl.tbl_clear),
       .bank_clear     (bank_clear),
       .bank_ready     (bank_ready),
-      .bank_checking  (bank_checking),
-      .bank_cause     (bank_cause),
       .plan           (plan),
       .bvn_ev         (bvn_ev),
       .step_valid     (step_valid),
@@ -412,11 +407,6 @@ module lbs_top
       .match          (match),
       .active_table   (active_table),
       .active_valid   (active_valid),
-      .tbl_ready      (tbl_ready),
-      .tbl_checking   (tbl_checking),
-      .tbl_cause      (tbl_cause),
-      .tbl_sig        (tbl_sig),
-      .tbl_len        (tbl_len),
       .bvn_sig        (bvn_sig),
       .ev             (sched_ev)
   );
@@ -675,6 +665,16 @@ module lbs_top
     csr_sched_ev.bvn_sec = csr_sched_ev.bvn_sec || check_ev.sec;
   end
 
+  // The BvN check results go to the registers straight from the check, which keeps them through
+  // a datapath reset. The datapath's own ready view is built from its copy of the configuration,
+  // which reads zero while it is in reset.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      tbl_sig[b] = plan[b].sig;
+      tbl_len[b] = plan[b].tb;
+    end
+  end
+
   lbs_csr #(
       .CFG(CFG)
   ) u_csr (
@@ -696,9 +696,9 @@ module lbs_top
       .tbl_wr      (tbl_wr),
       .active_table(active_table),
       .active_valid(active_valid),
-      .tbl_ready   (tbl_ready),
-      .tbl_checking(tbl_checking),
-      .tbl_cause   (tbl_cause),
+      .tbl_ready   (bank_ready),
+      .tbl_checking(bank_checking),
+      .tbl_cause   (bank_cause),
       .tbl_sig     (tbl_sig),
       .tbl_len     (tbl_len),
       .pack_ev     (dp_iso ? '0 : pack_ev),

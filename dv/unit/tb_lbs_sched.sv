@@ -65,11 +65,6 @@ module tb_lbs_sched;
   logic                                 tbl_rd_sec;
   logic                                 tbl_rd_ded;
   logic                                 sig_stop;
-  logic            [               1:0] tbl_ready;
-  logic            [               1:0] tbl_checking;
-  lbs_bvn_cause_e                       tbl_cause      [            2];
-  logic            [ LBS_BVN_SIG_W-1:0] tbl_sig        [            2];
-  logic            [    LBS_FLEN_W-1:0] tbl_len        [            2];
   lbs_bvn_sig_t                         bvn_sig;
   logic                                 cioq_on;
   logic                                 cioq_step_valid;
@@ -93,8 +88,6 @@ module tb_lbs_sched;
       .tbl_clear    (tbl_clear),
       .bank_clear   (bank_clear),
       .bank_ready   (bank_ready),
-      .bank_checking(bank_checking),
-      .bank_cause   (bank_cause),
       .plan         (plan),
       .bvn_ev       (bvn_ev),
       .step_valid   (step_valid),
@@ -118,11 +111,6 @@ module tb_lbs_sched;
       .match        (match),
       .active_table (active_table),
       .active_valid (active_valid),
-      .tbl_ready    (tbl_ready),
-      .tbl_checking (tbl_checking),
-      .tbl_cause    (tbl_cause),
-      .tbl_sig      (tbl_sig),
-      .tbl_len      (tbl_len),
       .bvn_sig      (bvn_sig),
       .ev           (ev)
   );
@@ -725,9 +713,7 @@ module tb_lbs_sched;
       plan[b].tb       = LBS_FLEN_W'(bvn_len[b]);
       plan[b].excluded = LBS_MAX_NODES'(bvn_excl[b]);
       plan[b].sig      = bvn_signature[b];
-      bank_cause[b]    = lbs_bvn_cause_e'(noise() % 5);
     end
-    bank_checking = 2'(noise());
     bvn_ev = '0;
     pick_in_valid = pick_pipe[1].valid;
     pick_in = pick_pipe[1].pick;
@@ -905,12 +891,9 @@ module tb_lbs_sched;
       pick_pipe[0].pick  = p;
     end
 
-    // Table status toward the registers
-    if (tbl_ready !== {eff_ready(1), eff_ready(0)} || tbl_checking !== bank_checking)
-      fail("table ready or checking status wrong");
+    // The datapath's view of the banks. The registers take the check's results straight from it.
+    if (u_tbl.tbl_ready !== {eff_ready(1), eff_ready(0)}) fail("effective table ready wrong");
     for (int b = 0; b < 2; b++) begin
-      if (tbl_cause[b] !== bank_cause[b] || tbl_sig[b] !== plan[b].sig || tbl_len[b] !== plan[b].tb)
-        fail($sformatf("table %0d cause, signature or length wrong", b));
       if (bank_ready[b] && (plan[b].tb !== LBS_FLEN_W'(bvn_len[b]) ||
                             plan[b].excluded[N-1:0] !== bvn_excl[b]))
         fail($sformatf(
@@ -1879,9 +1862,9 @@ module tb_lbs_sched;
   // An accepted BvN bank as the registers show it
   task automatic expect_accepted(int b, string what);
     logic [31:0] want = bank_signature(b);
-    if (!bank_ready[b] || bank_cause[b] != LBS_BVN_OK || tbl_sig[b] !== want)
+    if (!bank_ready[b] || bank_cause[b] != LBS_BVN_OK || plan[b].sig !== want)
       fail($sformatf("%s: ready %0b cause %0d signature %h, expected 1 0 %h", what, bank_ready[b],
-                     bank_cause[b], tbl_sig[b], want));
+                     bank_cause[b], plan[b].sig, want));
   endtask
 
   // Table checks while the datapath alone is in reset: one started in the reset, one started a
@@ -1941,9 +1924,9 @@ module tb_lbs_sched;
     want_tbl_refused++;
     await_check(1);
     repeat (4) step();
-    if (bank_ready[1] || bank_cause[1] != LBS_BVN_LENGTH || tbl_sig[1] !== '0)
+    if (bank_ready[1] || bank_cause[1] != LBS_BVN_LENGTH || plan[1].sig !== '0)
       fail($sformatf("wrong length: ready %0b cause %0d signature %h, expected 0 %0d 0",
-                     bank_ready[1], bank_cause[1], tbl_sig[1], LBS_BVN_LENGTH));
+                     bank_ready[1], bank_cause[1], plan[1].sig, LBS_BVN_LENGTH));
     release_reset();
     run_slots(4 * N);
   endtask
@@ -2205,12 +2188,10 @@ module tb_lbs_sched;
     pick_in = '0;
     bvn_ev = '0;
     bank_ready = '0;
-    bank_checking = '0;
 `endif
     for (int b = 0; b < 2; b++) begin
 `ifndef LBS_TB_REAL_SEL
       plan[b] = '0;
-      bank_cause[b] = LBS_BVN_OK;
 `endif
       bvn_ready[b] = 0;
       bvn_entries[b] = 0;
