@@ -384,9 +384,15 @@ plan and cause in the next cycle. If the bank was waiting for its check or under
 is dropped without a result, because the write may have changed a word that was already read, and
 software starts a new one by writing READY = 1 again. A check uses H, T_b and the excluded mask as
 they were at its start, which is safe because every change of them comes with a clear. If
-software's READY bit falls or the mode leaves BvN, the check is dropped in the same way. The check, its plans and the ready state are in the register reset domain, so they
-survive a datapath reset. A check that is started during a datapath reset, or that is running when
-one begins, goes on reading its words and ends with its result as usual.
+software's READY bit falls or the mode leaves BvN, the check is dropped in the same way.
+
+The check, its plans and the ready state are in the register reset domain, so they survive a
+datapath reset. A check that is started during a datapath reset, or that is running when one
+begins, goes on reading its words and ends with its result as usual. The register block takes a
+BvN bank's READY, CHECKING, cause and signature straight from the check. lbs_sched_tbl keeps a
+ready view of its own for picking banks, but it is built from the datapath's copy of the
+configuration, which reads zero while the datapath is in reset, so the registers never see it.
+
 Schedule lookups in both modes
 ------------------------------
 
