@@ -425,14 +425,15 @@ The read port has readers in both reset domains: the frame lookup and the select
 datapath, and the table check in the register domain. Its flags are therefore reset only when both
 domains are. These are the RAM wrapper's read and pending-write flags, the read owners and the
 decode register's error flags. Their reset is the OR of the two domains' internal resets, which is
-low only from power-on until the first domain leaves reset. A lone reset of one domain ends several
-cycles before one of the other can begin, so the OR never glitches. Each reader follows its own
-reads in its own domain and ignores words it did not ask for, so a reset of one domain never cuts
-the other's reads. While the register block alone is in reset the frame lookups and fetches go on
-from the tables, with the RAM macros exactly as with flops, and while the datapath alone is in reset
-a table check still gets every word it is granted. A domain in reset sends no request, and the
-register block's table writes stop with its isolation, so no write is pending when its reset
-asserts.
+low from power-on until the first domain leaves reset. A lone register reset that begins on the edge
+where a datapath reset ends can also pulse it low for that edge. No read is in flight then, because
+the datapath has not issued one yet and the register domain is going into reset, so the pulse only
+clears idle flags (see the known issues). Each reader follows its own reads in its own domain and
+ignores words it did not ask for, so a reset of one domain never cuts the other's reads. While the
+register block alone is in reset the frame lookups and fetches go on from the tables, with the RAM
+macros exactly as with flops, and while the datapath alone is in reset a table check still gets
+every word it is granted. A domain in reset sends no request, and the register block's table writes
+stop with its isolation, so no write is pending when its reset asserts.
 
 A write to the bank in use is refused in both modes. Every window write also comes with a clear
 pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
