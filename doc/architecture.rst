@@ -384,9 +384,15 @@ plan and cause in the next cycle. If the bank was waiting for its check or under
 is dropped without a result, because the write may have changed a word that was already read, and
 software starts a new one by writing READY = 1 again. A check uses H, T_b and the excluded mask as
 they were at its start, which is safe because every change of them comes with a clear. If
-software's READY bit falls or the mode leaves BvN, the check is dropped in the same way. The check, its plans and the ready state are in the register reset domain, so they
-survive a datapath reset. A check that is started during a datapath reset, or that is running when
-one begins, goes on reading its words and ends with its result as usual.
+software's READY bit falls or the mode leaves BvN, the check is dropped in the same way.
+
+The check, its plans and the ready state are in the register reset domain, so they survive a
+datapath reset. A check that is started during a datapath reset, or that is running when one
+begins, goes on reading its words and ends with its result as usual. The register block takes a
+BvN bank's READY, CHECKING, cause and signature straight from the check. lbs_sched_tbl keeps a
+ready view of its own for picking banks, but it is built from the datapath's copy of the
+configuration, which reads zero while the datapath is in reset, so the registers never see it.
+
 Schedule lookups in both modes
 ------------------------------
 
@@ -427,14 +433,15 @@ The read port has readers in both reset domains: the frame lookup and the select
 datapath, and the table check in the register domain. Its flags are therefore reset only when both
 domains are. These are the RAM wrapper's read and pending-write flags, the read owners and the
 decode register's error flags. Their reset is the OR of the two domains' internal resets, which is
-low only from power-on until the first domain leaves reset. A lone reset of one domain ends several
-cycles before one of the other can begin, so the OR never glitches. Each reader follows its own
-reads in its own domain and ignores words it did not ask for, so a reset of one domain never cuts
-the other's reads. While the register block alone is in reset the frame lookups and fetches go on
-from the tables, with the RAM macros exactly as with flops, and while the datapath alone is in reset
-a table check still gets every word it is granted. A domain in reset sends no request, and the
-register block's table writes stop with its isolation, so no write is pending when its reset
-asserts.
+low from power-on until the first domain leaves reset. A lone register reset that begins on the edge
+where a datapath reset ends can also pulse it low for that edge. No read is in flight then, because
+the datapath has not issued one yet and the register domain is going into reset, so the pulse only
+clears idle flags (see the known issues). Each reader follows its own reads in its own domain and
+ignores words it did not ask for, so a reset of one domain never cuts the other's reads. While the
+register block alone is in reset the frame lookups and fetches go on from the tables, with the RAM
+macros exactly as with flops, and while the datapath alone is in reset a table check still gets
+every word it is granted. A domain in reset sends no request, and the register block's table writes
+stop with its isolation, so no write is pending when its reset asserts.
 
 A write to the bank in use is refused in both modes. Every window write also comes with a clear
 pulse that takes the bank's check result away. The pulse reaches the schedule table straight from
