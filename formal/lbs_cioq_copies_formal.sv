@@ -148,6 +148,7 @@ module lbs_cioq_copies_formal
       (gen_copy[0].u_sched.start_hits_q == gen_copy[1].u_sched.start_hits_q) &&
       (gen_copy[0].u_sched.tick_q == gen_copy[1].u_sched.tick_q) &&
       (gen_copy[0].u_sched.time_seen == gen_copy[1].u_sched.time_seen) &&
+      (gen_copy[0].u_sched.time_ok_q == gen_copy[1].u_sched.time_ok_q) &&
       (gen_copy[0].u_sched.tx_count_round == gen_copy[1].u_sched.tx_count_round) &&
       (gen_copy[0].u_sched.tx_list_round == gen_copy[1].u_sched.tx_list_round) &&
       (gen_copy[0].u_sched.tx_q == gen_copy[1].u_sched.tx_q);

@@ -276,8 +276,21 @@ module lbs_cioq_sched
     end
   end
 
+  // The request of a slot takes the grants of the slot before as one diagonal behind its own.
+  // A jump in an odd cycle leaves the next even cycle's arbiter on a diagonal of the old time and
+  // the one after on the new time, so we start no arbiter in the even cycle after a jump, and the
+  // first one on the new time takes no grants from before it.
+  logic time_ok_q;
+  logic arb_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_ok_q <= 1'b0;
+    else time_ok_q <= time_ok;
+  end
+
   always_comb begin
     tick       = tick_q && time_ok;
+    arb_start  = tick && time_ok_q;
     odd_tick   = odd_tick_q && time_ok;
     capture    = capture_q && time_ok;
     start_hits = time_ok ? start_hits_q : '0;
@@ -366,7 +379,7 @@ module lbs_cioq_sched
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (tick),
+      .start        (arb_start),
       .req          (req_rotated),
       .diagonal     (diagonal),
       .row_allow    (row_allow),
@@ -581,7 +594,7 @@ module lbs_cioq_sched
       match_ok    <= 1'b0;
       match_mslot <= '0;
     end else begin
-      run_q      <= tick && run_ok;
+      run_q      <= arb_start && run_ok;
       match_step <= step_valid;
       if (step_valid) begin
         match_ok    <= run_q;
