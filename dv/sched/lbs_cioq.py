@@ -1386,6 +1386,11 @@ def scenarios():
     sc.bit_off[5] = (20, 30)
     sc.bit_off[1] = (90, 93)
 
+    # The bit drops and comes back at this node while its counts are live. Its unit test plays
+    # the span as a slip with the bit kept in effect, the time jumping by a slot in an odd cycle.
+    sc = add(Scenario("n8_slip", n, dut=3, lam=2, seed=44, rounds=120))
+    sc.bit_off[3] = (52, 58)
+
     n = 4
     sc = add(Scenario("n4_frames", n, dut=2, lam=1, seed=31, rounds=300))
     sc.loss_rate = 0.01

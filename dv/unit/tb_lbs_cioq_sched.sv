@@ -113,6 +113,11 @@ module tb_lbs_cioq_sched;
   // and enters as the slot timer makes it: the time jumps at the even cycle of the entry slot and
   // the node is in service from its odd cycle.
   int entry_jump_rounds = 0;
+  // With +slip_slots=S each span in which the case drops the unit's bit is played as a slip with
+  // the bit kept in effect: the unit leaves service in the even cycle of the drop slot, its time
+  // jumps by S slots in the odd cycle, and it enters service again as the slot timer makes it
+  // where the bit would take effect. The steps and the received blocks follow the unit's time.
+  int slip_slots = 0;
   longint first_frame;
   longint last_cycle;
 
@@ -188,6 +193,7 @@ module tb_lbs_cioq_sched;
     run_start = base_slot + longint'(ctl_mem[10]);
     first_frame = base_slot + longint'(ctl_mem[11]);
     void'($value$plusargs("entry_jump_rounds=%d", entry_jump_rounds));
+    void'($value$plusargs("slip_slots=%d", slip_slots));
     last_cycle = 2 * (last_slot - base_slot) + 1;
 
     idx = HEADER_WORDS;
@@ -257,6 +263,27 @@ module tb_lbs_cioq_sched;
     if (c == 2 * (run_start - base_slot)) return 1'b1;
     foreach (back_at[j]) if (c == 2 * (back_at[j] - base_slot)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Slip spans, from the drop of the bit to its return
+  function automatic bit slip_span(longint c, longint from_offset);
+    if (slip_slots == 0) return 1'b0;
+    foreach (bit_cycle[j]) begin
+      if (!bit_value[j] && j + 1 < bit_cycle.size() && c >= bit_cycle[j] + from_offset &&
+          c < bit_cycle[j+1])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit slipped(longint c);
+    return slip_span(c, 1);
+  endfunction
+
+  function automatic bit slip_syncing(longint c);
+    if (slip_slots == 0) return 1'b0;
+    foreach (bit_cycle[j]) if (j > 0 && bit_value[j] && c == bit_cycle[j]) return 1'b1;
+    return slip_span(c, 0);
   endfunction
 
   function automatic int frame_of(longint slot);
@@ -352,6 +379,7 @@ module tb_lbs_cioq_sched;
     st = '0;
     st.node_state = in_service(slot) ? LBS_NODE_IN_SERVICE : LBS_NODE_SYNCING;
     if (entry_jump_rounds != 0 && entry_cycle(c)) st.node_state = LBS_NODE_SYNCING;
+    if (slip_syncing(c)) st.node_state = LBS_NODE_SYNCING;
     st.locked = !in_reset(c);
     st.tx_enable = !in_reset(c);
     st.input_enable = in_service(slot);
@@ -363,6 +391,10 @@ module tb_lbs_cioq_sched;
       st.slot = st.slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
       st.rx_slot = st.rx_slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
     end
+    if (slipped(c)) begin
+      st.slot = st.slot + LBS_SLOT_W'(slip_slots);
+      st.rx_slot = st.rx_slot + LBS_SLOT_W'(slip_slots);
+    end
     st.frame = LBS_FRAME_W'(frames[f].start / frames[f].length);
     st.pos = LBS_POS_W'(slot - frames[f].start);
     st.frame_len = LBS_FLEN_W'(frames[f].length);
@@ -371,7 +403,7 @@ module tb_lbs_cioq_sched;
     slot_time <= st;
     node_id <= LBS_NODE_W'(dut_node);
     while (bit_ptr < bit_cycle.size() && bit_cycle[bit_ptr] <= c) begin
-      bit_on = bit_value[bit_ptr];
+      bit_on = bit_value[bit_ptr] || slip_slots != 0;
       bit_ptr++;
     end
     cioq_on <= bit_on;
@@ -393,7 +425,7 @@ module tb_lbs_cioq_sched;
     step <= '0;
     if (odd && slot + 3 >= first_mslot && slot + 3 <= last_mslot &&
         match_mem[slot+3-first_mslot][5]) begin
-      longint t = slot + 3;
+      longint t = slot + 3 + (slipped(c) ? longint'(slip_slots) : 0);
       int g = frame_of(t);
       lbs_cioq_step_t s;
       s.mslot = LBS_SLOT_W'(t);
@@ -418,6 +450,7 @@ module tb_lbs_cioq_sched;
           // the receiver stamps a block with its own receive slot
           if (entry_jump_rounds != 0 && before_entry(c))
             r.slot = r.slot + LBS_SLOT_W'(longint'(entry_jump_rounds) * N);
+          if (slipped(c)) r.slot = r.slot + LBS_SLOT_W'(slip_slots);
           r.src = word[92:88];
           r.block = word[87:0];
           rx_valid <= 1'b1;
@@ -465,6 +498,13 @@ module tb_lbs_cioq_sched;
     return c > 0 && made >= run_start && made < last_slot && tx_mem[made-run_start][91];
   endfunction
 
+  // In a slip span the unit is syncing with the bit in effect, where the case has it out of
+  // service with the bit off, so its blocks there are valid but never sent
+  function automatic bit tx_slipped(longint c);
+    longint made = made_slot(c);
+    return tx_due(c) && !tx_mem[made-run_start][95] && slip_syncing(2 * (made - base_slot));
+  endfunction
+
   function automatic void check_tx(longint c);
     longint made = made_slot(c);
     longint shown;
@@ -472,7 +512,7 @@ module tb_lbs_cioq_sched;
     lbs_cioq_block_t want;
     lbs_cioq_block_t got;
     bit bad;
-    if (!tx_due(c)) return;
+    if (!tx_due(c) || tx_slipped(c)) return;
     word = tx_mem[made-run_start];
     want = word[87:0];
     got = tx_block.block;
@@ -539,9 +579,11 @@ module tb_lbs_cioq_sched;
 
     // while the bit is off, and after it is back until the next frame start, the counts are not
     // known, and a node that is waiting launches nothing
+    // The picks of the first two slots of a slip span were made in service, before the unit
+    // left it, and the slot timer stops their launch
     if (word[LOOSE_BIT]) begin
       loose_checked++;
-      if (pick_valid && pick.valid)
+      if (pick_valid && pick.valid && !(slip_span(c + 4, 0) && !slip_span(c, 0)))
         fail($sformatf("%s match slot %0d: pick valid for output %0d while waiting", case_name,
                        run_slot(t), pick.out));
       return;
@@ -771,7 +813,8 @@ module tb_lbs_cioq_sched;
     for (longint t = first_mslot; t <= last_mslot; t++)
       expected_matches += match_mem[t-first_mslot][5] && !match_mem[t-first_mslot][LOOSE_BIT];
     expected_tx = 0;
-    for (longint c = 0; c < last_cycle; c++) expected_tx += !in_reset(c) && tx_due(c);
+    for (longint c = 0; c < last_cycle; c++)
+      expected_tx += !in_reset(c) && tx_due(c) && !tx_slipped(c);
     if (expected_matches == 0 || expected_tx == 0) fail($sformatf("%s: nothing to compare", case_name));
     if (pick_checked != expected_matches || obs_checked != expected_matches ||
         req_checked != expected_matches || maximal_checked != expected_matches)
