@@ -594,6 +594,14 @@ every open record, so that no decision uses a record from before it, drops the d
 for their apply points and the captures in flight, and leaves the node waiting. The scheduler then
 takes up its windows from the next round boundary.
 
+The arbiter also skips the even cycle after a jump. Its request takes the grants of the run before
+as one diagonal behind its own, which holds only while the time runs on. A slip can move the time
+by one slot in an odd cycle, and then the next run still has the old time's diagonal while the run
+after it has the new one. That second run would read a grant of the slot before at the wrong
+output and request a pair whose last cell had just been granted. With the first run after the
+jump left out, the run on the new time finds no grants of a slot before and requests from the
+counts alone, into which every grant so far has been folded.
+
 The scheduler runs in every node state and in every mode, and its decodes stay apart only while
 frames start on round boundaries and the receive count trails the transmit count by at most
 λ\ :sub:`max`. A frame clear then comes in slot *N* − 3 of a round, a capture start in slot
