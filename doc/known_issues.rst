@@ -35,6 +35,17 @@ Failing tests
   be heard is vetoed, at every node alike. It changes the transmit and liveness rules of both modes
   and is not built.
 
+* ``top_cioq_n8_receive_slip``: after the second slip of its receive path (back on time 23 cycles
+  after the first), node 5 stays syncing with every peer joining and does not rejoin within 20,000
+  cycles. It does the same with the arbiter of the scheduler as it was before the fix of the slip,
+  so the cause lies outside the scheduler and was not found.
+* ``top_cioq_n32_relock_block``, ``top_cioq_n32_reset_block`` and ``top_cioq_n32_slip_block``: the
+  full-size node leaves the voters at one decision (in the relock run all 31 voters' signatures of
+  round 306 differ from its own, at every other decision none does) and sends voter bit 0, where
+  the testbench's copy keeps it a voter. The testbench's copies apply the model's estimate of that
+  node's captures rather than the count parts it sent, and that estimate is not exact after the
+  fault, so the copies of its peers can match differently from the node for a round.
+
 Missed targets
 --------------
 
