@@ -751,7 +751,7 @@ task automatic cioq_lock();
 endtask
 
 // The receive path of the victim gains a slot while CIOQ frames run, so it declares the slip,
-// relocks and rejoins like after a loss of lock
+// relocks and rejoins like after a long loss of lock, once software clears its fence at the peers
 task automatic cioq_slip();
   lbs_tb_schedule rates;
   longint slot;
@@ -760,6 +760,7 @@ task automatic cioq_slip();
   longint took;
   longint unsigned misaligned;
   int unsigned victims[$];
+  int unsigned peers[$];
   cioq_running(rates, slot);
   if (slot < 0) return;
   victims.push_back(victim);
@@ -771,6 +772,9 @@ task automatic cioq_slip();
   read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
   entries = fabmon.service_entries[victim];
   receive_slip_event(slip_at);
+  // Its syncing cells reach every peer with the wrong destination, so the peers time it out
+  others_than(victim, peers);
+  refence_cleared(victim, peers);
   wait_rejoin(victim, entries, 20_000, took);
   check_rejoin_frame(victim);
   begin

@@ -1132,8 +1132,9 @@ endtask
 // phase, so only the majority rule can act: every cell now comes from the sender of the slot
 // before, CNT_MISALIGN counts one and the first syncing status cell leaves within the slip bound.
 // The node takes its new slot phase from the late cells. We lift the delay N / 2 slots after that
-// cell, before the node can enter service on the late timing, so it then hears no good cell,
-// times out to unlocked, learns the phase again and rejoins.
+// cell, before the node can enter service on the late timing, so it then hears no good cell and
+// times out to unlocked. Its syncing cells carry the wrong destination at every peer, so a peer
+// that times nodes out holds it down until software clears the fence there.
 
 task automatic receive_slip_event(output longint slip_at);
   longint syncing_at;
