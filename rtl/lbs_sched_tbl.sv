@@ -717,9 +717,14 @@ module lbs_sched_tbl
   a_cioq_ready_on :
   assert property (@(posedge clk) disable iff (!rst_n) (tbl_ready & bank_cioq) != '0 |-> cioq_on);
 
-  // Early bank qualification
+  // Early bank qualification. In the cycle that leaves reset ctrl still holds its reset value, so
+  // the check starts one cycle later.
   a_cfg_next :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ctrl.tbl == $past(tbl_cfg_next));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |=> ctrl.tbl == $past(
+      tbl_cfg_next
+  ));
   for (genvar b = 0; b < 2; b++) begin : g_early_pick
     a_epoch_hit_early :
     assert property (@(posedge clk) disable iff (!rst_n)
