@@ -104,6 +104,9 @@ class lbs_tb_cioq;
   longint unsigned got_list[longint];
   int missed_list[longint];
 
+  // Windows whose captures of a probed node were taken from the count part it sent
+  bit count_sent[longint];
+
   // Matchings by match slot * 64 + node, the node's own copy
   int matching[longint][];
   longint unsigned requests[longint][];
@@ -627,6 +630,7 @@ class lbs_tb_cioq;
       got_count.delete(k);
       got_list.delete(k);
       missed_list.delete(k);
+      count_sent.delete(k);
       decided.delete(k);
       for (longint t = r * nodes; t < (r + 1) * nodes; t++) begin
         matching.delete(key(t, n));
@@ -940,6 +944,64 @@ class lbs_tb_cioq;
     bytes[10] = sig[15:8];
   endfunction
 
+  // The first count part of C(rc) from a probed node stands for its capture in every copy
+  function void take_count_part(int unsigned n, longint rc, byte unsigned bytes[BLOCK_BYTES],
+                                string where);
+    int unsigned slice;
+    int row[];
+    bit differs;
+    if (rc < 0) return;
+    slice = lbs_tb_mod(rc, slice_rounds);
+    if (count_sent.exists(key(rc, n))) begin
+      for (int b = 0; b < SLICE; b++) begin
+        int unsigned k;
+        int earlier;
+        k = slice * SLICE + b;
+        earlier = k < nodes ? capture[key(rc, n)][k] : 0;
+        if (bytes[b] != earlier) begin
+          lbs_tb_log::fail("cioq_block_count", $sformatf(
+                           "%s: count of C(%0d) for destination %0d is %0d, an earlier block of the window carried %0d",
+                           where,
+                           rc,
+                           k,
+                           bytes[b],
+                           earlier
+                           ));
+          break;
+        end
+      end
+      return;
+    end
+
+    if (capture.exists(key(rc, n))) row = capture[key(rc, n)];
+    else begin
+      row = new[nodes];
+      foreach (row[k]) row[k] = 0;
+    end
+    differs = 0;
+    for (int b = 0; b < SLICE; b++) begin
+      int unsigned k;
+      k = slice * SLICE + b;
+      if (k < nodes) begin
+        if (row[k] != bytes[b]) differs = 1;
+        row[k] = bytes[b];
+      end else if (bytes[b] != 0) begin
+        lbs_tb_log::fail("cioq_block_count", $sformatf(
+                         "%s: count of C(%0d) for destination %0d, which does not exist, is %0d",
+                         where,
+                         rc,
+                         k,
+                         bytes[b]
+                         ));
+      end
+    end
+    if (differs && capture.exists(key(rc, n))) begin
+      $display("CIOQ: node %0d sent counts of C(%0d) other than the model's estimate", n, rc);
+    end
+    capture[key(rc, n)] = row;
+    count_sent[key(rc, n)] = 1;
+  endfunction
+
   function void check_block(int unsigned n, longint slot, lbs_tb_word_t word, bit is_data,
                             int unsigned valid_bytes);
     byte unsigned bytes[BLOCK_BYTES];
@@ -1039,10 +1101,28 @@ class lbs_tb_cioq;
                          ));
       end
     end
-    if (!model.exact || slot < compare_from) return;
-
-    // Count part of C(rc)
-    if (capture.exists(key(rc, n))) begin
+    // Count part of C(rc). Where the model is exact it must give the node's capture. Elsewhere
+    // the copies apply what the node sent, as its peers do, and the window's later blocks must
+    // carry the same counts.
+    if (rc >= 0 && !holds_destinations(rc)) begin
+      for (int b = 0; b < SLICE; b++) begin
+        if (bytes[b] != 0) begin
+          lbs_tb_log::fail("cioq_block_count", $sformatf(
+                           "%s: slice %0d of C(%0d) holds no destination, byte %0d is %0d",
+                           where,
+                           lbs_tb_mod(
+                               rc, slice_rounds
+                           ),
+                           rc,
+                           229 + b,
+                           bytes[b]
+                           ));
+          break;
+        end
+      end
+    end else if (!model.exact || slot < compare_from) begin
+      take_count_part(n, rc, bytes, where);
+    end else if (capture.exists(key(rc, n))) begin
       int unsigned slice;
       slice = lbs_tb_mod(rc, slice_rounds);
       for (int b = 0; b < SLICE; b++) begin
@@ -1062,23 +1142,9 @@ class lbs_tb_cioq;
           break;
         end
       end
-    end else if (rc >= 0 && !holds_destinations(rc)) begin
-      for (int b = 0; b < SLICE; b++) begin
-        if (bytes[b] != 0) begin
-          lbs_tb_log::fail("cioq_block_count", $sformatf(
-                           "%s: slice %0d of C(%0d) holds no destination, byte %0d is %0d",
-                           where,
-                           lbs_tb_mod(
-                               rc, slice_rounds
-                           ),
-                           rc,
-                           229 + b,
-                           bytes[b]
-                           ));
-          break;
-        end
-      end
     end
+    if (!model.exact || slot < compare_from) return;
+
     if (synced_from[n] >= 0 && rc * nodes >= synced_from[n] && signature.exists(key(rc, n)) &&
         {bytes[10], bytes[9]} != 16'(signature[key(rc, n)])) begin
       lbs_tb_log::fail("cioq_block_sig", $sformatf(
