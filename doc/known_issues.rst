@@ -39,12 +39,12 @@ Failing tests
   after the first), node 5 stays syncing with every peer joining and does not rejoin within 20,000
   cycles. It does the same with the arbiter of the scheduler as it was before the fix of the slip,
   so the cause lies outside the scheduler and was not found.
-* ``top_cioq_n32_relock_block``, ``top_cioq_n32_reset_block`` and ``top_cioq_n32_slip_block``: the
-  full-size node leaves the voters at one decision (in the relock run all 31 voters' signatures of
-  round 306 differ from its own, at every other decision none does) and sends voter bit 0, where
-  the testbench's copy keeps it a voter. The testbench's copies apply the model's estimate of that
-  node's captures rather than the count parts it sent, and that estimate is not exact after the
-  fault, so the copies of its peers can match differently from the node for a round.
+* ``top_cioq_reset_alone`` and ``top_cioq_n32_reset_block``: the concurrent assertion
+  ``a_cfg_next`` of lbs_sched_tbl fails once in the node whose datapath is reset, 14 cycles after
+  its reset ends (cycle 9,728 at node 2 and cycle 15,019 at node 0). Every testbench check of both
+  runs passes. The assertion came in with the bank compares of the schedule table made a cycle
+  early, after these tests were last run, and at N = 4 the stimulus does not depend on the
+  testbench's scheduler copies. Its cause was not looked into.
 
 Missed targets
 --------------
