@@ -46,12 +46,6 @@ Failing tests
   run). The test should clear the fences after every peer shows the node down, as the long loss of
   lock does. The runs on the mixed bench do not show this because its stand-ins never time a silent
   node out.
-* ``top_cioq_n32_relock_block``, ``top_cioq_n32_reset_block`` and ``top_cioq_n32_slip_block``: the
-  full-size node leaves the voters at one decision (in the relock run all 31 voters' signatures of
-  round 306 differ from its own, at every other decision none does) and sends voter bit 0, where
-  the testbench's copy keeps it a voter. The testbench's copies apply the model's estimate of that
-  node's captures rather than the count parts it sent, and that estimate is not exact after the
-  fault, so the copies of its peers can match differently from the node for a round.
 
 Missed targets
 --------------
