@@ -836,8 +836,16 @@ module lbs_cioq_sched
       slot_time.odd && sva_time_ok |-> tx_block.slot == slot_plus(
       slot_time.slot, 3'd3
   ));
+  // The block loads only at the edge that ends an even cycle, so it holds from an odd cycle into
+  // the next, unless a reset asserts at the edge between them. A one-cycle reset has lifted by
+  // the next edge, where the disable no longer covers it, so the sampled rst_n leaves that
+  // cycle out.
   a_block_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(slot_time.odd) |-> $stable(tx_block));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      slot_time.odd
+  ) |-> $stable(
+      tx_block
+  ));
   a_rx_slot_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && sva_steady && rx.block.present |-> rx_age == 8'd1);

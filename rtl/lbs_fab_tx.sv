@@ -695,7 +695,9 @@ module lbs_fab_tx
   assert property (@(posedge clk) disable iff (!rst_n)
       cioq_block.valid && in_service |->
       cioq_block.slot == slot_time.slot + LBS_SLOT_W'(slot_time.odd ? 3 : 2));
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_time.odd && $past(
+  // A reset that asserts at the edge ending the odd cycle clears the block. When it lasts one
+  // cycle the disable has lifted by the next edge, so the sampled rst_n leaves that cycle out.
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !slot_time.odd && $past(
       slot_time.odd
   ) |-> $stable(
       cioq_block
