@@ -717,14 +717,11 @@ module lbs_sched_tbl
   a_cioq_ready_on :
   assert property (@(posedge clk) disable iff (!rst_n) (tbl_ready & bank_cioq) != '0 |-> cioq_on);
 
-  // Early bank qualification. In the cycle that leaves reset ctrl still holds its reset value, so
-  // the check starts one cycle later.
+  // Early bank qualification
+  // At the edge where the reset ends, ctrl stays cleared like the compares made from
+  // tbl_cfg_next, so the check starts only from a cycle sampled out of reset
   a_cfg_next :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |=> ctrl.tbl == $past(
-      tbl_cfg_next
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> ctrl.tbl == $past(tbl_cfg_next));
   for (genvar b = 0; b < 2; b++) begin : g_early_pick
     a_epoch_hit_early :
     assert property (@(posedge clk) disable iff (!rst_n)
