@@ -35,18 +35,6 @@ Failing tests
   be heard is vetoed, at every node alike. It changes the transmit and liveness rules of both modes
   and is not built.
 
-* ``top_cioq_n8_receive_slip``: the test expects node 5 to rejoin on its own, but the rules have its
-  peers hold it down, so it stays unlocked until software clears their fences. After the slip the
-  node takes its slot phase from the late cells, which puts its transmit count one slot behind the
-  core. Each syncing status cell then reaches the next peer over with the wrong ``dst`` and fails
-  the destination check, so the peers time the node out 2N + 1 slots after its last cell in service
-  (cycles 11,171 to 11,185 of seed 320). The node hears good cells until its receive path is back on
-  time in cycle 11,163 and leaves syncing only 2N slots later, in cycle 11,197, and a down peer
-  sends it nothing from which to learn the phase. The rules give the same with the bit clear (not
-  run). The test should clear the fences after every peer shows the node down, as the long loss of
-  lock does. The runs on the mixed bench do not show this because its stand-ins never time a silent
-  node out.
-
 Missed targets
 --------------
 

@@ -717,9 +717,8 @@ module lbs_sched_tbl
   a_cioq_ready_on :
   assert property (@(posedge clk) disable iff (!rst_n) (tbl_ready & bank_cioq) != '0 |-> cioq_on);
 
-  // Early bank qualification
-  // At the edge where the reset ends, ctrl stays cleared like the compares made from
-  // tbl_cfg_next, so the check starts only from a cycle sampled out of reset
+  // Early bank qualification. At the edge where the reset ends, ctrl stays cleared like the
+  // compares made from tbl_cfg_next, so the check starts from a cycle sampled out of reset.
   a_cfg_next :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> ctrl.tbl == $past(tbl_cfg_next));
   for (genvar b = 0; b < 2; b++) begin : g_early_pick
