@@ -72,12 +72,12 @@ Missed targets
 Features not yet built
 ----------------------
 
-* Closure of the CIOQ mode. lbs_cioq_sched passes layout at N = 8 and is proved equal to its RTL
-  (commit b0de6af, before the arbiter's halves were balanced), but the units changed for the mode
-  have not been laid out again (``make pnr``, ``make eq``, ``make gate``), and the whole design has
-  been synthesized with it four times (see the clock entry above). Its formal proofs cover the
-  arbiter, two schedulers fed the same inputs, and the counts after a capture and a frame start,
-  but not the claim of K + A rounds as the specification states it (see the weakness below).
+* Closure of the CIOQ mode. lbs_cioq_sched, lbs_sched_tbl, lbs_slot_timer, lbs_fab_rx,
+  lbs_fab_tx and lbs_bvn_sel pass layout at N = 8 with the mode and are proved equal to their RTL,
+  but lbs_slot_sel, lbs_csr, lbs_voq and lbs_pack, which changed for the mode, have not been laid
+  out again (``make pnr``, ``make eq``). Its formal proofs cover the arbiter, two schedulers fed the
+  same inputs, and the counts after a capture and a frame start, but not the claim of K + A rounds
+  as the specification states it (see the weakness below).
 
 Weaknesses
 ----------

@@ -249,18 +249,22 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 | Unit | Cells | Slow corner setup / hold | Fast corner setup / hold | Router violations | Equivalence | RTL |
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
-| lbs_slot_timer | 6,041 | 83.9 / 13.6 | 261.2 / 14.7 | 0 | proved | 8c451af |
-| lbs_sched_tbl | 9,184 | 60.4 / 11.7 | 249.3 / 13.2 | 0 | proved | d4f2cbf |
+| lbs_slot_timer | 6,107 | 44.8 / 12.3 | 238.2 / 13.4 | 0 | proved | a1b4d3f |
+| lbs_sched_tbl | 9,946 | 96.4 / 20.8 | 262.3 / 18.0 | 0 | proved | be33970 |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
-| lbs_cioq_sched | 20,241 | 255.0 / 14.7 | 837.1 / 14.9 | 0 | proved | b0de6af |
-| lbs_bvn_sel | 40,036 | 584.0 / 24.8 | 984.5 / 13.3 | 0 | proved | 820b9ae |
+| lbs_cioq_sched | 20,733 | 341.7 / 17.6 | 866.4 / 15.4 | 0 | proved | dfb49cd |
+| lbs_bvn_sel | 40,685 | 745.2 / 19.4 | 1,066.8 / 12.9 | 0 | proved | 0568fab |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
-| lbs_fab_rx | 51,637 | 113.8 / 14.1 | 284.7 / 13.1 | 0 | proved | 33b9c02 |
-| lbs_fab_tx | 55,200 | 102.8 / 12.5 | 294.8 / 9.7 | 0 | proved | 799112b |
+| lbs_fab_rx | 52,547 | 135.1 / 18.0 | 315.4 / 14.9 | 0 | proved | a1b4d3f |
+| lbs_fab_tx | 57,311 | 105.5 / 15.6 | 280.1 / 12.9 | 0 | proved | a2fd16d |
 | lbs_voq | 106,793 | 305.7 / 25.2 | 360.8 / 6.2 | 0 | proved | 557029b |
 | lbs_pack | 122,901 | 198.4 / 37.0 | 345.2 / 11.0 | 0 | proved | c7aef9c |
 | lbs_reasm | 209,526 | 803.1 / 16.4 | 1,115.3 / 10.8 | 0 | proved | 8863a05 |
 | lbs_egress | 216,903 | 203.8 / 23.4 | 782.3 / 9.2 | 0 | proved | 0452e91 |
+
+lbs_slot_sel, lbs_csr, lbs_voq and lbs_pack changed for the CIOQ mode after the runs in their rows
+and have not been laid out again. The other units' RTL is that of their rows, apart from
+assertions, which synthesis does not read.
 
 
 The synthesized layout build of commit 18ef5fa (691,384 cells) passes the power-on test and the
