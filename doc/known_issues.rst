@@ -56,7 +56,10 @@ Missed targets
   The third (commit b0de6af) has the long counts at +155.5 ps and -86.1 ps in the first half of the
   CIOQ arbiter, whose RTL did not change and which had +30.8 ps in the second. The arbiter's halves
   were then balanced (commit 965cfd9), and the fourth run has them at +155.3 ps and one endpoint
-  of the egress bank write, whose RTL did not change, at -6.0 ps.
+  of the egress bank write, whose RTL did not change, at -6.0 ps. The fifth (commit dfb49cd),
+  after the mends of the table read port, the request blocks and the early bank compares, has the
+  egress write met and -214.3 ps into the per-destination cell counts ``dst_cells_q`` of lbs_voq,
+  33 cells deep from ``arrive_queue_q``, on RTL unchanged since the third run.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32

@@ -240,9 +240,12 @@ in the report. This is listed as a missed target. With the CIOQ mode, the run of
 one failing group, -31.5 ps into the long-cell counts of lbs_voq, and the run of commit b0de6af,
 which takes those counts apart, has -86.1 ps in the first half of the CIOQ arbiter instead. With
 the arbiter's halves balanced (commit 965cfd9) the only miss is -6.0 ps at one endpoint of the
-egress bank write, whose RTL did not change, and the estimate is met by 7 ps. The N = 8 layout build is laid out unit by
-unit, because as a whole it synthesizes to 691,384 cells (`make pnr-synth-lbs_top`, commit
-18ef5fa). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+egress bank write, whose RTL did not change, and the estimate is met by 7 ps. The run of commit dfb49cd, with the
+mends of the table read port and the request blocks, has one failing group instead, -214.3 ps into
+the per-destination cell counts of lbs_voq, whose RTL did not change, with the estimate met by
+37 ps. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 719,118 cells (`make pnr-synth-lbs_top`, commit
+dfb49cd). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
@@ -267,7 +270,7 @@ and have not been laid out again. The other units' RTL is that of their rows, ap
 assertions, which synthesis does not read.
 
 
-The synthesized layout build of commit 18ef5fa (691,384 cells) passes the power-on test and the
+The synthesized layout build of commit dfb49cd (719,118 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
