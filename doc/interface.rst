@@ -894,7 +894,10 @@ good cell from *i*:
      - 15
 
 Each peer then takes *i* as joining from its syncing status cells, and *i* rejoins at its rejoin
-frame as after any relock. The bound needs the mismatches of a slip: a peer that is silent toward
+frame as after any relock. When only the receive path of *i* gained the slot, its transmit count
+is one slot behind after the relock, so its syncing status cells fail the destination check at
+every peer. The peers then time *i* out, and it rejoins only once software has cleared its fence at
+each of them, as after a long loss of lock. The bound needs the mismatches of a slip: a peer that is silent toward
 *i*, or fenced by it, contributes no mismatch, and with more than half of the peers silent the slip
 is not detected at all.
 
@@ -2250,7 +2253,12 @@ heard flag clear, and every reassembly context has no baseline. After initializa
 quiet for 2N + λ + 4 slots, then locks and syncs with ``reset_flag`` set in its status cells, and
 rejoins at its announced rejoin frame. Its peers declare it down during the initialization, so it
 syncs and rejoins only once software has cleared its fence at its peers, as after a register reset.
-Register accesses work throughout. Writes of commands that act on the datapath (``VOQ_FLUSH``,
+Register accesses work throughout. A BvN table check started during the reset, or running when
+it begins, ends with its result as usual, and a BvN bank's ``READY`` and ``CHECKING`` bits,
+``TABLE_CAUSE`` and ``TABLEn_SIG`` read as they would without the reset. The fields of
+``TABLE_STATUS`` that show the active table (``ACTIVE``, ``ACTIVE_VALID``, ``MODE``, ``EPOCH`` and
+``FRAME_LEN``) and a CIOQ bank's ``READY`` bit follow the datapath and read their reset values
+while it is in reset. Writes of commands that act on the datapath (``VOQ_FLUSH``,
 ``FENCE_SET``, ``FENCE_CLEAR``, the arm of a switch) are refused while the datapath is isolated or
 initializing.
 
