@@ -772,9 +772,12 @@ task automatic cioq_slip();
   read_counter(victim, lbs_reg_pkg::LBS_CNT_MISALIGN, misaligned);
   entries = fabmon.service_entries[victim];
   receive_slip_event(slip_at);
-  // Its syncing cells reach every peer with the wrong destination, so the peers time it out
-  others_than(victim, peers);
-  refence_cleared(victim, peers);
+  // Its syncing cells reach every peer with the wrong destination, so real peers time it out.
+  // The behavioral peers of the mixed bench time nobody out.
+  if (REAL_NODES == N) begin
+    others_than(victim, peers);
+    refence_cleared(victim, peers);
+  end
   wait_rejoin(victim, entries, 20_000, took);
   check_rejoin_frame(victim);
   begin
