@@ -288,20 +288,13 @@ It runs `make lint schedules-check test elab coverage` and, beside them, `make m
 tasks take one processor each for several minutes. With fewer than six processors `make formal`
 runs in the sequence instead, after `elab`.
 
-`.ci/run` installs what is missing and runs it. The last run on eight cores that went through to
-its end, on a clean clone of commit 9429916 with an empty home folder, passed 1,017 checks and failed
-one in 52.9 minutes; the failure was fixed in the next commit. A later clean run failed on four
-eight-node fabric tests that the kernel ended for memory, and the test runner now reserves each
-job's memory (`tools/README.rst`). A clean run of commit 6205638 on a machine shared with other
-work, with an empty home folder, then passed every test of `make test` (562 passed, 0 failed), the
-formal proofs (19 passed) and the mutant rows of that commit (39 passed); in its coverage stage the
-open simulator failed `fabric_cioq` on a stimulus check, which a later commit fixes, and that run
-was stopped there. A clean run of commit 99f8c35 with an empty home folder then took 94 minutes on
-eight cores, shared with another coverage run for its first 25, and passed 1,193 checks: every test
-(571), formal proof (26) and mutant row (49), and coverage at 98.9% and 98.2% of lines and branches
-in the default build and 97.0% and 94.6% in the minimal one. Its one failure was the cover point
-`bvn_masked.fence_report`, hit while still listed as not hit; the next commit takes it off that
-list. The whole run has not been timed on two cores.
+`.ci/run` installs what is missing and runs it. A clean run of commit 0d7cc88 with an empty home
+folder, on eight cores shared with synthesis, layout and other test runs for its first 20 minutes,
+passed 606 tests of `make test` and failed one, `top_cioq_n32_slip_block`, whose fence clearing
+waited for behavioral peers that never time a node out. The next commit clears fences only where
+the peers are real nodes, and that test and `top_cioq_n8_receive_slip` then pass. The formal proofs
+(26 passed) and the mutant rows (49 passed) passed in the same run. The whole run has not been
+timed on two cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
