@@ -197,7 +197,9 @@ module lbs_bvn_sel_formal
     ) u_sel (
         .clk          (clk),
         .rst_n        (copy_rst_n[c]),
+        .por_n        (rst_n),
         .preset_n     (rst_n),
+        .iso          (!rst_n),
         .tbl_cfg      (tbl_cfg),
         .check_start  ({1'b0, check_start_of[c]}),
         .bank_clear   (2'b00),

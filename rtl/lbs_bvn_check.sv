@@ -12,7 +12,10 @@ module lbs_bvn_check
     parameter type ev_t = lbs_bvn_ev_t
 ) (
     input logic clk,
+    // Power-on reset, for the results, and the register block's isolation, which holds them
+    input logic por_n,
     input logic preset_n,
+    input logic iso,
 
     // The epoch field is not used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -525,15 +528,19 @@ module lbs_bvn_check
     end
   end
 
-  always_ff @(posedge clk or negedge preset_n) begin
-    if (!preset_n) begin
+  // The datapath reads the results, and a register reset must reach it as one change at the
+  // edge where isolation lifts. So they keep their values while isolated and are reset only at
+  // power-on. In the first cycle after the lift the configuration reads its reset value, which
+  // drops both banks. Isolation also holds them while power-on reset ends, so its release needs
+  // no synchronizer.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       bank_ready <= '0;
-      ev         <= '0;
       for (int b = 0; b < 2; b++) begin
         cause[b] <= LBS_BVN_OK;
         plan[b]  <= '0;
       end
-    end else begin
+    end else if (!iso) begin
       for (int b = 0; b < 2; b++) begin
         if (clear[b]) begin
           bank_ready[b] <= 1'b0;
@@ -545,6 +552,13 @@ module lbs_bvn_check
           plan[b]       <= result_q == LBS_BVN_OK ? found : '0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge preset_n) begin
+    if (!preset_n) begin
+      ev <= '0;
+    end else begin
       ev.check_done <= finish_now;
       ev.refused    <= finish_now && result_q != LBS_BVN_OK;
       ev.sec        <= due_q[RD_LAT-1] && !abort && rd_sec;
@@ -592,13 +606,33 @@ module lbs_bvn_check
     assert property (@(posedge clk) disable iff (!preset_n) !bank_ready[b] |-> plan[b] == '0)
     else $error("plan of bank %0d kept while not ready", b);
     a_ready_not_checking :
-    assert property (@(posedge clk) disable iff (!preset_n) !(bank_ready[b] && bank_checking[b]))
+    assert property (@(posedge clk) disable iff (!preset_n || iso)
+        !(bank_ready[b] && bank_checking[b]))
     else $error("bank %0d ready while under check", b);
     a_ready_software :
-    assert property (@(posedge clk) disable iff (!preset_n)
+    assert property (@(posedge clk) disable iff (!preset_n || iso)
         bank_ready[b] && !clear[b] |-> bvn_ready[b])
     else $error("bank %0d ready without software's READY in BvN mode", b);
   end
+
+  // Results through a register reset
+  logic reset_seen_q;
+  logic [$bits({bank_ready, cause[0], cause[1], plan[0], plan[1]})-1:0] results;
+
+  assign results = {bank_ready, cause[0], cause[1], plan[0], plan[1]};
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) reset_seen_q <= 1'b0;
+    else if (!preset_n) reset_seen_q <= 1'b1;
+    else if (!iso) reset_seen_q <= 1'b0;
+  end
+
+  a_held_isolated :
+  assert property (@(posedge clk) disable iff (!por_n) iso |=> $stable(results))
+  else $error("check results changed while isolated");
+  a_lift_clears :
+  assert property (@(posedge clk) disable iff (!por_n) reset_seen_q && !iso |-> clear == 2'b11)
+  else $error("register reset not cleared at the lift");
 
   // A check takes at most H + 64 cycles, plus those its reads wait for a grant
   int unsigned check_cycles;

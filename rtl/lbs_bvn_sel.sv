@@ -14,8 +14,11 @@ module lbs_bvn_sel
 ) (
     input logic clk,
     input logic rst_n,
-    // Register-domain reset, for the table check and the plans
+    // Power-on and register-domain resets and the register block's isolation, for the table
+    // check and the plans
+    input logic por_n,
     input logic preset_n,
+    input logic iso,
 
     // Bank configuration and commands from the register file
     input  lbs_tbl_cfg_t         tbl_cfg      [2],
@@ -82,7 +85,9 @@ module lbs_bvn_sel
       .ev_t  (ev_t)
   ) u_check (
       .clk          (clk),
+      .por_n        (por_n),
       .preset_n     (preset_n),
+      .iso          (iso),
       .tbl_cfg      (tbl_cfg),
       .check_start  (check_start),
       .bank_clear   (bank_clear),

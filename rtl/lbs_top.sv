@@ -419,7 +419,8 @@ module lbs_top
 
   // The table check and its plans are in the register domain and survive a datapath reset, so
   // the selector takes the bank configuration and the check start straight from the register
-  // block, not from the datapath's copy, which a datapath reset clears.
+  // block, not from the datapath's copy, which a datapath reset clears. Through a register reset
+  // the plans hold until isolation lifts, like the datapath's copy.
   assign tbl_cfg[0] = csr_ctrl.tbl[0];
   assign tbl_cfg[1] = csr_ctrl.tbl[1];
 
@@ -428,7 +429,9 @@ module lbs_top
   ) u_bvn_sel (
       .clk          (clk),
       .rst_n        (dp_rst_n),
+      .por_n        (por_n),
       .preset_n     (reg_rst_n),
+      .iso          (reg_iso),
       .tbl_cfg      (tbl_cfg),
       .check_start  (csr_ctrl.tbl_check),
       .bank_clear   (bank_clear),

@@ -82,7 +82,9 @@ module tb_lbs_bvn_check;
       .ev_t  (lbs_bvn_ev_t)
   ) dut (
       .clk          (clk),
+      .por_n        (preset_n),
       .preset_n     (preset_n),
+      .iso          (!preset_n),
       .tbl_cfg      (tbl_cfg),
       .check_start  (check_start),
       .bank_clear   (bank_clear),

@@ -52,7 +52,9 @@ module tb_lbs_bvn_sel;
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .por_n        (preset_n),
       .preset_n     (preset_n),
+      .iso          (!preset_n),
       .tbl_cfg      (tbl_cfg),
       .check_start  (check_start),
       .bank_clear   (bank_clear),

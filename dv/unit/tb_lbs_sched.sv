@@ -128,7 +128,9 @@ module tb_lbs_sched;
   ) u_bvn_sel (
       .clk          (clk),
       .rst_n        (rst_n),
+      .por_n        (por_n),
       .preset_n     (preset_n),
+      .iso          (!preset_n),
       .tbl_cfg      (tbl_cfg),
       .check_start  (ctrl.tbl_check),
       .bank_clear   (bank_clear),
