@@ -59,7 +59,10 @@ Missed targets
   of the egress bank write, whose RTL did not change, at -6.0 ps. The fifth (commit dfb49cd),
   after the mends of the table read port, the request blocks and the early bank compares, has the
   egress write met and -214.3 ps into the per-destination cell counts ``dst_cells_q`` of lbs_voq,
-  33 cells deep from ``arrive_queue_q``, on RTL unchanged since the third run.
+  33 cells deep from ``arrive_queue_q``, on RTL unchanged since the third run. The sixth (commit
+  ecd9d7b), whose only change is in the table check and the selector's ports, has eleven failing
+  groups, the worst -266.0 ps into the same counts and -230.0 ps from the VOQ's link stage into
+  ``second_q``, with the estimate met by 10 ps.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32
@@ -148,8 +151,9 @@ Weaknesses
 * No test clears ``CTRL.ENABLE`` or drops the marker while a timing master is still provisionally
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
 * ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, 92 minutes in a
-  later clean run, and 72.7 minutes in the run of commit e24ef61 (which four eight-node tests
-  failed, ended by the kernel for memory), well over the half-hour aim. The eight-node fabric tests
+  later clean run, 72.7 minutes in the run of commit e24ef61 (which four eight-node tests
+  failed, ended by the kernel for memory) and 104 minutes on commit 8760a77, well over the
+  half-hour aim. The eight-node fabric tests
   take 400 to 660 s of processor time each and are the largest part of ``make test``. The Verilator
   front end of ``tb_lbs_csr``, which took about 28 minutes per build, now takes about a minute, and
   on six or more processors the coverage builds and the formal proofs are spread better over them.

@@ -243,9 +243,11 @@ the arbiter's halves balanced (commit 965cfd9) the only miss is -6.0 ps at one e
 egress bank write, whose RTL did not change, and the estimate is met by 7 ps. The run of commit dfb49cd, with the
 mends of the table read port and the request blocks, has one failing group instead, -214.3 ps into
 the per-destination cell counts of lbs_voq, whose RTL did not change, with the estimate met by
-37 ps. The N = 8 layout build is laid out unit by
-unit, because as a whole it synthesizes to 719,118 cells (`make pnr-synth-lbs_top`, commit
-dfb49cd). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+37 ps. The run of commit ecd9d7b, whose table check keeps its results through a register reset,
+has eleven failing groups, the worst -266.0 ps into the same counts, in units other than the
+selector whose RTL did not change, with the estimate met by 10 ps. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 719,699 cells (`make pnr-synth-lbs_top`, commit
+ecd9d7b). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
@@ -256,7 +258,7 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 | lbs_sched_tbl | 9,946 | 96.4 / 20.8 | 262.3 / 18.0 | 0 | proved | be33970 |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_cioq_sched | 20,733 | 341.7 / 17.6 | 866.4 / 15.4 | 0 | proved | dfb49cd |
-| lbs_bvn_sel | 40,685 | 745.2 / 19.4 | 1,066.8 / 12.9 | 0 | proved | 0568fab |
+| lbs_bvn_sel | 41,009 | 634.0 / 16.3 | 1,012.9 / 13.9 | 0 | proved | ecd9d7b |
 | lbs_mid | 46,771 | 58.7 / 25.4 | 248.2 / 16.5 | 0 | proved | 6faf271 |
 | lbs_fab_rx | 52,547 | 135.1 / 18.0 | 315.4 / 14.9 | 0 | proved | a1b4d3f |
 | lbs_fab_tx | 57,311 | 105.5 / 15.6 | 280.1 / 12.9 | 0 | proved | a2fd16d |
@@ -270,7 +272,7 @@ and have not been laid out again. The other units' RTL is that of their rows, ap
 assertions, which synthesis does not read.
 
 
-The synthesized layout build of commit dfb49cd (719,118 cells) passes the power-on test and the
+The synthesized layout build of commit ecd9d7b (719,699 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
@@ -288,13 +290,8 @@ It runs `make lint schedules-check test elab coverage` and, beside them, `make m
 tasks take one processor each for several minutes. With fewer than six processors `make formal`
 runs in the sequence instead, after `elab`.
 
-`.ci/run` installs what is missing and runs it. A clean run of commit 0d7cc88 with an empty home
-folder, on eight cores shared with synthesis, layout and other test runs for its first 20 minutes,
-passed 606 tests of `make test` and failed one, `top_cioq_n32_slip_block`, whose fence clearing
-waited for behavioral peers that never time a node out. The next commit clears fences only where
-the peers are real nodes, and that test and `top_cioq_n8_receive_slip` then pass. The formal proofs
-(26 passed) and the mutant rows (49 passed) passed in the same run. The whole run has not been
-timed on two cores.
+`.ci/run` installs what is missing and runs it. It passed on commit 8760a77 in 104 minutes,
+with the formal proofs and every mutant row. The whole run has not been timed on two cores.
 
 `make test T=<pattern>` runs the matching tests, `make sim T=<name>` runs one with its log.
 `make test` builds each testbench model (top, file list and defines) once in the simulator and
