@@ -165,6 +165,7 @@ module tb_lbs_top;
   `include "tb_lbs_top_flush.svh"
   `include "tb_lbs_top_reset_rules.svh"
   `include "tb_lbs_top_egress_fill.svh"
+  `include "tb_lbs_top_reg_lift.svh"
 
   // ---------------------------------------------------------------------------------------------
   // Main
@@ -251,6 +252,9 @@ module tb_lbs_top;
       "enable_syncing": test_enable_syncing();
       "sos_reset": test_sos_reset();
       "egress_fill": test_egress_fill();
+      "preg_bvn": test_preg_bvn();
+      "preg_thresh": test_preg_thresh();
+      "preg_cioq": test_preg_cioq();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -272,6 +272,24 @@
   // Set by a test that writes a table entry around its pick and judges the outcome itself
   bit entries_unchecked = 0;
 
+  // BvN banks: whether the selector's pick at each frame position is served by this node
+  bit bvn_mode[2] = '{0, 0};
+  bit bvn_use[2][$];
+  bit launched_t[longint];
+
+  // With CIOQ_CTRL.EN set, status cells may carry request blocks; inside the window they must show
+  // cioq_on as expected and data cells hold at most 229 bytes while it is 1
+  bit cioq_blocks = 0;
+  bit cioq_expect = 0;
+  longint cioq_check_from = FOREVER;
+  longint cioq_check_to = -1;
+  longint long_cells = 0;
+
+  // Status cells in service inside this window must carry this signature with bvn_valid set
+  longint sig_check_from = FOREVER;
+  longint sig_check_to = -1;
+  logic [31:0] sig_expect;
+
   function automatic int table_for_epoch(int epoch);
     if ((exp_table_ready[0] || ready_toggled) && exp_table_epoch[0] == epoch) return 0;
     if ((exp_table_ready[1] || ready_toggled) && exp_table_epoch[1] == epoch) return 1;
@@ -296,7 +314,7 @@
     tx_status_count++;
     if (hdr.valid_bytes != 0 || hdr.starts_pkt || hdr.aborted || hdr.seq != 0 || hdr.ends != 0 ||
         hdr.cls != 0 || hdr.end_off != '1 || !lbs_tb_status_tail_clear(
-            word
+            word, !cioq_blocks
         )) begin
       fail("status_fields", $sformatf("status cell with data fields set: header %h", word[127:0]));
     end
@@ -363,6 +381,27 @@
     tl_epoch = st.epoch;
     if (st.frame_len != 0) tl_frame0 = st.frame - (st.slot - st.epoch_slot) / st.frame_len;
 
+    if (c >= cioq_check_from && c <= cioq_check_to &&
+        lbs_tb_status_cioq_on(word) !== cioq_expect) begin
+      fail("status_cioq", $sformatf(
+           "status cell of slot %0d with cioq_on %b, expected %0b",
+           st.slot,
+           lbs_tb_status_cioq_on(
+               word
+           ),
+           cioq_expect
+           ));
+    end
+    if (c >= sig_check_from && c <= sig_check_to && (st.bvn_valid !== 1'b1 ||
+                                                     st.bvn_sig !== sig_expect)) begin
+      fail("status_bvn", $sformatf(
+           "status cell of slot %0d with bvn_valid %b signature %h, expected signature %h",
+           st.slot,
+           st.bvn_valid,
+           st.bvn_sig,
+           sig_expect
+           ));
+    end
     if (hdr.mslot != st.slot[11:0]) fail("status_stamp", "mslot differs from the status slot");
     if (hdr.dst != (node_id + st.slot) % N) begin
       fail("status_dst", $sformatf("status cell of slot %0d to node %0d", st.slot, hdr.dst));
@@ -414,6 +453,13 @@
         end
       end
     end
+    if (c % 2 == 0 && hdr.valid_bytes > 229) begin
+      long_cells++;
+      if (cioq_expect && c >= cioq_check_from && c <= cioq_check_to) begin
+        fail("data_cioq", $sformatf("data cell of %0d bytes with CIOQ_CTRL.EN in effect",
+                                    hdr.valid_bytes));
+      end
+    end
     if (c % 2 == 0) tx_s1_count++;
     else tx_s2_count++;
     if (!tl_valid) begin
@@ -454,6 +500,7 @@
         entry.ends = hdr.ends;
         entry.cell_ends = used;
         launches.push_back(entry);
+        launched_t[t] = 1;
         launched_word[t] = word;
         if (keep_cells) kept_cells.push_back('{t: t, hdr: hdr, word: word});
       end
@@ -497,7 +544,17 @@
       return;
     end
     entry = exp_table[table_index][pos];
-    if (!entries_unchecked && (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst)) begin
+    if (bvn_mode[table_index]) begin
+      if (pos >= bvn_use[table_index].size() || !bvn_use[table_index][pos]) begin
+        fail("data_bvn", $sformatf(
+             "match slot %0d (BvN table %0d position %0d) served %0d, which its pick does not name",
+             t,
+             table_index,
+             pos,
+             hdr.dst
+             ));
+      end
+    end else if (!entries_unchecked && (!entry[LBS_TABLE_VALID_LSB] || entry[4:0] != hdr.dst)) begin
       fail("data_table", $sformatf(
            "match slot %0d (table %0d position %0d, entry %h) served %0d",
            t,
