@@ -41,6 +41,8 @@ module tb_lbs_bvn_check;
   // DUT ports
   logic clk;
   logic preset_n;
+  logic por_n;
+  logic iso;
   lbs_tbl_cfg_t tbl_cfg[2];
   logic [1:0] check_start;
   logic [1:0] bank_clear;
@@ -67,6 +69,14 @@ module tb_lbs_bvn_check;
   logic junk_sec;
   logic junk_ded;
 
+  // Power-on and isolation follow preset_n, except in the test that sequences them apart
+  bit sequenced;
+  logic sequenced_por_n;
+  logic sequenced_iso;
+
+  assign por_n = sequenced ? sequenced_por_n : preset_n;
+  assign iso   = sequenced ? sequenced_iso : !preset_n;
+
   // Completion monitor
   logic [1:0] checking_before;
   longint unsigned started_at[2];
@@ -82,9 +92,9 @@ module tb_lbs_bvn_check;
       .ev_t  (lbs_bvn_ev_t)
   ) dut (
       .clk          (clk),
-      .por_n        (preset_n),
+      .por_n        (por_n),
       .preset_n     (preset_n),
-      .iso          (!preset_n),
+      .iso          (iso),
       .tbl_cfg      (tbl_cfg),
       .check_start  (check_start),
       .bank_clear   (bank_clear),
@@ -292,7 +302,7 @@ module tb_lbs_bvn_check;
   // ---------------------------------------------------------------------------------------------
 
   always @(negedge clk) begin
-    if (preset_n) begin
+    if (preset_n && !iso) begin
       for (int b = 0; b < 2; b++) begin
         if (!checking_before[b] && bank_checking[b]) begin
           started_at[b] = cycle;
@@ -381,6 +391,20 @@ module tb_lbs_bvn_check;
     end else begin
       checking_before = '0;
     end
+  end
+
+  // Finished checks, counted by the isolation of their last cycle. A check that finishes while
+  // isolated must leave its result untaken.
+  int unsigned open_done;
+  int unsigned isolated_done;
+  logic iso_before;
+
+  always @(negedge clk) begin
+    if (preset_n && ev.check_done) begin
+      if (iso_before) isolated_done++;
+      else open_done++;
+    end
+    iso_before = iso;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -955,6 +979,187 @@ module tb_lbs_bvn_check;
     if (!bank_ready[1] || bank_ready[0]) fail("banks after reset and a new check");
   endtask
 
+  // Results that the datapath must see through a register reset, from the reference
+  logic [1:0] expect_ready;
+  lbs_bvn_cause_e expect_cause[2];
+  lbs_bvn_plan_t expect_plan[2];
+  int unsigned held_compares;
+
+  function automatic void expect_result(int bank, result_t want);
+    expect_ready[bank] = want.cause == LBS_BVN_OK;
+    expect_cause[bank] = want.cause;
+    expect_plan[bank]  = want.plan;
+  endfunction
+
+  function automatic void expect_cleared(int bank);
+    expect_ready[bank] = 1'b0;
+    expect_cause[bank] = LBS_BVN_OK;
+    expect_plan[bank]  = '0;
+  endfunction
+
+  function automatic void compare_results(string when);
+    held_compares++;
+    for (int b = 0; b < 2; b++) begin
+      if (bank_ready[b] !== expect_ready[b] || cause[b] !== expect_cause[b])
+        fail($sformatf(
+             "%s: bank %0d ready %b cause %s, expected %b %s",
+             when,
+             b,
+             bank_ready[b],
+             cause[b].name(),
+             expect_ready[b],
+             expect_cause[b].name()
+             ));
+      if (plan[b] !== expect_plan[b]) fail($sformatf("%s: bank %0d plan changed", when, b));
+    end
+  endfunction
+
+  // Bank 0 with an accepted plan and bank 1 with a refused table
+  task automatic prepare_banks();
+    longint frame;
+    random_table(0, $urandom_range(N / 4), MAX_ENTRIES / 8, frame);
+    check_bank(0);
+    expect_result(0, reference(0));
+    random_table(1, 0, MAX_ENTRIES / 8, frame);
+    tbl_cfg[1].bvn_len = tbl_cfg[1].bvn_len + LBS_FLEN_W'(N);
+    check_bank(1);
+    expect_result(1, reference(1));
+    if (!expect_ready[0] || expect_ready[1]) fail("bench tables not accepted and refused");
+    compare_results("before the reset");
+  endtask
+
+  // A register reset as the reset sequencer runs it: isolation from now on, the reset lead
+  // cycles later, and the lift trail cycles after the release. The configuration reads its
+  // reset value from the reset on, so the lift drops both banks in the cycle after it.
+  task automatic sequenced_reset(int lead, int held, int trail);
+    sequenced_iso = 1'b1;
+    compare_results("first isolated cycle");
+    for (int i = 0; i < lead; i++) begin
+      step();
+      compare_results("isolated before the reset");
+    end
+
+    preset_n   = 1'b0;
+    tbl_cfg[0] = '0;
+    tbl_cfg[1] = '0;
+    #1;
+    compare_results("reset asserted");
+    for (int i = 0; i < held; i++) begin
+      step();
+      compare_results("in reset");
+    end
+
+    preset_n = 1'b1;
+    for (int i = 0; i < trail; i++) begin
+      step();
+      compare_results("isolated after the release");
+    end
+
+    sequenced_iso = 1'b0;
+    compare_results("lift cycle");
+    step();
+    expect_cleared(0);
+    expect_cleared(1);
+    compare_results("cycle after the lift");
+    if (bank_checking != '0) fail("a bank under check after the register reset");
+  endtask
+
+  // Register resets with power-on and isolation apart, as lbs_top drives them
+  task automatic test_reg_reset();
+    int done_before;
+    int unsigned isolated_before;
+    int unsigned open_before;
+    int finish_steps;
+    lbs_tbl_cfg_t saved;
+    longint frame;
+
+    sequenced = 1'b1;
+
+    // Plain resets, with the reset two or three cycles into the isolation
+    for (int lead = 2; lead <= 3; lead++) begin
+      for (int trail = 2; trail <= 5; trail += 3) begin
+        prepare_banks();
+        sequenced_reset(lead, 4 + $urandom_range(20), trail);
+      end
+    end
+
+    // A check start from a write accepted in the cycle before the isolation. The old plan is
+    // kept, the check dies with the reset and gives no result.
+    prepare_banks();
+    done_before = done_count[0];
+    isolated_before = isolated_done;
+    check_start[0] = 1'b1;
+    sequenced_reset(2, 6, 3);
+    step(MAX_ENTRIES + 80);
+    if (done_count[0] != done_before || isolated_done != isolated_before || bank_ready[0])
+      fail("a check started at the isolation gave a result");
+
+    // A check that ends just before or during the isolation. The check time is fixed by
+    // granting every read.
+    grant_percent = 100;
+    prepare_banks();
+    random_table(1, 0, MAX_ENTRIES / 8, frame);
+    saved = tbl_cfg[1];
+    open_before = open_done;
+    start_check(1);
+    finish_steps = 0;
+    while (open_done == open_before && finish_steps < 100_000) begin
+      step();
+      finish_steps++;
+    end
+    step(2);
+    expect_result(1, reference(1));
+    compare_results("check before the sweep");
+    isolated_before = isolated_done;
+    for (int k = finish_steps - 4; k <= finish_steps + 1; k++) begin
+      random_table(0, 0, MAX_ENTRIES / 8, frame);
+      check_bank(0);
+      expect_result(0, reference(0));
+      tbl_cfg[1]  = saved;
+      open_before = open_done;
+      start_check(1);
+      step(k);
+
+      // A done event now comes from the cycle before the isolation, whose result is taken
+      if (open_done != open_before || ev.check_done) expect_result(1, reference(1));
+      else expect_cleared(1);
+      sequenced_reset(2, 5, 2);
+    end
+    if (isolated_done == isolated_before) fail("no check ended while isolated");
+
+    // Power-on in the middle of a register reset clears the results at once, and its release
+    // under isolation keeps them cleared
+    prepare_banks();
+    sequenced_iso = 1'b1;
+    step(2);
+    preset_n   = 1'b0;
+    tbl_cfg[0] = '0;
+    tbl_cfg[1] = '0;
+    step(2);
+    compare_results("register reset before power-on");
+    sequenced_por_n = 1'b0;
+    #1;
+    expect_cleared(0);
+    expect_cleared(1);
+    compare_results("power-on");
+    step(3);
+    sequenced_por_n = 1'b1;
+    step(2);
+    preset_n = 1'b1;
+    step(3);
+    compare_results("power-on released while isolated");
+    sequenced_iso = 1'b0;
+    step();
+    compare_results("after power-on");
+
+    // A check started in the first cycle after the lift works
+    random_table(0, 0, MAX_ENTRIES / 8, frame);
+    check_bank(0);
+    if (!bank_ready[0]) fail("check after the register reset refused");
+    $display("%0d held-result compares, %0d checks ended while isolated", held_compares,
+             isolated_done);
+  endtask
+
   initial begin
     #(10 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: test did not finish");
@@ -962,6 +1167,9 @@ module tb_lbs_bvn_check;
 
   initial begin
     preset_n = 1'b0;
+    sequenced = 1'b0;
+    sequenced_por_n = 1'b1;
+    sequenced_iso = 1'b0;
     check_start = '0;
     bank_clear = '0;
     rd_gnt = 1'b0;
@@ -999,6 +1207,7 @@ module tb_lbs_bvn_check;
       "excluded": test_excluded();
       "random": test_random();
       "reset": test_reset();
+      "reg_reset": test_reg_reset();
       "model": test_model();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
