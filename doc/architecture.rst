@@ -388,7 +388,11 @@ software's READY bit falls or the mode leaves BvN, the check is dropped in the s
 
 The check, its plans and the ready state are in the register reset domain, so they survive a
 datapath reset. A check that is started during a datapath reset, or that is running when one
-begins, goes on reading its words and ends with its result as usual. The register block takes a
+begins, goes on reading its words and ends with its result as usual. The datapath reads the plans
+and ready flags, and it must see a register reset as one change at the edge where isolation lifts.
+So the results are reset only at power-on and hold while the register block is isolated. In the
+first cycle after the lift the configuration reads its reset value, which drops both banks at the
+same edge at which the datapath takes its new copy of the configuration. The register block takes a
 BvN bank's READY, CHECKING, cause and signature straight from the check. lbs_sched_tbl keeps a
 ready view of its own for picking banks, but it is built from the datapath's copy of the
 configuration, which reads zero while the datapath is in reset, so the registers never see it.

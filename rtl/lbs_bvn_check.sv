@@ -599,11 +599,11 @@ module lbs_bvn_check
   // Bank results
   for (genvar b = 0; b < 2; b++) begin : gen_bank_checks
     a_ready_ok :
-    assert property (@(posedge clk) disable iff (!preset_n)
+    assert property (@(posedge clk) disable iff (!por_n)
         bank_ready[b] |-> cause[b] == LBS_BVN_OK && plan[b].ok)
     else $error("ready bank %0d without an accepted plan", b);
     a_plan_cleared :
-    assert property (@(posedge clk) disable iff (!preset_n) !bank_ready[b] |-> plan[b] == '0)
+    assert property (@(posedge clk) disable iff (!por_n) !bank_ready[b] |-> plan[b] == '0)
     else $error("plan of bank %0d kept while not ready", b);
     a_ready_not_checking :
     assert property (@(posedge clk) disable iff (!preset_n || iso)

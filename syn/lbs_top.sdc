@@ -25,7 +25,9 @@ set_input_delay -clock clk -reference_pin $reference -min $in_min $data_inputs
 set_output_delay -clock clk -reference_pin $reference -max $out_max [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min $out_min [all_outputs]
 
-# Both reset inputs are synchronized by two registers before any use, so their paths are false
+# Both reset inputs are synchronized by two registers before any use, so their paths are false.
+# Their OR (power-on) also resets the sequencers and the table check's results directly. Those
+# flops are held by the register block's isolation while it is released.
 set_input_delay -clock clk -max $in_max $reset_inputs
 set_input_delay -clock clk -min $in_min $reset_inputs
 set_false_path -from $reset_inputs
