@@ -980,8 +980,10 @@ ignored in ``FENCE_SET`` and ``FENCE_CLEAR``. It reads 1 in ``PEER_UP`` and 0 in
    * - joining
      - up
      - At the first slot of frame F, if a good status cell from *p* announced rejoin frame F before
-       it began. If *p* announced nothing, at the first frame start that comes at least λ + 2
-       slots after the receive slot of a good cell from *p* in service.
+       it began. If *p* announced nothing, at the first frame start *f* (on the transmit count)
+       with *f* − *r* ≥ λ + 2, where *r* is the receive slot of a good cell from *p* in service. At
+       λ = 1 a good cell of receive slot 61 brings *p* up at a frame start in transmit slot 64, and
+       one of receive slot 62 does not.
    * - up, joining
      - down
      - The heard flag is set and no good cell has come from *p* for 2N receive slots.
@@ -1754,10 +1756,12 @@ Turning the mode on
 payload bytes, the last 11 bytes being kept for the request block. The bit takes effect once the
 packer holds no open cell of more than 229 bytes and the cell buffer holds no such cell, and only
 while ``LAMBDA`` is at most λ\ :sub:`max`. ``CIOQ_STATUS.ACTIVE`` shows that it is in effect, and
-``CIOQ_STATUS.LONG_CELLS`` counts the long cells still queued. Clearing ``EN`` takes effect at once.
-Until the bit is in effect the node sends no blocks, is not a voter, and a CIOQ bank is not ready
-for it, so a frame that picks a CIOQ bank is a frame without a table (``CNT_TABLE_MISS``). Frame and
-BvN frames run as before with the bit in effect.
+``CIOQ_STATUS.LONG_CELLS`` counts the long cells still queued. Clearing ``EN`` takes effect at once,
+in cycle *a* + 2 of a write whose access ends in cycle *a*, but a block is made three slots ahead of
+its cell, so the first-stage cells of slots that start up to cycle *a* + 7 still carry one. Until the
+bit is in effect the node sends no blocks, is not a voter, and a CIOQ bank is not ready for it, so a
+frame that picks a CIOQ bank is a frame without a table (``CNT_TABLE_MISS``). Frame and BvN frames
+run as before with the bit in effect.
 
 The long cells drain only while the input stage serves them, so software sets ``EN`` while a frame
 or BvN table is in use and switches to a CIOQ bank once ``ACTIVE`` reads 1 at every node. For
@@ -2298,9 +2302,9 @@ Concurrent requests
      - Refused with ``PSLVERR``, nothing changes and ``CNT_WRITE_REFUSED`` counts it. The same
        write to an active frame table is accepted and applies from the next pick.
    * - ``CIOQ_CTRL.EN`` cleared while a CIOQ bank is in use
-     - Takes effect at once. The bank is not ready from the cycle after the access, so ``READY``
-       reads 0 and the next frame that picks it is a frame without a table. An arm of its length
-       is refused from then on.
+     - The bank is not ready from the cycle after the access, so ``READY`` reads 0 and the next
+       frame that picks it is a frame without a table. An arm of its length is refused from then
+       on. The bit itself leaves effect as given in `Turning the mode on`_.
    * - APB write to a BvN table, or of its configuration, while its check runs
      - The write takes effect and the check ends without a result. The table stays not ready
        until ``READY`` is written 1 again.
