@@ -550,7 +550,7 @@ def main():
                         help="decompose this rate pattern")
     parser.add_argument("--psi", help="decompose this Psi, rows split by ';', e.g. '40,50;10,40'")
     parser.add_argument("--table", choices=("skewed", "full", "h1024", "random"),
-                        help="a table of this shape for the selector alone, no decomposition")
+                        help="a table of this shape, made without a decomposition")
     parser.add_argument("--load", default="0.9", help="load as a decimal or a fraction")
     parser.add_argument("--exclude", default="",
                         help="nodes left out as input, output and intermediate, e.g. 5 or 3,17")
@@ -575,10 +575,9 @@ def main():
         if args.table:
             if args.seed is None:
                 raise BvnError("a --table shape needs a --seed")
-            if args.schedule:
-                raise BvnError("a --table shape has no Psi, so no schedule")
-            psi = None
             table = synthetic_table(nodes, frame, excluded, args.table, args.seed, limit)
+            # The rates it serves stand for Psi in the expanded schedule
+            psi = table.served()
             kind, seed = "table_" + args.table, args.seed
         else:
             if args.psi:

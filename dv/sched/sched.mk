@@ -43,7 +43,8 @@ BVN_SETS := \
 	32:65536:table-skewed:-:1:- 32:32768:table-skewed:-:1:- 32:65536:table-full:-:1:- \
 	32:65536:table-h1024:-:1:- \
 	32:65536:table-random:-:1:- 32:65536:table-random:-:2:- 32:65536:table-random:-:3:- \
-	32:4096:uniform:5:-:- 32:2048:table-random:3,17,30:4:-
+	32:4096:uniform:5:-:- 32:2048:table-random:3,17,30:4:- \
+	32:256:table-random:-:209:sched
 
 bvn_word = $(word $(2),$(subst :, ,$(1)))
 bvn_source = $(if $(filter table-%,$(1)),--table $(patsubst table-%,%,$(1)),--pattern $(1))
