@@ -155,6 +155,9 @@ module `LBS_TB_MODULE;
   bit expect_cut_through = 0;
   longint traffic_stop_slot = 0;
 
+  // Stand-ins take epochs and switches from the testbench's timebase, as in CIOQ tests
+  bit stand_ins_timed = 0;
+
   // Counter totals over all nodes that a fault test expects, -1 for any amount, and exact
   // values of single nodes, keyed node * 1024 + counter
   longint expected_totals[int];
@@ -694,6 +697,7 @@ module `LBS_TB_MODULE;
           "flush_fence", "ram_error", "reg_alone", "enable_off", "relock_count", "egress_bound",
           "table_reg_reset":
       ;
+      "bvn_reg_reset": stand_ins_timed = 1;
       "efficiency", "silent_peer", "busy_peer", "settled_backlog": ;
       "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
           "bvn_peer_dies":

@@ -356,15 +356,14 @@ function automatic void check_lag_bounds(lbs_tb_schedule expanded);
            worst_lag, worst_bound);
 endfunction
 
-// The table of +bvn_sequence into bank 0 at bring-up, checked before the node is enabled
-task automatic load_cold_bvn(int unsigned node);
-  lbs_tb_bvn_table source;
-  source = bvn_cold;
+// A BvN table into bank 0, checked before the node is enabled: the table of +bvn_sequence at
+// bring-up, or the one a node is programmed with again after a register reset
+task automatic load_bank0_bvn(int unsigned node, lbs_tb_bvn_table source, int unsigned epoch);
   if (node == 0) check_lag_bounds(source.expanded);
   bvn_write_bank(node, 0, source, source.entries, source.frame_len);
-  bvn_write_cfg(node, 0, initial_epoch, source.entries, 1);
+  bvn_write_cfg(node, 0, epoch, source.entries, 1);
   bvn_expect_ready(node, 0, source);
-  expected_sig[sig_key(node, initial_epoch)] = (longint'(1) << 32) | longint'(source.signature);
+  expected_sig[sig_key(node, epoch)] = (longint'(1) << 32) | longint'(source.signature);
 endtask
 
 // Back to the frame schedule of the test in bank 0, under a new epoch

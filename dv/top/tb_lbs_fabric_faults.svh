@@ -43,6 +43,7 @@ task automatic run_scenario();
     "relock_count": relock_count();
     "egress_bound": egress_bound();
     "table_reg_reset": table_reg_reset();
+    "bvn_reg_reset": bvn_reg_reset();
     "bvn_exact", "bvn_modes", "bvn_rebank", "bvn_refused", "bvn_reset", "bvn_lock",
         "bvn_peer_dies":
     bvn_scenario();

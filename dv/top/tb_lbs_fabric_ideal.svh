@@ -5,10 +5,8 @@ initial begin
   node.core.strict = strict_classes;
   node.core.quantum = quantum;
   node.core.table_row = new[schedule.frame_len];
-  if (cioq != null) begin
-    node.core.cioq = cioq;
-    node.core.timebase = timebase;
-  end
+  if (cioq != null) node.core.cioq = cioq;
+  if (cioq != null || stand_ins_timed) node.core.timebase = timebase;
   for (int p = 0; p < schedule.frame_len; p++) node.core.table_row[p] = schedule.entry[i][p];
   if (bvn_cold != null) begin
     int odd_one;

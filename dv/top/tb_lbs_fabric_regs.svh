@@ -5,7 +5,8 @@ function automatic logic [31:0] cnt_addr(int unsigned index);
 endfunction
 
 // Everything the tests rely on is written, so no register keeps its reset value by accident
-task automatic configure_node(int unsigned node);
+task automatic configure_node(int unsigned node, lbs_tb_bvn_table bvn_table = null,
+                              int unsigned bvn_epoch = 0);
   logic [31:0] build;
   logic [31:0] ctrl;
   int unsigned reserve;
@@ -38,8 +39,10 @@ task automatic configure_node(int unsigned node);
                   8'(quantum[7]), 8'(quantum[6]), 8'(quantum[5]), 8'(quantum[4])});
 
   // Schedule row into table 0, epoch 0, or this node's words of a BvN table
-  if (bvn_cold != null) begin
-    load_cold_bvn(node);
+  if (bvn_table != null) begin
+    load_bank0_bvn(node, bvn_table, bvn_epoch);
+  end else if (bvn_cold != null) begin
+    load_bank0_bvn(node, bvn_cold, initial_epoch);
   end else begin
     for (int p = 0; p < schedule.frame_len; p++) begin
       logic [31:0] entry;
