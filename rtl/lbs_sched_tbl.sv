@@ -522,7 +522,9 @@ module lbs_sched_tbl
   // Stop triggers. A pick error counts only for a slot the input stage would have used, because
   // after a jump in time the selector runs without a restart until the next frame, where the
   // input role starts again. The selector flags an uncorrectable fetched entry together with the
-  // pick that would have used it, so both belong to the slot in the mask stage.
+  // pick that would have used it, so both belong to the slot in the mask stage. A register reset
+  // takes the plan away at the lift, where the cleared enable takes the node out of service a
+  // cycle before the selector's first pick without a plan, so only a node in service stops.
   logic pick_stop;
   logic fetch_stop;
   logic ded_trigger;
@@ -532,7 +534,7 @@ module lbs_sched_tbl
   logic sig_new;
 
   always_comb begin
-    pick_stop = mask_bvn && mask_ok && pick_valid && pick.err;
+    pick_stop = mask_bvn && mask_ok && pick_valid && pick.err && in_service;
     fetch_stop = bvn_ev.ded && mask_bvn && in_service;
     ded_trigger = pick_stop || fetch_stop;
     stop_now = ded_trigger && (mask_epoch_slot == ahead.epoch_slot);
