@@ -1031,29 +1031,27 @@ module tb_lbs_bvn_check;
   // A register reset as the reset sequencer runs it: isolation from now on, the reset lead
   // cycles later, and the lift trail cycles after the release. The configuration reads its
   // reset value from the reset on, so the lift drops both banks in the cycle after it.
+  task automatic steps_compared(int count, string when);
+    for (int i = 0; i < count; i++) begin
+      step();
+      compare_results(when);
+    end
+  endtask
+
   task automatic sequenced_reset(int lead, int held, int trail);
     sequenced_iso = 1'b1;
     compare_results("first isolated cycle");
-    for (int i = 0; i < lead; i++) begin
-      step();
-      compare_results("isolated before the reset");
-    end
+    steps_compared(lead, "isolated before the reset");
 
     preset_n   = 1'b0;
     tbl_cfg[0] = '0;
     tbl_cfg[1] = '0;
     #1;
     compare_results("reset asserted");
-    for (int i = 0; i < held; i++) begin
-      step();
-      compare_results("in reset");
-    end
+    steps_compared(held, "in reset");
 
     preset_n = 1'b1;
-    for (int i = 0; i < trail; i++) begin
-      step();
-      compare_results("isolated after the release");
-    end
+    steps_compared(trail, "isolated after the release");
 
     sequenced_iso = 1'b0;
     compare_results("lift cycle");
