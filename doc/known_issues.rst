@@ -62,7 +62,9 @@ Missed targets
   33 cells deep from ``arrive_queue_q``, on RTL unchanged since the third run. The sixth (commit
   ecd9d7b), whose only change is in the table check and the selector's ports, has eleven failing
   groups, the worst -266.0 ps into the same counts and -230.0 ps from the VOQ's link stage into
-  ``second_q``, with the estimate met by 10 ps.
+  ``second_q``, with the estimate met by 10 ps. The seventh (commit ad384d0), which adds one term to
+  the schedule table's stop, has those met and one group failing, -124.7 ps into ``written_q`` of
+  the packer's partial-cell RAM, with the estimate met by 50 ps.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32

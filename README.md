@@ -245,9 +245,11 @@ mends of the table read port and the request blocks, has one failing group inste
 the per-destination cell counts of lbs_voq, whose RTL did not change, with the estimate met by
 37 ps. The run of commit ecd9d7b, whose table check keeps its results through a register reset,
 has eleven failing groups, the worst -266.0 ps into the same counts, in units other than the
-selector whose RTL did not change, with the estimate met by 10 ps. The N = 8 layout build is laid out unit by
-unit, because as a whole it synthesizes to 719,699 cells (`make pnr-synth-lbs_top`, commit
-ecd9d7b). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+selector whose RTL did not change, with the estimate met by 10 ps. The run of commit ad384d0, in
+which a pick error stops the input stage only while the node is in service, has one, -124.7 ps
+into the packer's partial-cell RAM, with the estimate met by 50 ps. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 719,227 cells (`make pnr-synth-lbs_top`, commit
+ad384d0). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
@@ -255,7 +257,7 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 |---|---|---|---|---|---|---|
 | lbs_slot_sel | 1,912 | 165.8 / 28.2 | 791.5 / 16.8 | 0 | proved | 3dffecc |
 | lbs_slot_timer | 6,107 | 44.8 / 12.3 | 238.2 / 13.4 | 0 | proved | a1b4d3f |
-| lbs_sched_tbl | 9,946 | 96.4 / 20.8 | 262.3 / 18.0 | 0 | proved | be33970 |
+| lbs_sched_tbl | 10,027 | 76.1 / 21.4 | 248.5 / 14.9 | 0 | proved | ad384d0 |
 | lbs_csr | 16,843 | 102.8 / 12.8 | 362.2 / 12.7 | 0 | proved | 799112b |
 | lbs_cioq_sched | 20,733 | 341.7 / 17.6 | 866.4 / 15.4 | 0 | proved | dfb49cd |
 | lbs_bvn_sel | 41,009 | 634.0 / 16.3 | 1,012.9 / 13.9 | 0 | proved | ecd9d7b |
@@ -272,7 +274,7 @@ and have not been laid out again. The other units' RTL is that of their rows, ap
 assertions, which synthesis does not read.
 
 
-The synthesized layout build of commit ecd9d7b (719,699 cells) passes the power-on test and the
+The synthesized layout build of commit ad384d0 (719,227 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
