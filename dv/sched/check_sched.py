@@ -91,12 +91,17 @@ def check_words(options, entries, psi_words):
     usable = frame if exclude is None else frame - frame // nodes
     if np.any(psi.sum(axis=0) > usable) or np.any(psi.sum(axis=1) > usable):
         errors.append("a row or column of Psi exceeds the usable positions")
-    rates = expected_rates(options["pattern"], nodes, load, exclude)
-    for i in range(nodes):
-        for k in range(nodes):
-            exact = rates[i, k] * usable
-            if abs(psi[i, k] - exact) >= 1:
-                errors.append(f"Psi({i},{k}) = {psi[i, k]} is not a rounding of {float(exact)}")
+    # A schedule expanded from a synthetic BvN table has no rate pattern: its Psi is the table's
+    # served counts, which check_bvn.py compares with the table itself.
+    if "pattern" in options:
+        rates = expected_rates(options["pattern"], nodes, load, exclude)
+        for i in range(nodes):
+            for k in range(nodes):
+                exact = rates[i, k] * usable
+                if abs(psi[i, k] - exact) >= 1:
+                    errors.append(f"Psi({i},{k}) = {psi[i, k]} is not a rounding of {float(exact)}")
+    elif "table" not in options:
+        errors.append("the generator command names neither a rate pattern nor a table")
 
     # Degraded schedules leave the node out in all three roles
     if exclude is not None:
