@@ -487,6 +487,7 @@
     longint base;
     longint end_cycle;
     longint dp_iso;
+    longint power_on;
     longint last_rise;
     int unsigned hold;
     int unsigned gap;
@@ -517,12 +518,20 @@
              apb_done_cycle, gap, preg_first);
     preg_drive_resets(base, hold);
 
-    // The node serves stop_at the lift, or up to the isolation of a datapath reset before it
+    // The node serves up to the lift, or up to the isolation of a datapath reset before it. When
+    // the two lows overlap, the second fall is a power-on and stops the port in its own cycle.
     dp_iso = preg_at[2] >= 0 ? preg_at[2] + ISOLATED_AFTER : -1;
+    power_on = -1;
+    if (preg_at[2] >= 0 && preg_at[2] < preg_at[1] && preg_at[0] < preg_at[3]) begin
+      power_on = preg_at[0] > preg_at[2] ? preg_at[0] : preg_at[2];
+      $display("resets overlap: power-on in cycle %0d", power_on);
+    end
     end_cycle = earlier(preg_at[1] + LIFT_MIN - 1, dp_iso >= 0 ? dp_iso - 2 : -1);
+    end_cycle = earlier(end_cycle, power_on >= 0 ? power_on - 1 : -1);
     sig_check_to = end_cycle;
     full_to = earlier(preg_at[1] + LIFT_MIN - 1, preg_at[2] >= 0 ? preg_at[2] - 1 : -1);
-    quiet_from = earlier(preg_at[1] + LIFT_MAX + 4, dp_iso);
+    full_to = earlier(full_to, power_on >= 0 ? power_on - 1 : -1);
+    quiet_from = earlier(earlier(preg_at[1] + LIFT_MAX + 4, dp_iso), power_on);
     quiet_to = FOREVER;
     sos_quiet_from = 0;
 
