@@ -2218,7 +2218,13 @@ Resets
 ------
 
 The two reset inputs may be asserted together or alone. Asserted together (power-on) they reset
-everything at once. A lone reset is a normal operation with the clock running, and it must be held
+everything at once. A reset input that falls while the other one is still low makes a power-on as
+well, from the edge at which it falls. The logic of both domains is then reset at once, without the
+synchronizer and isolation steps below, so no port completes a transfer from that cycle on and a
+cell on the fabric transmit port can be cut after its first cycle. We cannot tell this case from a
+true power-on, because the history that would tell them apart is held in flops that have no known
+value at power-up. Each domain then leaves reset with the rise of its own input, as in steps 3 and
+4 below. A lone reset is a normal operation with the clock running, and it must be held
 low for at least 4 cycles. Each domain has a sequencer that works as follows:
 
 1. The reset input passes a two-flop synchronizer, and 3 to 4 cycles after it falls the domain is
@@ -2239,7 +2245,7 @@ transfer normally. At ingress, the first beat taken after a datapath reset start
 before isolation. Those earlier beats are lost with the rest of the node's buffers.
 
 The fabric transmit port stops as a whole. When ``rst_n`` changes with the clock and is first low in
-cycle *c*, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2 the port behaves as
+cycle *c* while ``preset_n`` is high, the datapath is isolated from cycle *c* + 3. In cycles *c* to *c* + 2 the port behaves as
 if no reset were coming, with the marker and cells of the node's current state. From cycle *c* + 3
 ``fab_tx_sos`` and ``fab_tx_valid`` are both low, through the internal reset, the release and
 initialization, and they stay low until the node is syncing again, which it cannot be before the
