@@ -35,15 +35,6 @@ Failing tests
   be heard is vetoed, at every node alike. It changes the transmit and liveness rules of both modes
   and is not built.
 
-* ``top_preg_overlap_reg_first``: passes in the simulator but fails in the coverage run in
-  Verilator. With ``preset_n`` low first and ``rst_n`` falling in cycle *c* = 1556, the node sends
-  no cell in its match slot launched in cycle *c* + 2, where the specification still has the port
-  behave as if no reset were coming. The earlier reset tests check the same rule in both
-  simulators and pass. Whether the test's forked reset driver acts a cycle earlier in Verilator or
-  the design isolates a cycle early there was not run down.
-* ``top_preg_overlap_reg_first_min``: the same in the minimal build, with *c* = 1484 and the
-  launch in cycle 1486.
-
 Missed targets
 --------------
 
