@@ -94,9 +94,9 @@ This is version 1.1. The targets it misses and its known weaknesses are listed i
 
 ## Measured results
 
-Figures from `make test` (simulation) and `make coverage` in the CI run of commit 9429916. The
-four-node tests join four reduced nodes at N = 4 through a behavioral cyclic fabric with a fabric
-latency of one slot. Delay counts from a cell's
+The simulation figures below are from `make test` in the CI run of commit f810e6e, and the
+coverage rows name their own run. The four-node tests join four reduced nodes at N = 4 through a
+behavioral cyclic fabric with a fabric latency of one slot. Delay counts from a cell's
 append to its VOQ to its acceptance at the output, and the target is T + 2N − 1
 slots plus 32 cycles.
 
@@ -115,9 +115,9 @@ own cells included.
 | Test | Traffic | Worst delay | Target |
 |---|---|---|---|
 | `top_delay_uniform_t64` | uniform, T = 64, load 0.9 | 277 cycles | 286 cycles |
-| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 251 cycles | 286 cycles |
+| `top_delay_diag_t64` | diagonal, T = 64, load 0.9 | 252 cycles | 286 cycles |
 | `top_delay_uniform_t320` | uniform, T = 320, load 0.9 | 773 cycles | 798 cycles |
-| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 641 cycles | 798 cycles |
+| `top_delay_diag_t320` | diagonal, T = 320, load 0.9 | 643 cycles | 798 cycles |
 
 In every delay test each second-stage cell arrived at
 exactly its shadow crossbar's departure slot plus the output's fixed offset, within 2N slots of
@@ -138,8 +138,10 @@ entry's own periods T_b/w_h. Every entry was used exactly w_h times in every fra
 | skewed, one entry of 32,768 and 1,000 light ones | 1,001 | 2.287 periods | 4 periods | `make test T=bvn_sel_skewed` |
 | one entry of full weight 65,536 | 1 | 0 periods | 4 periods | `make test T=bvn_sel_full` |
 | 1,024 entries | 1,024 | 2.253 periods | 4 periods | `make test T=bvn_sel_h1024` |
-| random tables, three seeds | 276, 116, 488 | 2.235, 2.224, 2.202 periods | 4 periods | `make test T=bvn_sel_random` |
+| random tables, three seeds | 276, 116, 488 | 2.235, 2.224, 2.202 periods | 4 periods | `make test T=bvn_sel_random_s` |
+| random rate matrix, load 0.9, T_b = 65,536 | 690 | 1.985 periods | 4 periods | `make test T=bvn_sel_random_psi` |
 | uniform without node 5, T_b = 4,096 | 556 | 1.897 periods | 4 periods | `make test T=bvn_sel_excluded_x5` |
+| the same, from a random initial state | 556 | 1.897 periods | 4 periods | `make test T=bvn_sel_random_init` |
 
 In the fabric tests lbs_top nodes switch from a frame table to BvN tables of the schedule tool, and
 the shadow crossbar is fed the model's selector sequence. Every cell reached its output at exactly
@@ -154,8 +156,8 @@ frame after the first.
 | diagonal, load 0.9 | N = 4, 256 | 57 cycles | 37 cycles | exact in 14 frames | `make test T=top_bvn_n4_diagonal` |
 | uniform, load 0.9 | N = 8, 512 | 99 cycles | 143 cycles | exact in 10 frames | `make test T=top_bvn_n8_uniform` |
 | diagonal, load 0.9 | N = 8, 512 | 67 cycles | 45 cycles | exact in 10 frames | `make test T=top_bvn_n8_diagonal` |
-| uniform, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 1,883 cycles | 553 cycles | | `make test T=top_bvn_uniform_t2048` |
-| diagonal, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 163 cycles | 33 cycles | | `make test T=top_bvn_diag_t2048` |
+| uniform, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 1,841 cycles | 545 cycles | | `make test T=top_bvn_uniform_t2048` |
+| diagonal, load 0.9, full-size node and 31 behavioral peers | N = 32, 2,048 | 161 cycles | 33 cycles | | `make test T=top_bvn_diag_t2048` |
 
 The full-size tests use T_b = 2,048, which sets rates in steps of 1/2,048 of the link, finer than
 any frame table, and keeps each run under a minute for CI. The tests of mode changes, refused
@@ -169,7 +171,7 @@ schedule tool (`dv/sched/lbs_cioq.py`), whose N copies of the scheduler exchange
 lost cells, dying and resetting peers, excluded nodes and a corrupted peer. One test also gives the
 unit a second block from one sender in a window, whose later parts it must ignore. Every pick,
 request matrix, matching, request block, event count and voter state of the unit equals the model's
-in each of its 22 tests (`make test T=cioq_sched`). In the fabric tests four or eight lbs_top nodes
+in each of its 29 tests (`make test T=cioq_sched`). In the fabric tests four or eight lbs_top nodes
 switch from a frame table to a CIOQ bank, and a shadow CIOQ crossbar of the testbench runs the
 specified arbiter and agreement from its own queue account. Every matching of every node equals the
 shadow's and is maximal over its requests, and every cell reaches its output at its shadow match
@@ -196,8 +198,7 @@ other, and every cell with its shadow match slot plus D(k). No conflict was coun
 A CIOQ frame is 2,048 slots there, the shortest of at least 64 rounds, and each exact run covers 8
 CIOQ frames from the second one on. On a shared machine the uniform run took 591 s with the
 model's build and the diagonal and random runs 280 s each, so longer runs would not fit the CI
-budget of about ten minutes a test. The figures below are from one run of each make target on
-the testbench of commit 8e521e7.
+budget of about ten minutes a test. The figures below are from the CI run of commit f810e6e.
 
 | Test, N = 32 | Measured | Target | Make target |
 |---|---|---|---|
@@ -213,13 +214,13 @@ The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_rando
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,065 cells) | at least 95% | `make test T=top_efficiency_t64` |
-| The same without packing, to show the check can fail | 87.57% | must miss | `make test T=top_efficiency_nopack` |
-| Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 22 and 20 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
+| Fabric payload bytes carrying packet data at the full-size node's transmit port, backlogged 64 to 1,518-byte packets | 100.00% (1,043 cells) | at least 95% | `make test T=top_efficiency_t64` |
+| The same without packing, to show the check can fail | 87.83% | must miss | `make test T=top_efficiency_nopack` |
+| Backlogged pair served exactly ψ_ik cells in every frame after it filled, N = 32, T = 64 | exact in 21 and 19 frames (ψ = 43, 14) | exact | `make test T=top_backlog_settled_t64` |
 | The same at T = 320 | exact in 17 frames each (ψ = 216, 72) | exact | `make test T=top_backlog_settled_t320` |
 | Backlogged pair served exactly ψ_ik cells in every frame after the first, queue kept backlogged from its first frame, N = 32, T = 64 | exact in 22 frames (ψ = 14) | exact | `make test T=top_backlog_t64` |
 | The same at T = 320 | exact in 17 frames (ψ = 72) | exact | `make test T=top_backlog_t320` |
-| Payload efficiency with the flush timeout at its reset value (256 cycles) | 97.91% (1,504 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
+| Payload efficiency with the flush timeout at its reset value (256 cycles) | 97.87% (1,492 cells) | at least 95% | `make test T=top_efficiency_flush_t64` |
 | Silent peer declared down, N = 32 | g + 65 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_silent_peer` |
 | Peer dying under full load, N = 32 | g + 64 slots, no word sent toward it after | within 2N + 2 = 66 slots | `make test T=top_busy_peer_dies` |
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
