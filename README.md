@@ -196,9 +196,9 @@ row's grants, all from the shadow's copy of the scheduler for each of them. The 
 requests, matchings and blocks are compared with its own copy, the copies of all voters with each
 other, and every cell with its shadow match slot plus D(k). No conflict was counted in any run.
 A CIOQ frame is 2,048 slots there, the shortest of at least 64 rounds, and each exact run covers 8
-CIOQ frames from the second one on. On a shared machine the uniform run took 591 s with the
-model's build and the diagonal and random runs 280 s each, so longer runs would not fit the CI
-budget of about ten minutes a test. The figures below are from the CI run of commit f810e6e.
+CIOQ frames from the second one on. In the CI run of commit f810e6e, on eight cores shared with
+the other CI jobs, the uniform run took 254 s and the diagonal and random runs 139 s and 155 s, so
+much longer runs would not fit the CI budget. The figures below are from that run.
 
 | Test, N = 32 | Measured | Target | Make target |
 |---|---|---|---|
@@ -208,8 +208,12 @@ budget of about ten minutes a test. The figures below are from the CI run of com
 | Single cells on an idle fabric, 64 cells | worst 579 cycles from append to acceptance | 319 slots plus 32 cycles (670 cycles) | `make test T=top_cioq_n32_latency` |
 | Every capture of a copy of the shadow one cell high, planted | caught by the node's block count and request checks | must be caught | `make test T=top_cioq_n32_planted_count` |
 
-The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_random` are in
-`dv/top/lbs_top_cioq.nightly` for their run time. A one-way link cut still splits the nodes
+The eight-node exact-emulation runs `top_cioq_n8_uniform` and `top_cioq_n8_random` and the N = 4
+throughput runs over 48 CIOQ frames `top_cioq_n4_uniform_long` and `top_cioq_n4_diagonal_long` are
+in `dv/top/lbs_top_cioq.nightly` for their run time, and the full-size scheduler unit test with a
+lost block, `cioq_lost_block_n32`, is in `dv/unit/lbs_cioq.nightly`. These five passed in the
+simulator on commit f810e6e, run by the test runner with the nightly lists and a filter naming them,
+as `make test NIGHTLY=1` with `T` does. A one-way link cut still splits the nodes
 (`top_cioq_link_cut`, listed in `doc/known_issues.rst`).
 
 | Figure | Measured | Target | Make target |
@@ -319,7 +323,7 @@ checks (with another seed, and with the service counts added). They stand in
 | `top_rejoin_frame` | `top_rejoin_frame_counts` |
 | `top_reset_twice` | `top_reset_twice_counts` |
 
-`dv/unit/lbs_fabric.nightly` holds one more, `fabric_long_rejoin_n8`, the rejoin in a
+`dv/unit/lbs_fabric.nightly` holds one more of these, `fabric_long_rejoin_n8`, the rejoin in a
 65,536-slot frame at N = 8, whose N = 4 case `fabric_long_rejoin` runs in CI. The eight nightly
 tests were run as a set on the RTL of release 1.1 (commit eb25184), with `make test NIGHTLY=1` and
 `T` naming the eight, and all eight passed. The longest were `top_rejoin_frame` (133 s) and
