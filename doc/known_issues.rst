@@ -126,9 +126,10 @@ Weaknesses
   the section states, (K + A) · *N* + *N* + 8 + λ slots, leaves out the slot lost when the apply
   point is a frame start, so such a cell can take one slot more (107 against 106 at *N* = 4, 135
   against 134 at 8). The unit test runs single cells only at *N* = 8 with ``LAMBDA`` = 1.
-* ``make coverage`` runs 23 of the 57 Verilator models (``dv/coverage_models.txt``), which leave
-  out the four-node and mixed fabrics. ``make coverage-all`` runs every model and has not been run
-  to its end.
+* ``make coverage`` runs 35 of the 92 Verilator models (``dv/coverage_models.txt``, counted in the
+  CI run of commit f810e6e). It takes five tests of the four-node fabric and leaves out the other
+  fabric models and the mixed benches. ``make coverage-all`` runs every
+  model and has not been run to its end.
 * Coverage holes left above the target: the stale write and doomed-entry eviction of lbs_mid, a new
   request to lbs_reset_ctrl while a reset is being released, and, in the minimal build only, the
   repair and replay paths of the packer and the isolation step of lbs_reset_ctrl
@@ -171,8 +172,9 @@ Weaknesses
   syncing, so the ``CNT_LOCK_LOST`` count of that case rests on the slot timer's assertion alone.
 * ``.ci/run`` took 52.9 minutes on a clean clone of commit 9429916 on eight cores, 92 minutes in a
   later clean run, 72.7 minutes in the run of commit e24ef61 (which four eight-node tests
-  failed, ended by the kernel for memory) and 104 minutes on commit 8760a77, well over the
-  half-hour aim. The eight-node fabric tests
+  failed, ended by the kernel for memory), 104 minutes on commit 8760a77 and 77 minutes on commit
+  f810e6e (eight cores shared with other simulations for most of the run), well over the half-hour
+  aim. The eight-node fabric tests
   take 400 to 660 s of processor time each and are the largest part of ``make test``. The Verilator
   front end of ``tb_lbs_csr``, which took about 28 minutes per build, now takes about a minute, and
   on six or more processors the coverage builds and the formal proofs are spread better over them.

@@ -230,9 +230,9 @@ as `make test NIGHTLY=1` with `T` does. A one-way link cut still splits the node
 | Egress stall of 4,096 cycles at full load, full-size egress buffer | no packet lost | no loss | `make test T=top_egress_stall` |
 | Egress buffer filled with the port stalled, one one-chunk packet per cell, N = 4 | no drop while more than 3B + 4 chunks were free, every drop counted | the specification's bound | `make test T=top_egress_fill_one_bank` |
 | Packets lost to 40 flushes under traffic, each counted once | 159 lost: 126 in `CNT_FLUSHED_PKTS`, 33 in `CNT_PURGED`, account exact | exact | `make test T=top_flush_sweep` |
-| Line and branch coverage of the RTL, default build (326 tests of 35 models in both builds, run of commit 99f8c35) | 98.9% lines, 98.2% branches | at least 90% each | `make coverage` |
-| The same, minimal build | 97.0% lines, 94.6% branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | all 117 that `make coverage` counts hit in the run of commit 99f8c35, 20 of them in CIOQ mode | every one | `make coverage` |
+| Line and branch coverage of the RTL, default build (345 passing tests of 35 models in both builds, CI run of commit f810e6e) | 98.9% lines, 98.2% branches | at least 90% each | `make coverage` |
+| The same, minimal build | 97.1% lines, 95.0% branches | at least 90% each | `make coverage` |
+| Cover points of the test plan | all 117 that `make coverage` counts hit in the CI run of commit f810e6e, 20 of them in CIOQ mode | every one | `make coverage` |
 
 Synthesis of the full-size design with the BvN mode (`make synth`) had no negative setup slack at
 2,350 ps on commit 8c451af, with 40.0 ps to spare in its timing report (ideal clock, unbuffered wide
