@@ -99,14 +99,25 @@ module lbs_top
   logic tbl_wr_valid_csr;
   lbs_tbl_wr_t tbl_wr;
 
-  // Hold the last configuration while the register block is isolated. Command pulses are not
-  // held, or a pulse caught at isolation would repeat every cycle.
+  // A write whose access ends in the last cycle before isolation reaches us in the first isolated
+  // cycle, and the register block goes into reset no sooner than two cycles after that. So we take
+  // its outputs through the first isolated cycle and hold them from the second until the lift.
+  // reg_iso_q is high through power-on, where there is no last write to take.
   logic reg_iso_q;
+  logic reg_hold;
 
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) reg_iso_q <= 1'b1;
+    else reg_iso_q <= reg_iso;
+  end
+
+  assign reg_hold = reg_iso && reg_iso_q;
+
+  // Command pulses are not held, or a pulse caught at the hold would repeat every cycle
   always_ff @(posedge clk or negedge dp_rst_n) begin
     if (!dp_rst_n) begin
       ctrl <= '0;
-    end else if (reg_iso) begin
+    end else if (reg_hold) begin
       ctrl.voq_flush   <= 1'b0;
       ctrl.fence_clear <= '0;
       ctrl.fence_set   <= '0;
@@ -117,22 +128,17 @@ module lbs_top
       // After a register reset the node number and the fabric latency follow the cleared
       // CTRL.ENABLE one cycle late, in the first cycle in which the node sends nothing. The cell
       // already on the fabric port and the drain check of that cycle keep the old numbering.
-      if (reg_iso_q) begin
+      if (reg_iso_q && !reg_iso) begin
         ctrl.node_id <= ctrl.node_id;
         ctrl.lambda  <= ctrl.lambda;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) reg_iso_q <= 1'b0;
-    else reg_iso_q <= reg_iso;
-  end
-
   // Bank configurations that ctrl takes at the next edge, for the schedule table's early compares
   lbs_tbl_cfg_t [1:0] tbl_cfg_next;
 
-  assign tbl_cfg_next = reg_iso ? ctrl.tbl : csr_ctrl.tbl;
+  assign tbl_cfg_next = reg_hold ? ctrl.tbl : csr_ctrl.tbl;
 
   // ---------------------------------------------------------------------------------------------
   // Unit interconnect
@@ -385,9 +391,9 @@ module lbs_top
       .tbl_cfg_next   (tbl_cfg_next),
       .peer_state     (peer_state),
       .fence_view     (fence_view),
-      .tbl_wr_valid   (tbl_wr_valid_csr && !reg_iso),
+      .tbl_wr_valid   (tbl_wr_valid_csr && !reg_hold),
       .tbl_wr         (tbl_wr),
-      .tbl_clear      (reg_iso ? 2'b00 : csr_ctrl.tbl_clear),
+      .tbl_clear      (reg_hold ? 2'b00 : csr_ctrl.tbl_clear),
       .bank_clear     (bank_clear),
       .bank_ready     (bank_ready),
       .plan           (plan),
@@ -420,7 +426,7 @@ module lbs_top
   // The table check and its plans are in the register domain and survive a datapath reset, so
   // the selector takes the bank configuration and the check start straight from the register
   // block, not from the datapath's copy, which a datapath reset clears. Through a register reset
-  // the plans hold until isolation lifts, like the datapath's copy.
+  // the plans are held with the datapath's copy, and so take the register block's last write.
   assign tbl_cfg[0] = csr_ctrl.tbl[0];
   assign tbl_cfg[1] = csr_ctrl.tbl[1];
 
@@ -431,7 +437,7 @@ module lbs_top
       .rst_n        (dp_rst_n),
       .por_n        (por_n),
       .preset_n     (reg_rst_n),
-      .iso          (reg_iso),
+      .iso          (reg_hold),
       .tbl_cfg      (tbl_cfg),
       .check_start  (csr_ctrl.tbl_check),
       .bank_clear   (bank_clear),
@@ -763,6 +769,17 @@ module lbs_top
   ) && $stable(
       ctrl.lambda
   ))) [* 2]);
+  // The register block is held whenever it is in reset, and no write reaches the hold
+  a_reg_reset_held :
+  assert property (@(posedge clk) disable iff (!por_n) !reg_rst_n |-> reg_hold);
+  a_reg_hold_no_write :
+  assert property (@(posedge clk) disable iff (!por_n) reg_hold |-> !tbl_wr_valid_csr && !(|{
+      csr_ctrl.voq_flush,
+      csr_ctrl.fence_set,
+      csr_ctrl.fence_clear,
+      csr_ctrl.tbl_check,
+      csr_ctrl.tbl_clear
+  }));
   // The table read port enters reset at power-on alone, never by a lone reset of either domain
   a_table_reset_power_on :
   assert property (@(posedge clk) disable iff (!por_n) !$fell(tbl_rst_n));
