@@ -88,7 +88,11 @@ bind lbs_top lbs_cov_top cover_top (
     .out_cell    (out_cell),
     .cioq_en     (ctrl.cioq_en),
     .cioq_drained(cioq_drained),
-    .cioq_on     (cioq_on)
+    .cioq_on     (cioq_on),
+    .reg_first   (reg_iso && !reg_iso_q),
+    .reg_command (csr_ctrl.voq_flush || (|csr_ctrl.fence_set) || (|csr_ctrl.fence_clear)),
+    .reg_table   (tbl_wr_valid_csr),
+    .reg_config  (csr_ctrl.enable != ctrl.enable)
 );
 
 bind lbs_bvn_sel lbs_cov_bvn_sel #(

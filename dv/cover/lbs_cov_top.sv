@@ -1,5 +1,5 @@
-// Cover points of a packet that straddles an epoch switch at its output, and of the CIOQ bit
-// held off while long cells drain
+// Cover points of a packet that straddles an epoch switch at its output, of the CIOQ bit held off
+// while long cells drain, and of register writes that reach the datapath as isolation begins
 module lbs_cov_top
   import lbs_pkg::*;
 (
@@ -10,7 +10,11 @@ module lbs_cov_top
     input lbs_out_cell_t out_cell,
     input logic          cioq_en,
     input logic          cioq_drained,
-    input logic          cioq_on
+    input logic          cioq_on,
+    input logic          reg_first,
+    input logic          reg_command,
+    input logic          reg_table,
+    input logic          reg_config
 );
 
   localparam int unsigned Contexts = LBS_MAX_NODES * LBS_MAX_CLASSES;
@@ -88,5 +92,18 @@ module lbs_cov_top
   epoch_switch switches = new();
 
   always @(posedge clk) if (rst_n) switches.sample(straddle);
+
+  // A write whose access ended in the last cycle before the register block's isolation
+  covergroup register_edge with function sample (logic command_in, logic table_in, logic config_in);
+    command_taken: coverpoint command_in {bins hit = {1};}
+    table_word_taken: coverpoint table_in {bins hit = {1};}
+    config_taken: coverpoint config_in {bins hit = {1};}
+  endgroup
+
+  register_edge edge_writes = new();
+
+  always @(posedge clk)
+    if (rst_n)
+      edge_writes.sample(reg_first && reg_command, reg_first && reg_table, reg_first && reg_config);
 
 endmodule
