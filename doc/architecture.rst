@@ -52,7 +52,12 @@ Block diagram
 Every unit runs on the one clock. The register file and the BvN table check form a second reset
 domain, so that a node can reset its datapath without losing its configuration. The schedule table
 RAM and its read port serve both domains and are reset only at power-on (see `Schedule lookups in
-both modes`_).
+both modes`_). The register block registers a write at the end of the cycle in which its access
+ends, so a write that ends in the last cycle before the register domain's isolation reaches lbs_top
+in the first isolated cycle. lbs_top therefore takes the register block's outputs through that
+cycle and holds them from the second one until the isolation lifts. The register block accepts no
+transfer while isolated and goes into reset at least two cycles later, so what is held is the
+result of its last write.
 
 Slots and the cyclic core
 -------------------------
@@ -390,7 +395,8 @@ The check, its plans and the ready state are in the register reset domain, so th
 datapath reset. A check that is started during a datapath reset, or that is running when one
 begins, goes on reading its words and ends with its result as usual. The datapath reads the plans
 and ready flags, and it must see a register reset as one change at the edge where isolation lifts.
-So the results are reset only at power-on and hold while the register block is isolated. In the
+So the results are reset only at power-on and are held with the datapath's copy of the
+configuration, from the second isolated cycle to the lift. In the
 first cycle after the lift the configuration reads its reset value, which drops both banks at the
 same edge at which the datapath takes its new copy of the configuration. The register block takes a
 BvN bank's READY, CHECKING, cause and signature straight from the check. lbs_sched_tbl keeps a
@@ -420,7 +426,7 @@ positions now run to 65,535.
 
 The epoch and length compares of the pick are made a cycle before the lookup. lbs_top hands the
 schedule table the bank configurations that ``ctrl`` will hold in the next cycle (the register
-block's copy, or the held one while the register block is isolated), and the table compares them
+block's copy, or the held one from the second cycle of its isolation), and the table compares them
 with the time that ``ahead`` is about to hold. The pick is therefore exactly the one that ``ctrl``
 gives in the lookup cycle. Only the selector's ready bits and the CIOQ mode in effect still come in
 that cycle, which keeps the path from the configuration port to the CIOQ step short, because
@@ -444,8 +450,9 @@ clears idle flags (see the known issues). Each reader follows its own reads in i
 ignores words it did not ask for, so a reset of one domain never cuts the other's reads. While the
 register block alone is in reset the frame lookups and fetches go on from the tables, with the RAM
 macros exactly as with flops, and while the datapath alone is in reset a table check still gets
-every word it is granted. A domain in reset sends no request, and the register block's table writes
-stop with its isolation, so no write is pending when its reset asserts.
+every word it is granted. A domain in reset sends no request, and the register block's last table
+write reaches the RAM in the first cycle of its isolation, at least two cycles before its reset
+asserts, so no write is pending then.
 
 A write to the bank in use is refused in both modes. Every window write also comes with a clear
 pulse that takes the bank's check result away. The pulse reaches the schedule table straight from

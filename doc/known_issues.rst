@@ -140,11 +140,6 @@ Weaknesses
 * The table check's results are reset by the OR of the two reset inputs. If one lone reset input
   rises exactly as the other falls, a runt low pulse could clear part of a held plan. No test makes
   the two edges meet.
-* A register write whose access ends in the last cycle before the register block's isolation takes
-  effect in the first isolated cycle, where lbs_top drops the command pulses, table-window writes
-  and table clears. Such a ``VOQ_FLUSH``, ``FENCE_SET``, ``FENCE_CLEAR`` or table write is
-  acknowledged with OKAY and has no effect, while fences and tables outlast the reset. This was
-  found by reading and has no test.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
