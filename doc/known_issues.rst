@@ -140,6 +140,24 @@ Weaknesses
 * The table check's results are reset by the OR of the two reset inputs. If one lone reset input
   rises exactly as the other falls, a runt low pulse could clear part of a held plan. No test makes
   the two edges meet.
+* The datapath's copy of the configuration is reset to zero with the datapath, and it is held while
+  the register block is isolated. At power-on with ``rst_n`` released well before ``preset_n``, the
+  datapath therefore finishes its initialization on a zero configuration, not on the register reset
+  values (class thresholds, reserve, maximum packet length and latency read 0), and until the
+  register block's isolation lifts ingress drops packets that the reset thresholds would take. The
+  specification does not say what the datapath runs on before the register domain leaves reset.
+  Seen for one packet in a scratch testbench (four nodes, default build), and no project test
+  releases the resets that far apart.
+* Datapath events of the last cycles before the datapath's isolation are not counted. lbs_top zeroes
+  the event inputs of the register block from the first isolated cycle, and several units register
+  an event one or two cycles after its port transfer. A packet whose first beat is taken in cycle
+  *c* + 1 or *c* + 2 of a datapath reset (``rst_n`` first low in *c*) is accepted and not counted in
+  ``CNT_PKT_ACCEPTED``, and by reading the same holds for a packet sent at egress in *c* + 2 and for
+  the receive events of cells that arrive in *c* + 1 and *c* + 2. The specification says such
+  transfers may complete and does not say whether they are counted. Also, the counters count
+  datapath events in the cycles between the register block's release and the lift of its
+  isolation, while the specification says that events during a register reset are not counted.
+  Found by reading and in a scratch testbench, with no project test.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
