@@ -64,7 +64,10 @@ Missed targets
   groups, the worst -266.0 ps into the same counts and -230.0 ps from the VOQ's link stage into
   ``second_q``, with the estimate met by 10 ps. The seventh (commit ad384d0), which adds one term to
   the schedule table's stop, has those met and one group failing, -124.7 ps into ``written_q`` of
-  the packer's partial-cell RAM, with the estimate met by 50 ps.
+  the packer's partial-cell RAM, with the estimate met by 50 ps. The eighth (commit 95408a8), whose
+  only change is in lbs_top's hold of the register block's outputs, has eight failing groups, the
+  worst -116.3 ps into the schedule table's bank picks, 35 cells deep from the slot timer's
+  ``cur_q``, with the estimate met by 32 ps.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32

@@ -252,9 +252,12 @@ the per-destination cell counts of lbs_voq, whose RTL did not change, with the e
 has eleven failing groups, the worst -266.0 ps into the same counts, in units other than the
 selector whose RTL did not change, with the estimate met by 10 ps. The run of commit ad384d0, in
 which a pick error stops the input stage only while the node is in service, has one, -124.7 ps
-into the packer's partial-cell RAM, with the estimate met by 50 ps. The N = 8 layout build is laid out unit by
-unit, because as a whole it synthesizes to 719,227 cells (`make pnr-synth-lbs_top`, commit
-ad384d0). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
+into the packer's partial-cell RAM, with the estimate met by 50 ps. The run of commit 95408a8, in
+which lbs_top takes the register block's last write before its isolation, has eight, the worst
+-116.3 ps into the schedule table's bank picks from the slot timer, in units whose RTL did not
+change, with the estimate met by 32 ps. The N = 8 layout build is laid out unit by
+unit, because as a whole it synthesizes to 719,009 cells (`make pnr-synth-lbs_top`, commit
+95408a8). Every unit passes layout at both corners at 2,350 ps with every net routed and no router
 violation, and every routed unit is proved equal to its RTL (`make eq`). Slacks are in ps, and each row is one run of `make pnr-layout-<unit>` on the
 RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-<unit>`:
 
@@ -276,10 +279,11 @@ RTL of the commit given, read by `make pnr-check-<unit>` and proved by `make eq-
 
 lbs_slot_sel, lbs_csr, lbs_voq and lbs_pack changed for the CIOQ mode after the runs in their rows
 and have not been laid out again. The other units' RTL is that of their rows, apart from
-assertions, which synthesis does not read.
+assertions, which synthesis does not read. The logic of lbs_top itself, which commit 95408a8
+changes, is in no unit layout.
 
 
-The synthesized layout build of commit ad384d0 (719,227 cells) passes the power-on test and the
+The synthesized layout build of commit 95408a8 (719,009 cells) passes the power-on test and the
 gate-level register test from unknown values with every control output known (`make gate`). The tables,
 with the commit each unit was laid out from, are in `syn/README.rst`, and the misses in
 `doc/known_issues.rst`.
