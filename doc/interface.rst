@@ -2239,10 +2239,10 @@ low for at least 4 cycles. Each domain has a sequencer that works as follows:
 No port accepts a transfer while the logic behind it is isolated, in reset or initializing.
 ``s_axis_tready`` stays low and ``fab_tx_valid`` and ``m_axis_tvalid`` are low for the datapath, and
 ``pready`` stays low for the register domain. A transfer may still complete in the cycles between
-the fall of the reset input and isolation, and it then takes effect like any other. A register write
-whose access ends in the last cycle before isolation reaches the datapath in the first isolated
-cycle, and the datapath holds what the register block gives it from the second isolated cycle until
-the isolation lifts. The first cycle in which a port is ready again takes a
+the fall of the reset input and isolation, and it then takes effect like any other. When
+``preset_n`` changes with the clock and is first low in cycle *c*, the register domain is isolated
+from cycle *c* + 3. A register write whose access ends in *c* + 2 reaches the datapath in *c* + 3,
+and the datapath holds what the register block gives it from *c* + 4 until the isolation lifts. The first cycle in which a port is ready again takes a
 transfer normally. At ingress, the first beat taken after a datapath reset starts a packet and its
 ``tuser`` is read, even when the host is in the middle of a packet whose earlier beats were taken
 before isolation. Those earlier beats are lost with the rest of the node's buffers.
