@@ -166,6 +166,7 @@ module tb_lbs_top;
   `include "tb_lbs_top_reset_rules.svh"
   `include "tb_lbs_top_egress_fill.svh"
   `include "tb_lbs_top_reg_lift.svh"
+  `include "tb_lbs_top_reg_edge.svh"
 
   // ---------------------------------------------------------------------------------------------
   // Main
@@ -255,6 +256,7 @@ module tb_lbs_top;
       "preg_bvn": test_preg_bvn();
       "preg_thresh": test_preg_thresh();
       "preg_cioq": test_preg_cioq();
+      "preg_write_edge": test_preg_write_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
