@@ -160,7 +160,13 @@ Weaknesses
   transfers may complete and does not say whether they are counted. Also, the counters count
   datapath events in the cycles between the register block's release and the lift of its
   isolation, while the specification says that events during a register reset are not counted.
-  Found by reading and in a scratch testbench, with no project test.
+  A ``VOQ_FLUSH`` that takes effect as a register reset begins can therefore be counted in part
+  (``CNT_FLUSHED`` read 1 after the lift for a flush of 5 cells in ``top_preg_edge_flush_n32``,
+  which accepts 0 to 5). Found by reading and in a scratch testbench.
+* After a register reset ``NODE_ID`` reads 0, so the peer registers show node 0 as the node itself
+  and the node's old number as a joining peer until ``NODE_ID`` is written again. The
+  specification does not say which states these two take, and no test fences node 0 across a
+  register reset.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
