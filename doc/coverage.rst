@@ -434,6 +434,13 @@ Cover point                                Hits
 ``voq_events.leaked``                      528
 =========================================  =========
 
+``lbs_cov_top`` also watches the register writes whose access ends in the last cycle before the
+register block's isolation. ``register_edge.command_taken``, ``register_edge.table_word_taken`` and
+``register_edge.config_taken`` count a command pulse (``VOQ_FLUSH``, ``FENCE_SET`` or
+``FENCE_CLEAR``), a table-window write and a change of ``CTRL.ENABLE`` that lbs_top takes in the
+first isolated cycle. The tests ``top_preg_edge_*`` and ``top_preg_table_edge*`` of ``tb_lbs_top``
+make these writes, and the table above was counted before they were added.
+
 BvN cover points
 ~~~~~~~~~~~~~~~~
 
