@@ -64,7 +64,10 @@ Missed targets
   groups, the worst -266.0 ps into the same counts and -230.0 ps from the VOQ's link stage into
   ``second_q``, with the estimate met by 10 ps. The seventh (commit ad384d0), which adds one term to
   the schedule table's stop, has those met and one group failing, -124.7 ps into ``written_q`` of
-  the packer's partial-cell RAM, with the estimate met by 50 ps.
+  the packer's partial-cell RAM, with the estimate met by 50 ps. The eighth (commit 95408a8), whose
+  only change is in lbs_top's hold of the register block's outputs, has eight failing groups, the
+  worst -116.3 ps into the schedule table's bank picks, 35 cells deep from the slot timer's
+  ``cur_q``, with the estimate met by 32 ps.
 
 * CIOQ throughput at N = 4 under uniform load 0.9 of half the cell rate (``top_cioq_n4_uniform``):
   the run of 1,056 rounds fails its check, 69 cells against 59, and at N = 32
@@ -140,11 +143,30 @@ Weaknesses
 * The table check's results are reset by the OR of the two reset inputs. If one lone reset input
   rises exactly as the other falls, a runt low pulse could clear part of a held plan. No test makes
   the two edges meet.
-* A register write whose access ends in the last cycle before the register block's isolation takes
-  effect in the first isolated cycle, where lbs_top drops the command pulses, table-window writes
-  and table clears. Such a ``VOQ_FLUSH``, ``FENCE_SET``, ``FENCE_CLEAR`` or table write is
-  acknowledged with OKAY and has no effect, while fences and tables outlast the reset. This was
-  found by reading and has no test.
+* The datapath's copy of the configuration is reset to zero with the datapath, and it is held while
+  the register block is isolated. At power-on with ``rst_n`` released well before ``preset_n``, the
+  datapath therefore finishes its initialization on a zero configuration, not on the register reset
+  values (class thresholds, reserve, maximum packet length and latency read 0), and until the
+  register block's isolation lifts ingress drops packets that the reset thresholds would take. The
+  specification does not say what the datapath runs on before the register domain leaves reset.
+  Seen for one packet in a scratch testbench (four nodes, default build), and no project test
+  releases the resets that far apart.
+* Datapath events of the last cycles before the datapath's isolation are not counted. lbs_top zeroes
+  the event inputs of the register block from the first isolated cycle, and several units register
+  an event one or two cycles after its port transfer. A packet whose first beat is taken in cycle
+  *c* + 1 or *c* + 2 of a datapath reset (``rst_n`` first low in *c*) is accepted and not counted in
+  ``CNT_PKT_ACCEPTED``, and by reading the same holds for a packet sent at egress in *c* + 2 and for
+  the receive events of cells that arrive in *c* + 1 and *c* + 2. The specification says such
+  transfers may complete and does not say whether they are counted. Also, the counters count
+  datapath events in the cycles between the register block's release and the lift of its
+  isolation, while the specification says that events during a register reset are not counted.
+  A ``VOQ_FLUSH`` that takes effect as a register reset begins can therefore be counted in part
+  (``CNT_FLUSHED`` read 1 after the lift for a flush of 5 cells in ``top_preg_edge_flush_n32``,
+  which accepts 0 to 5). Found by reading and in a scratch testbench.
+* After a register reset ``NODE_ID`` reads 0, so the peer registers show node 0 as the node itself
+  and the node's old number as a joining peer until ``NODE_ID`` is written again. The
+  specification does not say which states these two take, and no test fences node 0 across a
+  register reset.
 * The two-port RAM wrapper tiles from fakeregfile_64x64, because fakeregfile_128x64 left router
   violations at its pins. This doubles the register-file macros (lbs_egress 232 in place of 116)
   and adds about 39% to the synthesized area of lbs_egress. fakeram7_256x256 has the same short
